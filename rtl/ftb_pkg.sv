@@ -1,0 +1,344 @@
+package ftb_pkg;
+
+  // sizes
+  parameter int unsigned NUM_SLOTS = 1024;
+  parameter int unsigned NUM_LANES = 4;
+  parameter int unsigned NUM_CTX = 8;
+  parameter int unsigned NUM_BINS = 64;
+  parameter int unsigned BIN_DEPTH = 32;
+  parameter int unsigned SEG_MAX = 8;
+  parameter int unsigned NUM_LEVELS = 16;
+  parameter int unsigned BANK_ENTRIES = 2048;
+  parameter int unsigned NUM_BANKS = 8;
+  parameter int unsigned AGE_LIMIT = 512;
+  parameter int unsigned MLP_MAX_OUT = 256;
+  parameter int unsigned MLP_QUIET_CYCLES = 256;
+  parameter int unsigned NUM_FEATURES = 2 * NUM_LEVELS;
+  parameter int unsigned TILE_DIM = 16;
+  parameter int unsigned TILE_PIXELS = TILE_DIM * TILE_DIM;
+
+  // widths
+  parameter int unsigned SLOT_W = $clog2(NUM_SLOTS);
+  parameter int unsigned LANE_W = $clog2(NUM_LANES);
+  parameter int unsigned IDX_W = $clog2(SEG_MAX);
+  parameter int unsigned CNT_W = $clog2(SEG_MAX + 1);
+  parameter int unsigned TAG_W = SLOT_W + IDX_W;
+  parameter int unsigned CTX_W = $clog2(NUM_CTX);
+  parameter int unsigned PIX_W = $clog2(TILE_PIXELS);
+  parameter int unsigned LEVEL_W = $clog2(NUM_LEVELS);
+  parameter int unsigned BANK_ADDR_W = $clog2(BANK_ENTRIES);
+  parameter int unsigned FIX_W = 24;
+  parameter int unsigned INV_W = 30;
+  parameter int unsigned RES_W = 12;
+  parameter int unsigned TILES_W = 8;
+  parameter int unsigned FP16_W = 16;
+  parameter int unsigned DEPTH_W = 16;
+  parameter int unsigned HASH_W = 11;
+  parameter int unsigned SEG_TABLE_ENTRIES = 8;
+
+  // buses
+  parameter int unsigned APB_ADDR_W = 12;
+  parameter int unsigned APB_DATA_W = 32;
+  parameter int unsigned AXI_ADDR_W = 40;
+  parameter int unsigned AXI_DATA_W = 256;
+  parameter int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  parameter int unsigned AXI_ID_W = 4;
+  parameter int unsigned AXI_LEN_W = 8;
+  parameter int unsigned AXI_MAX_READS = 16;
+  parameter int unsigned AXI_MAX_WRITES = 8;
+  parameter int unsigned MLP_FEAT_W = NUM_FEATURES * FP16_W;
+  parameter int unsigned MLP_RSP_W = 4 * FP16_W;
+
+  // axi ids, one per client
+  parameter logic [AXI_ID_W-1:0] AXI_ID_DESC = 4'd0;
+  parameter logic [AXI_ID_W-1:0] AXI_ID_SCENE = 4'd1;
+  parameter logic [AXI_ID_W-1:0] AXI_ID_PIXEL = 4'd2;
+
+  // scene image, byte offsets from the scene base
+  parameter logic [AXI_ADDR_W-1:0] SCENE_COARSE_OFFSET = 40'h0_0000;
+  parameter logic [AXI_ADDR_W-1:0] SCENE_FINE_OFFSET = 40'h0_1000;
+  parameter logic [AXI_ADDR_W-1:0] SCENE_FEAT_OFFSET = 40'h1_0000;
+  parameter int unsigned SCENE_COARSE_BEATS = 16;
+  parameter int unsigned SCENE_FINE_BEATS = 1024;
+  parameter int unsigned SCENE_FEAT_BEATS = NUM_LEVELS * BANK_ENTRIES;
+  parameter int unsigned SCENE_BURST_BEATS = 16;
+  parameter int unsigned OCC_ADDR_W = 10;
+
+  // output surfaces
+  parameter int unsigned RGBA_TILE_BYTES = 2048;
+  parameter int unsigned DEPTH_TILE_BYTES = 512;
+  parameter int unsigned RGBA_TILE_BEATS = 64;
+  parameter int unsigned DEPTH_TILE_BEATS = 16;
+
+  // fixed-point constants
+  parameter logic [FIX_W-1:0] ONE_Q1_23 = 24'h80_0000;
+  parameter logic [FIX_W-1:0] ONE_Q5_19 = 24'h08_0000;
+
+  // register offsets
+  parameter logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  parameter logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  parameter logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  parameter logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h00C;
+  parameter logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h010;
+  parameter logic [APB_ADDR_W-1:0] REG_SCENE_BASE_LO = 12'h020;
+  parameter logic [APB_ADDR_W-1:0] REG_SCENE_BASE_HI = 12'h024;
+  parameter logic [APB_ADDR_W-1:0] REG_RGBA_BASE_LO = 12'h028;
+  parameter logic [APB_ADDR_W-1:0] REG_RGBA_BASE_HI = 12'h02C;
+  parameter logic [APB_ADDR_W-1:0] REG_DEPTH_BASE_LO = 12'h030;
+  parameter logic [APB_ADDR_W-1:0] REG_DEPTH_BASE_HI = 12'h034;
+  parameter logic [APB_ADDR_W-1:0] REG_IMG_TILES = 12'h040;
+  parameter logic [APB_ADDR_W-1:0] REG_PRINCIPAL = 12'h044;
+  parameter logic [APB_ADDR_W-1:0] REG_INV_FX = 12'h048;
+  parameter logic [APB_ADDR_W-1:0] REG_INV_FY = 12'h04C;
+  parameter logic [APB_ADDR_W-1:0] REG_POSE_BASE = 12'h050;
+  parameter logic [APB_ADDR_W-1:0] REG_DT = 12'h080;
+  parameter logic [APB_ADDR_W-1:0] REG_SEG_TABLE = 12'h084;
+  parameter logic [APB_ADDR_W-1:0] REG_T_THRESH = 12'h088;
+  parameter logic [APB_ADDR_W-1:0] REG_DEPTH_SCALE = 12'h08C;
+  parameter logic [APB_ADDR_W-1:0] REG_BG_RG = 12'h090;
+  parameter logic [APB_ADDR_W-1:0] REG_BG_B = 12'h094;
+  parameter logic [APB_ADDR_W-1:0] REG_HASH_K0 = 12'h0A0;
+  parameter logic [APB_ADDR_W-1:0] REG_HASH_K1 = 12'h0A4;
+  parameter logic [APB_ADDR_W-1:0] REG_HASH_K2 = 12'h0A8;
+  parameter logic [APB_ADDR_W-1:0] REG_LEVEL_BASE = 12'h0C0;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_CYCLES = 12'h100;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_RAYS = 12'h104;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_EMITTED = 12'h108;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ISSUED = 12'h10C;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_COMPOSITED = 12'h110;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_SQUASHED = 12'h114;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_ISSUE = 12'h118;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_WINDOW = 12'h11C;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_MLP_STALL = 12'h120;
+
+  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4201;
+
+  // control and status bits
+  typedef enum int unsigned {
+    CTRL_FRAME_START = 0,
+    CTRL_SCENE_LOAD  = 1
+  } ctrl_bit_e;
+
+  typedef enum int unsigned {
+    STATUS_FRAME_BUSY    = 0,
+    STATUS_SCENE_LOADING = 1,
+    STATUS_SCENE_VALID   = 2,
+    STATUS_ENGINE_IDLE   = 3,
+    STATUS_LOAD_PENDING  = 4
+  } status_bit_e;
+
+  typedef enum int unsigned {
+    IRQ_FRAME_DONE     = 0,
+    IRQ_SCENE_DONE     = 1,
+    IRQ_ERR_MLP_TAG    = 2,
+    IRQ_ERR_AXI_READ   = 3,
+    IRQ_ERR_AXI_WRITE  = 4,
+    IRQ_ERR_NO_SCENE   = 5,
+    IRQ_ERR_ORIGIN     = 6,
+    IRQ_ERR_LOAD_BUSY  = 7,
+    IRQ_ERR_START_BUSY = 8
+  } irq_bit_e;
+
+  parameter int unsigned NUM_IRQ = 9;
+
+  // per-level encoder setup
+  typedef struct packed {
+    logic             dense;
+    logic [RES_W-1:0] res;
+  } level_cfg_t;
+
+  // frame parameters, stable from frame start to frame done
+  typedef struct packed {
+    logic [TILES_W-1:0]                                     width_tiles;
+    logic [TILES_W-1:0]                                     height_tiles;
+    logic [15:0]                                            cx;
+    logic [15:0]                                            cy;
+    logic [FIX_W-1:0]                                       inv_fx;
+    logic [FIX_W-1:0]                                       inv_fy;
+    logic [2:0][2:0][FIX_W-1:0]                             rot;
+    logic [2:0][FIX_W-1:0]                                  trans;
+    logic [FIX_W-1:0]                                       dt;
+    logic [SEG_TABLE_ENTRIES-1:0][3:0]                      seg_table;
+    logic [FIX_W-1:0]                                       t_thresh;
+    logic [DEPTH_W-1:0]                                     depth_scale;
+    logic [2:0][15:0]                                       bg;
+    logic [2:0][HASH_W-1:0]                                 hash_k;
+    level_cfg_t [NUM_LEVELS-1:0]                            level;
+    logic [AXI_ADDR_W-1:0]                                  rgba_base;
+    logic [AXI_ADDR_W-1:0]                                  depth_base;
+  } frame_cfg_t;
+
+  // ray generator to ray table, one per lane
+  typedef struct packed {
+    logic [2:0][FIX_W-1:0] org;
+    logic [2:0][FIX_W-1:0] dir;
+    logic [2:0][INV_W-1:0] inv;
+    logic [2:0]            parallel;
+    logic [FIX_W-1:0]      t_far;
+  } geom_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [PIX_W-1:0] pix;
+    logic             hit;
+    logic [FIX_W-1:0] t_near;
+    geom_t            geom;
+  } ray_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [TILES_W-1:0] tile_x;
+    logic [TILES_W-1:0] tile_y;
+  } tile_open_t;
+
+  // ray table to marcher, one per lane
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              first;
+    logic [CNT_W-1:0]  len;
+    logic [FIX_W-1:0]  t_start;
+    geom_t             geom;
+  } march_req_t;
+
+  // marcher to ray table, one per lane
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CNT_W-1:0]  count;
+    logic [FIX_W-1:0]  next_t;
+    logic              ended;
+  } seg_end_t;
+
+  // one sample position
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [IDX_W-1:0]      idx;
+    logic [2:0][FIX_W-1:0] pos;
+    logic [FIX_W-1:0]      t;
+    logic [FIX_W-1:0]      delta;
+  } sample_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [IDX_W-1:0]  idx;
+  } tag_t;
+
+  // encoder to tag manager
+  typedef struct packed {
+    tag_t                                tag;
+    logic [FIX_W-1:0]                    t;
+    logic [FIX_W-1:0]                    delta;
+    logic [NUM_FEATURES-1:0][FP16_W-1:0] feat;
+  } enc_out_t;
+
+  // feature store, per level eight corner reads
+  typedef logic [NUM_LEVELS-1:0][NUM_BANKS-1:0][BANK_ADDR_W-1:0] feat_addr_t;
+  typedef logic [NUM_LEVELS-1:0][NUM_BANKS-1:0][2*FP16_W-1:0] feat_data_t;
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0]     level;
+    logic [BANK_ADDR_W-1:0] index;
+    logic [AXI_DATA_W-1:0]  data;
+  } feat_wr_t;
+
+  typedef struct packed {
+    logic                  fine;
+    logic [OCC_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+  } occ_wr_t;
+
+  // mlp response payload
+  typedef struct packed {
+    logic [FP16_W-1:0] blue;
+    logic [FP16_W-1:0] green;
+    logic [FP16_W-1:0] red;
+    logic [FP16_W-1:0] sigma;
+  } mlp_result_t;
+
+  // ray table to tag manager
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CNT_W-1:0]  count;
+  } seg_count_t;
+
+  // tag manager to compositor
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CNT_W-1:0]  idx;
+  } pick_t;
+
+  // return buffer entry as read by the compositor
+  typedef struct packed {
+    logic             valid;
+    mlp_result_t      result;
+    logic [FIX_W-1:0] t;
+    logic [FIX_W-1:0] delta;
+  } rb_entry_t;
+
+  // compositor to tag manager
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [CNT_W-1:0]  next_idx;
+    logic [CNT_W-1:0]  composited;
+    logic              terminate;
+  } handback_t;
+
+  // per-ray accumulators
+  typedef struct packed {
+    logic [FIX_W-1:0]      trans;
+    logic [2:0][FIX_W-1:0] color;
+    logic [FIX_W-1:0]      depth;
+  } acc_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    acc_t              acc;
+  } acc_wr_t;
+
+  parameter int unsigned ACC_READ_LATENCY = 2;
+  parameter int unsigned RB_READ_LATENCY = 2;
+  parameter int unsigned FEAT_READ_LATENCY = 2;
+
+  // finished pixel for the tile buffer
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [PIX_W-1:0]        pix;
+    logic [3:0][FP16_W-1:0]  rgba;
+    logic [DEPTH_W-1:0]      depth;
+  } pixel_t;
+
+  // axi client channels, 32-byte incrementing bursts
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+  } axi_addr_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            resp;
+    logic                  last;
+  } axi_rdata_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } axi_wdata_t;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // event strobes for the performance counters
+  typedef struct packed {
+    logic [2:0] rays;
+    logic       emitted;
+    logic       enc_issue;
+    logic       mlp_issue;
+    logic       mlp_stall;
+    logic       composited;
+    logic       squashed;
+  } perf_event_t;
+
+endpackage
