@@ -1,0 +1,855 @@
+Foulard-TBR interface specification
+===================================
+
+Foulard-TBR renders a hash-grid radiance field into tile-major RGBA16F and
+16-bit depth surfaces. Software loads a scene image into the block over AXI,
+programs the camera and rendering parameters over APB and starts a frame.
+The block generates one ray per pixel, samples each ray at a fixed spacing
+inside the unit box, encodes every sample through 16 hash-grid levels held on
+chip, sends the 32 features to an external MLP and composites the returned
+density and color front to back. This document specifies everything that is
+visible at the ports, to the bit, so that a model written from it matches
+the RTL exactly.
+
+In this build the marcher samples uniformly from the near to the far
+intersection with the box without reading the occupancy grid, the binner
+passes samples through in order and rays never terminate early. The
+occupancy grid is loaded and stored all the same, and the termination
+threshold register exists and is latched.
+
+
+Ports
+-----
+
+Every port belongs to the ``clk_i`` domain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock, 480 MHz target
+   * - ``rst_ni``
+     - in
+     - 1
+     - active-low reset, see Clock and reset
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address within the 4 KiB register window
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels, 4-bit ID, 40-bit address, 256-bit data
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels, same widths
+   * - ``mlp_req_valid_o``, ``mlp_req_ready_i``
+     - out, in
+     - 1
+     - MLP request handshake
+   * - ``mlp_req_tag_o``
+     - out
+     - 13
+     - request tag ``{slot[9:0], index[2:0]}``
+   * - ``mlp_req_feat_o``
+     - out
+     - 512
+     - 32 FP16 features, feature j in bits ``16j+15:16j``
+   * - ``mlp_rsp_valid_i``
+     - in
+     - 1
+     - MLP response strobe, always accepted
+   * - ``mlp_rsp_tag_i``
+     - in
+     - 13
+     - tag of the response
+   * - ``mlp_rsp_data_i``
+     - in
+     - 64
+     - sigma ``[15:0]``, red ``[31:16]``, green ``[47:32]``, blue ``[63:48]``, FP16
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, OR of the enabled interrupt status bits
+
+The AXI manager has the full AXI4 signal set except the user, region and
+QoS signals. ``m_axi_awsize_o`` and ``m_axi_arsize_o`` are always 5 (32-byte
+beats), the burst type is always INCR (1), lock, cache and prot are always 0
+and ``m_axi_wstrb_o`` is always all ones.
+
+
+Clock and reset
+---------------
+
+The block has one clock domain. ``rst_ni`` is asserted asynchronously and
+released through a two-flop synchronizer inside the block, so the logic
+leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises.
+While the logic is in reset, ``pready_o`` is low, every AXI valid and ready
+output is low, ``mlp_req_valid_o`` is low and MLP responses are ignored. No
+port therefore accepts a transfer in reset or in the release cycles. An APB
+transfer started while the block is in reset or in its release cycles is
+held with ``pready_o`` low and completes once the logic is out of reset.
+
+The request valid of the MLP stream drops as soon as ``rst_ni`` is asserted.
+When the MLP neighbor is not reset together with the block, ``rst_ni`` must be
+asserted from a flop clocked by ``clk_i``, so that the drop of
+``mlp_req_valid_o`` meets the neighbor's setup and hold times. The reset to
+output paths are timed for that case by the synthesis constraints. An
+asynchronous assertion is allowed only when the neighbor is reset at the
+same time.
+
+Reset clears all control state, the registers, the interrupt status and the
+scene-valid flag. The feature tables and occupancy grids are not cleared, but
+a scene must be loaded again before a frame is accepted.
+
+For 256 cycles after the logic leaves reset the block issues no MLP request
+and drops every MLP response without any error. This quiet window keeps
+results of samples issued before the reset from being taken for new samples,
+whether or not the MLP was reset with the block. The AXI subordinate must be
+reset together with the block.
+
+
+Registers
+---------
+
+All registers are 32 bits wide at word-aligned offsets. Reserved bits read
+as zero and ignore writes. Byte strobes apply to every writable register. An
+access to an offset not listed below, or with ``paddr_i[1:0]`` not zero,
+completes with ``pslverr_o`` high and has no effect. A write to a read-only
+register completes with ``pslverr_o`` high and has no effect. Every transfer
+completes with at most one wait state after reset release.
+
+The registers marked S are latched into shadow copies in the cycle a frame
+start is accepted. The frame uses the shadow copies only, so a write during a
+frame applies to the next frame. SCENE_BASE is latched when a scene load
+starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x46544201
+     - block identifier
+   * - 0x004
+     - CTRL
+     - WO
+     - 0
+     - bit 0 FRAME_START, bit 1 SCENE_LOAD, write 1 to request, reads 0
+   * - 0x008
+     - STATUS
+     - RO
+     - 0x8
+     - bit 0 FRAME_BUSY, bit 1 SCENE_LOADING, bit 2 SCENE_VALID, bit 3 ENGINE_IDLE, bit 4 LOAD_PENDING
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - see Interrupts
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bit layout as IRQ_STATUS
+   * - 0x020
+     - SCENE_BASE_LO
+     - RW
+     - 0
+     - bits 31:12 of the scene image address, bits 11:0 read 0
+   * - 0x024
+     - SCENE_BASE_HI
+     - RW
+     - 0
+     - bits 7:0 hold address bits 39:32
+   * - 0x028
+     - RGBA_BASE_LO
+     - RW S
+     - 0
+     - bits 31:12 of the color surface address
+   * - 0x02C
+     - RGBA_BASE_HI
+     - RW S
+     - 0
+     - bits 7:0 hold address bits 39:32
+   * - 0x030
+     - DEPTH_BASE_LO
+     - RW S
+     - 0
+     - bits 31:12 of the depth surface address
+   * - 0x034
+     - DEPTH_BASE_HI
+     - RW S
+     - 0
+     - bits 7:0 hold address bits 39:32
+   * - 0x040
+     - IMG_TILES
+     - RW S
+     - 0x0101
+     - bits 7:0 width in tiles, bits 15:8 height in tiles
+   * - 0x044
+     - PRINCIPAL
+     - RW S
+     - 0
+     - bits 15:0 CX, bits 31:16 CY, unsigned Q12.4 pixels
+   * - 0x048
+     - INV_FX
+     - RW S
+     - 0
+     - bits 23:0, reciprocal focal length, value INV_FX * 2^-28 per pixel
+   * - 0x04C
+     - INV_FY
+     - RW S
+     - 0
+     - bits 23:0, same format
+   * - 0x050 to 0x07C
+     - POSE[12]
+     - RW S
+     - identity
+     - bits 23:0 each, row-major 3x4, see Camera
+   * - 0x080
+     - DT
+     - RW S
+     - 0x000800
+     - bits 23:0, sample spacing, unsigned Q5.19
+   * - 0x084
+     - SEG_TABLE
+     - RW S
+     - 0x88888884
+     - eight 4-bit segment lengths, entry k in bits 4k+3:4k
+   * - 0x088
+     - T_THRESH
+     - RW S
+     - 0x000347
+     - bits 23:0, termination threshold, unsigned Q1.23
+   * - 0x08C
+     - DEPTH_SCALE
+     - RW S
+     - 0x0800
+     - bits 15:0, depth output scale
+   * - 0x090
+     - BG_RG
+     - RW S
+     - 0
+     - bits 15:0 red, bits 31:16 green, unsigned Q1.15
+   * - 0x094
+     - BG_B
+     - RW S
+     - 0
+     - bits 15:0 blue, unsigned Q1.15
+   * - 0x0A0
+     - HASH_K0
+     - RW S
+     - 0x00000001
+     - hash constant of x, bits 10:0 are used
+   * - 0x0A4
+     - HASH_K1
+     - RW S
+     - 0x9E3779B1
+     - hash constant of y, bits 10:0 are used
+   * - 0x0A8
+     - HASH_K2
+     - RW S
+     - 0x30025795
+     - hash constant of z, bits 10:0 are used
+   * - 0x0C0 to 0x0FC
+     - LEVEL[16]
+     - RW S
+     - see below
+     - bits 11:0 resolution in cells per axis, bit 16 DENSE
+   * - 0x100
+     - PERF_CYCLES
+     - RO
+     - 0
+     - cycles with FRAME_BUSY set
+   * - 0x104
+     - PERF_RAYS
+     - RO
+     - 0
+     - rays taken by the ray table, hits and misses
+   * - 0x108
+     - PERF_EMITTED
+     - RO
+     - 0
+     - samples emitted by the marcher
+   * - 0x10C
+     - PERF_ISSUED
+     - RO
+     - 0
+     - MLP request handshakes
+   * - 0x110
+     - PERF_COMPOSITED
+     - RO
+     - 0
+     - samples composited
+   * - 0x114
+     - PERF_SQUASHED
+     - RO
+     - 0
+     - samples squashed
+   * - 0x118
+     - PERF_ENC_ISSUE
+     - RO
+     - 0
+     - cycles in which the encoder took a live sample
+   * - 0x11C
+     - PERF_ENC_WINDOW
+     - RO
+     - 0
+     - cycles from the encoder's first issue of the frame to its last, both included
+   * - 0x120
+     - PERF_MLP_STALL
+     - RO
+     - 0
+     - cycles with ``mlp_req_valid_o`` high and ``mlp_req_ready_i`` low
+
+The reset resolutions of LEVEL[0] to LEVEL[15] are 16, 22, 30, 42, 58, 80,
+111, 153, 212, 294, 406, 561, 776, 1072, 1482 and 2048, with DENSE set for
+levels 0 and 1. POSE resets to the identity rotation (0x400000 on the
+diagonal) and a zero translation. The counters are cleared when a frame start
+is accepted, count while FRAME_BUSY is set and hold their values afterwards.
+They wrap at 2^32.
+
+Interrupts
+~~~~~~~~~~
+
+A status bit is set by its event and cleared by writing 1 to it. An event in
+the same cycle as the clearing write wins. ``irq_o`` is high while any bit of
+IRQ_STATUS AND IRQ_ENABLE is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - set when
+   * - 0
+     - FRAME_DONE
+     - a frame has written all its tiles and received every write response
+   * - 1
+     - SCENE_DONE
+     - a scene load has ended, cleanly or not
+   * - 2
+     - ERR_MLP_TAG
+     - an MLP response carried a tag that was not reserved
+   * - 3
+     - ERR_AXI_READ
+     - a scene load received a read response other than OKAY
+   * - 4
+     - ERR_AXI_WRITE
+     - a pixel write received a response other than OKAY
+   * - 5
+     - ERR_NO_SCENE
+     - a frame start was refused because SCENE_VALID was clear
+   * - 6
+     - ERR_ORIGIN
+     - a frame start was refused because the camera origin is out of range
+   * - 7
+     - ERR_LOAD_BUSY
+     - a scene load was refused because a frame was running
+   * - 8
+     - ERR_START_BUSY
+     - a frame start was refused because a frame was running
+
+
+Frames and scene loads
+----------------------
+
+A write of 1 to CTRL.FRAME_START requests a frame. The request is refused
+with ERR_START_BUSY when FRAME_BUSY is set, with ERR_NO_SCENE when
+SCENE_VALID is clear (this includes a load in progress or pending), and with
+ERR_ORIGIN when any translation entry of POSE lies outside [-8, 9), that is
+when its signed value is below -0x400000 or at least 0x480000. The checks are
+made in that order and only the first failing one is flagged. A refused frame
+changes nothing else. An accepted frame latches the shadow registers, clears
+the performance counters, sets FRAME_BUSY and starts ray generation. The
+frame ends when every tile has been written and every write response has
+returned, which clears FRAME_BUSY and sets FRAME_DONE.
+
+A write of 1 to CTRL.SCENE_LOAD requests a scene load. It is refused with
+ERR_LOAD_BUSY while FRAME_BUSY is set. Otherwise the request is held as
+LOAD_PENDING until the engine is idle and then starts. The engine is idle
+when no frame is busy, no load is running, every ray table slot is free,
+every marcher thread has retired and the tag manager holds no outstanding
+or buffered sample. STATUS.ENGINE_IDLE shows this condition. A load request
+while a load is running or pending is ignored. When a write sets both bits,
+the frame start is evaluated first.
+
+A load clears SCENE_VALID when it starts, latches SCENE_BASE and reads the
+whole scene image in 16-beat bursts in address order: the coarse grid, the
+fine grid and the feature tables. Every beat is written into all four marcher
+occupancy copies or into the feature store in the cycle it is taken. When a
+response other than OKAY arrives, the loader stops issuing bursts, drains the
+bursts already issued and ends the load with SCENE_VALID clear and
+ERR_AXI_READ set. A clean load sets SCENE_VALID. Both set SCENE_DONE.
+
+
+Scene image
+-----------
+
+The scene image starts at the 4 KiB aligned SCENE_BASE. The scene box is the
+unit cube of box coordinates. The coarse grid divides it into 16^3 cells and
+each coarse cell into 4^3 fine cells, 64^3 in all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - size
+     - content
+   * - 0x00000
+     - 512 B
+     - coarse grid, one bit per coarse cell
+   * - 0x01000
+     - 32 KiB
+     - fine grid, one 64-bit word per coarse cell
+   * - 0x10000
+     - 1 MiB
+     - feature tables
+
+Coarse cell (cx, cy, cz) has the linear index ``c = cx + 16 cy + 256 cz`` and
+occupies bit ``c mod 8`` of byte ``c / 8`` of the coarse grid. Its fine word
+is the little-endian 64-bit word at byte ``8 c`` of the fine grid, and fine
+cell (fx, fy, fz) within it, each 0 to 3, is bit ``fx + 4 fy + 16 fz``.
+
+The feature tables hold 16 levels of eight parity banks of 2,048 entries.
+Entry i of bank b of level l is the 32-bit little-endian word at byte
+``32 (2048 l + i) + 4 b`` of the tables. Its bits 15:0 are feature 0 and its
+bits 31:16 feature 1, both FP16. One 256-bit beat therefore carries the eight
+banks of one index, bank b in bits ``32b+31:32b``.
+
+
+Output surfaces
+---------------
+
+The image is ``16 W`` by ``16 H`` pixels, W and H being the fields of
+IMG_TILES. Tile (tx, ty) holds pixels ``16 tx + x`` and ``16 ty + y`` for x
+and y from 0 to 15 and has the raster number ``n = W ty + tx``. Both surfaces
+are tile-major in raster order and start at 4 KiB aligned bases.
+
+The color surface holds 2,048 bytes per tile at ``RGBA_BASE + 2048 n``. Pixel
+(x, y) of the tile takes the eight bytes at ``8 (16 y + x)`` within the
+block, as four little-endian FP16 values R, G, B and A in that order. The
+depth surface holds 512 bytes per tile at ``DEPTH_BASE + 512 n`` and pixel (x,
+y) takes the little-endian 16-bit value at ``2 (16 y + x)``.
+
+Each tile is written as one 64-beat burst of color and one 16-beat burst of
+depth. Tiles are written in the order they complete, which need not be the
+raster order.
+
+
+AXI manager
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - client
+     - ID
+     - traffic
+   * - descriptor reader
+     - 0
+     - reserved, issues no transfer in this build
+   * - scene loader
+     - 1
+     - 16-beat reads, 512-byte aligned
+   * - tile writeback
+     - 2
+     - 64-beat color and 16-beat depth writes, aligned to their size
+
+At most 16 read bursts and 8 write bursts are outstanding. A read burst is
+outstanding from its AR handshake to its last R beat, a write burst from its
+AW handshake to its B handshake. No burst crosses a 4 KiB boundary. A read is
+issued only when the block has room for all its beats, so ``m_axi_rready_o``
+is high whenever a read is outstanding. The W beats of a burst follow the AW
+order and are never sent before their AW handshake. ``m_axi_bready_o`` is
+high whenever a write is outstanding. Responses with an ID the block did not
+issue do not occur and are not checked.
+
+
+MLP streams
+-----------
+
+The request stream is a valid/ready stream. Once ``mlp_req_valid_o`` is high,
+it stays high with its tag and features unchanged until
+``mlp_req_ready_i`` is high. At most 256 requests are outstanding, counted
+from the request handshake to the response with the same tag, and the block
+issues one request a cycle while fewer are outstanding. A tag is unique among
+the outstanding requests.
+
+The response stream has no ready. Every cycle with ``mlp_rsp_valid_i`` high
+delivers one response, which the block always takes. A response whose tag is
+not outstanding is dropped and sets ERR_MLP_TAG, except in the quiet window
+after reset, where it is dropped silently. Responses may come in any order
+and at any latency.
+
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+   * - position in the box
+     - unsigned Q0.24 per axis, clamped to [0, 1 - 2^-24]
+   * - ray parameter t, spacing dt, sample delta
+     - unsigned Q5.19
+   * - camera origin (POSE translation)
+     - signed Q5.19
+   * - rotation (POSE 3x3 part)
+     - signed Q2.22
+   * - unit direction
+     - signed Q1.22
+   * - reciprocal direction
+     - signed 30-bit, value ``v * 2^-16``
+   * - transmittance, color, alpha
+     - unsigned Q1.23, 1.0 is 0x800000
+   * - accumulated depth
+     - unsigned Q5.19
+   * - features, sigma, RGB
+     - IEEE binary16
+
+The pseudo-code below works on unbounded integers. ``>>`` is an arithmetic
+shift that rounds toward minus infinity, ``shift(x, s)`` is ``x << s`` for s
+at least 0 and ``x >> -s`` otherwise, ``bitlen(x)`` is the position of the
+highest set bit plus one, and ``clamp(x, lo, hi)`` limits x to [lo, hi].
+``sat_s24(x)`` is ``clamp(x, -2^23, 2^23 - 1)``.
+
+FP16 arithmetic
+~~~~~~~~~~~~~~~
+
+Every FP16 operation of the block rounds to nearest even and flushes
+subnormals. An input whose exponent field is zero is taken as zero of its
+sign. The exact result is rounded to 11 significant bits as if the exponent
+range were unbounded. A rounded magnitude below 2^-14 becomes zero of the
+exact result's sign, and a rounded magnitude of 2^16 or more becomes infinity.
+Every NaN result is 0x7E00.
+
+A multiply gives NaN when an input is NaN or when infinity meets zero,
+infinity when an input is infinite, and zero with the XOR of the signs when
+an input is zero. An add gives NaN when an input is NaN or when infinities of
+opposite signs meet, and infinity when an input is infinite. The sum of two
+zeros is -0 only when both are -0. An exact sum of zero from nonzero inputs
+is +0.
+
+The conversion ``fp16(x, F)`` of an unsigned fixed-point value ``x * 2^-F``
+is 0 for x = 0 and otherwise rounds x to 11 significant bits to nearest even
+and applies the same flush and overflow rules.
+
+Camera
+~~~~~~
+
+POSE holds a 3x4 matrix ``[R | T]`` mapping camera space to box
+coordinates. Register ``POSE[4 i + j]`` holds ``R[i][j]`` for j below 3 and
+``T[i]`` for j = 3. The camera looks along +z, with x to the right and y
+down the image. For pixel (X, Y) of the image, with CX, CY, INV_FX and INV_FY
+from the registers:
+
+.. code-block:: text
+
+   u  = 16 X + 8 - CX
+   v  = 16 Y + 8 - CY
+   xc = sat_s24((u * INV_FX) >> 12)            # Q3.20
+   yc = sat_s24((v * INV_FY) >> 12)
+   zc = 2^20
+   dw[i] = (R[i][0] xc + R[i][1] yc + R[i][2] zc) >> 22    for i = 0, 1, 2
+   n2 = dw[0]^2 + dw[1]^2 + dw[2]^2
+   (y, j) = rsqrt(n2)
+   d[i] = sat_s24(shift(dw[i] * y, 6 - j))     # unit direction, Q1.22
+
+A ray with n2 = 0 misses. The reciprocal square root uses the seed table
+RSQRT_SEED of the appendix and two Newton steps:
+
+.. code-block:: text
+
+   rsqrt(n2):
+     e   = bitlen(n2) - 1
+     j   = e >> 1
+     m   = shift(n2, 14 - 2 j)                 # in [2^14, 2^16)
+     y   = RSQRT_SEED[m >> 10]
+     repeat 2 times:
+       a = (y * y) >> 16
+       b = (m * a) >> 14
+       c = 3 * 2^16 - b
+       y = (y * c) >> 17
+     return (y, j)
+
+Each axis then gets its reciprocal. An axis with ``|d[i]| < 2^10`` is
+parallel and gets no reciprocal:
+
+.. code-block:: text
+
+   a   = |d[i]|
+   e   = bitlen(a) - 1
+   m   = shift(a, 15 - e)                      # in [2^15, 2^16)
+   y   = RECIP_SEED[(m >> 9) & 63]
+   repeat 2 times:
+     b = (m * y) >> 15
+     c = 2^17 - b
+     y = (y * c) >> 16
+   inv[i] = shift(y, 22 - e), negated when d[i] < 0
+
+Slab test
+~~~~~~~~~
+
+With ``o[i] = T[i]``, the near and far parameters of each axis are:
+
+.. code-block:: text
+
+   parallel axis:  lo[i] = -inf, hi[i] = +inf  if 0 <= o[i] < 2^19, else the ray misses
+   other axes:     ta = (0 - o[i]) * inv[i]
+                   tb = (2^19 - o[i]) * inv[i]
+                   lo[i] = -((-min(ta, tb)) >> 16)      # rounded up
+                   hi[i] = max(ta, tb) >> 16            # rounded down
+   t_near = max(0, lo[0], lo[1], lo[2])
+   t_far  = min(2^24 - 1, hi[0], hi[1], hi[2])
+
+The ray hits when it has not missed above and ``t_near <= t_far``. A ray that
+misses writes the constant background pixel.
+
+Marching
+~~~~~~~~
+
+A ray is sampled at ``t_k = t_near + k dt`` for k = 0, 1 and so on, while
+``t_k <= t_far``. A DT of zero is taken as 1. Every sample has
+``delta = dt`` and the position
+
+.. code-block:: text
+
+   pos[i] = clamp((o[i] << 5) + ((t * d[i]) >> 17), 0, 2^24 - 1)
+
+The samples are taken in segments. A segment of length L emits the next
+samples of the ray, at most L of them, with indices 0 to n - 1. The segment
+end reports n, the parameter of the next sample and whether the ray has
+ended, which is the case when that next parameter exceeds t_far. A segment
+with n = 0 also ends the ray. A ray that ends after one or more segments is
+finalized from its accumulators, even when no sample was composited.
+
+The length of a segment comes from SEG_TABLE entry ``2 band + since``. For a
+ray's first segment band and since are 0. For a later segment since is 1 and
+band is 0, 1, 2 or 3 as the ray's transmittance is at least 0x600000, at
+least 0x400000, at least 0x200000 or lower. An entry of 1 to 8 is the length
+and any other entry means 8.
+
+Encoding
+~~~~~~~~
+
+Each sample is encoded at 16 levels. Level l uses ``s = LEVEL[l].res``, with
+0 taken as 1, and dense indexing when DENSE is set and s is at most 23.
+
+.. code-block:: text
+
+   for each axis i:
+     xs      = pos[i] * s
+     cell[i] = xs >> 24
+     f[i]    = (xs >> 8) & 0xFFFF
+     w0[i]   = fp16(65536 - f[i], 16)
+     w1[i]   = fp16(f[i], 16)
+   for corner c = 0 .. 7, with b[i] = (c >> i) & 1:
+     x[i]   = cell[i] + b[i]
+     bank   = (x[0] & 1) + 2 (x[1] & 1) + 4 (x[2] & 1)
+     h[i]   = x[i] >> 1
+     dense:  H = (s + 2) >> 1
+             index = h[0] + H (h[1] + H h[2])
+     hashed: index = ((h[0] K0) XOR (h[1] K1) XOR (h[2] K2)) & 0x7FF
+     (f0, f1) = entry index of bank of level l
+     w      = mul(mul(wb[0], wb[1]), wb[2])        # wb[i] = w1[i] if b[i] else w0[i]
+     p0[c]  = mul(w, f0)
+     p1[c]  = mul(w, f1)
+   feature[2 l]     = add(add(add(p0[0], p0[1]), add(p0[2], p0[3])),
+                          add(add(p0[4], p0[5]), add(p0[6], p0[7])))
+   feature[2 l + 1] = the same over p1
+
+K0, K1 and K2 are bits 10:0 of HASH_K0, HASH_K1 and HASH_K2, and mul and
+add are the FP16 operations above. Because the bank is the parity of the
+corner, the eight corners of a cell always fall into eight different banks.
+
+Compositing
+~~~~~~~~~~~
+
+A ray starts with ``T = 0x800000`` and C and D zero. Each returned sample,
+with sigma, RGB, t and delta, is composited in index order, segment after
+segment:
+
+.. code-block:: text
+
+   opaque = sigma is +infinity
+   zero   = sigma is NaN, negative, -0, +0 or has a zero exponent field
+   if opaque:            a = 0
+   elif zero:            a = 2^23
+   else:
+     m  = 1024 + mantissa(sigma)
+     E  = exponent(sigma) - 25                  # sigma = m 2^E
+     q  = m * delta * 94548                     # log2(e) in Q1.16
+     x  = min(shift(q, E - 19), 2^22 - 1)       # sigma delta log2(e), Q6.16
+     k  = (x >> 10) & 63
+     r  = x & 0x3FF
+     g  = EXP2[k] - (((EXP2[k] - EXP2[k + 1]) * r) >> 10)
+     a  = g >> (x >> 16)                        # 2^-x, Q1.23
+   alpha = 2^23 - a
+   w     = (T * alpha) >> 23
+   T     = (T * a) >> 23
+   for each channel: col = 0 if NaN, else clamp(value, 0, 1)
+                     C[ch] = C[ch] + ((w * floor(col 2^23)) >> 23)
+   D     = D + ((w * t) >> 23)
+
+Finalize
+~~~~~~~~
+
+When a ray has ended, its pixel is:
+
+.. code-block:: text
+
+   for each channel:  bgq = min(BG[ch], 0x8000) << 8
+                      out[ch] = fp16(min(C[ch] + ((T * bgq) >> 23), 2^23), 23)
+   A     = fp16(2^23 - T, 23)
+   depth = min(0xFFFF, (D * DEPTH_SCALE) >> 19)
+
+A ray that misses gets the same pixel with T = 0x800000 and C and D zero,
+which is the background color with A = 0 and depth 0.
+
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - APB access to an unlisted offset or with ``paddr_i[1:0]`` not zero
+     - PSLVERR, no effect
+   * - APB write to a read-only register
+     - PSLVERR, no effect
+   * - frame start while busy, without a scene, or with the origin out of range
+     - refused, ERR_START_BUSY, ERR_NO_SCENE or ERR_ORIGIN
+   * - scene load while a frame is running
+     - refused, ERR_LOAD_BUSY
+   * - read response other than OKAY during a scene load
+     - load ends with SCENE_VALID clear, ERR_AXI_READ, SCENE_DONE
+   * - write response other than OKAY
+     - the frame runs to completion, ERR_AXI_WRITE, then FRAME_DONE
+   * - MLP response with a tag that is not outstanding
+     - dropped, ERR_MLP_TAG
+   * - MLP response in the quiet window after reset
+     - dropped silently
+   * - sigma infinite, NaN or negative
+     - opaque, zero density, zero density
+   * - RGB NaN or outside [0, 1]
+     - NaN as 0, otherwise clamped
+
+
+Concurrent events
+-----------------
+
+The following cases are settled as stated. Where the block's output could
+depend on the order, it does not: the image depends only on the registers
+and the scene image, never on MLP latency or return order or on AXI timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - APB write to a frame register while a frame starts
+     - APB completes one transfer at a time. Writes completed before the start
+       write are in the frame, later ones in the next frame.
+   * - MLP response for a slot's next index while the compositor hands that slot back
+     - the tag manager takes both in one update and queues the slot again
+       when, after the update, it is neither held, queued nor dead and its
+       next entry is valid
+   * - compositor pick-up of a slot whose hand-back write has not landed
+     - the ray table returns the latest accumulators, forwarding a write made
+       in the same cycle as the read or before
+   * - kill token and MLP response for one slot in one cycle
+     - both are counted, the response as squashed once the slot is dead;
+       early termination is not enabled in this build
+   * - count n arriving before, with or after the segment's samples
+     - the segment is accounted when n is known, the slot is not held and the
+       next index equals n, in whichever event makes that true; n = 0 is
+       accounted at once
+   * - termination on a segment's last sample
+     - the ray is finalized only after both the accounting and the marcher's
+       segment end; no further segment is requested
+   * - admission and free in one lane in one cycle
+     - both take effect; the freed slot can be granted from the next cycle
+   * - scene load requested mid-frame
+     - refused with ERR_LOAD_BUSY; after frame done and before the engine is
+       idle it is held as LOAD_PENDING
+   * - frame start and scene load in one write
+     - the frame start is evaluated first
+
+
+Appendix: constant tables
+-------------------------
+
+RSQRT_SEED[i] for i = 16 to 63 is ``floor(2^16 / sqrt((i + 0.5) / 16) + 0.5)``:
+
+.. code-block:: text
+
+   64535 62664 60947 59364 57898 56535 55265 54076 52961 51912 50923 49989
+   49104 48265 47467 46707 45983 45292 44630 43997 43390 42808 42248 41710
+   41192 40693 40211 39746 39297 38863 38443 38036 37642 37260 36889 36529
+   36179 35840 35509 35188 34875 34571 34274 33985 33703 33427 33159 32897
+
+RECIP_SEED[k] for k = 0 to 63 is ``floor(2^16 / (1 + (k + 0.5) / 64) + 0.5)``:
+
+.. code-block:: text
+
+   65028 64035 63072 62138 61231 60350 59494 58662 57852 57065 56299 55554
+   54828 54120 53431 52759 52103 51464 50840 50231 49637 49056 48489 47935
+   47393 46864 46346 45839 45344 44859 44384 43919 43464 43019 42582 42154
+   41734 41323 40920 40525 40137 39756 39383 39017 38657 38304 37958 37617
+   37283 36954 36631 36314 36003 35696 35395 35099 34808 34521 34239 33962
+   33689 33421 33157 32897
+
+EXP2[k] for k = 0 to 64 is ``floor(2^23 2^(-k/64) + 0.5)``:
+
+.. code-block:: text
+
+   8388608 8298246 8208857 8120432 8032959 7946428 7860829 7776152 7692387
+   7609525 7527555 7446469 7366255 7286906 7208412 7130763 7053950 6977965
+   6902799 6828442 6754886 6682122 6610143 6538938 6468501 6398822 6329894
+   6261709 6194258 6127533 6061528 5996233 5931642 5867746 5804539 5742012
+   5680159 5618973 5558445 5498570 5439339 5380747 5322786 5265449 5208729
+   5152621 5097117 5042211 4987896 4934167 4881016 4828438 4776426 4724974
+   4674077 4623728 4573921 4524651 4475911 4427697 4380002 4332820 4286147
+   4239977 4194304
