@@ -1,0 +1,101 @@
+`include "ftb_assert.svh"
+
+module ftb_job_perf
+  import ftb_pkg::*;
+#(
+    localparam int unsigned NumCounters = 9
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
+    input  logic                                          busy_i,
+    input  perf_event_t                                   event_i,
+    output logic        [NumCounters-1:0][APB_DATA_W-1:0] count_o
+);
+
+  typedef enum int unsigned {
+    PerfCycles     = 0,
+    PerfRays       = 1,
+    PerfEmitted    = 2,
+    PerfIssued     = 3,
+    PerfComposited = 4,
+    PerfSquashed   = 5,
+    PerfEncIssue   = 6,
+    PerfEncWindow  = 7,
+    PerfMlpStall   = 8
+  } perf_index_e;
+
+  // events and busy are registered together to keep them aligned
+  perf_event_t event_q;
+  logic busy_q;
+  logic enc_seen_q;
+  logic [APB_DATA_W-1:0] enc_elapsed_q;
+  logic [APB_DATA_W-1:0] enc_elapsed_d;
+  logic [NumCounters-1:0][APB_DATA_W-1:0] count_q;
+  logic [NumCounters-1:0][APB_DATA_W-1:0] increment;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_q <= '0;
+      busy_q  <= 1'b0;
+    end else begin
+      event_q <= event_i;
+      busy_q  <= busy_i;
+    end
+  end
+
+  always_comb begin
+    increment                 = '0;
+    increment[PerfCycles]     = APB_DATA_W'(1);
+    increment[PerfRays]       = APB_DATA_W'(event_q.rays);
+    increment[PerfEmitted]    = APB_DATA_W'(event_q.emitted);
+    increment[PerfIssued]     = APB_DATA_W'(event_q.mlp_issue);
+    increment[PerfComposited] = APB_DATA_W'(event_q.composited);
+    increment[PerfSquashed]   = APB_DATA_W'(event_q.squashed);
+    increment[PerfEncIssue]   = APB_DATA_W'(event_q.enc_issue);
+    increment[PerfMlpStall]   = APB_DATA_W'(event_q.mlp_stall);
+  end
+
+  // cycles since the first encoder issue, both ends included
+  always_comb begin
+    enc_elapsed_d = enc_elapsed_q;
+    if (enc_seen_q) begin
+      enc_elapsed_d = enc_elapsed_q + 1'b1;
+    end else if (event_q.enc_issue) begin
+      enc_elapsed_d = APB_DATA_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q       <= '0;
+      enc_seen_q    <= 1'b0;
+      enc_elapsed_q <= '0;
+    end else if (clear_i) begin
+      count_q       <= '0;
+      enc_seen_q    <= 1'b0;
+      enc_elapsed_q <= '0;
+    end else if (busy_q) begin
+      for (int i = 0; i < NumCounters; i++) begin
+        if (i != PerfEncWindow) begin
+          count_q[i] <= count_q[i] + increment[i];
+        end
+      end
+      enc_elapsed_q <= enc_elapsed_d;
+      if (event_q.enc_issue) begin
+        enc_seen_q             <= 1'b1;
+        count_q[PerfEncWindow] <= enc_elapsed_d;
+      end
+    end
+  end
+
+  assign count_o = count_q;
+
+  `FTB_ASSERT(rays_range, event_i.rays <= 3'(NUM_LANES))
+  `FTB_ASSERT(no_clear_while_busy, clear_i |-> !busy_i)
+  `FTB_ASSERT(
+      window_covers_issues,
+      count_q[PerfEncWindow] >= count_q[PerfEncIssue] || (count_q[PerfEncIssue] > 32'hFFFF_0000))
+  `FTB_ASSERT_KNOWN(event_known, event_i)
+
+endmodule
