@@ -1,0 +1,172 @@
+`include "ftb_assert.svh"
+
+module ftb_marcher
+  import ftb_pkg::*;
+#(
+    parameter int unsigned NumThreads = 6,
+    parameter int unsigned QueueDepth = 8
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_cfg_t                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       occ_wr_valid_i,
+    input  occ_wr_t                    occ_wr_i,
+    input  logic       [NUM_LANES-1:0] march_req_valid_i,
+    output logic       [NUM_LANES-1:0] march_req_ready_o,
+    input  march_req_t [NUM_LANES-1:0] march_req_i,
+    output logic       [NUM_LANES-1:0] seg_end_valid_o,
+    input  logic       [NUM_LANES-1:0] seg_end_ready_i,
+    output seg_end_t   [NUM_LANES-1:0] seg_end_o,
+    output logic                       sample_valid_o,
+    input  logic                       sample_ready_i,
+    output sample_t                    sample_o,
+    output logic                       idle_o,
+    output logic                       perf_emitted_o
+);
+
+  localparam int unsigned CoarseDepth = SCENE_COARSE_BEATS;
+  localparam int unsigned FineDepth = SCENE_FINE_BEATS;
+  localparam int unsigned CoarseAddrW = $clog2(CoarseDepth);
+
+  // sample spacing, a zero DT marches at 1
+  logic [FIX_W-1:0] dt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dt_q <= FIX_W'(1);
+    end else begin
+      dt_q <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
+    end
+  end
+
+  // lanes
+  logic [NUM_LANES-1:0] lane_busy;
+  logic [NUM_LANES-1:0] lane_valid;
+  logic [NUM_LANES-1:0] lane_pop;
+  sample_t [NUM_LANES-1:0] lane_sample;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    ftb_marcher_lane #(
+        .Lane      (lane),
+        .NumThreads(NumThreads),
+        .QueueDepth(QueueDepth)
+    ) u_lane (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .dt_i           (dt_q),
+        .req_valid_i    (march_req_valid_i[lane]),
+        .req_ready_o    (march_req_ready_o[lane]),
+        .req_i          (march_req_i[lane]),
+        .seg_end_valid_o(seg_end_valid_o[lane]),
+        .seg_end_ready_i(seg_end_ready_i[lane]),
+        .seg_end_o      (seg_end_o[lane]),
+        .sample_valid_o (lane_valid[lane]),
+        .sample_ready_i (lane_pop[lane]),
+        .sample_o       (lane_sample[lane]),
+        .busy_o         (lane_busy[lane])
+    );
+  end
+
+  // round robin onto the binner port
+  logic out_valid_q;
+  sample_t out_q;
+  logic out_load;
+  logic [LANE_W-1:0] rr_q;
+  logic [LANE_W-1:0] grant;
+
+  always_comb begin
+    logic [LANE_W-1:0] candidate;
+    grant = '0;
+    for (int offset = NUM_LANES - 1; offset >= 0; offset--) begin
+      candidate = rr_q + LANE_W'(offset);
+      if (lane_valid[candidate]) begin
+        grant = candidate;
+      end
+    end
+  end
+
+  assign out_load = (|lane_valid) && (!out_valid_q || sample_ready_i);
+
+  always_comb begin
+    lane_pop = '0;
+    lane_pop[grant] = out_load;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      rr_q <= '0;
+    end else begin
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+        rr_q <= grant + 1'b1;
+      end else if (sample_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_q <= lane_sample[grant];
+    end
+  end
+
+  assign sample_valid_o = out_valid_q;
+  assign sample_o = out_q;
+  assign perf_emitted_o = out_valid_q && sample_ready_i;
+  assign idle_o = !(|lane_busy) && !out_valid_q;
+
+  // occupancy copies, written by the scene load and read by skipping in a later build
+  logic coarse_write;
+  logic fine_write;
+
+  assign coarse_write = occ_wr_valid_i && !occ_wr_i.fine;
+  assign fine_write   = occ_wr_valid_i && occ_wr_i.fine;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_occ
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [AXI_DATA_W-1:0] coarse_rdata;
+    logic [AXI_DATA_W-1:0] fine_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // the read port follows the write request until skipping reads it
+    ftb_ram_sp #(
+        .Depth(CoarseDepth),
+        .Width(AXI_DATA_W)
+    ) u_coarse_ram (
+        .clk_i  (clk_i),
+        .req_i  (coarse_write),
+        .we_i   (coarse_write),
+        .addr_i (occ_wr_i.addr[CoarseAddrW-1:0]),
+        .wdata_i(occ_wr_i.data),
+        .rdata_o(coarse_rdata)
+    );
+
+    ftb_ram_sp #(
+        .Depth(FineDepth),
+        .Width(AXI_DATA_W)
+    ) u_fine_ram (
+        .clk_i  (clk_i),
+        .req_i  (fine_write),
+        .we_i   (fine_write),
+        .addr_i (occ_wr_i.addr),
+        .wdata_i(occ_wr_i.data),
+        .rdata_o(fine_rdata)
+    );
+  end
+
+  `FTB_ASSERT(occ_write_idle, occ_wr_valid_i |-> idle_o && (march_req_valid_i == '0))
+  `FTB_ASSERT(occ_coarse_range, coarse_write |-> (32'(occ_wr_i.addr) < CoarseDepth))
+  `FTB_ASSERT(out_from_lane, out_load |-> lane_valid[grant])
+  `FTB_ASSERT(out_one_pop, $countones(lane_pop) <= 1)
+  `FTB_ASSERT_HS(sample_stable, sample_valid_o, sample_ready_i, sample_o)
+  `FTB_ASSERT_KNOWN(sample_valid_known, sample_valid_o)
+  `FTB_ASSERT_KNOWN(idle_known, idle_o)
+  `FTB_ASSERT(sample_known, sample_valid_o |-> !$isunknown(sample_o))
+  `FTB_COVER(all_lanes_valid, &lane_valid)
+  `FTB_COVER(out_stalled, sample_valid_o && !sample_ready_i)
+
+endmodule

@@ -1,0 +1,132 @@
+`include "ftb_assert.svh"
+
+module ftb_marcher_pos
+  import ftb_pkg::*;
+#(
+    localparam int unsigned Latency = 4
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         in_valid_i,
+    input  logic [SLOT_W-1:0]            in_slot_i,
+    input  logic [ IDX_W-1:0]            in_idx_i,
+    input  logic [ FIX_W-1:0]            in_t_i,
+    input  logic [       2:0][FIX_W-1:0] in_org_i,
+    input  logic [       2:0][FIX_W-1:0] in_dir_i,
+    output logic                         out_valid_o,
+    output logic [SLOT_W-1:0]            out_slot_o,
+    output logic [ IDX_W-1:0]            out_idx_o,
+    output logic [ FIX_W-1:0]            out_t_o,
+    output logic [       2:0][FIX_W-1:0] out_pos_o
+);
+
+  // t times d is split at bit 12 of d into a signed high and an unsigned low part
+  localparam int unsigned SplitW = 12;
+  localparam int unsigned PartW = FIX_W + SplitW + 1;
+  localparam int unsigned ProdW = 2 * FIX_W;
+  localparam int unsigned ProdShift = 17;
+  localparam int unsigned OrgShift = 5;
+  localparam int unsigned SumW = 32;
+  localparam logic [SumW-1:0] PosMax = SumW'((1 << FIX_W) - 1);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [IDX_W-1:0]  idx;
+    logic [FIX_W-1:0]  t;
+  } stage_tag_t;
+
+  logic [Latency-1:0] valid_q;
+  stage_tag_t [Latency-1:0] tag_q;
+
+  // operand stage
+  logic [2:0][FIX_W-1:0] op_org_q;
+  logic [2:0][FIX_W-1:0] op_dir_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= '{slot: in_slot_i, idx: in_idx_i, t: in_t_i};
+    for (int unsigned s = 1; s < Latency; s++) begin
+      tag_q[s] <= tag_q[s-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_org_q <= in_org_i;
+    op_dir_q <= in_dir_i;
+  end
+
+  for (genvar axis = 0; axis < 3; axis++) begin : g_axis
+    logic signed [FIX_W:0] t_signed;
+    logic signed [SplitW-1:0] dir_high;
+    logic signed [SplitW:0] dir_low;
+    logic signed [PartW-1:0] part_high;
+    logic signed [PartW-1:0] part_low;
+    logic signed [PartW-1:0] part_high_q;
+    logic signed [PartW-1:0] part_low_q;
+    logic signed [FIX_W-1:0] part_org_q;
+    logic signed [ProdW-1:0] prod;
+    logic signed [ProdW-1:0] prod_q;
+    logic signed [FIX_W-1:0] prod_org_q;
+    logic signed [SumW-1:0] org_scaled;
+    logic signed [SumW-1:0] prod_scaled;
+    logic signed [SumW-1:0] sum;
+    logic signed [SumW-1:0] sum_q;
+
+    // partial products
+    assign t_signed  = $signed({1'b0, tag_q[0].t});
+    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:SplitW]);
+    assign dir_low   = $signed({1'b0, op_dir_q[axis][SplitW-1:0]});
+    assign part_high = t_signed * dir_high;
+    assign part_low  = t_signed * dir_low;
+
+    always_ff @(posedge clk_i) begin
+      part_org_q  <= $signed(op_org_q[axis]);
+      part_high_q <= part_high;
+      part_low_q  <= part_low;
+    end
+
+    // full product
+    assign prod = (ProdW'(part_high_q) <<< SplitW) + ProdW'(part_low_q);
+
+    always_ff @(posedge clk_i) begin
+      prod_org_q <= part_org_q;
+      prod_q     <= prod;
+    end
+
+    // origin add
+    assign org_scaled = SumW'(prod_org_q) <<< OrgShift;
+    assign prod_scaled = SumW'(prod_q >>> ProdShift);
+    assign sum = org_scaled + prod_scaled;
+
+    always_ff @(posedge clk_i) begin
+      sum_q <= sum;
+    end
+
+    // clamp into the box
+    always_comb begin
+      if (sum_q < 0) begin
+        out_pos_o[axis] = '0;
+      end else if (sum_q > $signed(PosMax)) begin
+        out_pos_o[axis] = PosMax[FIX_W-1:0];
+      end else begin
+        out_pos_o[axis] = sum_q[FIX_W-1:0];
+      end
+    end
+  end
+
+  assign out_valid_o = valid_q[Latency-1];
+  assign out_slot_o  = tag_q[Latency-1].slot;
+  assign out_idx_o   = tag_q[Latency-1].idx;
+  assign out_t_o     = tag_q[Latency-1].t;
+
+  `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
+  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_slot_o, out_idx_o, out_t_o, out_pos_o}))
+
+endmodule
