@@ -1,0 +1,629 @@
+module tb_marcher;
+
+  import ftb_pkg::*;
+  import marcher_ref_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 5000;
+  localparam longint CycleLimit = 3_000_000;
+  localparam int unsigned RateWarmup = 400;
+  localparam int unsigned RateWindow = 4000;
+  localparam int unsigned RandomPhases = 60;
+
+  logic clk;
+  logic rst_n;
+  frame_cfg_t cfg;
+  logic occ_wr_valid;
+  occ_wr_t occ_wr;
+  logic [NUM_LANES-1:0] req_valid;
+  logic [NUM_LANES-1:0] req_ready;
+  march_req_t [NUM_LANES-1:0] req;
+  logic [NUM_LANES-1:0] end_valid;
+  logic [NUM_LANES-1:0] end_ready;
+  seg_end_t [NUM_LANES-1:0] seg_end;
+  logic sample_valid;
+  logic sample_ready;
+  sample_t sample;
+  logic idle;
+  logic perf_emitted;
+
+  ftb_marcher dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .occ_wr_valid_i   (occ_wr_valid),
+      .occ_wr_i         (occ_wr),
+      .march_req_valid_i(req_valid),
+      .march_req_ready_o(req_ready),
+      .march_req_i      (req),
+      .seg_end_valid_o  (end_valid),
+      .seg_end_ready_i  (end_ready),
+      .seg_end_o        (seg_end),
+      .sample_valid_o   (sample_valid),
+      .sample_ready_i   (sample_ready),
+      .sample_o         (sample),
+      .idle_o           (idle),
+      .perf_emitted_o   (perf_emitted)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // expected traffic per slot
+  sample_t exp_samples[NUM_SLOTS][$];
+  seg_end_t exp_end[NUM_SLOTS];
+  bit exp_end_valid[NUM_SLOTS];
+
+  // ray table model
+  bit ray_active[NUM_SLOTS];
+  bit ray_waiting[NUM_SLOTS];
+  geom_t ray_geom[NUM_SLOTS];
+  logic [FIX_W-1:0] ray_next_t[NUM_SLOTS];
+  march_req_t held_req[NUM_LANES];
+
+  // phase settings
+  bit traffic_on;
+  logic [NUM_LANES-1:0] lane_on;
+  bit long_rays;
+  bit full_len;
+  int unsigned slots_per_lane;
+  int unsigned rays_left[NUM_LANES];
+  int unsigned req_percent;
+  int unsigned sample_ready_percent;
+  int unsigned end_ready_percent;
+
+  // counters
+  longint cycle;
+  longint last_progress;
+  longint outstanding;
+  longint errors;
+  longint samples_checked;
+  longint ends_checked;
+  longint rays_started;
+  longint rate_count;
+  longint rate_lane_count[NUM_LANES];
+  bit rate_on;
+  longint ends_empty;
+  longint ends_ended;
+  longint ends_full;
+  longint ends_clamped;
+  longint pos_low;
+  longint pos_high;
+  longint stalls_seen;
+
+  function automatic logic [FIX_W-1:0] rand_fix();
+    return FIX_W'($urandom());
+  endfunction
+
+  function automatic longint eff_dt();
+    return (cfg.dt == '0) ? 1 : longint'(cfg.dt);
+  endfunction
+
+  function automatic logic [FIX_W-1:0] rand_dir();
+    int unsigned pick;
+    pick = $urandom_range(0, 15);
+    case (pick)
+      0: return 24'h800000;
+      1: return 24'h7FFFFF;
+      2: return '0;
+      3: return rand_fix();
+      default: return FIX_W'($urandom_range(0, 1 << 23) - (1 << 22));
+    endcase
+  endfunction
+
+  // random geometry in the box with the t range edge cases
+  function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    longint dt;
+    longint count;
+    longint span;
+    longint near;
+    longint far;
+    int unsigned mode;
+    dt = eff_dt();
+    for (int axis = 0; axis < 3; axis++) begin
+      geom.org[axis] = ($urandom_range(0, 7) == 0) ? rand_fix() :
+          FIX_W'($urandom_range(0, (1 << 19) - 1));
+      geom.dir[axis] = rand_dir();
+      geom.inv[axis] = INV_W'($urandom());
+    end
+    geom.parallel = 3'($urandom());
+    count = long_rays ? $urandom_range(64, 200) : $urandom_range(1, 30);
+    span = count * dt;
+    near = $urandom_range(0, 32'(TLimit));
+    if (near + span > TLimit) begin
+      near = (TLimit > span) ? TLimit - span : 0;
+    end
+    mode = long_rays ? 9 : $urandom_range(0, 9);
+    case (mode)
+      0: far = near;
+      1: far = near + count * dt - 1;
+      2: far = near + (count - 1) * dt;
+      3: begin
+        near = TLimit - $urandom_range(0, 3) * (dt > 4096 ? 4096 : dt);
+        if (near < 0) near = 0;
+        far = ($urandom_range(0, 1) == 0) ? TLimit : near + $urandom_range(0, 8);
+      end
+      4: begin
+        far  = near;
+        near = near + $urandom_range(1, 4);
+      end
+      default: far = near + $urandom_range(0, 32'(span));
+    endcase
+    if (far > TLimit) far = TLimit;
+    if (near > TLimit) near = TLimit;
+    geom.t_far = FIX_W'(far);
+    t_near = FIX_W'(near);
+  endfunction
+
+  task automatic error_msg(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  task automatic clear_state();
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      exp_samples[slot].delete();
+      exp_end_valid[slot] = 1'b0;
+      ray_active[slot] = 1'b0;
+      ray_waiting[slot] = 1'b0;
+    end
+    outstanding = 0;
+  endtask
+
+  task automatic check_sample(sample_t got);
+    sample_t want;
+    samples_checked++;
+    if (exp_samples[got.slot].size() == 0) begin
+      error_msg($sformatf("unexpected sample slot %0d idx %0d t %0h", got.slot, got.idx, got.t));
+      return;
+    end
+    want = exp_samples[got.slot].pop_front();
+    outstanding--;
+    if (got !== want) begin
+      error_msg($sformatf(
+                "sample slot %0d: got idx %0d t %0h delta %0h pos %0h %0h %0h, want idx %0d t %0h delta %0h pos %0h %0h %0h",
+                got.slot,
+                got.idx,
+                got.t,
+                got.delta,
+                got.pos[0],
+                got.pos[1],
+                got.pos[2],
+                want.idx,
+                want.t,
+                want.delta,
+                want.pos[0],
+                want.pos[1],
+                want.pos[2]
+                ));
+    end
+    for (int axis = 0; axis < 3; axis++) begin
+      if (want.pos[axis] == '0) pos_low++;
+      if (want.pos[axis] == '1) pos_high++;
+    end
+  endtask
+
+  task automatic check_end(int lane, seg_end_t got);
+    seg_end_t want;
+    ends_checked++;
+    if (32'(got.slot[LANE_W-1:0]) != lane) begin
+      error_msg($sformatf("segment end of slot %0d on lane %0d", got.slot, lane));
+    end
+    if (!exp_end_valid[got.slot]) begin
+      error_msg($sformatf("unexpected segment end slot %0d", got.slot));
+      return;
+    end
+    want = exp_end[got.slot];
+    exp_end_valid[got.slot] = 1'b0;
+    outstanding--;
+    if (got !== want) begin
+      error_msg($sformatf(
+                "segment end slot %0d: got n %0d next %0h ended %0b, want n %0d next %0h ended %0b",
+                got.slot,
+                got.count,
+                got.next_t,
+                got.ended,
+                want.count,
+                want.next_t,
+                want.ended
+                ));
+    end
+    if (want.count == '0) ends_empty++;
+    if (want.ended) ends_ended++;
+    if (want.count == CNT_W'(SEG_MAX)) ends_full++;
+    if (want.next_t == '1) ends_clamped++;
+    ray_waiting[got.slot] = 1'b0;
+    ray_next_t[got.slot]  = want.next_t;
+    if (want.ended) begin
+      ray_active[got.slot] = 1'b0;
+    end
+  endtask
+
+  task automatic accept_req(march_req_t taken);
+    ref_segment seg;
+    int slot;
+    slot = int'(taken.slot);
+    if (exp_end_valid[slot]) begin
+      error_msg($sformatf("second segment of slot %0d accepted", slot));
+    end
+    seg = ref_march(taken.slot, ray_geom[slot], taken.t_start, int'(taken.len), cfg.dt);
+    foreach (seg.samples[i]) begin
+      exp_samples[slot].push_back(seg.samples[i]);
+    end
+    exp_end[slot] = seg.seg_end;
+    exp_end_valid[slot] = 1'b1;
+    outstanding += seg.samples.size() + 1;
+  endtask
+
+  // pick a slot of the lane and build its next request
+  function automatic bit build_req(int lane, output march_req_t built);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      int slot;
+      slot = 4 * $urandom_range(0, slots_per_lane - 1) + lane;
+      built.slot = SLOT_W'(slot);
+      built.len = full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
+      if (ray_active[slot] && !ray_waiting[slot]) begin
+        built.first = 1'b0;
+        built.t_start = ray_next_t[slot];
+        built.geom = {
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom(),
+          $urandom()
+        };
+        ray_waiting[slot] = 1'b1;
+        return 1'b1;
+      end
+      if (!ray_active[slot] && (rays_left[lane] != 0)) begin
+        gen_ray(built.geom, built.t_start);
+        built.first = 1'b1;
+        ray_geom[slot] = built.geom;
+        ray_active[slot] = 1'b1;
+        ray_waiting[slot] = 1'b1;
+        rays_left[lane]--;
+        rays_started++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // monitor and ray table, sampling before the edge and driving with nonblocking writes
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > CycleLimit) begin
+      $fatal(1, "cycle limit reached");
+    end
+    if (!rst_n) begin
+      clear_state();
+      req_valid <= '0;
+      sample_ready <= 1'b0;
+      end_ready <= '0;
+      last_progress = cycle;
+    end else begin
+      if (idle !== (outstanding == 0)) begin
+        error_msg($sformatf("idle %b with %0d items outstanding", idle, outstanding));
+      end
+      if (perf_emitted !== (sample_valid && sample_ready)) begin
+        error_msg("perf_emitted does not follow the sample handshake");
+      end
+      if (sample_valid && !sample_ready) stalls_seen++;
+      if (rate_on && perf_emitted) begin
+        rate_count++;
+        rate_lane_count[sample.slot[LANE_W-1:0]]++;
+      end
+
+      if (sample_valid && sample_ready) begin
+        check_sample(sample);
+        last_progress = cycle;
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (end_valid[lane] && end_ready[lane]) begin
+          check_end(lane, seg_end[lane]);
+          last_progress = cycle;
+        end
+      end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (req_valid[lane] && req_ready[lane]) begin
+          accept_req(held_req[lane]);
+          last_progress = cycle;
+        end
+      end
+
+      if ((outstanding != 0) && (cycle - last_progress > WatchdogCycles)) begin
+        $fatal(1, "watchdog: no progress for %0d cycles, %0d items outstanding", WatchdogCycles,
+               outstanding);
+      end
+
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (req_valid[lane] && !req_ready[lane]) begin
+          continue;
+        end
+        if (traffic_on && lane_on[lane] && ($urandom_range(0, 99) < req_percent)) begin
+          march_req_t built;
+          if (build_req(lane, built)) begin
+            held_req[lane] = built;
+            req[lane] <= built;
+            req_valid[lane] <= 1'b1;
+            continue;
+          end
+        end
+        req_valid[lane] <= 1'b0;
+      end
+      sample_ready <= $urandom_range(0, 99) < sample_ready_percent;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        end_ready[lane] <= $urandom_range(0, 99) < end_ready_percent;
+      end
+    end
+  end
+
+  function automatic bit rays_done();
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (rays_left[lane] != 0) return 1'b0;
+    end
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (ray_active[slot]) return 1'b0;
+    end
+    return outstanding == 0;
+  endfunction
+
+  task automatic set_dt(logic [FIX_W-1:0] dt);
+    @(negedge clk);
+    cfg.dt = dt;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic start_phase(int unsigned rays, int unsigned slots, int unsigned req_p,
+                             int unsigned sample_p, int unsigned end_p);
+    @(negedge clk);
+    slots_per_lane = slots;
+    req_percent = req_p;
+    sample_ready_percent = sample_p;
+    end_ready_percent = end_p;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      rays_left[lane] = rays;
+    end
+    traffic_on = 1'b1;
+  endtask
+
+  task automatic finish_phase(string name);
+    while (!rays_done()) begin
+      @(negedge clk);
+    end
+    traffic_on = 1'b0;
+    repeat (4) @(negedge clk);
+    if (!idle) begin
+      error_msg($sformatf("%s: not idle after the drain", name));
+    end
+    $display("phase %s done at cycle %0d: %0d samples, %0d segment ends checked", name, cycle,
+             samples_checked, ends_checked);
+  endtask
+
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    traffic_on = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic logic [FIX_W-1:0] pick_dt();
+    case ($urandom_range(
+        0, 7
+    ))
+      0: return '0;
+      1: return FIX_W'(1);
+      2: return '1;
+      3: return 24'h800000;
+      4: return FIX_W'($urandom_range(1, 16));
+      5: return rand_fix();
+      default: return FIX_W'($urandom_range(1, 1 << 16));
+    endcase
+  endfunction
+
+  task automatic random_phase(int unsigned number);
+    int unsigned slots;
+    set_dt(pick_dt());
+    long_rays = 1'b0;
+    full_len = $urandom_range(0, 3) == 0;
+    slots = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 256);
+    start_phase($urandom_range(20, 60), slots, $urandom_range(5, 100), $urandom_range(10, 100),
+                $urandom_range(5, 100));
+    finish_phase($sformatf("random %0d dt %0h", number, cfg.dt));
+  endtask
+
+  // occupancy beats into every copy, only while idle
+  task automatic occupancy_load();
+    logic [AXI_DATA_W-1:0] coarse[SCENE_COARSE_BEATS];
+    logic [AXI_DATA_W-1:0] fine  [int];
+    for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
+      coarse[beat] = {8{$urandom()}};
+      @(negedge clk);
+      occ_wr_valid = 1'b1;
+      occ_wr.fine  = 1'b0;
+      occ_wr.addr  = OCC_ADDR_W'(beat);
+      occ_wr.data  = coarse[beat];
+    end
+    for (int beat = 0; beat < 64; beat++) begin
+      int addr;
+      addr = $urandom_range(0, SCENE_FINE_BEATS - 1);
+      fine[addr] = {8{$urandom()}};
+      @(negedge clk);
+      occ_wr_valid = 1'b1;
+      occ_wr.fine  = 1'b1;
+      occ_wr.addr  = OCC_ADDR_W'(addr);
+      occ_wr.data  = fine[addr];
+    end
+    @(negedge clk);
+    occ_wr_valid = 1'b0;
+    @(negedge clk);
+`ifndef FTB_ASAP7_MACROS
+    for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
+      if ((dut.g_occ[0].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
+          || (dut.g_occ[1].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
+          || (dut.g_occ[2].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
+          || (dut.g_occ[3].u_coarse_ram.g_array.mem[beat] !== coarse[beat])) begin
+        error_msg($sformatf("coarse occupancy word %0d not written into every copy", beat));
+      end
+    end
+    foreach (fine[addr]) begin
+      if ((dut.g_occ[0].u_fine_ram.g_array.mem[addr] !== fine[addr])
+          || (dut.g_occ[1].u_fine_ram.g_array.mem[addr] !== fine[addr])
+          || (dut.g_occ[2].u_fine_ram.g_array.mem[addr] !== fine[addr])
+          || (dut.g_occ[3].u_fine_ram.g_array.mem[addr] !== fine[addr])) begin
+        error_msg($sformatf("fine occupancy word %0d not written into every copy", addr));
+      end
+    end
+`endif
+    $display("occupancy load checked at cycle %0d", cycle);
+  endtask
+
+  task automatic corner_check(string name, longint value);
+    if (value == 0) begin
+      error_msg($sformatf("case never reached: %s", name));
+    end
+  endtask
+
+  initial begin
+    cycle = 0;
+    errors = 0;
+    samples_checked = 0;
+    ends_checked = 0;
+    rays_started = 0;
+    rate_on = 1'b0;
+    rate_count = 0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      rate_lane_count[lane] = 0;
+    end
+    ends_empty = 0;
+    ends_ended = 0;
+    ends_full = 0;
+    ends_clamped = 0;
+    pos_low = 0;
+    pos_high = 0;
+    stalls_seen = 0;
+    traffic_on = 1'b0;
+    lane_on = '1;
+    long_rays = 1'b0;
+    full_len = 1'b0;
+    cfg = '0;
+    occ_wr_valid = 1'b0;
+    occ_wr = '0;
+    req_valid = '0;
+    req = '0;
+    sample_ready = 1'b0;
+    end_ready = '0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // fixed corner phases
+    set_dt('0);
+    start_phase(40, 8, 100, 100, 100);
+    finish_phase("dt zero");
+    set_dt('1);
+    start_phase(40, 64, 70, 50, 50);
+    finish_phase("dt max");
+    set_dt(FIX_W'(1));
+    start_phase(30, 1, 100, 30, 30);
+    finish_phase("one slot per lane");
+
+    occupancy_load();
+
+    for (int phase = 0; phase < RandomPhases; phase++) begin
+      random_phase(phase);
+    end
+
+    // full rate with every lane busy
+    set_dt(FIX_W'($urandom_range(1, 4096)));
+    long_rays = 1'b1;
+    full_len  = 1'b1;
+    start_phase(1000, 64, 100, 100, 100);
+    repeat (RateWarmup) @(negedge clk);
+    rate_on = 1'b1;
+    repeat (RateWindow) @(negedge clk);
+    rate_on = 1'b0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      rays_left[lane] = 0;
+    end
+    if (rate_count != RateWindow) begin
+      error_msg($sformatf("rate: %0d samples in %0d cycles", rate_count, RateWindow));
+    end else begin
+      $display("rate: %0d samples in %0d cycles", rate_count, RateWindow);
+    end
+    // every lane stays busy, so the round robin shares the port evenly
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if ((rate_lane_count[lane] < RateWindow / NUM_LANES - 4)
+          || (rate_lane_count[lane] > RateWindow / NUM_LANES + 4)) begin
+        error_msg($sformatf(
+                  "rate: lane %0d got %0d of %0d samples", lane, rate_lane_count[lane], rate_count
+                  ));
+      end
+    end
+    finish_phase("rate");
+
+    // one lane alone steps every cycle
+    begin
+      int unsigned lane;
+      lane = $urandom_range(0, NUM_LANES - 1);
+      lane_on = '0;
+      lane_on[lane] = 1'b1;
+      start_phase(1000, 64, 100, 100, 100);
+      rays_left = '{default: 0};
+      rays_left[lane] = 1000;
+      repeat (RateWarmup) @(negedge clk);
+      rate_count = 0;
+      rate_on = 1'b1;
+      repeat (RateWindow) @(negedge clk);
+      rate_on = 1'b0;
+      rays_left[lane] = 0;
+      if (rate_count != RateWindow) begin
+        error_msg($sformatf(
+                  "lane %0d alone: %0d samples in %0d cycles", lane, rate_count, RateWindow));
+      end else begin
+        $display("lane %0d alone: %0d samples in %0d cycles", lane, rate_count, RateWindow);
+      end
+      finish_phase("one lane");
+      lane_on = '1;
+    end
+    long_rays = 1'b0;
+    full_len  = 1'b0;
+
+    // reset in the middle of traffic
+    for (int round = 0; round < 3; round++) begin
+      set_dt(pick_dt());
+      start_phase(1000, 128, 80, 60, 60);
+      repeat ($urandom_range(50, 1500)) @(negedge clk);
+      pulse_reset();
+      $display("reset at cycle %0d", cycle);
+      random_phase(100 + round);
+    end
+
+    occupancy_load();
+    random_phase(200);
+
+    corner_check("segment with no sample", ends_empty);
+    corner_check("full segment", ends_full);
+    corner_check("next t clamped", ends_clamped);
+    corner_check("position clamped low", pos_low);
+    corner_check("position clamped high", pos_high);
+    corner_check("sample port stalled", stalls_seen);
+    $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
+             rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
+    if (errors == 0) begin
+      $display("marcher: 1 passed, 0 failed");
+    end else begin
+      $display("marcher: 0 passed, 1 failed (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+endmodule
