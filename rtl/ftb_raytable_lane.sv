@@ -1,0 +1,417 @@
+`include "ftb_assert.svh"
+
+module ftb_raytable_lane
+  import ftb_pkg::*;
+#(
+    parameter int unsigned LaneSlots = NUM_SLOTS / NUM_LANES,
+    parameter int unsigned Lane = 0,
+    parameter int unsigned NumLanes = NUM_LANES,
+    localparam int unsigned IndexW = $clog2(LaneSlots),
+    localparam int unsigned UsedW = $clog2(LaneSlots + 1)
+) (
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic [SEG_TABLE_ENTRIES-1:0][       3:0] seg_table_i,
+    input logic [                  3:0][FP16_W-1:0] bg_rgba_i,
+
+    // admission
+    input  logic              admit_i,
+    input  ray_t              ray_i,
+    output logic              hit_ok_o,
+    output logic              miss_ok_o,
+    output logic [IndexW-1:0] alloc_index_o,
+
+    // march requests and segment ends
+    output logic       march_req_valid_o,
+    input  logic       march_req_ready_i,
+    output march_req_t march_req_o,
+    input  logic       seg_end_valid_i,
+    output logic       seg_end_ready_o,
+    input  seg_end_t   seg_end_i,
+
+    // segment count towards the arbiter
+    output logic              count_valid_o,
+    input  logic              count_ready_i,
+    output logic [IndexW-1:0] count_index_o,
+    output logic [ CNT_W-1:0] count_o,
+    output logic              count_stop_o,
+
+    // accounted segment
+    input  logic              done_valid_i,
+    input  logic [IndexW-1:0] done_index_i,
+    output logic              done_stop_o,
+
+    // slot return
+    input logic              free_valid_i,
+    input logic [IndexW-1:0] free_index_i,
+
+    // accumulator bank
+    input  logic              rd_valid_i,
+    input  logic [IndexW-1:0] rd_index_i,
+    output acc_t              rd_acc_o,
+    output logic [ CTX_W-1:0] rd_ctx_o,
+    output logic [ PIX_W-1:0] rd_pix_o,
+    input  logic              wr_valid_i,
+    input  logic [IndexW-1:0] wr_index_i,
+    input  acc_t              wr_acc_i,
+
+    // constant pixels of missing rays
+    output logic   const_px_valid_o,
+    input  logic   const_px_ready_i,
+    output pixel_t const_px_o,
+
+    output logic             idle_o,
+    output logic [UsedW-1:0] allocated_o
+);
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned SegFifoDepth = 2;
+  localparam int unsigned ConstFifoDepth = 2;
+  localparam int unsigned MetaW = CTX_W + PIX_W;
+  localparam int unsigned LaneW = $clog2(NumLanes);
+  localparam int unsigned CountEntryW = IndexW + CNT_W + 1;
+
+  localparam logic [FIX_W-1:0] Band0Floor = 24'h60_0000;
+  localparam logic [FIX_W-1:0] Band1Floor = 24'h40_0000;
+  localparam logic [FIX_W-1:0] Band2Floor = 24'h20_0000;
+
+  function automatic logic [CNT_W-1:0] seg_length(input logic [3:0] entry);
+    if (entry >= 4'd1 && entry <= 4'(SEG_MAX)) begin
+      return CNT_W'(entry);
+    end
+    return CNT_W'(SEG_MAX);
+  endfunction
+
+  function automatic logic [1:0] trans_band(input logic [FIX_W-1:0] trans);
+    if (trans >= Band0Floor) begin
+      return 2'd0;
+    end else if (trans >= Band1Floor) begin
+      return 2'd1;
+    end else if (trans >= Band2Floor) begin
+      return 2'd2;
+    end
+    return 2'd3;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] global_slot(input logic [IndexW-1:0] index);
+    return SLOT_W'({index, LaneW'(Lane)});
+  endfunction
+
+  // free list
+  logic [UsedW-1:0] used_q;
+  logic never_used_left;
+  logic free_out_valid;
+  logic [IndexW-1:0] free_out;
+  logic [UsedW-1:0] free_count;
+  logic free_in_ready;
+  logic slot_available;
+  logic admit_hit;
+  logic admit_miss;
+
+  assign never_used_left = 32'(used_q) < LaneSlots;
+  assign slot_available = never_used_left || free_out_valid;
+  assign alloc_index_o = never_used_left ? IndexW'(used_q) : free_out;
+  assign admit_hit = admit_i && ray_i.hit;
+  assign admit_miss = admit_i && !ray_i.hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else if (admit_hit && never_used_left) begin
+      used_q <= used_q + 1'b1;
+    end
+  end
+
+  ftb_fifo #(
+      .Width(IndexW),
+      .Depth(LaneSlots)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (free_valid_i),
+      .in_ready_o (free_in_ready),
+      .in_i       (free_index_i),
+      .out_valid_o(free_out_valid),
+      .out_ready_i(admit_hit && !never_used_left),
+      .out_o      (free_out),
+      .count_o    (free_count)
+  );
+
+  assign allocated_o = used_q - free_count;
+
+  // per-slot state
+  logic [LaneSlots-1:0] fresh_q;
+  logic [LaneSlots-1:0][1:0] band_q;
+  logic [LaneSlots-1:0] stop_q;
+  logic seg_end_take;
+  logic seg_stop;
+
+  assign seg_stop = seg_end_i.ended || (seg_end_i.count == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+      band_q  <= '0;
+      stop_q  <= '0;
+    end else begin
+      if (wr_valid_i) begin
+        fresh_q[wr_index_i] <= 1'b0;
+        band_q[wr_index_i]  <= trans_band(wr_acc_i.trans);
+      end
+      if (admit_hit) begin
+        fresh_q[alloc_index_o] <= 1'b1;
+        band_q[alloc_index_o]  <= 2'd0;
+      end
+      if (seg_end_take) begin
+        stop_q[IndexW'(seg_end_i.slot>>LaneW)] <= seg_stop;
+      end
+    end
+  end
+
+  // segment ends, queued for the count arbiter
+  logic seg_fifo_ready;
+  logic [CountEntryW-1:0] seg_fifo_out;
+
+  assign seg_end_ready_o = seg_fifo_ready;
+  assign seg_end_take = seg_end_valid_i && seg_fifo_ready;
+
+  ftb_fifo #(
+      .Width(CountEntryW),
+      .Depth(SegFifoDepth)
+  ) u_seg_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (seg_end_valid_i),
+      .in_ready_o (seg_fifo_ready),
+      .in_i       ({IndexW'(seg_end_i.slot >> LaneW), seg_end_i.count, seg_stop}),
+      .out_valid_o(count_valid_o),
+      .out_ready_i(count_ready_i),
+      .out_o      (seg_fifo_out),
+      .count_o    ()
+  );
+
+  assign {count_index_o, count_o, count_stop_o} = seg_fifo_out;
+
+  // next segment start per slot
+  logic cont_take;
+  logic [IndexW-1:0] cont_index;
+  logic [FIX_W-1:0] next_t_rdata;
+
+  ftb_ram_1r1w #(
+      .Depth(LaneSlots),
+      .Width(FIX_W)
+  ) u_next_t_ram (
+      .clk_i  (clk_i),
+      .re_i   (cont_take),
+      .raddr_i(cont_index),
+      .rdata_o(next_t_rdata),
+      .we_i   (seg_end_take),
+      .waddr_i(IndexW'(seg_end_i.slot >> LaneW)),
+      .wdata_i(seg_end_i.next_t)
+  );
+
+  // accounted segments that continue; every slot holds at most one entry
+  logic cont_valid;
+  logic cont_push;
+  logic cont_in_ready;
+  logic [UsedW-1:0] cont_count;
+
+  assign done_stop_o = stop_q[done_index_i];
+  assign cont_push   = done_valid_i && !done_stop_o;
+
+  ftb_fifo #(
+      .Width(IndexW),
+      .Depth(LaneSlots)
+  ) u_cont_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cont_push),
+      .in_ready_o (cont_in_ready),
+      .in_i       (done_index_i),
+      .out_valid_o(cont_valid),
+      .out_ready_i(cont_take),
+      .out_o      (cont_index),
+      .count_o    (cont_count)
+  );
+
+  // request stage, continuations ahead of admissions
+  logic out_valid;
+  logic out_in_ready;
+  logic [OutCountW-1:0] out_count;
+  logic out_credit;
+  logic stage_valid_q;
+  logic stage_first_q;
+  march_req_t stage_q;
+  march_req_t stage_req;
+
+  assign out_credit = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
+  assign cont_take  = cont_valid && out_credit;
+  assign hit_ok_o   = slot_available && out_credit && !cont_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_first_q <= 1'b0;
+    end else begin
+      stage_valid_q <= cont_take || admit_hit;
+      stage_first_q <= admit_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit_hit) begin
+      stage_q.slot    <= global_slot(alloc_index_o);
+      stage_q.first   <= 1'b1;
+      stage_q.len     <= seg_length(seg_table_i[0]);
+      stage_q.t_start <= ray_i.t_near;
+      stage_q.geom    <= ray_i.geom;
+    end else if (cont_take) begin
+      stage_q.slot    <= global_slot(cont_index);
+      stage_q.first   <= 1'b0;
+      stage_q.len     <= seg_length(seg_table_i[{band_q[cont_index], 1'b1}]);
+      stage_q.t_start <= '0;
+      stage_q.geom    <= '0;
+    end
+  end
+
+  always_comb begin
+    stage_req = stage_q;
+    if (!stage_first_q) begin
+      stage_req.t_start = next_t_rdata;
+    end
+  end
+
+  ftb_fifo #(
+      .Width($bits(march_req_t)),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (stage_valid_q),
+      .in_ready_o (out_in_ready),
+      .in_i       (stage_req),
+      .out_valid_o(out_valid),
+      .out_ready_i(march_req_ready_i),
+      .out_o      (march_req_o),
+      .count_o    (out_count)
+  );
+
+  assign march_req_valid_o = out_valid;
+
+  // ray context and pixel
+  ftb_ram_1r1w #(
+      .Depth(LaneSlots),
+      .Width(MetaW)
+  ) u_meta_ram (
+      .clk_i  (clk_i),
+      .re_i   (rd_valid_i),
+      .raddr_i(rd_index_i),
+      .rdata_o({rd_ctx_o, rd_pix_o}),
+      .we_i   (admit_hit),
+      .waddr_i(alloc_index_o),
+      .wdata_i({ray_i.ctx, ray_i.pix})
+  );
+
+  // accumulators with forwarding of a same-cycle write
+  acc_t acc_rdata;
+  acc_t fresh_acc;
+  acc_t forward_acc_q;
+  logic forward_q;
+  logic fresh_read_q;
+  logic same_write;
+
+  assign same_write = wr_valid_i && (wr_index_i == rd_index_i);
+
+  always_comb begin
+    fresh_acc = '0;
+    fresh_acc.trans = ONE_Q1_23;
+  end
+
+  ftb_ram_1r1w #(
+      .Depth(LaneSlots),
+      .Width($bits(acc_t))
+  ) u_acc_ram (
+      .clk_i  (clk_i),
+      .re_i   (rd_valid_i),
+      .raddr_i(rd_index_i),
+      .rdata_o(acc_rdata),
+      .we_i   (wr_valid_i),
+      .waddr_i(wr_index_i),
+      .wdata_i(wr_acc_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_q    <= 1'b0;
+      fresh_read_q <= 1'b0;
+    end else if (rd_valid_i) begin
+      forward_q    <= same_write;
+      fresh_read_q <= fresh_q[rd_index_i] && !same_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_i && same_write) begin
+      forward_acc_q <= wr_acc_i;
+    end
+  end
+
+  always_comb begin
+    if (fresh_read_q) begin
+      rd_acc_o = fresh_acc;
+    end else if (forward_q) begin
+      rd_acc_o = forward_acc_q;
+    end else begin
+      rd_acc_o = acc_rdata;
+    end
+  end
+
+  // constant pixels
+  logic const_in_ready;
+  logic [$clog2(ConstFifoDepth+1)-1:0] const_count;
+  pixel_t const_in;
+
+  always_comb begin
+    const_in.ctx   = ray_i.ctx;
+    const_in.pix   = ray_i.pix;
+    const_in.rgba  = bg_rgba_i;
+    const_in.depth = '0;
+  end
+
+  ftb_fifo #(
+      .Width($bits(pixel_t)),
+      .Depth(ConstFifoDepth)
+  ) u_const_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (admit_miss),
+      .in_ready_o (const_in_ready),
+      .in_i       (const_in),
+      .out_valid_o(const_px_valid_o),
+      .out_ready_i(const_px_ready_i),
+      .out_o      (const_px_o),
+      .count_o    (const_count)
+  );
+
+  assign miss_ok_o = const_in_ready;
+
+  assign idle_o = (used_q == free_count) && !count_valid_o && (cont_count == '0)
+      && !stage_valid_q && (out_count == '0) && (const_count == '0);
+
+  // checks
+  `FTB_ASSERT_HS(march_req_hs, march_req_valid_o, march_req_ready_i, march_req_o)
+  `FTB_ASSERT_HS(const_px_hs, const_px_valid_o, const_px_ready_i, const_px_o)
+  `FTB_ASSERT(admit_hit_has_slot, admit_hit |-> hit_ok_o)
+  `FTB_ASSERT(admit_miss_has_room, admit_miss |-> miss_ok_o)
+  `FTB_ASSERT(free_list_room, free_valid_i |-> free_in_ready)
+  `FTB_ASSERT(cont_room, cont_push |-> cont_in_ready)
+  `FTB_ASSERT(stage_room, stage_valid_q |-> out_in_ready)
+  `FTB_ASSERT(free_count_bound, free_count <= used_q)
+  `FTB_ASSERT(seg_end_in_lane, seg_end_valid_i |-> (32'(seg_end_i.slot) % NumLanes) == Lane)
+  `FTB_ASSERT(seg_end_in_range, seg_end_valid_i |-> 32'(seg_end_i.slot) < LaneSlots * NumLanes)
+  `FTB_ASSERT(admit_not_written, !(admit_hit && wr_valid_i && wr_index_i == alloc_index_o))
+  `FTB_ASSERT_KNOWN(march_req_valid_known, march_req_valid_o)
+  `FTB_ASSERT_KNOWN(const_px_valid_known, const_px_valid_o)
+
+endmodule
