@@ -1,0 +1,680 @@
+module tb_raytable;
+
+  import ftb_pkg::*;
+  import raytable_ref_pkg::*;
+
+  parameter int unsigned Slots = NUM_SLOTS;
+  parameter int unsigned TrafficCycles = 30000;
+
+  localparam int unsigned RateBundles = 400;
+  localparam int unsigned ResetCycle = TrafficCycles / 3;
+  localparam longint CycleLimit = 400_000;
+  localparam int unsigned Keys = NUM_CTX * TILE_PIXELS;
+
+  logic clk;
+  logic rst_n;
+  frame_cfg_t cfg;
+  logic ctx_grant_valid;
+  logic ctx_grant_ready;
+  logic [CTX_W-1:0] ctx_grant;
+  logic ctx_free_valid;
+  logic [CTX_W-1:0] ctx_free;
+  logic ray_valid;
+  logic ray_ready;
+  ray_t [NUM_LANES-1:0] ray;
+  logic [NUM_LANES-1:0] req_valid;
+  logic [NUM_LANES-1:0] req_ready;
+  march_req_t [NUM_LANES-1:0] req;
+  logic [NUM_LANES-1:0] end_valid;
+  logic [NUM_LANES-1:0] end_ready;
+  seg_end_t [NUM_LANES-1:0] seg_end;
+  logic seg_count_valid;
+  seg_count_t seg_count;
+  logic seg_done_valid;
+  logic [SLOT_W-1:0] seg_done_slot;
+  logic acc_rd_valid;
+  logic [SLOT_W-1:0] acc_rd_slot;
+  acc_t acc_rd_data;
+  logic acc_wr_valid;
+  acc_wr_t acc_wr;
+  logic [NUM_LANES-1:0] const_valid;
+  logic [NUM_LANES-1:0] const_ready;
+  pixel_t [NUM_LANES-1:0] const_px;
+  logic fin_valid;
+  logic fin_ready;
+  pixel_t fin_px;
+  logic slots_idle;
+  logic [2:0] perf_rays;
+
+  ftb_raytable #(
+      .NumSlots(Slots)
+  ) dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctx_grant_valid_o(ctx_grant_valid),
+      .ctx_grant_ready_i(ctx_grant_ready),
+      .ctx_grant_o      (ctx_grant),
+      .ctx_free_valid_i (ctx_free_valid),
+      .ctx_free_i       (ctx_free),
+      .ray_valid_i      (ray_valid),
+      .ray_ready_o      (ray_ready),
+      .ray_i            (ray),
+      .march_req_valid_o(req_valid),
+      .march_req_ready_i(req_ready),
+      .march_req_o      (req),
+      .seg_end_valid_i  (end_valid),
+      .seg_end_ready_o  (end_ready),
+      .seg_end_i        (seg_end),
+      .seg_count_valid_o(seg_count_valid),
+      .seg_count_o      (seg_count),
+      .seg_done_valid_i (seg_done_valid),
+      .seg_done_slot_i  (seg_done_slot),
+      .acc_rd_valid_i   (acc_rd_valid),
+      .acc_rd_slot_i    (acc_rd_slot),
+      .acc_rd_data_o    (acc_rd_data),
+      .acc_wr_valid_i   (acc_wr_valid),
+      .acc_wr_i         (acc_wr),
+      .const_px_valid_o (const_valid),
+      .const_px_ready_i (const_ready),
+      .const_px_o       (const_px),
+      .fin_px_valid_o   (fin_valid),
+      .fin_px_ready_i   (fin_ready),
+      .fin_px_o         (fin_px),
+      .slots_idle_o     (slots_idle),
+      .perf_rays_o      (perf_rays)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // checks and statistics
+  int errors = 0;
+  longint cyc = 0;
+  int rays_admitted = 0;
+  int rays_finished = 0;
+  int perf_sum = 0;
+  int pixels_fin = 0;
+  int pixels_const = 0;
+  int forward_same = 0;
+  int forward_next = 0;
+  int fresh_reads = 0;
+  int slot_reuses = 0;
+  int early_done = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $error("cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  // traffic knobs
+  int hit_percent;
+  int req_ready_percent;
+  int end_percent;
+  int px_ready_percent;
+  int read_percent;
+  int offer_percent;
+  bit generate_rays;
+
+  // rays by key {ctx, pix}
+  bit key_live[Keys];
+  bit key_hit[Keys];
+  logic [23:0] key_t_near[Keys];
+  geom_t key_geom[Keys];
+  logic [3:0][15:0] key_expect[Keys];
+  logic [15:0] key_expect_depth[Keys];
+  bit key_finished[Keys];
+  int bundle_count;
+  bit bundle_valid;
+
+  // slots
+  bit slot_busy[Slots];
+  int slot_key[Slots];
+  bit slot_ended_seen[Slots];
+  acc_t slot_acc[Slots];
+  bit slot_fresh[Slots];
+  bit slot_req_wait[Slots];
+  logic [23:0] slot_next_t[Slots];
+  bit slot_stop[Slots];
+  int slot_count[Slots];
+  int slot_segments[Slots];
+  bit slot_end_pending[Slots];
+  bit slot_counted[Slots];
+  bit slot_held[Slots];
+  int slot_ops_left[Slots];
+  bit slot_in_job[Slots];
+  longint slot_last_write[Slots];
+  bit slot_ever_used[Slots];
+
+  // marcher stand-in
+  typedef struct {
+    longint   due;
+    seg_end_t data;
+  } end_item_t;
+  end_item_t end_queue[NUM_LANES][$];
+  bit end_cur_valid[NUM_LANES];
+  seg_end_t end_cur[NUM_LANES];
+
+  // tag manager and compositor stand-ins
+  typedef struct {
+    longint due;
+    int slot;
+  } done_item_t;
+  done_item_t done_queue[$];
+  int job_queue[$];
+  typedef struct {
+    longint due;
+    int slot;
+    acc_t expected;
+    bit forwarded_same;
+    bit forwarded_next;
+    bit fresh;
+  } read_item_t;
+  read_item_t read_queue[$];
+  typedef struct {
+    int   slot;
+    acc_t data;
+  } write_item_t;
+  write_item_t write_at[longint];
+
+  // contexts
+  bit ctx_held[NUM_CTX];
+  longint ctx_release[NUM_CTX];
+
+  function automatic acc_t fresh_acc();
+    acc_t a;
+    a = '0;
+    a.trans = 24'h800000;
+    return a;
+  endfunction
+
+  function automatic logic [23:0] rand_fix(int unsigned limit);
+    return 24'($urandom_range(limit));
+  endfunction
+
+  task automatic clear_models();
+    for (int k = 0; k < Keys; k++) begin
+      key_live[k] = 0;
+      key_finished[k] = 0;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      slot_busy[s] = 0;
+      slot_req_wait[s] = 0;
+      slot_end_pending[s] = 0;
+      slot_counted[s] = 0;
+      slot_held[s] = 0;
+      slot_in_job[s] = 0;
+      slot_ops_left[s] = 0;
+      slot_last_write[s] = -10;
+      slot_ever_used[s] = 0;
+    end
+    for (int k = 0; k < NUM_LANES; k++) begin
+      end_queue[k].delete();
+      end_cur_valid[k] = 0;
+    end
+    done_queue.delete();
+    job_queue.delete();
+    read_queue.delete();
+    write_at.delete();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_held[c] = 0;
+    end
+    bundle_valid = 0;
+  endtask
+
+  task automatic drive_idle();
+    ctx_grant_ready = 0;
+    ctx_free_valid = 0;
+    ctx_free = '0;
+    ray_valid = 0;
+    ray = '0;
+    req_ready = '0;
+    end_valid = '0;
+    seg_end = '0;
+    seg_done_valid = 0;
+    seg_done_slot = '0;
+    acc_rd_valid = 0;
+    acc_rd_slot = '0;
+    acc_wr_valid = 0;
+    acc_wr = '0;
+    const_ready = '0;
+    fin_ready = 0;
+  endtask
+
+  // registered outputs of the previous edge
+  task automatic observe();
+    if (seg_count_valid) begin
+      int s = int'(seg_count.slot);
+      if (s >= Slots || !slot_busy[s] || !slot_end_pending[s] || slot_counted[s]) begin
+        fail($sformatf("seg_count for slot %0d without a pending segment end", s));
+      end else begin
+        if (int'(seg_count.count) != slot_count[s]) begin
+          fail($sformatf(
+               "seg_count slot %0d count %0d expected %0d", s, seg_count.count, slot_count[s]));
+        end
+        slot_counted[s]  = 1;
+        slot_ops_left[s] = slot_count[s];
+        if (slot_count[s] == 0) begin
+          done_queue.push_back('{due: cyc + $urandom_range(3), slot: s});
+        end else begin
+          slot_in_job[s] = 1;
+          job_queue.push_back(s);
+        end
+      end
+    end
+    while (read_queue.size() > 0 && read_queue[0].due == cyc) begin
+      read_item_t item = read_queue.pop_front();
+      if (acc_rd_data !== item.expected) begin
+        fail($sformatf("acc read slot %0d got %h expected %h", item.slot, acc_rd_data, item.expected
+             ));
+      end
+      if (item.forwarded_same) forward_same++;
+      if (item.forwarded_next) forward_next++;
+      if (item.fresh) fresh_reads++;
+    end
+  endtask
+
+  // compositor writes and reads
+  task automatic drive_compositor();
+    acc_wr_valid = 0;
+    acc_rd_valid = 0;
+    if (write_at.exists(cyc)) begin
+      write_item_t w = write_at[cyc];
+      write_at.delete(cyc);
+      acc_wr_valid = 1;
+      acc_wr.slot = SLOT_W'(w.slot);
+      acc_wr.acc = w.data;
+      slot_acc[w.slot] = w.data;
+      slot_fresh[w.slot] = 0;
+      slot_held[w.slot] = 0;
+      slot_last_write[w.slot] = cyc;
+      if (slot_ops_left[w.slot] == 0) begin
+        slot_in_job[w.slot] = 0;
+        done_queue.push_back('{due: cyc + $urandom_range(4), slot: w.slot});
+      end else begin
+        job_queue.push_back(w.slot);
+      end
+    end
+    if (($urandom % 100) < read_percent) begin
+      // re-pick-ups right after a write go first in most cycles
+      int first_pick = -1;
+      if (($urandom % 4) != 0) begin
+        for (int j = 0; j < job_queue.size(); j++) begin
+          int s = job_queue[j];
+          if (!slot_held[s] && slot_last_write[s] >= cyc - 1) begin
+            first_pick = j;
+            break;
+          end
+        end
+      end
+      for (int j = (first_pick < 0) ? 0 : first_pick; j < job_queue.size(); j++) begin
+        int s = job_queue[j];
+        if (!slot_held[s] && (first_pick >= 0 || ($urandom % 4) != 0)) begin
+          longint w;
+          acc_t   next;
+          job_queue.delete(j);
+          acc_rd_valid = 1;
+          acc_rd_slot  = SLOT_W'(s);
+          read_queue.push_back('{due: cyc + ACC_READ_LATENCY, slot: s, expected: slot_acc[s],
+                               forwarded_same: slot_last_write[s] == cyc,
+                               forwarded_next: slot_last_write[s] == cyc - 1, fresh: slot_fresh[s]
+                               });
+          slot_held[s] = 1;
+          slot_ops_left[s]--;
+          w = cyc + ACC_READ_LATENCY + $urandom_range(2);
+          while (write_at.exists(w)) w++;
+          next.trans = 24'((longint'(slot_acc[s].trans) * $urandom_range(256)) >> 8);
+          for (int ch = 0; ch < 3; ch++) begin
+            next.color[ch] = ($urandom % 8 == 0) ? rand_fix(24'hFFFFFF) : rand_fix(24'h800000);
+          end
+          next.depth  = rand_fix(24'hFFFFFF);
+          write_at[w] = '{slot: s, data: next};
+          break;
+        end
+      end
+    end
+  endtask
+
+  // tag manager accounting
+  task automatic drive_seg_done();
+    seg_done_valid = 0;
+    for (int j = 0; j < done_queue.size(); j++) begin
+      if (done_queue[j].due <= cyc) begin
+        int s = done_queue[j].slot;
+        int key = slot_key[s];
+        done_queue.delete(j);
+        seg_done_valid = 1;
+        seg_done_slot = SLOT_W'(s);
+        slot_end_pending[s] = 0;
+        slot_counted[s] = 0;
+        if (slot_stop[s]) begin
+          key_expect[key] = ref_rgba(slot_acc[s], cfg.bg);
+          key_expect_depth[key] = ref_depth(slot_acc[s], cfg.depth_scale);
+          key_finished[key] = 1;
+          slot_busy[s] = 0;
+        end else begin
+          slot_req_wait[s] = 1;
+        end
+        break;
+      end
+    end
+  endtask
+
+  // marcher requests
+  task automatic take_request(int lane, march_req_t r);
+    int s = int'(r.slot);
+    int count;
+    seg_end_t e;
+    if (s >= Slots || (s % NUM_LANES) != lane) begin
+      fail($sformatf("request on lane %0d for slot %0d", lane, s));
+      return;
+    end
+    if (r.first) begin
+      int key = int'(r.geom.t_far) % Keys;
+      if (slot_busy[s]) begin
+        fail($sformatf("slot %0d handed out again before its ray finished", s));
+      end
+      if (!key_live[key] || !key_hit[key] || r.geom !== key_geom[key]) begin
+        fail($sformatf("first request for slot %0d carries unknown geometry", s));
+        return;
+      end
+      if (r.t_start !== key_t_near[key]) fail("first request t_start is not t_near");
+      if (int'(r.len) != seg_length(cfg.seg_table[0])) begin
+        fail($sformatf("first request len %0d", r.len));
+      end
+      if (slot_ever_used[s]) slot_reuses++;
+      slot_ever_used[s] = 1;
+      slot_busy[s] = 1;
+      slot_key[s] = key;
+      slot_acc[s] = fresh_acc();
+      slot_fresh[s] = 1;
+      slot_segments[s] = 0;
+      slot_last_write[s] = -10;
+    end else begin
+      if (!slot_busy[s] || !slot_req_wait[s]) begin
+        fail($sformatf("continuation for slot %0d that is not waiting", s));
+        return;
+      end
+      if (r.t_start !== slot_next_t[s]) fail("continuation t_start is not the next t");
+      if (int'(r.len) != seg_length(cfg.seg_table[2*trans_band(slot_acc[s].trans)+1])) begin
+        fail($sformatf("continuation len %0d slot %0d", r.len, s));
+      end
+      slot_req_wait[s] = 0;
+    end
+    slot_segments[s]++;
+    count = ($urandom % 8 == 0) ? 0 : $urandom_range(int'(r.len));
+    e.slot = r.slot;
+    e.count = CNT_W'(count);
+    e.next_t = rand_fix(24'hFFFFFF);
+    e.ended = ($urandom % 3 == 0) || slot_segments[s] >= 6;
+    end_queue[lane].push_back('{due: cyc + 1 + $urandom_range(end_percent), data: e});
+  endtask
+
+  task automatic drive_marcher();
+    for (int k = 0; k < NUM_LANES; k++) begin
+      req_ready[k] = ($urandom % 100) < req_ready_percent;
+      if (req_valid[k] && req_ready[k]) begin
+        take_request(k, req[k]);
+      end
+      if (!end_cur_valid[k]) begin
+        for (int j = 0; j < end_queue[k].size(); j++) begin
+          if (end_queue[k][j].due <= cyc) begin
+            end_cur[k] = end_queue[k][j].data;
+            end_cur_valid[k] = 1;
+            end_queue[k].delete(j);
+            break;
+          end
+        end
+      end
+      end_valid[k] = end_cur_valid[k];
+      seg_end[k]   = end_cur_valid[k] ? end_cur[k] : '0;
+    end
+  endtask
+
+  // seg_end handshakes, after ready has settled
+  task automatic settle_marcher();
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (end_valid[k] && end_ready[k]) begin
+        int s = int'(end_cur[k].slot);
+        slot_end_pending[s] = 1;
+        slot_count[s] = int'(end_cur[k].count);
+        slot_next_t[s] = end_cur[k].next_t;
+        slot_stop[s] = end_cur[k].ended || end_cur[k].count == 0;
+        end_cur_valid[k] = 0;
+      end
+    end
+  endtask
+
+  // writeback sink
+  task automatic drive_sink();
+    logic [3:0][15:0] bg_rgba;
+    for (int ch = 0; ch < 3; ch++) bg_rgba[ch] = fp16_of_fixed(min_u(cfg.bg[ch], 'h8000) << 8, 23);
+    bg_rgba[3] = 16'h0000;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      const_ready[k] = ($urandom % 100) < px_ready_percent;
+      if (const_valid[k] && const_ready[k]) begin
+        int key = {const_px[k].ctx, const_px[k].pix};
+        pixels_const++;
+        if (!key_live[key] || key_hit[key]) begin
+          fail($sformatf("constant pixel %0d not of a live missing ray", key));
+        end else if (int'(const_px[k].pix) % NUM_LANES != k) begin
+          fail("constant pixel on the wrong lane");
+        end else if (const_px[k].rgba !== bg_rgba || const_px[k].depth !== 16'd0) begin
+          fail($sformatf("constant pixel %h expected %h", const_px[k].rgba, bg_rgba));
+        end
+        key_live[key] = 0;
+        rays_finished++;
+      end
+    end
+    fin_ready = ($urandom % 100) < px_ready_percent;
+    if (fin_valid && fin_ready) begin
+      int key = {fin_px.ctx, fin_px.pix};
+      pixels_fin++;
+      if (!key_live[key] || !key_hit[key] || !key_finished[key]) begin
+        fail($sformatf("finalized pixel %0d not of an ended ray", key));
+      end else if (fin_px.rgba !== key_expect[key] || fin_px.depth !== key_expect_depth[key]) begin
+        fail($sformatf(
+             "pixel %0d got %h/%h expected %h/%h",
+             key,
+             fin_px.rgba,
+             fin_px.depth,
+             key_expect[key],
+             key_expect_depth[key]
+             ));
+      end
+      key_live[key] = 0;
+      rays_finished++;
+    end
+  endtask
+
+  // contexts
+  task automatic drive_contexts();
+    ctx_free_valid = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (ctx_held[c] && ctx_release[c] <= cyc) begin
+        ctx_held[c] = 0;
+        ctx_free_valid = 1;
+        ctx_free = CTX_W'(c);
+        break;
+      end
+    end
+    ctx_grant_ready = ($urandom % 4) == 0;
+    if (ctx_grant_valid && ctx_grant_ready) begin
+      if (ctx_held[ctx_grant]) fail("context granted twice");
+      ctx_held[ctx_grant] = 1;
+      ctx_release[ctx_grant] = cyc + 1 + $urandom_range(40);
+    end
+  endtask
+
+  // ray source
+  task automatic drive_rays();
+    if (!bundle_valid && generate_rays) begin
+      bit clash = 0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        int key = (bundle_count * NUM_LANES + k) % Keys;
+        clash |= key_live[key];
+      end
+      if (!clash && ($urandom % 100) < offer_percent) begin
+        for (int k = 0; k < NUM_LANES; k++) begin
+          int key = (bundle_count * NUM_LANES + k) % Keys;
+          ray[k].ctx = CTX_W'(key >> PIX_W);
+          ray[k].pix = PIX_W'(key);
+          ray[k].hit = ($urandom % 100) < hit_percent;
+          ray[k].t_near = rand_fix(24'hFFFFFF);
+          ray[k].geom = {
+            $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+          };
+          ray[k].geom.t_far = 24'(key);
+        end
+        bundle_valid = 1;
+        bundle_count++;
+      end
+    end
+    ray_valid = bundle_valid;
+  endtask
+
+  task automatic settle_rays();
+    perf_sum += int'(perf_rays);
+    if (ray_valid && ray_ready) begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        int key = {ray[k].ctx, ray[k].pix};
+        key_live[key] = 1;
+        key_hit[key] = ray[k].hit;
+        key_finished[key] = 0;
+        key_t_near[key] = ray[k].t_near;
+        key_geom[key] = ray[k].geom;
+      end
+      rays_admitted += NUM_LANES;
+      bundle_valid = 0;
+    end
+  endtask
+
+  // one clock of every stand-in
+  task automatic step();
+    @(negedge clk);
+    cyc++;
+    if (cyc > CycleLimit) begin
+      $error("watchdog: cycle limit %0d reached", CycleLimit);
+      $finish;
+    end
+    observe();
+    drive_compositor();
+    drive_seg_done();
+    drive_marcher();
+    drive_sink();
+    drive_contexts();
+    drive_rays();
+    #1;
+    settle_marcher();
+    settle_rays();
+  endtask
+
+  int live_rays;
+  function automatic int count_live();
+    int n = 0;
+    for (int k = 0; k < Keys; k++) n += key_live[k];
+    return n;
+  endfunction
+
+  task automatic drain(string phase);
+    longint start = cyc;
+    generate_rays = 0;
+    while (count_live() != 0 || !slots_idle) begin
+      step();
+      if (cyc - start > 50_000) begin
+        fail($sformatf("%s: drain did not finish, %0d rays left", phase, count_live()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    rst_n = 0;
+    drive_idle();
+    clear_models();
+    perf_sum = 0;
+    rays_admitted = 0;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+  endtask
+
+  initial begin
+    int seed;
+    int rate_hs;
+    bit rate_gap;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg = '0;
+    cfg.seg_table = {$urandom};
+    cfg.bg[0] = 16'($urandom);
+    cfg.bg[1] = ($urandom % 2) ? 16'h8000 : 16'($urandom % 'h8000);
+    cfg.bg[2] = 16'($urandom);
+    cfg.depth_scale = 16'($urandom);
+    bundle_count = 0;
+    rst_n = 0;
+    drive_idle();
+    clear_models();
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+
+    // miss-only stream at four rays a cycle
+    hit_percent = 0;
+    req_ready_percent = 100;
+    end_percent = 4;
+    px_ready_percent = 100;
+    read_percent = 100;
+    offer_percent = 100;
+    generate_rays = 1;
+    rate_hs = 0;
+    rate_gap = 0;
+    repeat (2) step();
+    for (int i = 0; i < RateBundles; i++) begin
+      step();
+      if (!ray_ready) rate_gap = 1;
+      rate_hs += (ray_valid && ray_ready);
+    end
+    if (rate_gap || rate_hs != RateBundles) begin
+      fail($sformatf("miss-only rate %0d bundles in %0d cycles", rate_hs, RateBundles));
+    end
+    drain("rate");
+
+    // random traffic, with a reset in the middle
+    hit_percent   = 75;
+    offer_percent = 90;
+    generate_rays = 1;
+    for (int i = 0; i < TrafficCycles; i++) begin
+      if (i % 2000 == 0) begin
+        req_ready_percent = 30 + $urandom_range(70);
+        end_percent = $urandom_range(30);
+        px_ready_percent = 20 + $urandom_range(80);
+        read_percent = 30 + $urandom_range(70);
+        hit_percent = 50 + $urandom_range(50);
+      end
+      if (i == ResetCycle) begin
+        do_reset();
+      end
+      step();
+    end
+    drain("traffic");
+
+    if (perf_sum != rays_admitted) fail($sformatf("perf rays %0d of %0d", perf_sum, rays_admitted));
+    if (rays_finished == 0 || pixels_fin == 0 || forward_same == 0 || forward_next == 0
+        || fresh_reads == 0 || slot_reuses == 0) begin
+      fail("traffic did not reach every case");
+    end
+    $display("tb_raytable: slots %0d, rays %0d, finished %0d, fin %0d, const %0d", Slots,
+             rays_admitted, rays_finished, pixels_fin, pixels_const);
+    $display("tb_raytable: forwarded same %0d next %0d, fresh reads %0d, slot reuses %0d",
+             forward_same, forward_next, fresh_reads, slot_reuses);
+    if (errors != 0) begin
+      $error("tb_raytable: %0d errors", errors);
+    end else begin
+      $display("tb_raytable: PASS");
+    end
+    $finish;
+  end
+
+endmodule
