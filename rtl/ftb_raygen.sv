@@ -1,0 +1,308 @@
+`include "ftb_assert.svh"
+
+module ftb_raygen
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_cfg_t                 cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                       frame_start_i,
+    input  logic                       ctx_grant_valid_i,
+    output logic                       ctx_grant_ready_o,
+    input  logic       [    CTX_W-1:0] ctx_grant_i,
+    output logic                       tile_open_valid_o,
+    output tile_open_t                 tile_open_o,
+    output logic                       ray_valid_o,
+    input  logic                       ray_ready_i,
+    output ray_t       [NUM_LANES-1:0] ray_o
+);
+
+  localparam int unsigned BufferDepth = 64;
+  localparam int unsigned CreditW = $clog2(BufferDepth + 1);
+  localparam int unsigned BundlesPerTile = TILE_PIXELS / NUM_LANES;
+  localparam int unsigned BundleW = $clog2(BundlesPerTile);
+  localparam int unsigned TileQueueDepth = 2;
+  localparam int unsigned MetaW = CTX_W + BundleW;
+
+  // tile walk and context grants
+  logic                                      opening_q;
+  logic       [                 TILES_W-1:0] open_x_q;
+  logic       [                 TILES_W-1:0] open_y_q;
+  logic                                      grant;
+  logic                                      last_column;
+  logic                                      last_row;
+  logic                                      tile_queue_ready;
+  logic                                      tile_valid;
+  logic                                      tile_pop;
+  tile_open_t                                tile;
+  logic       [$clog2(TileQueueDepth+1)-1:0] tile_count;
+
+  assign grant       = ctx_grant_valid_i && ctx_grant_ready_o;
+  assign last_column = open_x_q == cfg_i.width_tiles - 1'b1;
+  assign last_row    = open_y_q == cfg_i.height_tiles - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opening_q <= 1'b0;
+      open_x_q  <= '0;
+      open_y_q  <= '0;
+    end else if (frame_start_i) begin
+      opening_q <= (cfg_i.width_tiles != '0) && (cfg_i.height_tiles != '0);
+      open_x_q  <= '0;
+      open_y_q  <= '0;
+    end else if (grant) begin
+      if (last_column) begin
+        open_x_q <= '0;
+        if (last_row) begin
+          opening_q <= 1'b0;
+        end else begin
+          open_y_q <= open_y_q + 1'b1;
+        end
+      end else begin
+        open_x_q <= open_x_q + 1'b1;
+      end
+    end
+  end
+
+  assign ctx_grant_ready_o  = opening_q && tile_queue_ready;
+  assign tile_open_valid_o  = grant;
+  assign tile_open_o.ctx    = ctx_grant_i;
+  assign tile_open_o.tile_x = open_x_q;
+  assign tile_open_o.tile_y = open_y_q;
+
+  // granted tiles waiting for issue, the next one taken while the current one issues
+  ftb_fifo #(
+      .Width($bits(tile_open_t)),
+      .Depth(TileQueueDepth)
+  ) u_tile_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (grant),
+      .in_ready_o (tile_queue_ready),
+      .in_i       (tile_open_o),
+      .out_valid_o(tile_valid),
+      .out_ready_i(tile_pop),
+      .out_o      (tile),
+      .count_o    (tile_count)
+  );
+
+  // issue against output buffer credits
+  logic [CreditW-1:0] credits_q;
+  logic [BundleW-1:0] bundle_q;
+  logic               issue;
+  logic               ray_pop;
+
+  assign issue    = tile_valid && (credits_q < CreditW'(BufferDepth));
+  assign tile_pop = issue && (bundle_q == BundleW'(BundlesPerTile - 1));
+  assign ray_pop  = ray_valid_o && ray_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= '0;
+      bundle_q  <= '0;
+    end else begin
+      credits_q <= credits_q + CreditW'(issue) - CreditW'(ray_pop);
+      if (issue) begin
+        bundle_q <= bundle_q + 1'b1;
+      end
+    end
+  end
+
+  // issue register
+  logic               issue_valid_q;
+  logic [  CTX_W-1:0] issue_ctx_q;
+  logic [TILES_W-1:0] issue_tile_x_q;
+  logic [TILES_W-1:0] issue_tile_y_q;
+  logic [BundleW-1:0] issue_bundle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      issue_ctx_q    <= tile.ctx;
+      issue_tile_x_q <= tile.tile_x;
+      issue_tile_y_q <= tile.tile_y;
+      issue_bundle_q <= bundle_q;
+    end
+  end
+
+  // frame constants of the slab test
+  logic [2:0][ORG_W-1:0] neg_org_q;
+  logic [2:0]            org_inside_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      neg_org_q[i]    <= ORG_W'(-$signed(ORG_W'($signed(cfg_i.trans[i]))));
+      // an unsigned compare, so a negative origin is outside as well
+      org_inside_q[i] <= cfg_i.trans[i] < ONE_Q5_19;
+    end
+  end
+
+  // shared row terms and the lanes
+  logic      [          2:0][TERM_W-1:0]            row_term;
+  logic      [          2:0][ FIX_W-1:0]            rot_col_x;
+  logic      [          2:0][       1:0][FIX_W-1:0] rot_col_yz;
+  lane_ray_t [NUM_LANES-1:0]                        lane_ray;
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      rot_col_x[i]     = cfg_i.rot[i][0];
+      rot_col_yz[i][0] = cfg_i.rot[i][1];
+      rot_col_yz[i][1] = cfg_i.rot[i][2];
+    end
+  end
+
+  ftb_raygen_row u_row (
+      .clk_i     (clk_i),
+      .pixel_y_i ({issue_tile_y_q, issue_bundle_q[BundleW-1:2]}),
+      .cy_i      (cfg_i.cy),
+      .inv_fy_i  (cfg_i.inv_fy),
+      .rot_yz_i  (rot_col_yz),
+      .row_term_o(row_term)
+  );
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
+    ftb_raygen_lane u_lane (
+        .clk_i       (clk_i),
+        .pixel_x_i   ({issue_tile_x_q, issue_bundle_q[1:0], 2'(k)}),
+        .cx_i        (cfg_i.cx),
+        .inv_fx_i    (cfg_i.inv_fx),
+        .rot_col_i   (rot_col_x),
+        .row_term_i  (row_term),
+        .neg_org_i   (neg_org_q),
+        .org_inside_i(org_inside_q),
+        .ray_o       (lane_ray[k])
+    );
+  end
+
+  // bundle tags alongside the lanes
+  logic    [RAY_LATENCY-1:0] stage_valid_q;
+  logic    [      MetaW-1:0] done_meta;
+  logic                      done_valid;
+  bundle_t                   done_bundle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[RAY_LATENCY-2:0], issue_valid_q};
+    end
+  end
+
+  ftb_raygen_delay #(
+      .Width(MetaW),
+      .Depth(RAY_LATENCY)
+  ) u_meta_delay (
+      .clk_i(clk_i),
+      .in_i ({issue_ctx_q, issue_bundle_q}),
+      .out_o(done_meta)
+  );
+
+  assign done_valid        = stage_valid_q[RAY_LATENCY-1];
+  assign done_bundle.ctx   = done_meta[MetaW-1:BundleW];
+  assign done_bundle.row   = done_meta[BundleW-1:2];
+  assign done_bundle.group = done_meta[1:0];
+  assign done_bundle.lane  = lane_ray;
+
+  // output buffer, never full because issue is bounded by the credits
+  logic                  buffer_ready;
+  logic    [CreditW-1:0] buffer_count;
+  bundle_t               out_bundle;
+
+  ftb_fifo #(
+      .Width($bits(bundle_t)),
+      .Depth(BufferDepth)
+  ) u_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (done_valid),
+      .in_ready_o (buffer_ready),
+      .in_i       (done_bundle),
+      .out_valid_o(ray_valid_o),
+      .out_ready_i(ray_ready_i),
+      .out_o      (out_bundle),
+      .count_o    (buffer_count)
+  );
+
+  always_comb begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      ray_o[k].ctx           = out_bundle.ctx;
+      ray_o[k].pix           = {out_bundle.row, out_bundle.group, 2'(k)};
+      ray_o[k].hit           = out_bundle.lane[k].hit;
+      ray_o[k].t_near        = out_bundle.lane[k].t_near;
+      ray_o[k].geom.org      = out_bundle.lane[k].hit ? cfg_i.trans : '0;
+      ray_o[k].geom.dir      = out_bundle.lane[k].dir;
+      ray_o[k].geom.inv      = out_bundle.lane[k].inv;
+      ray_o[k].geom.parallel = out_bundle.lane[k].parallel;
+      ray_o[k].geom.t_far    = out_bundle.lane[k].t_far;
+    end
+  end
+
+`ifndef FTB_NO_ASSERT
+  // live contexts and the emitted bundle order, for the checks below
+  logic [NUM_CTX-1:0] granted_q;
+  logic [BundleW-1:0] out_bundle_q;
+  logic               tile_done;
+
+  assign tile_done = ray_pop && (ray_o[0].pix[PIX_W-1:2] == BundleW'(BundlesPerTile - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q    <= '0;
+      out_bundle_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (grant && (ctx_grant_i == CTX_W'(c))) begin
+          granted_q[c] <= 1'b1;
+        end else if (tile_done && (ray_o[0].ctx == CTX_W'(c))) begin
+          granted_q[c] <= 1'b0;
+        end
+      end
+      if (ray_pop) begin
+        out_bundle_q <= out_bundle_q + 1'b1;
+      end
+    end
+  end
+
+  `FTB_ASSERT_HS(ray_stable, ray_valid_o, ray_ready_i, ray_o)
+  `FTB_ASSERT_HS(ctx_grant_stable, ctx_grant_valid_i, ctx_grant_ready_o, ctx_grant_i)
+  `FTB_ASSERT(ctx_grant_ready_held, ctx_grant_ready_o && !ctx_grant_valid_i |=> ctx_grant_ready_o)
+  `FTB_ASSERT(ctx_grant_fresh, grant |-> !granted_q[ctx_grant_i])
+  `FTB_ASSERT(issue_after_grant, issue |-> granted_q[tile.ctx])
+  `FTB_ASSERT(ray_after_grant, ray_valid_o |-> granted_q[ray_o[0].ctx])
+  `FTB_ASSERT(ray_bundle_order, ray_valid_o |-> (ray_o[0].pix[PIX_W-1:2] == out_bundle_q))
+  // the lanes read their own copies of the frame constants, which settle two cycles after the start
+  `FTB_ASSERT(constants_settled, frame_start_i |=> !issue_valid_q [* 2])
+  `FTB_ASSERT(credits_bound, credits_q <= CreditW'(BufferDepth))
+  `FTB_ASSERT(buffer_has_room, done_valid |-> buffer_ready)
+  `FTB_ASSERT(buffer_within_credits, buffer_count <= credits_q)
+  `FTB_ASSERT_KNOWN(ctx_grant_ready_known, ctx_grant_ready_o)
+  `FTB_ASSERT_KNOWN(tile_open_valid_known, tile_open_valid_o)
+  `FTB_ASSERT_KNOWN(ray_valid_known, ray_valid_o)
+  `FTB_ASSERT(ray_known, ray_valid_o |-> !$isunknown(ray_o))
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane_checks
+    `FTB_ASSERT(lane_pixel,
+                ray_valid_o
+        |-> (ray_o[k].pix == {ray_o[0].pix[PIX_W-1:2], 2'(k)}) && (ray_o[k].ctx == ray_o[0].ctx))
+    `FTB_ASSERT(lane_range, ray_valid_o && ray_o[k].hit |-> ray_o[k].t_near <= ray_o[k].geom.t_far)
+    `FTB_ASSERT(lane_miss_zero,
+                ray_valid_o && !ray_o[k].hit |-> (ray_o[k].t_near == '0) && (ray_o[k].geom == '0))
+  end
+
+  `FTB_COVER(tile_back_to_back, tile_done ##1 ray_pop)
+  `FTB_COVER(grant_while_issuing, grant && issue)
+  `FTB_COVER(next_tile_waiting, tile_count == 2'(TileQueueDepth))
+  `FTB_COVER(credits_exhausted, tile_valid && !issue)
+`endif
+
+endmodule

@@ -1,0 +1,91 @@
+module ftb_raygen_camera
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                           clk_i,
+    input  logic [PIXEL_W-1:0]             pixel_x_i,
+    input  logic [       15:0]             cx_i,
+    input  logic [  FIX_W-1:0]             inv_fx_i,
+    input  logic [        2:0][ FIX_W-1:0] rot_col_i,
+    input  logic [        2:0][TERM_W-1:0] row_term_i,
+    output logic [        2:0][  DW_W-1:0] dw_o
+);
+
+  localparam int unsigned ProdW = COORD_W + HALF_W + 1;
+  localparam int unsigned RotProdW = FIX_W + HALF_W + 1;
+
+  logic        [        15:0]            cx_q;
+  logic        [   FIX_W-1:0]            inv_fx_q;
+  logic        [         2:0][FIX_W-1:0] rot_col_q;
+  logic signed [ COORD_W-1:0]            u_q;
+  logic signed [   ProdW-1:0]            ux_low_q;
+  logic signed [   ProdW-1:0]            ux_high_q;
+  logic signed [     ProdW:0]            xc_full;
+  logic signed [   FIX_W-1:0]            xc_q;
+  logic signed [RotProdW-1:0]            rx_low_q  [3];
+  logic signed [RotProdW-1:0]            rx_high_q [3];
+  logic signed [  TERM_W-1:0]            x_term_q  [3];
+  logic signed [  TERM_W-1:0]            x_late_q  [3];
+  logic signed [  TERM_W-1:0]            row_late_q[3];
+  logic signed [    DW_W-1:0]            dw_q      [3];
+
+  // a copy of the frame constants for each lane keeps the multiplier fanout local
+  always_ff @(posedge clk_i) begin
+    cx_q      <= cx_i;
+    inv_fx_q  <= inv_fx_i;
+    rot_col_q <= rot_col_i;
+  end
+
+  // u = 16 X + 8 - CX
+  always_ff @(posedge clk_i) begin
+    u_q <= $signed({1'b0, pixel_x_i, 4'b1000}) - $signed({1'b0, cx_q});
+  end
+
+  // u * INV_FX in two halves
+  always_ff @(posedge clk_i) begin
+    ux_low_q  <= u_q * $signed({1'b0, inv_fx_q[HALF_W-1:0]});
+    ux_high_q <= u_q * $signed({1'b0, inv_fx_q[FIX_W-1:HALF_W]});
+  end
+
+  assign xc_full = (ProdW + 1)'(ux_high_q) + (ProdW + 1)'(ux_low_q >>> HALF_W);
+
+  always_ff @(posedge clk_i) begin
+    xc_q <= sat_s24(64'(xc_full));
+  end
+
+  // R[i][0] xc in two halves
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      rx_low_q[i]  <= xc_q * $signed({1'b0, rot_col_q[i][HALF_W-1:0]});
+      rx_high_q[i] <= xc_q * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      x_term_q[i] <= TERM_W'(rx_low_q[i]) + (TERM_W'(rx_high_q[i]) <<< HALF_W);
+    end
+  end
+
+  // the shared row term reaches every lane, so it is registered here before the add
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      x_late_q[i]   <= x_term_q[i];
+      row_late_q[i] <= row_term_i[i];
+    end
+  end
+
+  // dw = (x term + row term) >> 22
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      dw_q[i] <= DW_W'((x_late_q[i] + row_late_q[i]) >>> 22);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      dw_o[i] = dw_q[i];
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+module ftb_raygen_delay #(
+    parameter int unsigned Width = 1,
+    parameter int unsigned Depth = 1
+) (
+    input  logic             clk_i,
+    input  logic [Width-1:0] in_i,
+    output logic [Width-1:0] out_o
+);
+
+  if (Depth == 0) begin : g_wire
+    assign out_o = in_i;
+  end else begin : g_chain
+    logic [Width-1:0] stage_q[Depth];
+
+    always_ff @(posedge clk_i) begin
+      stage_q[0] <= in_i;
+      for (int s = 1; s < Depth; s++) begin
+        stage_q[s] <= stage_q[s-1];
+      end
+    end
+
+    assign out_o = stage_q[Depth-1];
+  end
+
+endmodule

@@ -1,0 +1,102 @@
+module ftb_raygen_norm
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic [2:0][ DW_W-1:0] dw_i,
+    output logic [2:0][FIX_W-1:0] dir_o,
+    output logic                  zero_o
+);
+
+  localparam int unsigned SquareSplit = 13;
+  localparam int unsigned SquareProdW = DW_W + SquareSplit + 2;
+  localparam int unsigned ScaleSplit = 8;
+  localparam int unsigned ScaleProdW = DW_W + ScaleSplit + 1;
+  localparam int unsigned ScaledW = DW_W + SEED_W;
+  localparam int unsigned RsqrtLatency = 10;
+
+  logic signed [SquareProdW-1:0]            sq_low_q [3];
+  logic signed [SquareProdW-1:0]            sq_high_q[3];
+  logic        [       N2_W-1:0]            sq_q     [3];
+  logic        [       N2_W-1:0]            n2_q;
+  logic                                     zero_q;
+  logic        [     SEED_W-1:0]            y;
+  logic        [   N2_EXP_W-2:0]            j;
+  logic        [            2:0][ DW_W-1:0] dw_late;
+  logic signed [ ScaleProdW-1:0]            p_low_q  [3];
+  logic signed [ ScaleProdW-1:0]            p_high_q [3];
+  logic signed [    ScaledW-1:0]            p_q      [3];
+  logic        [   N2_EXP_W-2:0]            p_j_q;
+  logic        [   N2_EXP_W-2:0]            sum_j_q;
+  logic        [            2:0][FIX_W-1:0] dir_q;
+
+  // squares in two halves
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      sq_low_q[i]  <= $signed(dw_i[i]) * $signed({1'b0, dw_i[i][SquareSplit-1:0]});
+      sq_high_q[i] <= $signed(dw_i[i]) * $signed(dw_i[i][DW_W-1:SquareSplit]);
+    end
+    zero_q <= dw_i == '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      sq_q[i] <= N2_W'(N2_W'(sq_low_q[i]) + (N2_W'(sq_high_q[i]) << SquareSplit));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    n2_q <= sq_q[0] + sq_q[1] + sq_q[2];
+  end
+
+  ftb_raygen_rsqrt u_rsqrt (
+      .clk_i(clk_i),
+      .n2_i (n2_q),
+      .y_o  (y),
+      .j_o  (j)
+  );
+
+  ftb_raygen_delay #(
+      .Width(3 * DW_W),
+      .Depth(3 + RsqrtLatency)
+  ) u_dw_delay (
+      .clk_i(clk_i),
+      .in_i (dw_i),
+      .out_o(dw_late)
+  );
+
+  // dw y in two halves
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      p_low_q[i]  <= $signed(dw_late[i]) * $signed({1'b0, y[ScaleSplit-1:0]});
+      p_high_q[i] <= $signed(dw_late[i]) * $signed({1'b0, y[SEED_W-1:ScaleSplit]});
+    end
+    p_j_q <= j;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      p_q[i] <= ScaledW'(p_low_q[i]) + (ScaledW'(p_high_q[i]) <<< ScaleSplit);
+    end
+    sum_j_q <= p_j_q;
+  end
+
+  // d = sat_s24(shift(dw y, 6 - j))
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      dir_q[i] <= sat_s24((64'(p_q[i]) <<< 6) >>> sum_j_q);
+    end
+  end
+
+  ftb_raygen_delay #(
+      .Width(1),
+      .Depth(NORM_LATENCY - 1)
+  ) u_zero_delay (
+      .clk_i(clk_i),
+      .in_i (zero_q),
+      .out_o(zero_o)
+  );
+
+  assign dir_o = dir_q;
+
+endmodule

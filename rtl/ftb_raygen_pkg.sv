@@ -1,0 +1,78 @@
+package ftb_raygen_pkg;
+
+  import ftb_pkg::*;
+
+  // datapath widths
+  parameter int unsigned PIXEL_W = TILES_W + $clog2(TILE_DIM);
+  parameter int unsigned COORD_W = PIXEL_W + 5;
+  parameter int unsigned HALF_W = FIX_W / 2;
+  parameter int unsigned TERM_W = 2 * FIX_W + 1;
+  parameter int unsigned DW_W = 27;
+  parameter int unsigned N2_W = 52;
+  parameter int unsigned N2_EXP_W = $clog2(N2_W);
+  parameter int unsigned SEED_W = 16;
+  parameter int unsigned SEED_IDX_W = 6;
+  parameter int unsigned DIR_EXP_W = $clog2(FIX_W);
+  parameter int unsigned ORG_W = FIX_W + 1;
+  parameter int unsigned SLAB_W = 56;
+  parameter int unsigned T_RANGE_W = FIX_W + 1;
+
+  // issue register to slab result
+  parameter int unsigned CAMERA_LATENCY = 7;
+  parameter int unsigned NORM_LATENCY = 16;
+  parameter int unsigned RECIP_LATENCY = 10;
+  parameter int unsigned SLAB_LATENCY = 5;
+  parameter int unsigned HIT_LATENCY = 1;
+  parameter int unsigned RAY_LATENCY = CAMERA_LATENCY + NORM_LATENCY + RECIP_LATENCY
+      + SLAB_LATENCY + HIT_LATENCY;
+
+  // one lane's result, as held in the output buffer
+  typedef struct packed {
+    logic                  hit;
+    logic [FIX_W-1:0]      t_near;
+    logic [2:0][FIX_W-1:0] dir;
+    logic [2:0][INV_W-1:0] inv;
+    logic [2:0]            parallel;
+    logic [FIX_W-1:0]      t_far;
+  } lane_ray_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]          ctx;
+    logic [3:0]                row;
+    logic [1:0]                group;
+    lane_ray_t [NUM_LANES-1:0] lane;
+  } bundle_t;
+
+  function automatic logic [FIX_W-1:0] sat_s24(input logic signed [63:0] value);
+    if (value > 64'sd8388607) begin
+      return 24'h7F_FFFF;
+    end else if (value < -64'sd8388608) begin
+      return 24'h80_0000;
+    end
+    return value[FIX_W-1:0];
+  endfunction
+
+  // position of the highest set bit, zero for zero
+  function automatic logic [N2_EXP_W-1:0] top_bit_n2(input logic [N2_W-1:0] value);
+    logic [N2_EXP_W-1:0] position;
+    position = '0;
+    for (int b = 0; b < N2_W; b++) begin
+      if (value[b]) begin
+        position = N2_EXP_W'(b);
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic logic [DIR_EXP_W-1:0] top_bit_dir(input logic [FIX_W-1:0] value);
+    logic [DIR_EXP_W-1:0] position;
+    position = '0;
+    for (int b = 0; b < FIX_W; b++) begin
+      if (value[b]) begin
+        position = DIR_EXP_W'(b);
+      end
+    end
+    return position;
+  endfunction
+
+endpackage

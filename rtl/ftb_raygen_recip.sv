@@ -1,0 +1,131 @@
+module ftb_raygen_recip
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic             clk_i,
+    input  logic [FIX_W-1:0] dir_i,
+    output logic [INV_W-1:0] inv_o,
+    output logic             parallel_o
+);
+
+  localparam int unsigned Steps = 2;
+  localparam int unsigned StepLatency = 3;
+  localparam int unsigned ParallelLimit = 1 << 10;
+  localparam int unsigned MinExp = 10;
+  localparam int unsigned InvShift = 22 - MinExp;
+  localparam int unsigned InvMagW = SEED_W + InvShift;
+
+  logic [    FIX_W-1:0] mag_q;
+  logic                 neg_q;
+  logic [    FIX_W-1:0] exp_mag_q;
+  logic [DIR_EXP_W-1:0] exp_q;
+  logic                 exp_neg_q;
+  logic                 exp_parallel_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   FIX_W+14:0] m_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   SEED_W-1:0] seed;
+  logic [   SEED_W-1:0] m_q;
+  logic [   SEED_W-1:0] seed_y_q;
+  logic [DIR_EXP_W-1:0] late_exp;
+  logic                 late_neg;
+  logic                 late_parallel;
+  logic [  InvMagW-1:0] inv_mag;
+  logic [    INV_W-1:0] inv_q;
+  logic                 inv_parallel_q;
+
+  // magnitude
+  always_ff @(posedge clk_i) begin
+    neg_q <= dir_i[FIX_W-1];
+    mag_q <= dir_i[FIX_W-1] ? FIX_W'(-$signed(dir_i)) : dir_i;
+  end
+
+  // e = bitlen(a) - 1 and the parallel test
+  always_ff @(posedge clk_i) begin
+    exp_mag_q      <= mag_q;
+    exp_q          <= top_bit_dir(mag_q);
+    exp_neg_q      <= neg_q;
+    exp_parallel_q <= mag_q < FIX_W'(ParallelLimit);
+  end
+
+  // m = shift(a, 15 - e), then the seed
+  assign m_wide = {exp_mag_q, 15'b0} >> exp_q;
+
+  ftb_recip_seed u_seed (
+      .index_i(m_wide[SEED_W-2:SEED_W-1-SEED_IDX_W]),
+      .seed_o (seed)
+  );
+
+  always_ff @(posedge clk_i) begin
+    m_q      <= m_wide[SEED_W-1:0];
+    seed_y_q <= seed;
+  end
+
+  // newton steps, b = m y >> 15, c = 2^17 - b, y = y c >> 16
+  logic [SEED_W-1:0] step_m[Steps+1];
+  logic [SEED_W-1:0] step_y[Steps+1];
+
+  assign step_m[0] = m_q;
+  assign step_y[0] = seed_y_q;
+
+  for (genvar n = 0; n < Steps; n++) begin : g_step
+    logic [  SEED_W-1:0] b_m_q;
+    logic [  SEED_W-1:0] b_y_q;
+    logic [    SEED_W:0] b_q;
+    logic [  SEED_W-1:0] c_m_q;
+    logic [  SEED_W-1:0] c_y_q;
+    logic [    SEED_W:0] c_q;
+    logic [  SEED_W-1:0] d_m_q;
+    logic [  SEED_W-1:0] d_y_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [2*SEED_W-1:0] scaled;
+    logic [  2*SEED_W:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign scaled  = step_m[n] * step_y[n];
+    assign product = c_y_q * c_q;
+
+    always_ff @(posedge clk_i) begin
+      b_m_q <= step_m[n];
+      b_y_q <= step_y[n];
+      b_q   <= scaled[2*SEED_W-1:15];
+
+      c_m_q <= b_m_q;
+      c_y_q <= b_y_q;
+      c_q   <= (SEED_W + 1)'((SEED_W + 2)'(2 ** 17) - (SEED_W + 2)'(b_q));
+
+      d_m_q <= c_m_q;
+      d_y_q <= product[2*SEED_W-1:16];
+    end
+
+    assign step_m[n+1] = d_m_q;
+    assign step_y[n+1] = d_y_q;
+  end
+
+  ftb_raygen_delay #(
+      .Width(DIR_EXP_W + 2),
+      .Depth(1 + Steps * StepLatency)
+  ) u_exp_delay (
+      .clk_i(clk_i),
+      .in_i ({exp_q, exp_neg_q, exp_parallel_q}),
+      .out_o({late_exp, late_neg, late_parallel})
+  );
+
+  // inv = shift(y, 22 - e) with e at least 10, negated for a negative axis
+  assign inv_mag = {step_y[Steps], InvShift'(0)} >> (late_exp - DIR_EXP_W'(MinExp));
+
+  always_ff @(posedge clk_i) begin
+    if (late_parallel) begin
+      inv_q <= '0;
+    end else if (late_neg) begin
+      inv_q <= INV_W'(-$signed({1'b0, inv_mag}));
+    end else begin
+      inv_q <= INV_W'(inv_mag);
+    end
+    inv_parallel_q <= late_parallel;
+  end
+
+  assign inv_o      = inv_q;
+  assign parallel_o = inv_parallel_q;
+
+endmodule

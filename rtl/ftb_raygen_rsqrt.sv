@@ -1,0 +1,108 @@
+module ftb_raygen_rsqrt
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic [    N2_W-1:0] n2_i,
+    output logic [  SEED_W-1:0] y_o,
+    output logic [N2_EXP_W-2:0] j_o
+);
+
+  localparam int unsigned Steps = 2;
+  localparam int unsigned StepLatency = 4;
+  localparam int unsigned ShiftW = N2_W + 14;
+
+  logic [    N2_W-1:0] n2_q;
+  logic [N2_EXP_W-2:0] j_q;
+  logic [  SEED_W-1:0] m_q;
+  logic [  SEED_W-1:0] seed;
+  logic [  SEED_W-1:0] seed_y_q;
+  // only the top of the exponent and the low bits of the shift are kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  ShiftW-1:0] m_wide;
+  logic [N2_EXP_W-1:0] top_bit;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // exponent, j = e >> 1
+  assign top_bit = top_bit_n2(n2_i);
+
+  always_ff @(posedge clk_i) begin
+    n2_q <= n2_i;
+    j_q  <= top_bit[N2_EXP_W-1:1];
+  end
+
+  // m = n2 shifted into [2^14, 2^16), then the seed
+  assign m_wide = {n2_q, 14'b0} >> {j_q, 1'b0};
+
+  ftb_rsqrt_seed u_seed (
+      .index_i(m_wide[SEED_W-1:SEED_W-SEED_IDX_W]),
+      .seed_o (seed)
+  );
+
+  always_ff @(posedge clk_i) begin
+    m_q      <= m_wide[SEED_W-1:0];
+    seed_y_q <= seed;
+  end
+
+  // newton steps, a = y^2 >> 16, b = m a >> 14, c = 3 2^16 - b, y = y c >> 17
+  logic [SEED_W-1:0] step_m[Steps+1];
+  logic [SEED_W-1:0] step_y[Steps+1];
+
+  assign step_m[0] = m_q;
+  assign step_y[0] = seed_y_q;
+
+  for (genvar n = 0; n < Steps; n++) begin : g_step
+    logic [SEED_W-1:0] a_m_q;
+    logic [SEED_W-1:0] a_y_q;
+    logic [SEED_W-1:0] a_q;
+    logic [SEED_W-1:0] b_m_q;
+    logic [SEED_W-1:0] b_y_q;
+    logic [SEED_W:0] b_q;
+    logic [SEED_W-1:0] c_m_q;
+    logic [SEED_W-1:0] c_y_q;
+    logic [SEED_W+1:0] c_q;
+    logic [SEED_W-1:0] d_m_q;
+    logic [SEED_W-1:0] d_y_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [2*SEED_W-1:0] square;
+    logic [2*SEED_W-1:0] scaled;
+    logic [2*SEED_W+1:0] product;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign square  = step_y[n] * step_y[n];
+    assign scaled  = a_m_q * a_q;
+    assign product = c_y_q * c_q;
+
+    always_ff @(posedge clk_i) begin
+      a_m_q <= step_m[n];
+      a_y_q <= step_y[n];
+      a_q   <= square[2*SEED_W-1:16];
+
+      b_m_q <= a_m_q;
+      b_y_q <= a_y_q;
+      b_q   <= scaled[SEED_W+14:14];
+
+      c_m_q <= b_m_q;
+      c_y_q <= b_y_q;
+      c_q   <= (SEED_W + 2)'(3 * 2 ** 16) - (SEED_W + 2)'(b_q);
+
+      d_m_q <= c_m_q;
+      d_y_q <= product[SEED_W+16:17];
+    end
+
+    assign step_m[n+1] = d_m_q;
+    assign step_y[n+1] = d_y_q;
+  end
+
+  ftb_raygen_delay #(
+      .Width(N2_EXP_W - 1),
+      .Depth(1 + Steps * StepLatency)
+  ) u_j_delay (
+      .clk_i(clk_i),
+      .in_i (j_q),
+      .out_o(j_o)
+  );
+
+  assign y_o = step_y[Steps];
+
+endmodule

@@ -1,0 +1,140 @@
+module ftb_raygen_slab
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic [          2:0][INV_W-1:0] inv_i,
+    input  logic [          2:0]            parallel_i,
+    input  logic                            miss_i,
+    input  logic [          2:0][ORG_W-1:0] neg_org_i,
+    input  logic [          2:0]            org_inside_i,
+    output logic [T_RANGE_W-1:0]            t_near_o,
+    output logic [    FIX_W-1:0]            t_far_o,
+    output logic                            empty_o
+);
+
+  localparam int unsigned OrgSplit = 13;
+  localparam int unsigned ProdW = INV_W + OrgSplit + 1;
+  localparam int unsigned BoxShift = 19;
+  localparam int unsigned FracW = 16;
+  localparam int unsigned RawW = SLAB_W - FracW;
+  localparam logic [T_RANGE_W-1:0] NearMax = T_RANGE_W'(1 << FIX_W);
+  localparam logic [FIX_W-1:0] FarMax = '1;
+
+  logic        [          2:0][ORG_W-1:0] neg_org_q;
+  logic        [          2:0]            org_inside_q;
+  logic signed [    ProdW-1:0]            ta_low_q        [3];
+  logic signed [    ProdW-1:0]            ta_high_q       [3];
+  logic        [          2:0][INV_W-1:0] prod_inv_q;
+  logic        [          2:0]            prod_parallel_q;
+  logic                                   prod_miss_q;
+  logic signed [   SLAB_W-1:0]            ta_q            [3];
+  logic        [          2:0][INV_W-1:0] sum_inv_q;
+  logic        [          2:0]            sum_parallel_q;
+  logic                                   sum_miss_q;
+  logic signed [   SLAB_W-1:0]            near_ta_q       [3];
+  logic signed [   SLAB_W-1:0]            near_tb_q       [3];
+  logic        [          2:0]            near_neg_q;
+  logic        [          2:0]            near_parallel_q;
+  logic                                   near_miss_q;
+  logic        [T_RANGE_W-1:0]            lo_q            [3];
+  logic        [    FIX_W-1:0]            hi_q            [3];
+  logic        [          2:0]            hi_neg_q;
+  logic        [          2:0]            outside_q;
+  logic                                   axis_miss_q;
+  logic        [T_RANGE_W-1:0]            t_near_q;
+  logic        [    FIX_W-1:0]            t_far_q;
+  logic                                   empty_q;
+
+  // local copy of the frame constants
+  always_ff @(posedge clk_i) begin
+    neg_org_q    <= neg_org_i;
+    org_inside_q <= org_inside_i;
+  end
+
+  // ta = -o inv in two halves
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      ta_low_q[i]  <= $signed(inv_i[i]) * $signed({1'b0, neg_org_q[i][OrgSplit-1:0]});
+      ta_high_q[i] <= $signed(inv_i[i]) * $signed(neg_org_q[i][ORG_W-1:OrgSplit]);
+    end
+    prod_inv_q      <= inv_i;
+    prod_parallel_q <= parallel_i;
+    prod_miss_q     <= miss_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      ta_q[i] <= SLAB_W'(ta_low_q[i]) + (SLAB_W'(ta_high_q[i]) <<< OrgSplit);
+    end
+    sum_inv_q      <= prod_inv_q;
+    sum_parallel_q <= prod_parallel_q;
+    sum_miss_q     <= prod_miss_q;
+  end
+
+  // tb = (2^19 - o) inv = ta + 2^19 inv
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      near_ta_q[i]  <= ta_q[i];
+      near_tb_q[i]  <= ta_q[i] + (SLAB_W'($signed(sum_inv_q[i])) <<< BoxShift);
+      near_neg_q[i] <= sum_inv_q[i][INV_W-1];
+    end
+    near_parallel_q <= sum_parallel_q;
+    near_miss_q     <= sum_miss_q;
+  end
+
+  // per axis range, lo rounded up and clamped to [0, 2^24], hi rounded down
+  logic signed [SLAB_W-1:0] t_entry[3];
+  logic signed [SLAB_W-1:0] t_exit [3];
+  logic signed [  RawW-1:0] lo_raw [3];
+  logic signed [  RawW-1:0] hi_raw [3];
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      t_entry[i] = near_neg_q[i] ? near_tb_q[i] : near_ta_q[i];
+      t_exit[i]  = near_neg_q[i] ? near_ta_q[i] : near_tb_q[i];
+      lo_raw[i]  = RawW'((t_entry[i] + SLAB_W'((1 << FracW) - 1)) >>> FracW);
+      hi_raw[i]  = RawW'(t_exit[i] >>> FracW);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      if (near_parallel_q[i]) begin
+        lo_q[i]     <= '0;
+        hi_q[i]     <= FarMax;
+        hi_neg_q[i] <= 1'b0;
+      end else begin
+        if (lo_raw[i] < 0) begin
+          lo_q[i] <= '0;
+        end else if (lo_raw[i] > $signed(RawW'(NearMax))) begin
+          lo_q[i] <= NearMax;
+        end else begin
+          lo_q[i] <= T_RANGE_W'(lo_raw[i]);
+        end
+        hi_q[i]     <= (hi_raw[i] > $signed(RawW'(FarMax))) ? FarMax : FIX_W'(hi_raw[i]);
+        hi_neg_q[i] <= hi_raw[i] < 0;
+      end
+      outside_q[i] <= near_parallel_q[i] && !org_inside_q[i];
+    end
+    axis_miss_q <= near_miss_q;
+  end
+
+  // t_near and t_far over the axes
+  logic [T_RANGE_W-1:0] near_01;
+  logic [    FIX_W-1:0] far_01;
+
+  assign near_01 = (lo_q[1] > lo_q[0]) ? lo_q[1] : lo_q[0];
+  assign far_01  = (hi_q[1] < hi_q[0]) ? hi_q[1] : hi_q[0];
+
+  always_ff @(posedge clk_i) begin
+    t_near_q <= (lo_q[2] > near_01) ? lo_q[2] : near_01;
+    t_far_q  <= (hi_q[2] < far_01) ? hi_q[2] : far_01;
+    empty_q  <= axis_miss_q || (hi_neg_q != '0) || (outside_q != '0);
+  end
+
+  assign t_near_o = t_near_q;
+  assign t_far_o  = t_far_q;
+  assign empty_o  = empty_q;
+
+endmodule

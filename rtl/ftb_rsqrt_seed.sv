@@ -1,0 +1,61 @@
+module ftb_rsqrt_seed (
+    input  logic [ 5:0] index_i,
+    output logic [15:0] seed_o
+);
+
+  // entries below 16 are never addressed
+  always_comb begin
+    unique case (index_i)
+      6'd16:   seed_o = 16'd64535;
+      6'd17:   seed_o = 16'd62664;
+      6'd18:   seed_o = 16'd60947;
+      6'd19:   seed_o = 16'd59364;
+      6'd20:   seed_o = 16'd57898;
+      6'd21:   seed_o = 16'd56535;
+      6'd22:   seed_o = 16'd55265;
+      6'd23:   seed_o = 16'd54076;
+      6'd24:   seed_o = 16'd52961;
+      6'd25:   seed_o = 16'd51912;
+      6'd26:   seed_o = 16'd50923;
+      6'd27:   seed_o = 16'd49989;
+      6'd28:   seed_o = 16'd49104;
+      6'd29:   seed_o = 16'd48265;
+      6'd30:   seed_o = 16'd47467;
+      6'd31:   seed_o = 16'd46707;
+      6'd32:   seed_o = 16'd45983;
+      6'd33:   seed_o = 16'd45292;
+      6'd34:   seed_o = 16'd44630;
+      6'd35:   seed_o = 16'd43997;
+      6'd36:   seed_o = 16'd43390;
+      6'd37:   seed_o = 16'd42808;
+      6'd38:   seed_o = 16'd42248;
+      6'd39:   seed_o = 16'd41710;
+      6'd40:   seed_o = 16'd41192;
+      6'd41:   seed_o = 16'd40693;
+      6'd42:   seed_o = 16'd40211;
+      6'd43:   seed_o = 16'd39746;
+      6'd44:   seed_o = 16'd39297;
+      6'd45:   seed_o = 16'd38863;
+      6'd46:   seed_o = 16'd38443;
+      6'd47:   seed_o = 16'd38036;
+      6'd48:   seed_o = 16'd37642;
+      6'd49:   seed_o = 16'd37260;
+      6'd50:   seed_o = 16'd36889;
+      6'd51:   seed_o = 16'd36529;
+      6'd52:   seed_o = 16'd36179;
+      6'd53:   seed_o = 16'd35840;
+      6'd54:   seed_o = 16'd35509;
+      6'd55:   seed_o = 16'd35188;
+      6'd56:   seed_o = 16'd34875;
+      6'd57:   seed_o = 16'd34571;
+      6'd58:   seed_o = 16'd34274;
+      6'd59:   seed_o = 16'd33985;
+      6'd60:   seed_o = 16'd33703;
+      6'd61:   seed_o = 16'd33427;
+      6'd62:   seed_o = 16'd33159;
+      6'd63:   seed_o = 16'd32897;
+      default: seed_o = '0;
+    endcase
+  end
+
+endmodule
