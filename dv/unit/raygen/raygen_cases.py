@@ -1,0 +1,252 @@
+#!/usr/bin/env python3
+"""Writes camera frames and their expected rays for the ray generator testbench.
+
+The frames file holds one line of hexadecimal words per frame: W, H, CX, CY,
+INV_FX, INV_FY, the nine rotation entries, the three translations, the ready
+and grant percentages of the testbench and the full-rate flag. The rays file
+holds the rays in emission order as packed ray_t words with a zero context.
+"""
+
+import argparse
+import math
+import os
+import random
+import sys
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import raygen_model as model  # noqa: E402
+
+MASK24 = (1 << 24) - 1
+ONE_ROT = 1 << 22
+ONE_ORG = 1 << 19
+
+
+def check_bounds():
+    """Widths of the Newton steps hold for every mantissa."""
+    for m in range(1 << 14, 1 << 16):
+        y = model.RSQRT_SEED[m >> 10]
+        assert y < (1 << 16)
+        for _ in range(2):
+            a = (y * y) >> 16
+            b = (m * a) >> 14
+            c = 3 * 2 ** 16 - b
+            assert a < (1 << 16) and b < (1 << 17) and 0 < c < (1 << 18)
+            y = (y * c) >> 17
+            assert y < (1 << 16)
+    for m in range(1 << 15, 1 << 16):
+        y = model.RECIP_SEED[(m >> 9) & 63]
+        for _ in range(2):
+            b = (m * y) >> 15
+            c = 2 ** 17 - b
+            assert b < (1 << 17) and 0 < c < (1 << 17)
+            y = (y * c) >> 16
+            assert 0 < y < (1 << 16)
+
+
+def appendix_tables(path):
+    """Seed tables as printed in the specification's appendix."""
+    with open(path, encoding="utf-8") as handle:
+        text = handle.read()
+
+    def table(title):
+        block = text[text.index(title):].split(".. code-block:: text", 1)[1]
+        values = []
+        for line in block.split("\n")[1:]:
+            if not line.strip() and values:
+                break
+            values += [int(word) for word in line.split()]
+        return values
+
+    return table("RSQRT_SEED[i] for i = 16"), table("RECIP_SEED[k] for k = 0")
+
+
+def fix(value, scale, lo, hi):
+    return clamp_int(int(round(value * scale)), lo, hi)
+
+
+def clamp_int(x, lo, hi):
+    return max(lo, min(hi, x))
+
+
+def rotation(yaw, pitch, roll):
+    cy, sy = math.cos(yaw), math.sin(yaw)
+    cp, sp = math.cos(pitch), math.sin(pitch)
+    cr, sr = math.cos(roll), math.sin(roll)
+    rz = [[cr, -sr, 0], [sr, cr, 0], [0, 0, 1]]
+    rx = [[1, 0, 0], [0, cp, -sp], [0, sp, cp]]
+    ry = [[cy, 0, sy], [0, 1, 0], [-sy, 0, cy]]
+
+    def mul(a, b):
+        return [[sum(a[i][k] * b[k][j] for k in range(3)) for j in range(3)] for i in range(3)]
+
+    return mul(ry, mul(rx, rz))
+
+
+def look_at(origin, target, roll):
+    fwd = [t - o for t, o in zip(target, origin)]
+    norm = math.sqrt(sum(f * f for f in fwd))
+    fwd = [f / norm for f in fwd]
+    up = [0.0, 1.0, 0.0] if abs(fwd[1]) < 0.9 else [1.0, 0.0, 0.0]
+    right = [up[1] * fwd[2] - up[2] * fwd[1], up[2] * fwd[0] - up[0] * fwd[2],
+             up[0] * fwd[1] - up[1] * fwd[0]]
+    rn = math.sqrt(sum(r * r for r in right))
+    right = [r / rn for r in right]
+    down = [fwd[1] * right[2] - fwd[2] * right[1], fwd[2] * right[0] - fwd[0] * right[2],
+            fwd[0] * right[1] - fwd[1] * right[0]]
+    cr, sr = math.cos(roll), math.sin(roll)
+    x_axis = [cr * r + sr * d for r, d in zip(right, down)]
+    y_axis = [-sr * r + cr * d for r, d in zip(right, down)]
+    # columns are the camera axes in box coordinates
+    return [[x_axis[i], y_axis[i], fwd[i]] for i in range(3)]
+
+
+def frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans, ready=100, grant=100,
+          full_rate=0):
+    return {"w": width, "h": height, "cx": cx, "cy": cy, "inv_fx": inv_fx,
+            "inv_fy": inv_fy, "rot": rot, "trans": trans, "ready": ready,
+            "grant": grant, "full_rate": full_rate}
+
+
+def fixed_rot(mat):
+    lo, hi = -(1 << 23), (1 << 23) - 1
+    return [[fix(mat[i][j], ONE_ROT, lo, hi) for j in range(3)] for i in range(3)]
+
+
+def viewing_frame(rng, width, height, inside=False):
+    if inside:
+        origin = [rng.uniform(0.05, 0.95) for _ in range(3)]
+    else:
+        dist = rng.uniform(1.2, 7.5)
+        direction = [rng.gauss(0, 1) for _ in range(3)]
+        dn = math.sqrt(sum(d * d for d in direction))
+        origin = [0.5 + dist * d / dn for d in direction]
+        origin = [min(max(o, -7.99), 8.99) for o in origin]
+    target = [0.5 + rng.uniform(-0.3, 0.3) for _ in range(3)]
+    rot = fixed_rot(look_at(origin, target, rng.uniform(-math.pi, math.pi)))
+    trans = [fix(o, ONE_ORG, -(1 << 22), 9 * ONE_ORG - 1) for o in origin]
+    pixels_x = 16 * width
+    pixels_y = 16 * height
+    fov = rng.uniform(0.3, 1.6)
+    inv_f = fov / max(pixels_x, pixels_y)
+    inv_fx = clamp_int(int(inv_f * 2 ** 28), 1, MASK24)
+    inv_fy = clamp_int(int(inv_f * rng.uniform(0.8, 1.25) * 2 ** 28), 1, MASK24)
+    cx = clamp_int(int(pixels_x * 8 + rng.randint(-64, 64)), 0, 0xFFFF)
+    cy = clamp_int(int(pixels_y * 8 + rng.randint(-64, 64)), 0, 0xFFFF)
+    return frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans)
+
+
+def signed24(rng):
+    return rng.randint(-(1 << 23), (1 << 23) - 1)
+
+
+def random_frame(rng, width, height, inside):
+    rot = [[signed24(rng) for _ in range(3)] for _ in range(3)]
+    if inside:
+        # an origin in the box makes every ray a hit, so the geometry is compared
+        trans = [rng.randint(0, ONE_ORG - 1) for _ in range(3)]
+    else:
+        trans = [rng.randint(-(1 << 22), 9 * ONE_ORG - 1) for _ in range(3)]
+    return frame(width, height, rng.randint(0, 0xFFFF), rng.randint(0, 0xFFFF),
+                 rng.randint(0, MASK24), rng.randint(0, MASK24), rot, trans)
+
+
+def frames(rng):
+    out = []
+    # full rate, clean grants and ready
+    out.append(viewing_frame(rng, 3, 2))
+    out[-1]["full_rate"] = 1
+    # cameras looking at the box under back pressure
+    for ready, grant in ((70, 100), (100, 20), (35, 50), (90, 5)):
+        f = viewing_frame(rng, rng.randint(1, 3), rng.randint(1, 2))
+        f["ready"], f["grant"] = ready, grant
+        out.append(f)
+    out.append(viewing_frame(rng, 2, 2, inside=True))
+    # nearly axis-aligned rays: column 7 is parallel in x and every ray in y,
+    # with the origin on both sides of the box faces
+    ident = [[ONE_ROT if i == j else 0 for j in range(3)] for i in range(3)]
+    for eye_x, eye_y in ((ONE_ORG // 2, 0), (ONE_ORG, ONE_ORG - 1), (0, ONE_ORG),
+                         (ONE_ORG - 1, -1)):
+        eye = [eye_x, eye_y, -rng.randint(1, 4 * ONE_ORG)]
+        out.append(frame(1, 1, 16 * 7 + 8, 16 * 9 + 8, 1 << 16, 1 << 14, ident, eye))
+    # rays along each negative axis
+    flip = [[0, 0, -ONE_ROT], [0, -ONE_ROT, 0], [-ONE_ROT, 0, 0]]
+    out.append(frame(1, 1, 16 * 5 + 8, 16 * 11 + 8, 1 << 18, 1 << 18, flip,
+                     [3 * ONE_ORG // 2, ONE_ORG // 3, ONE_ORG // 4]))
+    # no rotation: every ray misses with n2 = 0
+    out.append(frame(1, 1, 0, 0, MASK24, MASK24, [[0] * 3 for _ in range(3)],
+                     [0, 0, 0]))
+    # tiny rotation: small n2 and left-shifted mantissas
+    tiny = [[rng.randint(-40, 40) for _ in range(3)] for _ in range(3)]
+    out.append(frame(1, 1, rng.randint(0, 0x3FF), rng.randint(0, 0x3FF), MASK24, MASK24,
+                     tiny, [rng.randint(0, ONE_ORG) for _ in range(3)]))
+    # saturating camera coordinates and extreme rotations
+    edge = [[-(1 << 23), (1 << 23) - 1, -(1 << 23)], [-(1 << 23), -(1 << 23), (1 << 23) - 1],
+            [(1 << 23) - 1, -(1 << 23), -(1 << 23)]]
+    out.append(frame(1, 1, 0xFFFF, 0, MASK24, MASK24, edge, [1, ONE_ORG - 1, 0]))
+    out.append(frame(1, 1, 0xFFFF, 0, MASK24, MASK24, edge, [-(1 << 22), 9 * ONE_ORG - 1, 0]))
+    # random registers
+    for n in range(5):
+        f = random_frame(rng, rng.randint(1, 2), rng.randint(1, 2), n != 0)
+        f["ready"], f["grant"] = rng.choice((100, 60)), rng.choice((100, 40))
+        out.append(f)
+    # an empty image and a wide strip
+    out.append(frame(0, 3, 0, 0, 1, 1, fixed_rot(rotation(0, 0, 0)), [0, 0, 0]))
+    wide = viewing_frame(rng, 12, 1)
+    wide["ready"] = 80
+    out.append(wide)
+    return out
+
+
+def expected_rays(f):
+    rays = []
+    for ty in range(f["h"]):
+        for tx in range(f["w"]):
+            for y in range(16):
+                for x in range(16):
+                    r = model.ray(f, 16 * tx + x, 16 * ty + y)
+                    rays.append(model.pack_ray(r, 0, 16 * y + x))
+    return rays
+
+
+def frame_words(f):
+    words = [f["w"], f["h"], f["cx"], f["cy"], f["inv_fx"], f["inv_fy"]]
+    words += [f["rot"][i][j] & MASK24 for i in range(3) for j in range(3)]
+    words += [t & MASK24 for t in f["trans"]]
+    words += [f["ready"], f["grant"], f["full_rate"]]
+    return words
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--spec", help="check the seed tables against this document")
+    args = parser.parse_args()
+
+    check_bounds()
+    if args.spec:
+        rsqrt, recip = appendix_tables(args.spec)
+        assert rsqrt == [model.RSQRT_SEED[i] for i in range(16, 64)], "RSQRT_SEED"
+        assert recip == model.RECIP_SEED, "RECIP_SEED"
+
+    rng = random.Random(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    all_frames = frames(rng)
+    total = 0
+    hits = 0
+    digits = (model.RAY_BITS + 3) // 4
+    with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
+            open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh:
+        for f in all_frames:
+            fh.write(" ".join(f"{w:08x}" for w in frame_words(f)) + "\n")
+            for word in expected_rays(f):
+                rh.write(f"{word:0{digits}x}\n")
+                hits += (word >> (model.RAY_BITS - 12)) & 1
+                total += 1
+    print(f"{len(all_frames)} frames, {total} rays, {hits} hits")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,139 @@
+"""Integer model of the camera, the normalization and the slab test."""
+
+import math
+
+FIX_W = 24
+INV_W = 30
+TILE_DIM = 16
+
+
+def _rsqrt_seed_entry(i):
+    # floor(2^16 / sqrt((i + 0.5) / 16) + 0.5) in integers, the largest s
+    # with (2s - 1)^2 (2i + 1) <= 2^39
+    target = 1 << 39
+    s = int(2 ** 16 / math.sqrt((i + 0.5) / 16) + 0.5) + 2
+    while (2 * s - 1) ** 2 * (2 * i + 1) > target:
+        s -= 1
+    return s
+
+
+def _recip_seed_entry(k):
+    # floor(2^16 / (1 + (k + 0.5) / 64) + 0.5) in integers
+    return (2 ** 24 + 129 + 2 * k) // (2 * (129 + 2 * k))
+
+
+RSQRT_SEED = {i: _rsqrt_seed_entry(i) for i in range(16, 64)}
+RECIP_SEED = [_recip_seed_entry(k) for k in range(64)]
+
+
+def shift(x, s):
+    return x << s if s >= 0 else x >> -s
+
+
+def bitlen(x):
+    return x.bit_length()
+
+
+def clamp(x, lo, hi):
+    return max(lo, min(hi, x))
+
+
+def sat_s24(x):
+    return clamp(x, -(1 << 23), (1 << 23) - 1)
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def rsqrt(n2):
+    e = bitlen(n2) - 1
+    j = e >> 1
+    m = shift(n2, 14 - 2 * j)
+    assert (1 << 14) <= m < (1 << 16)
+    y = RSQRT_SEED[m >> 10]
+    for _ in range(2):
+        a = (y * y) >> 16
+        b = (m * a) >> 14
+        c = 3 * 2 ** 16 - b
+        y = (y * c) >> 17
+    return y, j
+
+
+def recip(d):
+    a = abs(d)
+    e = bitlen(a) - 1
+    m = shift(a, 15 - e)
+    assert (1 << 15) <= m < (1 << 16)
+    y = RECIP_SEED[(m >> 9) & 63]
+    for _ in range(2):
+        b = (m * y) >> 15
+        c = 2 ** 17 - b
+        y = (y * c) >> 16
+    inv = shift(y, 22 - e)
+    return -inv if d < 0 else inv
+
+
+def ray(cfg, px, py):
+    """Ray of image pixel (px, py) as a dict of signed field values."""
+    rot = cfg["rot"]
+    org = cfg["trans"]
+    u = 16 * px + 8 - cfg["cx"]
+    v = 16 * py + 8 - cfg["cy"]
+    xc = sat_s24((u * cfg["inv_fx"]) >> 12)
+    yc = sat_s24((v * cfg["inv_fy"]) >> 12)
+    zc = 1 << 20
+    dw = [(rot[i][0] * xc + rot[i][1] * yc + rot[i][2] * zc) >> 22 for i in range(3)]
+    n2 = sum(w * w for w in dw)
+    miss = {"hit": 0, "t_near": 0, "org": [0, 0, 0], "dir": [0, 0, 0],
+            "inv": [0, 0, 0], "parallel": [0, 0, 0], "t_far": 0}
+    if n2 == 0:
+        return miss
+    y, j = rsqrt(n2)
+    d = [sat_s24(shift(w * y, 6 - j)) for w in dw]
+
+    inv = [0, 0, 0]
+    parallel = [0, 0, 0]
+    lo = [0, 0, 0]
+    hi = [0, 0, 0]
+    missed = False
+    for i in range(3):
+        if abs(d[i]) < (1 << 10):
+            parallel[i] = 1
+            lo[i] = -math.inf
+            hi[i] = math.inf
+            if not 0 <= org[i] < (1 << 19):
+                missed = True
+            continue
+        inv[i] = recip(d[i])
+        ta = (0 - org[i]) * inv[i]
+        tb = ((1 << 19) - org[i]) * inv[i]
+        lo[i] = -((-min(ta, tb)) >> 16)
+        hi[i] = max(ta, tb) >> 16
+    t_near = max(0, lo[0], lo[1], lo[2])
+    t_far = min((1 << 24) - 1, hi[0], hi[1], hi[2])
+    if missed or t_near > t_far:
+        return miss
+    return {"hit": 1, "t_near": t_near, "org": list(org), "dir": d,
+            "inv": inv, "parallel": parallel, "t_far": t_far}
+
+
+def pack_ray(r, ctx, pix):
+    """ray_t of ftb_pkg as an integer, fields from the most significant end."""
+    fields = [
+        (ctx, 3), (pix, 8), (r["hit"], 1), (r["t_near"], FIX_W),
+        (r["org"][2], FIX_W), (r["org"][1], FIX_W), (r["org"][0], FIX_W),
+        (r["dir"][2], FIX_W), (r["dir"][1], FIX_W), (r["dir"][0], FIX_W),
+        (r["inv"][2], INV_W), (r["inv"][1], INV_W), (r["inv"][0], INV_W),
+        (r["parallel"][2], 1), (r["parallel"][1], 1), (r["parallel"][0], 1),
+        (r["t_far"], FIX_W),
+    ]
+    word = 0
+    for value, width in fields:
+        assert -(1 << width) < value < (1 << width)
+        word = (word << width) | (value & ((1 << width) - 1))
+    return word
+
+
+RAY_BITS = 3 + 8 + 1 + FIX_W + 3 * FIX_W + 3 * FIX_W + 3 * INV_W + 3 + FIX_W

@@ -1,0 +1,291 @@
+module tb_raygen;
+  import ftb_pkg::*;
+
+  localparam int unsigned FrameWords = 21;
+  localparam int unsigned MaxRays = 1 << 17;
+  localparam int unsigned MaxTiles = 1 << 12;
+  localparam int unsigned FrameCycleLimit = 400_000;
+  localparam int unsigned RayW = $bits(ray_t);
+  localparam int unsigned ReportLimit = 8;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+
+  always #1 clk_i = ~clk_i;
+
+  frame_cfg_t                 cfg;
+  logic                       frame_start;
+  logic                       grant_valid;
+  logic                       grant_ready;
+  logic       [    CTX_W-1:0] grant_ctx;
+  logic                       tile_open_valid;
+  tile_open_t                 tile_open;
+  logic                       ray_valid;
+  logic                       ray_ready;
+  ray_t       [NUM_LANES-1:0] ray;
+
+  ftb_raygen dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .ctx_grant_valid_i(grant_valid),
+      .ctx_grant_ready_o(grant_ready),
+      .ctx_grant_i      (grant_ctx),
+      .tile_open_valid_o(tile_open_valid),
+      .tile_open_o      (tile_open),
+      .ray_valid_o      (ray_valid),
+      .ray_ready_i      (ray_ready),
+      .ray_o            (ray)
+  );
+
+  logic [RayW-1:0] expect_mem[MaxRays];
+  logic [CTX_W-1:0] tile_ctx[MaxTiles];
+
+  // testbench state, written at the rising edge only
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned ready_pct = 100;
+  int unsigned grant_pct = 100;
+  int unsigned frame_w = 0;
+  int unsigned frame_h = 0;
+  int unsigned ray_base = 0;
+  int unsigned frame_rays = 0;
+  int unsigned rays_seen = 0;
+  int unsigned tiles_opened = 0;
+  int unsigned first_pop = 0;
+  int unsigned last_pop = 0;
+  logic [NUM_CTX-1:0] ctx_free = '1;
+
+  task automatic report(input string text);
+    errors++;
+    if (errors <= ReportLimit) begin
+      $display("tb_raygen: cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+  end
+
+  // context grants, the payload held until taken
+  logic grant_taken = 1'b0;
+
+  always @(posedge clk_i) begin
+    grant_taken <= rst_ni && grant_valid && grant_ready;
+    if (rst_ni && grant_valid && grant_ready) begin
+      ctx_free[grant_ctx] <= 1'b0;
+    end
+  end
+
+  always @(negedge clk_i) begin
+    if (!rst_ni) begin
+      grant_valid <= 1'b0;
+      grant_ctx   <= '0;
+    end else if (!grant_valid || grant_taken) begin
+      grant_valid <= 1'b0;
+      if ((ctx_free != '0) && (($urandom % 100) < grant_pct)) begin
+        int unsigned pick;
+        pick = $urandom % NUM_CTX;
+        while (!ctx_free[pick]) begin
+          pick = (pick + 1) % NUM_CTX;
+        end
+        grant_valid <= 1'b1;
+        grant_ctx   <= CTX_W'(pick);
+      end
+    end
+  end
+
+  // ray table side
+  always @(negedge clk_i) begin
+    ray_ready <= rst_ni && (($urandom % 100) < ready_pct);
+  end
+
+  // tile opens follow the raster order of the frame
+  always @(posedge clk_i) begin
+    if (rst_ni && tile_open_valid) begin
+      if (!(grant_valid && grant_ready) || (tile_open.ctx != grant_ctx)) begin
+        report($sformatf("tile open without its grant, ctx %0d", tile_open.ctx));
+      end
+      if ((frame_w == 0) || (tiles_opened >= frame_w * frame_h)) begin
+        report("tile open beyond the frame");
+      end else if ((tile_open.tile_x != TILES_W'(tiles_opened % frame_w))
+          || (tile_open.tile_y != TILES_W'(tiles_opened / frame_w))) begin
+        report($sformatf(
+               "tile %0d opened as (%0d, %0d)", tiles_opened, tile_open.tile_x, tile_open.tile_y));
+      end
+      tile_ctx[tiles_opened] <= tile_open.ctx;
+      tiles_opened <= tiles_opened + 1;
+    end
+  end
+
+  // rays against the expected stream
+  always @(posedge clk_i) begin
+    if (rst_ni && ray_valid && ray_ready) begin
+      int unsigned local_ray;
+      int unsigned tile;
+      local_ray = rays_seen - ray_base;
+      tile = local_ray / TILE_PIXELS;
+      if (local_ray >= frame_rays) begin
+        report("ray beyond the frame");
+      end else begin
+        if (tile >= tiles_opened) begin
+          report($sformatf("ray of tile %0d before its grant", tile));
+        end
+        for (int k = 0; k < NUM_LANES; k++) begin
+          ray_t got;
+          got = ray[k];
+          if (got.ctx != tile_ctx[tile]) begin
+            report(
+                $sformatf(
+                "ray %0d lane %0d ctx %0d, tile ctx %0d", rays_seen + k, k, got.ctx, tile_ctx[tile]
+                ));
+          end
+          got.ctx = '0;
+          if (got !== expect_mem[rays_seen+k]) begin
+            report($sformatf(
+                   "ray %0d lane %0d\n  got  %h\n  want %h",
+                   rays_seen + k,
+                   k,
+                   got,
+                   expect_mem[rays_seen+k]
+                   ));
+          end
+        end
+        if ((local_ray % TILE_PIXELS) == TILE_PIXELS - NUM_LANES) begin
+          ctx_free[ray[0].ctx] <= 1'b1;
+        end
+      end
+      if (local_ray == 0) begin
+        first_pop <= cycle;
+      end
+      last_pop  <= cycle;
+      rays_seen <= rays_seen + NUM_LANES;
+    end
+  end
+
+  // frames
+  initial begin
+    string frames_path;
+    string rays_path;
+    int fd;
+    int unsigned words[FrameWords];
+    int unsigned frames;
+    bit full_rate;
+
+    if (!$value$plusargs("frames=%s", frames_path) || !$value$plusargs("rays=%s", rays_path)) begin
+      $fatal(1, "tb_raygen: +frames= and +rays= are required");
+    end
+    $readmemh(rays_path, expect_mem);
+    fd = $fopen(frames_path, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_raygen: cannot open %s", frames_path);
+    end
+
+    cfg = '0;
+    frame_start = 1'b0;
+    rst_ni = 1'b0;
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (2) @(negedge clk_i);
+
+    frames = 0;
+    forever begin
+      int count;
+      count = 0;
+      for (int i = 0; i < FrameWords; i++) begin
+        if ($fscanf(fd, "%h", words[i]) == 1) begin
+          count++;
+        end
+      end
+      if (count == 0) begin
+        break;
+      end
+      if (count != FrameWords) begin
+        $fatal(1, "tb_raygen: frame %0d has %0d words", frames, count);
+      end
+
+      cfg = '0;
+      cfg.width_tiles = TILES_W'(words[0]);
+      cfg.height_tiles = TILES_W'(words[1]);
+      cfg.cx = 16'(words[2]);
+      cfg.cy = 16'(words[3]);
+      cfg.inv_fx = FIX_W'(words[4]);
+      cfg.inv_fy = FIX_W'(words[5]);
+      for (int i = 0; i < 3; i++) begin
+        for (int j = 0; j < 3; j++) begin
+          cfg.rot[i][j] = FIX_W'(words[6+3*i+j]);
+        end
+        cfg.trans[i] = FIX_W'(words[15+i]);
+      end
+      // other fields are not read by the ray generator and carry noise
+      cfg.dt = FIX_W'($urandom);
+      cfg.seg_table = $urandom;
+      cfg.rgba_base = {$urandom, $urandom};
+      ready_pct = words[18];
+      grant_pct = words[19];
+      full_rate = words[20] != 0;
+      frame_w = words[0];
+      frame_h = words[1];
+      frame_rays = words[0] * words[1] * TILE_PIXELS;
+      tiles_opened = 0;
+
+      @(negedge clk_i);
+      frame_start = 1'b1;
+      @(negedge clk_i);
+      frame_start = 1'b0;
+
+      if (frame_rays == 0) begin
+        repeat (200) begin
+          @(negedge clk_i);
+          if (grant_ready) begin
+            report("context requested in an empty frame");
+          end
+        end
+      end else begin
+        int unsigned waited;
+        waited = 0;
+        while ((rays_seen - ray_base < frame_rays) && (waited < FrameCycleLimit)) begin
+          @(negedge clk_i);
+          waited++;
+        end
+        if (waited >= FrameCycleLimit) begin
+          $error("tb_raygen: watchdog, frame %0d stopped at %0d of %0d rays", frames,
+                 rays_seen - ray_base, frame_rays);
+          $finish;
+        end
+      end
+      repeat (8) @(negedge clk_i);
+
+      if (tiles_opened != frame_w * frame_h) begin
+        report($sformatf("frame %0d opened %0d tiles", frames, tiles_opened));
+      end
+      if (rays_seen - ray_base != frame_rays) begin
+        report($sformatf("frame %0d emitted %0d rays", frames, rays_seen - ray_base));
+      end
+      if (full_rate && (last_pop - first_pop != frame_rays / NUM_LANES - 1)) begin
+        report($sformatf(
+               "frame %0d took %0d cycles for %0d bundles",
+               frames,
+               last_pop - first_pop + 1,
+               frame_rays / NUM_LANES
+               ));
+      end
+      ray_base = rays_seen;
+      frames++;
+      repeat ($urandom % 6) @(negedge clk_i);
+    end
+
+    if (!$isunknown(expect_mem[ray_base])) begin
+      report("the rays file holds more rays than the frames");
+    end
+    $display("tb_raygen: %0d frames, %0d rays, %0d errors", frames, rays_seen, errors);
+    if (errors != 0) begin
+      $error("tb_raygen: FAILED");
+    end else begin
+      $display("tb_raygen: PASSED");
+    end
+    $finish;
+  end
+
+endmodule
