@@ -397,7 +397,8 @@ SCENE_VALID is clear (this includes a load in progress or pending), and with
 ERR_ORIGIN when any translation entry of POSE lies outside [-8, 9), that is
 when its signed value is below -0x400000 or at least 0x480000. The checks are
 made in that order and only the first failing one is flagged. A refused frame
-changes nothing else. An accepted frame latches the shadow registers, clears
+changes nothing else. A frame with a width or height of zero tiles writes
+nothing and is done in the cycle after it starts. An accepted frame latches the shadow registers, clears
 the performance counters, sets FRAME_BUSY and starts ray generation. The
 frame ends when every tile has been written and every write response has
 returned, which clears FRAME_BUSY and sets FRAME_DONE.
@@ -411,7 +412,8 @@ or buffered sample. STATUS.ENGINE_IDLE shows this condition. A load request
 while a load is running or pending is ignored. When a write sets both bits,
 the frame start is evaluated first.
 
-A load clears SCENE_VALID when it starts, latches SCENE_BASE and reads the
+SCENE_VALID clears when a load request is taken, pending or not. A load
+latches SCENE_BASE when it starts and reads the
 whole scene image in 16-beat bursts in address order: the coarse grid, the
 fine grid and the feature tables. Every beat is written into all four marcher
 occupancy copies or into the feature store in the cycle it is taken. When a
@@ -658,8 +660,9 @@ A ray is sampled at ``t_k = t_near + k dt`` for k = 0, 1 and so on, while
 
 The samples are taken in segments. A segment of length L emits the next
 samples of the ray, at most L of them, with indices 0 to n - 1. The segment
-end reports n, the parameter of the next sample and whether the ray has
-ended, which is the case when that next parameter exceeds t_far. A segment
+end reports n, the parameter of the next sample (limited to 2^24 - 1) and
+whether the ray has ended, which is the case when that next parameter, taken
+before the limit, exceeds t_far. A segment
 with n = 0 also ends the ray. A ray that ends after one or more segments is
 finalized from its accumulators, even when no sample was composited.
 
@@ -727,7 +730,8 @@ segment:
    alpha = 2^23 - a
    w     = (T * alpha) >> 23
    T     = (T * a) >> 23
-   for each channel: col = 0 if NaN, else clamp(value, 0, 1)
+   for each channel: col = 0 if NaN or if the exponent field is zero,
+                     else clamp(value, 0, 1)
                      C[ch] = C[ch] + ((w * floor(col 2^23)) >> 23)
    D     = D + ((w * t) >> 23)
 
