@@ -1,0 +1,137 @@
+import numpy as np
+
+import fp16
+import mlp
+
+TOLERANCE = 2.0 ** -8
+TARGET = 0.99
+
+
+def generate_rays(config):
+    rows, cols = 16 * config.height, 16 * config.width
+    py, px = np.meshgrid(np.arange(rows, dtype=np.float64),
+                         np.arange(cols, dtype=np.float64), indexing="ij")
+    xc = (px.ravel() + 0.5 - config.cx / 16.0) * (config.inv_fx * 2.0 ** -28)
+    yc = (py.ravel() + 0.5 - config.cy / 16.0) * (config.inv_fy * 2.0 ** -28)
+    rotation = np.array(config.rot, dtype=np.float64) * 2.0 ** -22
+    camera = np.stack([xc, yc, np.ones_like(xc)])
+    direction = rotation @ camera
+    norm = np.sqrt(np.sum(direction * direction, axis=0))
+    direction = direction / np.where(norm > 0, norm, 1.0)
+    origin = np.array(config.trans, dtype=np.float64) * 2.0 ** -19
+
+    t_near = np.zeros(len(xc))
+    t_far = np.full(len(xc), (2.0 ** 24 - 1) * 2.0 ** -19)
+    miss = norm == 0
+    with np.errstate(divide="ignore", invalid="ignore"):
+        for i in range(3):
+            d = direction[i]
+            parallel = d == 0
+            if not 0.0 <= origin[i] < 1.0:
+                miss = miss | parallel
+            ta = (0.0 - origin[i]) / d
+            tb = (1.0 - origin[i]) / d
+            t_near = np.where(parallel, t_near, np.maximum(t_near, np.minimum(ta, tb)))
+            t_far = np.where(parallel, t_far, np.minimum(t_far, np.maximum(ta, tb)))
+    hit = ~miss & (t_near <= t_far)
+    return hit, t_near, t_far, direction, origin
+
+
+def encode(config, scene, pos):
+    n = pos.shape[1]
+    out = np.empty((n, 32))
+    k0, k1, k2 = config.hash_k
+    for level, (res, dense) in enumerate(config.levels):
+        xs = pos * res
+        cell = np.floor(xs).astype(np.int64)
+        frac = xs - cell
+        half = (res + 2) >> 1
+        sum0 = np.zeros(n)
+        sum1 = np.zeros(n)
+        for c in range(8):
+            b = [(c >> i) & 1 for i in range(3)]
+            x = [cell[i] + b[i] for i in range(3)]
+            bank = (x[0] & 1) + 2 * (x[1] & 1) + 4 * (x[2] & 1)
+            h = [x[i] >> 1 for i in range(3)]
+            if dense:
+                index = h[0] + half * (h[1] + half * h[2])
+            else:
+                index = ((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & 0x7FF
+            w = np.ones(n)
+            for i in range(3):
+                w = w * (frac[i] if b[i] else 1.0 - frac[i])
+            sum0 += w * scene.feat0[level][bank, index]
+            sum1 += w * scene.feat1[level][bank, index]
+        out[:, 2 * level] = sum0
+        out[:, 2 * level + 1] = sum1
+    return out
+
+
+def render(config, scene, chunk=1 << 16):
+    """float64 RGBA in [0, 1] and depth per pixel, in raster order"""
+    hit, t_near, t_far, direction, origin = generate_rays(config)
+    dt = config.dt * 2.0 ** -19
+    hit_index = np.nonzero(hit)[0]
+    count = np.floor((t_far[hit_index] - t_near[hit_index]) / dt).astype(np.int64) + 1
+    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
+    owner = np.repeat(np.arange(len(hit_index)), count)
+    k = np.arange(int(count.sum())) - offset[owner]
+    t = t_near[hit_index][owner] + k * dt
+    pos = origin[:, None] + t[None, :] * direction[:, hit_index][:, owner]
+    pos = np.clip(pos, 0.0, 1.0 - 2.0 ** -24)
+
+    result = np.empty((len(t), 4))
+    for start in range(0, len(t), chunk):
+        stop = min(len(t), start + chunk)
+        result[start:stop] = mlp.evaluate_float(encode(config, scene, pos[:, start:stop]))
+
+    sigma = result[:, 0]
+    with np.errstate(invalid="ignore", over="ignore"):
+        alpha = np.where(np.isnan(sigma) | (sigma <= 0), 0.0, -np.expm1(-sigma * dt))
+    alpha = np.where(np.isposinf(sigma), 1.0, alpha)
+    colors = np.clip(np.nan_to_num(result[:, 1:4], nan=0.0, posinf=1.0, neginf=0.0), 0.0, 1.0)
+
+    rays = len(hit_index)
+    trans = np.ones(rays)
+    color = np.zeros((rays, 3))
+    depth = np.zeros(rays)
+    for step in range(int(count.max()) if rays else 0):
+        live = np.nonzero(count > step)[0]
+        index = offset[live] + step
+        w = trans[live] * alpha[index]
+        trans[live] = trans[live] * (1.0 - alpha[index])
+        color[live] += w[:, None] * colors[index]
+        depth[live] += w * t[index]
+
+    pixels = len(hit)
+    out = np.zeros((pixels, 4))
+    all_trans = np.ones(pixels)
+    all_trans[hit_index] = trans
+    out[hit_index, :3] = color
+    background = np.array([min(b, 0x8000) for b in config.bg]) * 2.0 ** -15
+    out[:, :3] = np.minimum(out[:, :3] + all_trans[:, None] * background[None, :], 1.0)
+    out[:, 3] = 1.0 - all_trans
+    out_depth = np.zeros(pixels)
+    out_depth[hit_index] = np.minimum(0xFFFF, depth * config.depth_scale)
+    return out, out_depth
+
+
+def compare(frame, reference, limit=20, out=print):
+    """share of pixels whose four channels agree within 2^-8, misses printed"""
+    model = fp16.DECODE[frame.rgba]
+    error = np.abs(model - reference)
+    good = np.all(error <= TOLERANCE, axis=1)
+    share = float(np.mean(good))
+    width = 16 * frame.config.width
+    misses = np.nonzero(~good)[0]
+    for pixel in misses[:limit]:
+        y, x = divmod(int(pixel), width)
+        bit = " ".join(f"{value:.5f}" for value in model[pixel])
+        real = " ".join(f"{value:.5f}" for value in reference[pixel])
+        out(f"miss pixel ({x}, {y}) model {bit} float {real}")
+    if len(misses) > limit:
+        out(f"{len(misses) - limit} further misses not printed")
+    out(f"agreement within 2^-8: {100 * share:.3f}% of {len(good)} pixels, "
+        f"{len(misses)} misses, max error {error.max():.6f}, "
+        f"target {100 * TARGET:.0f}% {'met' if share >= TARGET else 'NOT met'}")
+    return share

@@ -1,0 +1,540 @@
+import numpy as np
+
+import fp16
+import mlp
+
+# constant tables
+
+RSQRT_SEED = [0] * 16 + [
+    64535, 62664, 60947, 59364, 57898, 56535, 55265, 54076, 52961, 51912, 50923, 49989,
+    49104, 48265, 47467, 46707, 45983, 45292, 44630, 43997, 43390, 42808, 42248, 41710,
+    41192, 40693, 40211, 39746, 39297, 38863, 38443, 38036, 37642, 37260, 36889, 36529,
+    36179, 35840, 35509, 35188, 34875, 34571, 34274, 33985, 33703, 33427, 33159, 32897,
+]
+
+RECIP_SEED = [
+    65028, 64035, 63072, 62138, 61231, 60350, 59494, 58662, 57852, 57065, 56299, 55554,
+    54828, 54120, 53431, 52759, 52103, 51464, 50840, 50231, 49637, 49056, 48489, 47935,
+    47393, 46864, 46346, 45839, 45344, 44859, 44384, 43919, 43464, 43019, 42582, 42154,
+    41734, 41323, 40920, 40525, 40137, 39756, 39383, 39017, 38657, 38304, 37958, 37617,
+    37283, 36954, 36631, 36314, 36003, 35696, 35395, 35099, 34808, 34521, 34239, 33962,
+    33689, 33421, 33157, 32897,
+]
+
+EXP2 = [
+    8388608, 8298246, 8208857, 8120432, 8032959, 7946428, 7860829, 7776152, 7692387,
+    7609525, 7527555, 7446469, 7366255, 7286906, 7208412, 7130763, 7053950, 6977965,
+    6902799, 6828442, 6754886, 6682122, 6610143, 6538938, 6468501, 6398822, 6329894,
+    6261709, 6194258, 6127533, 6061528, 5996233, 5931642, 5867746, 5804539, 5742012,
+    5680159, 5618973, 5558445, 5498570, 5439339, 5380747, 5322786, 5265449, 5208729,
+    5152621, 5097117, 5042211, 4987896, 4934167, 4881016, 4828438, 4776426, 4724974,
+    4674077, 4623728, 4573921, 4524651, 4475911, 4427697, 4380002, 4332820, 4286147,
+    4239977, 4194304,
+]
+
+RSQRT_SEED_NP = np.array(RSQRT_SEED, dtype=np.int64)
+RECIP_SEED_NP = np.array(RECIP_SEED, dtype=np.int64)
+EXP2_NP = np.array(EXP2, dtype=np.int64)
+
+ONE = 1 << 23
+LOG2E_Q16 = 94548
+T_MAX = (1 << 24) - 1
+
+# registers
+
+RO, WO, RW, W1C = "RO", "WO", "RW", "W1C"
+
+LEVEL_RESET = [16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048]
+
+# offset: name, access, reset, mask, shadowed
+REGISTERS = {
+    0x000: ("ID", RO, 0x46544201, 0xFFFFFFFF, False),
+    0x004: ("CTRL", WO, 0, 0x3, False),
+    0x008: ("STATUS", RO, 0x8, 0x1F, False),
+    0x00C: ("IRQ_STATUS", W1C, 0, 0x1FF, False),
+    0x010: ("IRQ_ENABLE", RW, 0, 0x1FF, False),
+    0x020: ("SCENE_BASE_LO", RW, 0, 0xFFFFF000, False),
+    0x024: ("SCENE_BASE_HI", RW, 0, 0xFF, False),
+    0x028: ("RGBA_BASE_LO", RW, 0, 0xFFFFF000, True),
+    0x02C: ("RGBA_BASE_HI", RW, 0, 0xFF, True),
+    0x030: ("DEPTH_BASE_LO", RW, 0, 0xFFFFF000, True),
+    0x034: ("DEPTH_BASE_HI", RW, 0, 0xFF, True),
+    0x040: ("IMG_TILES", RW, 0x0101, 0xFFFF, True),
+    0x044: ("PRINCIPAL", RW, 0, 0xFFFFFFFF, True),
+    0x048: ("INV_FX", RW, 0, 0xFFFFFF, True),
+    0x04C: ("INV_FY", RW, 0, 0xFFFFFF, True),
+    0x080: ("DT", RW, 0x000800, 0xFFFFFF, True),
+    0x084: ("SEG_TABLE", RW, 0x88888884, 0xFFFFFFFF, True),
+    0x088: ("T_THRESH", RW, 0x000347, 0xFFFFFF, True),
+    0x08C: ("DEPTH_SCALE", RW, 0x0800, 0xFFFF, True),
+    0x090: ("BG_RG", RW, 0, 0xFFFFFFFF, True),
+    0x094: ("BG_B", RW, 0, 0xFFFF, True),
+    0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
+    0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
+    0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
+    0x100: ("PERF_CYCLES", RO, 0, 0xFFFFFFFF, False),
+    0x104: ("PERF_RAYS", RO, 0, 0xFFFFFFFF, False),
+    0x108: ("PERF_EMITTED", RO, 0, 0xFFFFFFFF, False),
+    0x10C: ("PERF_ISSUED", RO, 0, 0xFFFFFFFF, False),
+    0x110: ("PERF_COMPOSITED", RO, 0, 0xFFFFFFFF, False),
+    0x114: ("PERF_SQUASHED", RO, 0, 0xFFFFFFFF, False),
+    0x118: ("PERF_ENC_ISSUE", RO, 0, 0xFFFFFFFF, False),
+    0x11C: ("PERF_ENC_WINDOW", RO, 0, 0xFFFFFFFF, False),
+    0x120: ("PERF_MLP_STALL", RO, 0, 0xFFFFFFFF, False),
+}
+for _i in range(12):
+    _row, _col = divmod(_i, 4)
+    REGISTERS[0x050 + 4 * _i] = (f"POSE{_i}", RW, 0x400000 if _col == _row else 0,
+                                 0xFFFFFF, True)
+for _l in range(16):
+    REGISTERS[0x0C0 + 4 * _l] = (f"LEVEL{_l}", RW,
+                                 LEVEL_RESET[_l] | ((1 << 16) if _l < 2 else 0),
+                                 0x10FFF, True)
+
+OFFSETS = {name: offset for offset, (name, *_rest) in REGISTERS.items()}
+
+IRQ_FRAME_DONE = 1 << 0
+IRQ_SCENE_DONE = 1 << 1
+IRQ_ERR_NO_SCENE = 1 << 5
+IRQ_ERR_ORIGIN = 1 << 6
+
+SCENE_BYTES = 0x110000
+FEAT_OFFSET = 0x10000
+
+
+def signed(value, width):
+    value &= (1 << width) - 1
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def sat_s24(x):
+    return max(-(1 << 23), min((1 << 23) - 1, x))
+
+
+class Registers:
+    """APB view of the register file with frame shadowing"""
+
+    def __init__(self):
+        self.values = {offset: spec[2] for offset, spec in REGISTERS.items()}
+        self.scene_valid = False
+
+    def write(self, offset, data, strobe=0xF):
+        """returns pslverr"""
+        spec = REGISTERS.get(offset)
+        if spec is None or offset & 3:
+            return True
+        _name, access, _reset, mask, _shadowed = spec
+        if access == RO:
+            return True
+        byte_mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
+        data &= byte_mask & mask
+        if access == W1C:
+            self.values[offset] &= ~data
+        elif access == RW:
+            self.values[offset] = (self.values[offset] & ~(byte_mask & mask)) | data
+        return False
+
+    def read(self, offset):
+        """returns (prdata, pslverr)"""
+        spec = REGISTERS.get(offset)
+        if spec is None or offset & 3:
+            return 0, True
+        if spec[1] == WO:
+            return 0, False
+        return self.values[offset], False
+
+    def load_scene(self):
+        self.scene_valid = True
+        self.values[0x00C] |= IRQ_SCENE_DONE
+        return (self.values[0x024] << 32) | self.values[0x020]
+
+    def start_frame(self):
+        """the shadow copy of an accepted frame start, or None when refused"""
+        if not self.scene_valid:
+            self.values[0x00C] |= IRQ_ERR_NO_SCENE
+            return None
+        for row in range(3):
+            t = signed(self.values[0x050 + 4 * (4 * row + 3)], 24)
+            if t < -0x400000 or t >= 0x480000:
+                self.values[0x00C] |= IRQ_ERR_ORIGIN
+                return None
+        return FrameConfig(dict(self.values))
+
+
+class FrameConfig:
+    def __init__(self, values):
+        v = values
+        self.values = v
+        self.width = v[0x040] & 0xFF
+        self.height = (v[0x040] >> 8) & 0xFF
+        self.cx = v[0x044] & 0xFFFF
+        self.cy = v[0x044] >> 16
+        self.inv_fx = v[0x048]
+        self.inv_fy = v[0x04C]
+        pose = [signed(v[0x050 + 4 * i], 24) for i in range(12)]
+        self.rot = [[pose[4 * i + j] for j in range(3)] for i in range(3)]
+        self.trans = [pose[4 * i + 3] for i in range(3)]
+        self.dt = v[0x080] or 1
+        self.seg_table = [(v[0x084] >> (4 * k)) & 0xF for k in range(8)]
+        self.t_thresh = v[0x088]
+        self.depth_scale = v[0x08C]
+        self.bg = [v[0x090] & 0xFFFF, v[0x090] >> 16, v[0x094] & 0xFFFF]
+        self.hash_k = [v[0x0A0 + 4 * i] & 0x7FF for i in range(3)]
+        self.levels = []
+        for level in range(16):
+            word = v[0x0C0 + 4 * level]
+            res = (word & 0xFFF) or 1
+            self.levels.append((res, bool(word >> 16 & 1) and res <= 23))
+        self.rgba_base = (v[0x02C] << 32) | v[0x028]
+        self.depth_base = (v[0x034] << 32) | v[0x030]
+
+    def segment_length(self, entry):
+        value = self.seg_table[entry]
+        return value if 1 <= value <= 8 else 8
+
+
+# camera arithmetic, scalar forms
+
+def rsqrt(n2):
+    e = n2.bit_length() - 1
+    j = e >> 1
+    m = fp16.shift(n2, 14 - 2 * j)
+    y = RSQRT_SEED[m >> 10]
+    for _ in range(2):
+        a = (y * y) >> 16
+        b = (m * a) >> 14
+        c = 3 * (1 << 16) - b
+        y = (y * c) >> 17
+    return y, j
+
+
+def recip(d):
+    a = abs(d)
+    e = a.bit_length() - 1
+    m = fp16.shift(a, 15 - e)
+    y = RECIP_SEED[(m >> 9) & 63]
+    for _ in range(2):
+        b = (m * y) >> 15
+        c = (1 << 17) - b
+        y = (y * c) >> 16
+    inv = fp16.shift(y, 22 - e)
+    return -inv if d < 0 else inv
+
+
+def transmittance_factor(sigma, delta):
+    """a = 2^-(sigma delta log2 e) in Q1.23 for an FP16 sigma"""
+    exponent = (sigma >> 10) & 0x1F
+    if sigma == fp16.POS_INF:
+        return 0
+    if fp16.is_nan(sigma) or sigma & 0x8000 or exponent == 0:
+        return ONE
+    m = 1024 + (sigma & 0x3FF)
+    e = exponent - 25
+    q = m * delta * LOG2E_Q16
+    x = min(fp16.shift(q, e - 19), (1 << 22) - 1)
+    k = (x >> 10) & 63
+    r = x & 0x3FF
+    g = EXP2[k] - (((EXP2[k] - EXP2[k + 1]) * r) >> 10)
+    return g >> (x >> 16)
+
+
+def color_q23(h):
+    """floor(clamp(value, 0, 1) 2^23), NaN as 0"""
+    exponent = (h >> 10) & 0x1F
+    if fp16.is_nan(h) or h & 0x8000 or exponent == 0:
+        return 0
+    if exponent >= 15:
+        return ONE
+    return fp16.shift(1024 + (h & 0x3FF), exponent - 2)
+
+
+# vector forms
+
+def _sat(x):
+    return np.clip(x, -(1 << 23), (1 << 23) - 1)
+
+
+def vrsqrt(n2):
+    e = fp16.vbitlen(n2) - 1
+    j = e >> 1
+    m = fp16.vshift(n2, 14 - 2 * j)
+    y = RSQRT_SEED_NP[m >> 10]
+    for _ in range(2):
+        a = (y * y) >> 16
+        b = (m * a) >> 14
+        c = 3 * (1 << 16) - b
+        y = (y * c) >> 17
+    return y, j
+
+
+def vrecip(d):
+    a = np.abs(d)
+    e = fp16.vbitlen(a) - 1
+    m = fp16.vshift(a, 15 - e)
+    y = RECIP_SEED_NP[(m >> 9) & 63]
+    for _ in range(2):
+        b = (m * y) >> 15
+        c = (1 << 17) - b
+        y = (y * c) >> 16
+    inv = fp16.vshift(y, 22 - e)
+    return np.where(d < 0, -inv, inv)
+
+
+def _transmittance_table(delta):
+    """a for every FP16 sigma at one delta"""
+    h = np.arange(65536, dtype=np.int64)
+    exponent = (h >> 10) & 0x1F
+    m = 1024 + (h & 0x3FF)
+    q = m * delta * LOG2E_Q16
+    x = np.minimum(fp16.vshift(q, exponent - 25 - 19), (1 << 22) - 1)
+    k = (x >> 10) & 63
+    r = x & 0x3FF
+    g = EXP2_NP[k] - (((EXP2_NP[k] - EXP2_NP[k + 1]) * r) >> 10)
+    a = g >> (x >> 16)
+    zero = ((h & 0x8000) != 0) | (exponent == 0) | (exponent == 31)
+    a = np.where(zero, ONE, a)
+    a[fp16.POS_INF] = 0
+    return a
+
+
+COLOR_Q23 = np.array([color_q23(h) for h in range(65536)], dtype=np.int64)
+WEIGHT = fp16.vfrom_fixed(np.arange(65537), 16)
+
+
+class Scene:
+    def __init__(self, image):
+        image = bytes(image)
+        if len(image) < SCENE_BYTES:
+            image = image + bytes(SCENE_BYTES - len(image))
+        self.image = image
+        words = np.frombuffer(image, dtype="<u4", count=16 * 2048 * 8,
+                              offset=FEAT_OFFSET).astype(np.int64)
+        words = words.reshape(16, 2048, 8).transpose(0, 2, 1)
+        # per level and bank, the feature values as float64
+        self.feat0 = fp16.DECODE[words & 0xFFFF]
+        self.feat1 = fp16.DECODE[words >> 16]
+        self.flat0 = self.feat0.reshape(16, 8 * 2048)
+        self.flat1 = self.feat1.reshape(16, 8 * 2048)
+
+
+class Frame:
+    """the result of one frame"""
+
+    def __init__(self, config, rgba, depth, counts):
+        self.config = config
+        self.rgba = rgba
+        self.depth = depth
+        self.counts = counts
+
+    def rgba_surface(self):
+        h, w = self.config.height, self.config.width
+        tiles = self.rgba.reshape(h, 16, w, 16, 4).transpose(0, 2, 1, 3, 4)
+        return np.ascontiguousarray(tiles).astype("<u2").tobytes()
+
+    def depth_surface(self):
+        h, w = self.config.height, self.config.width
+        tiles = self.depth.reshape(h, 16, w, 16).transpose(0, 2, 1, 3)
+        return np.ascontiguousarray(tiles).astype("<u2").tobytes()
+
+
+def generate_rays(config):
+    """geometry of every pixel in raster order, as int64 arrays"""
+    rows, cols = 16 * config.height, 16 * config.width
+    py, px = np.meshgrid(np.arange(rows, dtype=np.int64),
+                         np.arange(cols, dtype=np.int64), indexing="ij")
+    px, py = px.ravel(), py.ravel()
+    u = 16 * px + 8 - config.cx
+    v = 16 * py + 8 - config.cy
+    xc = _sat((u * config.inv_fx) >> 12)
+    yc = _sat((v * config.inv_fy) >> 12)
+    zc = 1 << 20
+    rot = config.rot
+    dw = [(rot[i][0] * xc + rot[i][1] * yc + rot[i][2] * zc) >> 22 for i in range(3)]
+    n2 = dw[0] * dw[0] + dw[1] * dw[1] + dw[2] * dw[2]
+    miss = n2 == 0
+    y, j = vrsqrt(np.where(miss, 1, n2))
+    direction = [_sat(fp16.vshift(dw[i] * y, 6 - j)) for i in range(3)]
+
+    t_near = np.zeros_like(n2)
+    t_far = np.full_like(n2, T_MAX)
+    inverse = []
+    for i in range(3):
+        d = direction[i]
+        o = config.trans[i]
+        parallel = np.abs(d) < (1 << 10)
+        inv = vrecip(np.where(parallel, 1 << 22, d))
+        inv = np.where(parallel, 0, inv)
+        inverse.append(inv)
+        if not 0 <= o < (1 << 19):
+            miss = miss | parallel
+        ta = (0 - o) * inv
+        tb = ((1 << 19) - o) * inv
+        lo = -((-np.minimum(ta, tb)) >> 16)
+        hi = np.maximum(ta, tb) >> 16
+        t_near = np.where(parallel, t_near, np.maximum(t_near, lo))
+        t_far = np.where(parallel, t_far, np.minimum(t_far, hi))
+    hit = ~miss & (t_near <= t_far)
+    return {
+        "hit": hit, "t_near": t_near, "t_far": t_far,
+        "dir": np.stack(direction), "inv": np.stack(inverse),
+    }
+
+
+def march(config, rays):
+    """samples of every hit ray in ray and index order"""
+    hit_index = np.nonzero(rays["hit"])[0]
+    t_near = rays["t_near"][hit_index]
+    t_far = rays["t_far"][hit_index]
+    count = (t_far - t_near) // config.dt + 1
+    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
+    total = int(count.sum())
+    owner = np.repeat(np.arange(len(hit_index)), count)
+    k = np.arange(total, dtype=np.int64) - offset[owner]
+    t = t_near[owner] + k * config.dt
+    direction = rays["dir"][:, hit_index][:, owner]
+    origin = np.array(config.trans, dtype=np.int64)[:, None]
+    pos = np.clip((origin << 5) + ((t[None, :] * direction) >> 17), 0, (1 << 24) - 1)
+    return {"hit_index": hit_index, "count": count, "offset": offset,
+            "owner": owner, "t": t, "pos": pos}
+
+
+def encode(config, scene, pos):
+    """32 FP16 features per sample, (N, 32) patterns"""
+    n = pos.shape[1]
+    out = np.empty((n, 32), dtype=np.int64)
+    k0, k1, k2 = config.hash_k
+    for level, (res, dense) in enumerate(config.levels):
+        xs = pos * res
+        cell = xs >> 24
+        frac = (xs >> 8) & 0xFFFF
+        w0 = WEIGHT[65536 - frac]
+        w1 = WEIGHT[frac]
+        pair = {}
+        for b0 in range(2):
+            for b1 in range(2):
+                pair[b0, b1] = fp16.vmul(w1[0] if b0 else w0[0], w1[1] if b1 else w0[1])
+        p0, p1 = [], []
+        half = (res + 2) >> 1
+        for c in range(8):
+            b = [(c >> i) & 1 for i in range(3)]
+            x = [cell[i] + b[i] for i in range(3)]
+            bank = (x[0] & 1) + 2 * (x[1] & 1) + 4 * (x[2] & 1)
+            h = [x[i] >> 1 for i in range(3)]
+            if dense:
+                index = h[0] + half * (h[1] + half * h[2])
+            else:
+                index = ((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & 0x7FF
+            w = fp16.vmul(pair[b[0], b[1]], w1[2] if b[2] else w0[2])
+            entry = bank * 2048 + index
+            p0.append(fp16.vmul(w, scene.flat0[level].take(entry)))
+            p1.append(fp16.vmul(w, scene.flat1[level].take(entry)))
+        for j, p in ((2 * level, p0), (2 * level + 1, p1)):
+            total = fp16.vadd(fp16.vadd(fp16.vadd(p[0], p[1]), fp16.vadd(p[2], p[3])),
+                              fp16.vadd(fp16.vadd(p[4], p[5]), fp16.vadd(p[6], p[7])))
+            out[:, j] = fp16.vbits(total)
+    return out
+
+
+def shade(config, scene, samples, chunk=1 << 15):
+    pos = samples["pos"]
+    n = pos.shape[1]
+    result = np.empty((n, 4), dtype=np.int64)
+    features = np.empty((n, 32), dtype=np.int64)
+    for start in range(0, n, chunk):
+        stop = min(n, start + chunk)
+        features[start:stop] = encode(config, scene, pos[:, start:stop])
+        result[start:stop] = mlp.evaluate_array(features[start:stop])
+    return features, result
+
+
+def composite(config, samples, result):
+    """accumulators of every hit ray and the transmittance after each sample"""
+    count, offset = samples["count"], samples["offset"]
+    rays = len(count)
+    a_table = _transmittance_table(config.dt)
+    factor = a_table[result[:, 0]]
+    colors = COLOR_Q23[result[:, 1:4]]
+    t = samples["t"]
+    trans = np.full(rays, ONE, dtype=np.int64)
+    color = np.zeros((rays, 3), dtype=np.int64)
+    depth = np.zeros(rays, dtype=np.int64)
+    trans_after = np.empty(len(t), dtype=np.int64)
+    longest = int(count.max()) if rays else 0
+    for k in range(longest):
+        live = np.nonzero(count > k)[0]
+        index = offset[live] + k
+        a = factor[index]
+        w = (trans[live] * (ONE - a)) >> 23
+        trans[live] = (trans[live] * a) >> 23
+        color[live] += (w[:, None] * colors[index]) >> 23
+        depth[live] += (w * t[index]) >> 23
+        trans_after[index] = trans[live]
+    return trans, color, depth, trans_after
+
+
+def segments(config, samples, trans_after):
+    """lengths n of every segment of every hit ray, as a histogram"""
+    count, offset = samples["count"], samples["offset"]
+    consumed = np.zeros_like(count)
+    length = np.full_like(count, config.segment_length(0))
+    live = np.arange(len(count))
+    histogram = np.zeros(9, dtype=np.int64)
+    table = np.array([config.segment_length(k) for k in range(8)], dtype=np.int64)
+    while len(live):
+        n = np.minimum(length[live], count[live] - consumed[live])
+        histogram += np.bincount(n, minlength=9)
+        consumed[live] += n
+        live = live[consumed[live] < count[live]]
+        trans = trans_after[offset[live] + consumed[live] - 1]
+        band = ((trans < 0x600000).astype(np.int64) + (trans < 0x400000) + (trans < 0x200000))
+        length[live] = table[2 * band + 1]
+    return histogram
+
+
+def finalize(config, trans, color, depth):
+    bgq = [min(b, 0x8000) << 8 for b in config.bg]
+    channels = []
+    for ch in range(3):
+        value = np.minimum(color[:, ch] + ((trans * bgq[ch]) >> 23), ONE)
+        channels.append(fp16.vbits(fp16.vfrom_fixed(value, 23)))
+    channels.append(fp16.vbits(fp16.vfrom_fixed(ONE - trans, 23)))
+    rgba = np.stack(channels, axis=1)
+    out_depth = np.minimum(0xFFFF, (depth * config.depth_scale) >> 19)
+    return rgba, out_depth
+
+
+def render(config, scene, keep=False):
+    rays = generate_rays(config)
+    samples = march(config, rays)
+    features, result = shade(config, scene, samples)
+    trans, color, depth, trans_after = composite(config, samples, result)
+    histogram = segments(config, samples, trans_after)
+
+    pixels = len(rays["hit"])
+    all_trans = np.full(pixels, ONE, dtype=np.int64)
+    all_color = np.zeros((pixels, 3), dtype=np.int64)
+    all_depth = np.zeros(pixels, dtype=np.int64)
+    hit_index = samples["hit_index"]
+    all_trans[hit_index] = trans
+    all_color[hit_index] = color
+    all_depth[hit_index] = depth
+    rgba, out_depth = finalize(config, all_trans, all_color, all_depth)
+
+    emitted = int(samples["count"].sum())
+    counts = {
+        "rays": pixels,
+        "hits": int(len(hit_index)),
+        "misses": pixels - int(len(hit_index)),
+        "emitted": emitted,
+        "issued": emitted,
+        "composited": emitted,
+        "squashed": 0,
+        "segments": int(histogram.sum()),
+        "segment_samples": {str(n): int(histogram[n]) for n in range(9) if histogram[n]},
+    }
+    frame = Frame(config, rgba, out_depth, counts)
+    if keep:
+        frame.rays, frame.samples = rays, samples
+        frame.features, frame.result = features, result
+        frame.trans, frame.color_acc, frame.depth_acc = all_trans, all_color, all_depth
+    return frame
