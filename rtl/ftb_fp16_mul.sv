@@ -1,0 +1,92 @@
+module ftb_fp16_mul
+  import ftb_pkg::*;
+(
+    input  logic [FP16_W-1:0] a_i,
+    input  logic [FP16_W-1:0] b_i,
+    output logic [FP16_W-1:0] y_o
+);
+
+  localparam int unsigned ExpW = 5;
+  localparam int unsigned ManW = 10;
+  localparam int unsigned SigW = ManW + 1;
+  localparam int unsigned ProdW = 2 * SigW;
+  localparam int unsigned SumW = ExpW + 2;
+  localparam logic [ExpW-1:0] ExpMax = '1;
+  localparam logic signed [SumW-1:0] Bias = SumW'(15);
+  localparam logic [FP16_W-1:0] QuietNan = 16'h7E00;
+
+  logic sign;
+  logic [ExpW-1:0] a_exp;
+  logic [ExpW-1:0] b_exp;
+  logic a_zero;
+  logic b_zero;
+  logic a_inf;
+  logic b_inf;
+  logic a_nan;
+  logic b_nan;
+
+  assign sign   = a_i[15] ^ b_i[15];
+  assign a_exp  = a_i[14:10];
+  assign b_exp  = b_i[14:10];
+  assign a_zero = a_exp == '0;
+  assign b_zero = b_exp == '0;
+  assign a_inf  = (a_exp == ExpMax) && (a_i[ManW-1:0] == '0);
+  assign b_inf  = (b_exp == ExpMax) && (b_i[ManW-1:0] == '0);
+  assign a_nan  = (a_exp == ExpMax) && (a_i[ManW-1:0] != '0);
+  assign b_nan  = (b_exp == ExpMax) && (b_i[ManW-1:0] != '0);
+
+  // significand product in [2^20, 2^22)
+  logic [ProdW-1:0] product;
+  logic high;
+  logic [SigW-1:0] keep;
+  logic guard;
+  logic sticky;
+  logic round_up;
+  logic [SigW:0] rounded;
+  logic signed [SumW-1:0] exp_sum;
+
+  assign product = {1'b1, a_i[ManW-1:0]} * {1'b1, b_i[ManW-1:0]};
+  assign high = product[ProdW-1];
+
+  always_comb begin
+    if (high) begin
+      keep   = product[ProdW-1-:SigW];
+      guard  = product[ProdW-1-SigW];
+      sticky = |product[ProdW-2-SigW:0];
+    end else begin
+      keep   = product[ProdW-2-:SigW];
+      guard  = product[ProdW-2-SigW];
+      sticky = |product[ProdW-3-SigW:0];
+    end
+  end
+
+  assign round_up = guard && (sticky || keep[0]);
+  assign rounded = {1'b0, keep} + (SigW + 1)'(round_up);
+  assign exp_sum = $signed(
+      {2'b00, a_exp}
+  ) + $signed(
+      {2'b00, b_exp}
+  ) - Bias + $signed(
+      SumW'(high)
+  ) + $signed(
+      SumW'(rounded[SigW])
+  );
+
+  // specials, then flush and overflow
+  always_comb begin
+    if (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf)) begin
+      y_o = QuietNan;
+    end else if (a_inf || b_inf) begin
+      y_o = {sign, ExpMax, ManW'(0)};
+    end else if (a_zero || b_zero) begin
+      y_o = {sign, 15'd0};
+    end else if (exp_sum <= 0) begin
+      y_o = {sign, 15'd0};
+    end else if (exp_sum >= $signed(SumW'(ExpMax))) begin
+      y_o = {sign, ExpMax, ManW'(0)};
+    end else begin
+      y_o = {sign, exp_sum[ExpW-1:0], rounded[ManW-1:0]};
+    end
+  end
+
+endmodule
