@@ -1,0 +1,296 @@
+`include "ftb_assert.svh"
+
+module ftb_level_engine
+  import ftb_pkg::*;
+#(
+    localparam int unsigned NumStages = 10
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  level_cfg_t                                  cfg_i,
+    input  logic       [          2:0][     HASH_W-1:0] hash_k_i,
+    input  logic       [  NumStages:1]                  stage_valid_i,
+    input  logic       [          2:0][      FIX_W-1:0] pos_i,
+    output logic       [NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_o,
+    input  logic       [NUM_BANKS-1:0][   2*FP16_W-1:0] rd_data_i,
+    output logic       [          1:0][     FP16_W-1:0] feat_o
+);
+
+  localparam int unsigned NumAxes = 3;
+  localparam int unsigned NumCorners = 8;
+  localparam int unsigned FracW = 16;
+  localparam int unsigned CellW = RES_W;
+  localparam int unsigned HalfW = HASH_W;
+  localparam int unsigned ScaledW = FIX_W + RES_W - 8;
+  localparam int unsigned DenseMax = 23;
+  localparam int unsigned SideW = 4;
+  localparam int unsigned PlaneW = 2 * SideW;
+  localparam int unsigned ProductW = FIX_W + RES_W;
+  localparam int unsigned BankSelW = $clog2(NUM_BANKS);
+
+  // stage numbers, a register of stage n holds the sample in cycle n after the input handshake
+  localparam int unsigned StScaled = 2;
+  localparam int unsigned StHalf = 3;
+  localparam int unsigned StWeight = 4;
+  localparam int unsigned StPartial = 4;
+  localparam int unsigned StAddr = 5;
+  localparam int unsigned StPair = 5;
+  localparam int unsigned StCornerWeight = 6;
+  localparam int unsigned StData = 7;
+  localparam int unsigned StProduct = 8;
+  localparam int unsigned StSumPair = 9;
+  localparam int unsigned StSumQuad = 10;
+
+  // level constants trail cfg_i by a cycle, which is safe because cfg_i only changes between frames
+  logic [RES_W-1:0] scale_q;
+  logic dense_q;
+  logic [SideW-1:0] side_q;
+  logic [PlaneW-1:0] plane_q;
+  logic [RES_W-1:0] scale;
+  logic [SideW-1:0] side;
+
+  assign scale = (cfg_i.res == '0) ? RES_W'(1) : cfg_i.res;
+  assign side  = SideW'((scale + RES_W'(2)) >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_q <= RES_W'(1);
+      dense_q <= 1'b0;
+      side_q  <= '0;
+      plane_q <= '0;
+    end else begin
+      scale_q <= scale;
+      dense_q <= cfg_i.dense && (scale <= RES_W'(DenseMax));
+      side_q  <= side;
+      plane_q <= PlaneW'(side) * PlaneW'(side);
+    end
+  end
+
+  // scale the position
+  logic [NumAxes-1:0][ScaledW-1:0] scaled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StScaled-1]) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        scaled_q[axis] <= ScaledW'((ProductW'(pos_i[axis]) * ProductW'(scale_q)) >> 8);
+      end
+    end
+  end
+
+  // vertex halves by parity, fractions
+  logic [NumAxes-1:0][CellW-1:0] cell_index;
+  logic [NumAxes-1:0][1:0][HalfW-1:0] half_q;
+  logic [NumAxes-1:0][FracW-1:0] frac_q;
+  logic [StData:StHalf][NumAxes-1:0] parity_q;
+
+  always_comb begin
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      cell_index[axis] = scaled_q[axis][ScaledW-1-:CellW];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StHalf-1]) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        // the even vertex is the cell when the cell is even and the cell plus one otherwise
+        half_q[axis][0] <= HalfW'(((CellW + 1)'(cell_index[axis]) + (CellW + 1)'(1)) >> 1);
+        half_q[axis][1] <= HalfW'(cell_index[axis] >> 1);
+        frac_q[axis]    <= scaled_q[axis][FracW-1:0];
+        parity_q[StHalf][axis] <= cell_index[axis][0];
+      end
+    end
+  end
+
+  for (genvar stage = StHalf + 1; stage <= StData; stage++) begin : g_parity
+    always_ff @(posedge clk_i) begin
+      if (stage_valid_i[stage-1]) begin
+        parity_q[stage] <= parity_q[stage-1];
+      end
+    end
+  end
+
+  logic dense_fits;
+
+  always_comb begin
+    dense_fits = 1'b1;
+    for (int axis = 0; axis < NumAxes; axis++) begin
+      for (int p = 0; p < 2; p++) begin
+        dense_fits &= half_q[axis][p] <= HalfW'(DenseMax / 2);
+      end
+    end
+  end
+
+  // corner index multiplies
+  logic [NumAxes-1:0][1:0][HASH_W-1:0] hashed_q;
+  logic [1:0][SideW-1:0] dense_x_q;
+  logic [1:0][PlaneW-1:0] dense_y_q;
+  logic [1:0][BANK_ADDR_W-1:0] dense_z_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StPartial-1]) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int axis = 0; axis < NumAxes; axis++) begin
+          hashed_q[axis][p] <= HASH_W'(half_q[axis][p] * hash_k_i[axis]);
+        end
+        dense_x_q[p] <= SideW'(half_q[0][p]);
+        dense_y_q[p] <= PlaneW'(side_q) * PlaneW'(SideW'(half_q[1][p]));
+        dense_z_q[p] <= BANK_ADDR_W'(plane_q) * BANK_ADDR_W'(SideW'(half_q[2][p]));
+      end
+    end
+  end
+
+  // bank addresses, bank bit i selects the vertex parity on axis i
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StAddr-1]) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (dense_q) begin
+          rd_addr_q[bank] <= BANK_ADDR_W'(dense_x_q[bank&1])
+              + BANK_ADDR_W'(dense_y_q[(bank>>1)&1]) + dense_z_q[(bank>>2)&1];
+        end else begin
+          rd_addr_q[bank] <= hashed_q[0][bank&1] ^ hashed_q[1][(bank>>1)&1]
+              ^ hashed_q[2][(bank>>2)&1];
+        end
+      end
+    end
+  end
+
+  assign rd_addr_o = rd_addr_q;
+
+  // interpolation weights, index 0 for the lower vertex
+  logic [NumAxes-1:0][1:0][FP16_W-1:0] weight;
+  logic [NumAxes-1:0][1:0][FP16_W-1:0] weight_q;
+
+  for (genvar axis = 0; axis < NumAxes; axis++) begin : g_weight
+    ftb_fp16_from_fixed #(
+        .InWidth(FracW + 1),
+        .Frac   (FracW)
+    ) u_lower (
+        .x_i((FracW + 1)'(1 << FracW) - (FracW + 1)'(frac_q[axis])),
+        .y_o(weight[axis][0])
+    );
+
+    ftb_fp16_from_fixed #(
+        .InWidth(FracW + 1),
+        .Frac   (FracW)
+    ) u_upper (
+        .x_i((FracW + 1)'(frac_q[axis])),
+        .y_o(weight[axis][1])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StWeight-1]) begin
+      weight_q <= weight;
+    end
+  end
+
+  // corner weights, mul(mul(wx, wy), wz)
+  logic [3:0][FP16_W-1:0] pair_weight;
+  logic [3:0][FP16_W-1:0] pair_weight_q;
+  logic [1:0][FP16_W-1:0] z_weight_q;
+  logic [NumCorners-1:0][FP16_W-1:0] corner_weight;
+  logic [StData:StCornerWeight][NumCorners-1:0][FP16_W-1:0] corner_weight_q;
+
+  for (genvar pair = 0; pair < 4; pair++) begin : g_pair
+    ftb_fp16_mul u_mul (
+        .a_i(weight_q[0][pair&1]),
+        .b_i(weight_q[1][(pair>>1)&1]),
+        .y_o(pair_weight[pair])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StPair-1]) begin
+      pair_weight_q <= pair_weight;
+      z_weight_q    <= weight_q[2];
+    end
+  end
+
+  for (genvar corner = 0; corner < NumCorners; corner++) begin : g_corner_weight
+    ftb_fp16_mul u_mul (
+        .a_i(pair_weight_q[corner&3]),
+        .b_i(z_weight_q[(corner>>2)&1]),
+        .y_o(corner_weight[corner])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StCornerWeight-1]) begin
+      corner_weight_q[StCornerWeight] <= corner_weight;
+    end
+    if (stage_valid_i[StData-1]) begin
+      corner_weight_q[StData] <= corner_weight_q[StCornerWeight];
+    end
+  end
+
+  // products, corner c sits in bank c xor parity
+  logic [NumCorners-1:0][1:0][FP16_W-1:0] product;
+  logic [NumCorners-1:0][1:0][FP16_W-1:0] product_q;
+
+  for (genvar corner = 0; corner < NumCorners; corner++) begin : g_product
+    logic [2*FP16_W-1:0] entry;
+
+    assign entry = rd_data_i[BankSelW'(corner)^parity_q[StData]];
+
+    for (genvar feature = 0; feature < 2; feature++) begin : g_feature
+      ftb_fp16_mul u_mul (
+          .a_i(corner_weight_q[StData][corner]),
+          .b_i(entry[feature*FP16_W+:FP16_W]),
+          .y_o(product[corner][feature])
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StProduct-1]) begin
+      product_q <= product;
+    end
+  end
+
+  // sum tree ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7))
+  logic [3:0][1:0][FP16_W-1:0] sum_pair;
+  logic [3:0][1:0][FP16_W-1:0] sum_pair_q;
+  logic [1:0][1:0][FP16_W-1:0] sum_quad;
+  logic [1:0][1:0][FP16_W-1:0] sum_quad_q;
+
+  for (genvar feature = 0; feature < 2; feature++) begin : g_tree
+    for (genvar pair = 0; pair < 4; pair++) begin : g_pair_add
+      ftb_fp16_add u_add (
+          .a_i(product_q[2*pair][feature]),
+          .b_i(product_q[2*pair+1][feature]),
+          .y_o(sum_pair[pair][feature])
+      );
+    end
+
+    for (genvar quad = 0; quad < 2; quad++) begin : g_quad_add
+      ftb_fp16_add u_add (
+          .a_i(sum_pair_q[2*quad][feature]),
+          .b_i(sum_pair_q[2*quad+1][feature]),
+          .y_o(sum_quad[quad][feature])
+      );
+    end
+
+    ftb_fp16_add u_add (
+        .a_i(sum_quad_q[0][feature]),
+        .b_i(sum_quad_q[1][feature]),
+        .y_o(feat_o[feature])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StSumPair-1]) begin
+      sum_pair_q <= sum_pair;
+    end
+    if (stage_valid_i[StSumQuad-1]) begin
+      sum_quad_q <= sum_quad;
+    end
+  end
+
+  `FTB_ASSERT(dense_in_range, stage_valid_i[StHalf] && dense_q |-> dense_fits)
+  `FTB_ASSERT(known_feat, stage_valid_i[NumStages] |-> !$isunknown(feat_o))
+  `FTB_ASSERT(known_addr, stage_valid_i[StAddr] |-> !$isunknown(rd_addr_q))
+  `FTB_ASSERT(known_data, stage_valid_i[StData] |-> !$isunknown(rd_data_i))
+
+endmodule
