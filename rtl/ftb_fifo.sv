@@ -16,7 +16,8 @@ module ftb_fifo #(
   output logic [CountW-1:0] count_o
 );
 
-  localparam bit UseRam = (Depth * Width) > 4096;
+  // short queues stay in flops whatever their width
+  localparam bit UseRam = ((Depth * Width) > 4096) && (Depth >= 64);
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
   logic push;

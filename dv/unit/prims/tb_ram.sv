@@ -1,3 +1,5 @@
+`timescale 1ns / 1ps
+
 module tb_ram;
 
   logic clk = 1'b0;
