@@ -1,0 +1,435 @@
+`include "ftb_assert.svh"
+
+module ftb_tagmgr
+  import ftb_pkg::*;
+#(
+    parameter  int unsigned NumSlots    = NUM_SLOTS,
+    parameter  int unsigned SegMax      = SEG_MAX,
+    parameter  int unsigned MaxOut      = MLP_MAX_OUT,
+    parameter  int unsigned QuietCycles = MLP_QUIET_CYCLES,
+    localparam int unsigned SquashW     = $clog2(SegMax + 3)
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        enc_valid_i,
+    output logic                        enc_ready_o,
+    input  enc_out_t                    enc_i,
+    input  logic                        squash_valid_i,
+    input  tag_t                        squash_i,
+    output logic       [  NumSlots-1:0] slot_dead_o,
+    output logic                        mlp_req_valid_o,
+    input  logic                        mlp_req_ready_i,
+    output logic       [     TAG_W-1:0] mlp_req_tag_o,
+    output logic       [MLP_FEAT_W-1:0] mlp_req_feat_o,
+    input  logic                        mlp_rsp_valid_i,
+    input  logic       [     TAG_W-1:0] mlp_rsp_tag_i,
+    input  logic       [ MLP_RSP_W-1:0] mlp_rsp_data_i,
+    input  logic                        seg_count_valid_i,
+    input  seg_count_t                  seg_count_i,
+    output logic                        seg_done_valid_o,
+    output logic       [    SLOT_W-1:0] seg_done_slot_o,
+    output logic                        pick_valid_o,
+    input  logic                        pick_ready_i,
+    output pick_t                       pick_o,
+    input  logic                        rb_rd_valid_i,
+    input  tag_t                        rb_rd_tag_i,
+    output rb_entry_t                   rb_rd_entry_o,
+    input  logic                        handback_valid_i,
+    input  handback_t                   handback_i,
+    output logic                        tag_error_o,
+    output logic                        idle_o,
+    output logic                        perf_issue_o,
+    output logic                        perf_stall_o,
+    output logic       [   SquashW-1:0] perf_squashed_o
+);
+
+  localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned IdxW = (SegMax > 1) ? $clog2(SegMax) : 1;
+  localparam int unsigned CntW = $clog2(SegMax + 1);
+  localparam int unsigned LocalTagW = SlotW + IdxW;
+  localparam int unsigned Entries = NumSlots * (2 ** IdxW);
+  localparam int unsigned OutW = $clog2(MaxOut + 1);
+  localparam int unsigned QuietW = $clog2(QuietCycles + 1);
+  localparam int unsigned SideW = 2 * FIX_W;
+
+  typedef struct packed {
+    logic             found;
+    logic [SlotW-1:0] slot;
+  } first_t;
+
+  function automatic first_t find_first(logic [NumSlots-1:0] vector);
+    first_t result;
+    result = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (vector[s]) begin
+        result.found = 1'b1;
+        result.slot  = SlotW'(s);
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic tag_in_range(tag_t tag);
+    return (32'(tag.slot) < NumSlots) && (32'(tag.idx) < SegMax);
+  endfunction
+
+  function automatic logic [LocalTagW-1:0] local_tag(tag_t tag);
+    return {SlotW'(tag.slot), IdxW'(tag.idx)};
+  endfunction
+
+  // quiet window
+  logic                                     quiet_q;
+  logic        [    QuietW-1:0]             quiet_count_q;
+
+  // request register and credits
+  logic                                     req_valid_q;
+  tag_t                                     req_tag_q;
+  logic        [MLP_FEAT_W-1:0]             req_feat_q;
+  logic        [     FIX_W-1:0]             req_t_q;
+  logic        [     FIX_W-1:0]             req_delta_q;
+  logic        [      OutW-1:0]             outstanding_q;
+  logic        [        OutW:0]             outstanding_next;
+  logic                                     issue;
+  logic                                     load;
+  tag_t                                     rsp_tag;
+  logic                                     rsp_take;
+  logic                                     rsp_bad;
+  logic                                     rsp_ok;
+
+  // per-slot events and state
+  logic        [  NumSlots-1:0]             issue_hit;
+  logic        [  NumSlots-1:0]             rsp_hit;
+  logic        [  NumSlots-1:0]             squash_hit;
+  logic        [  NumSlots-1:0]             count_hit;
+  logic        [  NumSlots-1:0]             handback_hit;
+  logic        [  NumSlots-1:0]             pick_hit;
+  logic        [  NumSlots-1:0]             push_hit;
+  logic        [  NumSlots-1:0]             done_hit;
+  logic        [  NumSlots-1:0][SegMax-1:0] slot_valid;
+  logic        [  NumSlots-1:0][  CntW-1:0] slot_next;
+  logic        [  NumSlots-1:0]             slot_dead;
+  logic        [  NumSlots-1:0]             slot_wake;
+  logic        [  NumSlots-1:0]             slot_done;
+  logic        [  NumSlots-1:0]             slot_open;
+  logic        [  NumSlots-1:0]             slot_rsp_bad;
+  logic        [  NumSlots-1:0][  CntW-1:0] slot_dropped;
+
+  // ready queue and pick register
+  first_t                                   wake_first;
+  logic                                     push;
+  logic                                     queue_in_ready;
+  logic                                     queue_out_valid;
+  logic                                     queue_out_ready;
+  logic        [     SlotW-1:0]             queue_out;
+  logic        [       SlotW:0]             queue_count;
+  logic                                     pick_valid_q;
+  pick_t                                    pick_q;
+  logic                                     pick_take;
+
+  // accounting strobe
+  first_t                                   done_first;
+  logic                                     done_valid_q;
+  logic        [    SLOT_W-1:0]             done_slot_q;
+
+  // return buffer read
+  logic                                     rb_read_q;
+  logic                                     rb_valid_q;
+  logic                                     rb_entry_valid_q;
+  mlp_result_t                              rb_entry_result_q;
+  logic        [     SideW-1:0]             rb_entry_side_q;
+  mlp_result_t                              result_rdata;
+  logic        [     SideW-1:0]             side_rdata;
+
+  logic                                     tag_error_q;
+  logic                                     idle_q;
+  logic                                     perf_issue_q;
+  logic                                     perf_stall_q;
+  logic        [   SquashW-1:0]             perf_squashed_q;
+  logic        [   SquashW-1:0]             squashed_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q       <= 1'b1;
+      quiet_count_q <= '0;
+    end else if (quiet_q) begin
+      quiet_count_q <= quiet_count_q + 1'b1;
+      if (32'(quiet_count_q) == QuietCycles - 1) begin
+        quiet_q <= 1'b0;
+      end
+    end
+  end
+
+  // responses, dropped silently in the quiet window
+  assign rsp_tag = tag_t'(mlp_rsp_tag_i);
+  assign rsp_take = mlp_rsp_valid_i && !quiet_q;
+  assign rsp_bad = rsp_take && (!tag_in_range(rsp_tag) || (|slot_rsp_bad));
+  assign rsp_ok = rsp_take && !rsp_bad;
+
+  // credit counted at the port, so a response frees its credit for a load in the same cycle
+  assign issue = req_valid_q && mlp_req_ready_i;
+  assign outstanding_next = (OutW + 1)'(outstanding_q) + (OutW + 1)'(issue) - (OutW + 1)'(rsp_ok);
+  assign enc_ready_o      = !quiet_q && (!req_valid_q || mlp_req_ready_i)
+      && (32'(outstanding_next) < MaxOut);
+  assign load = enc_valid_i && enc_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q   <= 1'b0;
+      req_tag_q     <= '0;
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= OutW'(outstanding_next);
+      if (load) begin
+        req_valid_q <= 1'b1;
+        req_tag_q   <= enc_i.tag;
+      end else if (issue) begin
+        req_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      req_feat_q  <= enc_i.feat;
+      req_t_q     <= enc_i.t;
+      req_delta_q <= enc_i.delta;
+    end
+  end
+
+  assign mlp_req_valid_o = req_valid_q;
+  assign mlp_req_tag_o   = req_tag_q;
+  assign mlp_req_feat_o  = req_feat_q;
+
+  // t and delta at issue, results at response
+  ftb_ram_1r1w #(
+      .Depth(Entries),
+      .Width(SideW)
+  ) u_side_ram (
+      .clk_i  (clk_i),
+      .re_i   (rb_rd_valid_i),
+      .raddr_i(local_tag(rb_rd_tag_i)),
+      .rdata_o(side_rdata),
+      .we_i   (issue),
+      .waddr_i(local_tag(req_tag_q)),
+      .wdata_i({req_t_q, req_delta_q})
+  );
+
+  ftb_ram_1r1w #(
+      .Depth(Entries),
+      .Width(MLP_RSP_W)
+  ) u_result_ram (
+      .clk_i  (clk_i),
+      .re_i   (rb_rd_valid_i),
+      .raddr_i(local_tag(rb_rd_tag_i)),
+      .rdata_o(result_rdata),
+      .we_i   (rsp_ok),
+      .waddr_i(local_tag(rsp_tag)),
+      .wdata_i(mlp_rsp_data_i)
+  );
+
+  // slot event decode
+  assign push      = wake_first.found && queue_in_ready;
+  assign pick_take = pick_valid_q && pick_ready_i;
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      issue_hit[s]    = issue && 32'(req_tag_q.slot) == s;
+      rsp_hit[s]      = rsp_take && 32'(rsp_tag.slot) == s && 32'(rsp_tag.idx) < SegMax;
+      squash_hit[s]   = squash_valid_i && 32'(squash_i.slot) == s;
+      count_hit[s]    = seg_count_valid_i && 32'(seg_count_i.slot) == s;
+      handback_hit[s] = handback_valid_i && 32'(handback_i.slot) == s;
+      pick_hit[s]     = pick_take && 32'(pick_q.slot) == s;
+      push_hit[s]     = push && 32'(wake_first.slot) == s;
+      done_hit[s]     = done_first.found && 32'(done_first.slot) == s;
+    end
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    ftb_tagmgr_slot #(
+        .SegMax(SegMax)
+    ) u_slot (
+        .clk_i                (clk_i),
+        .rst_ni               (rst_ni),
+        .issue_i              (issue_hit[s]),
+        .issue_idx_i          (IdxW'(req_tag_q.idx)),
+        .rsp_i                (rsp_hit[s]),
+        .rsp_idx_i            (IdxW'(rsp_tag.idx)),
+        .squash_i             (squash_hit[s]),
+        .count_i              (count_hit[s]),
+        .count_n_i            (CntW'(seg_count_i.count)),
+        .handback_i           (handback_hit[s]),
+        .handback_next_i      (CntW'(handback_i.next_idx)),
+        .handback_composited_i(CntW'(handback_i.composited)),
+        .handback_terminate_i (handback_i.terminate),
+        .pick_i               (pick_hit[s]),
+        .push_i               (push_hit[s]),
+        .done_ack_i           (done_hit[s]),
+        .valid_o              (slot_valid[s]),
+        .next_o               (slot_next[s]),
+        .dead_o               (slot_dead[s]),
+        .wake_o               (slot_wake[s]),
+        .done_o               (slot_done[s]),
+        .open_o               (slot_open[s]),
+        .rsp_bad_o            (slot_rsp_bad[s]),
+        .dropped_o            (slot_dropped[s])
+    );
+  end
+
+  assign slot_dead_o = slot_dead;
+
+  // ready queue, one push a cycle
+  assign wake_first  = find_first(slot_wake);
+
+  ftb_fifo #(
+      .Width(SlotW),
+      .Depth(NumSlots)
+  ) u_ready_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wake_first.found),
+      .in_ready_o (queue_in_ready),
+      .in_i       (wake_first.slot),
+      .out_valid_o(queue_out_valid),
+      .out_ready_i(queue_out_ready),
+      .out_o      (queue_out),
+      .count_o    (queue_count)
+  );
+
+  // the next index is stable while the slot is queued
+  assign queue_out_ready = !pick_valid_q || pick_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_q       <= '0;
+    end else if (queue_out_ready) begin
+      pick_valid_q <= queue_out_valid;
+      if (queue_out_valid) begin
+        pick_q.slot <= SLOT_W'(queue_out);
+        pick_q.idx  <= CNT_W'(slot_next[queue_out]);
+      end
+    end
+  end
+
+  assign pick_valid_o = pick_valid_q;
+  assign pick_o       = pick_q;
+
+  // accounted segments, one strobe a cycle
+  assign done_first   = find_first(slot_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_slot_q  <= '0;
+    end else begin
+      done_valid_q <= done_first.found;
+      if (done_first.found) begin
+        done_slot_q <= SLOT_W'(done_first.slot);
+      end
+    end
+  end
+
+  assign seg_done_valid_o = done_valid_q;
+  assign seg_done_slot_o  = done_slot_q;
+
+  // return buffer entry two cycles after the read, valid bit as at the read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_read_q  <= 1'b0;
+      rb_valid_q <= 1'b0;
+    end else begin
+      rb_read_q <= rb_rd_valid_i;
+      if (rb_rd_valid_i) begin
+        rb_valid_q <= slot_valid[SlotW'(rb_rd_tag_i.slot)][IdxW'(rb_rd_tag_i.idx)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_entry_valid_q <= 1'b0;
+    end else if (rb_read_q) begin
+      rb_entry_valid_q <= rb_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rb_read_q) begin
+      rb_entry_result_q <= result_rdata;
+      rb_entry_side_q   <= side_rdata;
+    end
+  end
+
+  always_comb begin
+    rb_rd_entry_o.valid  = rb_entry_valid_q;
+    rb_rd_entry_o.result = rb_entry_result_q;
+    rb_rd_entry_o.t      = rb_entry_side_q[FIX_W+:FIX_W];
+    rb_rd_entry_o.delta  = rb_entry_side_q[FIX_W-1:0];
+  end
+
+  // squashed samples: the token plus entries dropped at the hand-back and response slots
+  always_comb begin
+    logic [CntW-1:0] handback_drop;
+    logic [CntW-1:0] rsp_drop;
+    handback_drop = '0;
+    rsp_drop      = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (handback_hit[s]) begin
+        handback_drop = slot_dropped[s];
+      end
+      if (rsp_hit[s] && !handback_hit[s]) begin
+        rsp_drop = slot_dropped[s];
+      end
+    end
+    squashed_now = SquashW'(squash_valid_i) + SquashW'(handback_drop) + SquashW'(rsp_drop);
+  end
+
+  // status and counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_error_q     <= 1'b0;
+      idle_q          <= 1'b0;
+      perf_issue_q    <= 1'b0;
+      perf_stall_q    <= 1'b0;
+      perf_squashed_q <= '0;
+    end else begin
+      tag_error_q     <= rsp_bad;
+      idle_q          <= (outstanding_q == '0) && !req_valid_q && !(|slot_open);
+      perf_issue_q    <= issue;
+      perf_stall_q    <= req_valid_q && !mlp_req_ready_i;
+      perf_squashed_q <= squashed_now;
+    end
+  end
+
+  assign tag_error_o     = tag_error_q;
+  assign idle_o          = idle_q;
+  assign perf_issue_o    = perf_issue_q;
+  assign perf_stall_o    = perf_stall_q;
+  assign perf_squashed_o = perf_squashed_q;
+
+  // invariants
+  `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
+  `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
+  `FTB_ASSERT(outstanding_limit, 32'(outstanding_q) <= MaxOut)
+  `FTB_ASSERT(issue_with_credit, issue |-> 32'(outstanding_q) < MaxOut)
+  `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
+  `FTB_ASSERT(no_underflow, rsp_ok |-> outstanding_q != '0 || issue)
+  `FTB_ASSERT(enc_tag_range, enc_valid_i |-> tag_in_range(enc_i.tag))
+  `FTB_ASSERT(squash_tag_range, squash_valid_i |-> tag_in_range(squash_i))
+  `FTB_ASSERT(
+      count_range,
+      seg_count_valid_i |-> 32'(seg_count_i.slot) < NumSlots && 32'(seg_count_i.count) <= SegMax)
+  `FTB_ASSERT(
+      handback_range,
+      handback_valid_i |-> 32'(handback_i.slot) < NumSlots && 32'(handback_i.next_idx) <= SegMax)
+  `FTB_ASSERT(read_range, rb_rd_valid_i |-> tag_in_range(rb_rd_tag_i))
+  `FTB_ASSERT(queue_never_full, wake_first.found |-> queue_in_ready)
+  `FTB_ASSERT(queue_bound, 32'(queue_count) <= NumSlots)
+  `FTB_ASSERT_KNOWN(req_valid_known, mlp_req_valid_o)
+  `FTB_ASSERT_KNOWN(pick_valid_known, pick_valid_o)
+  `FTB_ASSERT_KNOWN(seg_done_known, seg_done_valid_o)
+  `FTB_ASSERT_KNOWN(rsp_valid_known, mlp_rsp_valid_i)
+  `FTB_COVER(full_credit, outstanding_q == OutW'(MaxOut))
+  `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_i))
+
+endmodule
