@@ -1,0 +1,595 @@
+`include "ftb_assert.svh"
+
+module ftb_compositor
+  import ftb_pkg::*;
+#(
+    parameter int unsigned NumContexts = 16,
+    parameter bit          EarlyTerm   = 1'b0
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  frame_cfg_t              cfg_i,
+    input  logic                    pick_valid_i,
+    output logic                    pick_ready_o,
+    input  pick_t                   pick_i,
+    output logic                    rb_rd_valid_o,
+    output tag_t                    rb_rd_tag_o,
+    input  rb_entry_t               rb_rd_entry_i,
+    output logic                    acc_rd_valid_o,
+    output logic       [SLOT_W-1:0] acc_rd_slot_o,
+    input  acc_t                    acc_rd_data_i,
+    output logic                    acc_wr_valid_o,
+    output acc_wr_t                 acc_wr_o,
+    output logic                    handback_valid_o,
+    output handback_t               handback_o,
+    output logic                    perf_composited_o
+);
+
+  localparam int unsigned CtxW = (NumContexts > 1) ? $clog2(NumContexts) : 1;
+  localparam int unsigned Channels = 3;
+  localparam int unsigned SigmaExpW = 5;
+  localparam int unsigned SigmaManW = 10;
+  localparam int unsigned SigW = SigmaManW + 1;
+  localparam int unsigned ProdW = SigW + FIX_W;
+  localparam int unsigned HalfW = FIX_W / 2;
+  localparam int unsigned ScaleHiW = ProdW + 5;
+  localparam int unsigned ScaleLoW = ProdW + 9;
+  localparam int unsigned ScaledW = ProdW + 17;
+  localparam int unsigned XW = 22;
+  localparam int unsigned XFullW = ScaledW - 14;
+  localparam int unsigned PartW = FIX_W + HalfW;
+  localparam int unsigned FullW = 2 * FIX_W;
+  localparam int unsigned FracBits = 23;
+
+  // log2(e) in Q1.16 split as 23 * 2^12 + 340
+  localparam int unsigned Log2eHigh = 23;
+  localparam int unsigned Log2eLow = 340;
+  localparam int unsigned Log2eSplit = 12;
+  localparam int unsigned ShiftBias = 44;
+  localparam logic [XW-1:0] XMax = '1;
+
+  // stages of the side line, counted from the cycle after the entry register
+  localparam int unsigned SideDepth = 9;
+  localparam int unsigned SideAtL0 = 5;
+  localparam int unsigned SideAtL2 = 7;
+  localparam int unsigned SideAtW = 8;
+
+  typedef struct packed {
+    logic            valid;
+    logic [CtxW-1:0] ctx;
+    logic            read;
+  } issue_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [CtxW-1:0] ctx;
+    logic sample;
+    logic            handback;
+  } token_t;
+
+  typedef struct packed {
+    token_t            token;
+    logic [FP16_W-1:0] red;
+    logic [FP16_W-1:0] green;
+    logic [FP16_W-1:0] blue;
+    logic [FIX_W-1:0]  t;
+  } side_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [CtxW-1:0] ctx;
+  } acc_load_t;
+
+  function automatic logic [FIX_W-1:0] color_fix(logic [FP16_W-1:0] value);
+    logic [SigmaExpW-1:0] exponent;
+    logic [    FIX_W+2:0] scaled;
+    exponent = value[SigmaManW+:SigmaExpW];
+    scaled   = (FIX_W + 3)'({1'b1, value[SigmaManW-1:0]}) << exponent;
+    // negative, zero, subnormal and nan give zero, one and above clamp to one
+    if (value[FP16_W-1] || exponent == '0 || exponent == '1 && value[SigmaManW-1:0] != '0) begin
+      return '0;
+    end else if (exponent >= 5'd15) begin
+      return ONE_Q1_23;
+    end else begin
+      return FIX_W'(scaled >> 2);
+    end
+  endfunction
+
+  // context state
+  logic      [     NumContexts-1:0]                          busy_q;
+  logic      [     NumContexts-1:0]                          wait_q;
+  logic      [     NumContexts-1:0]                          stop_q;
+  logic      [     NumContexts-1:0]                          term_q;
+  logic      [     NumContexts-1:0][  SLOT_W-1:0]            slot_q;
+  logic      [     NumContexts-1:0][   CNT_W-1:0]            start_q;
+  logic      [     NumContexts-1:0][   CNT_W-1:0]            read_idx_q;
+  logic      [     NumContexts-1:0][   CNT_W-1:0]            count_q;
+  logic      [     NumContexts-1:0][   FIX_W-1:0]            trans_q;
+  logic      [     NumContexts-1:0][Channels-1:0][FIX_W-1:0] color_q;
+  logic      [     NumContexts-1:0][   FIX_W-1:0]            depth_q;
+
+  logic                                                      alloc;
+  logic      [            CtxW-1:0]                          alloc_ctx;
+  logic      [     NumContexts-1:0]                          eligible;
+  logic                                                      grant_valid;
+  logic      [            CtxW-1:0]                          grant_ctx;
+  logic                                                      grant_read;
+  logic      [            CtxW-1:0]                          rr_q;
+
+  issue_t                                                    issue_q;
+  issue_t    [ RB_READ_LATENCY-1:0]                          issue_line_q;
+  issue_t                                                    returned;
+  logic                                                      returned_sample;
+  logic                                                      returned_last;
+  logic                                                      acc_rd_valid_q;
+  logic      [          SLOT_W-1:0]                          acc_rd_slot_q;
+  logic      [            CtxW-1:0]                          acc_rd_ctx_q;
+  acc_load_t [ACC_READ_LATENCY-1:0]                          acc_line_q;
+  acc_load_t                                                 acc_load;
+
+  // datapath registers
+  token_t                                                    entry_token_q;
+  rb_entry_t                                                 entry_q;
+  logic      [           ProdW-1:0]                          a1_prod_q;
+  logic      [       SigmaExpW-1:0]                          a1_exp_q;
+  logic                                                      a1_opaque_q;
+  logic                                                      a1_zero_q;
+  logic      [        ScaleHiW-1:0]                          a2_high_q;
+  logic      [        ScaleLoW-1:0]                          a2_low_q;
+  logic      [       SigmaExpW-1:0]                          a2_exp_q;
+  logic                                                      a2_opaque_q;
+  logic                                                      a2_zero_q;
+  logic      [         ScaledW-1:0]                          a3_scaled_q;
+  logic      [       SigmaExpW-1:0]                          a3_exp_q;
+  logic                                                      a3_opaque_q;
+  logic                                                      a3_zero_q;
+  logic      [              XW-1:0]                          x_q;
+  logic      [           FIX_W-1:0]                          attenuation;
+  side_t     [       SideDepth-1:0]                          side_q;
+
+  logic      [           FIX_W-1:0]                          l1_trans_q;
+  logic      [           FIX_W-1:0]                          l1_atten_q;
+  logic      [           PartW-1:0]                          l2_high_q;
+  logic      [           PartW-1:0]                          l2_low_q;
+  logic      [           FIX_W-1:0]                          l2_trans_q;
+  logic      [           FullW-1:0]                          l2_product;
+  logic      [           FIX_W-1:0]                          l2_trans_next;
+  logic                                                      l2_sticky;
+  token_t                                                    l2_token;
+  logic                                                      l2_composite;
+  logic      [           FIX_W-1:0]                          w_trans_old_q;
+  logic      [           FIX_W-1:0]                          w_trans_new_q;
+  logic                                                      w_sticky_q;
+  logic                                                      w_composite_q;
+  logic      [           FIX_W-1:0]                          weight;
+  side_t                                                     w_side;
+  logic                                                      w_terminate;
+
+  token_t                                                    m1_token_q;
+  logic                                                      m1_composite_q;
+  logic      [           FIX_W-1:0]                          m1_weight_q;
+  logic      [        Channels-1:0][   FIX_W-1:0]            m1_color_q;
+  logic      [           FIX_W-1:0]                          m1_t_q;
+  token_t                                                    m2_token_q;
+  logic                                                      m2_composite_q;
+  logic      [        Channels-1:0][   PartW-1:0]            m2_color_high_q;
+  logic      [        Channels-1:0][   PartW-1:0]            m2_color_low_q;
+  logic      [           PartW-1:0]                          m2_depth_high_q;
+  logic      [           PartW-1:0]                          m2_depth_low_q;
+  token_t                                                    acc_token_q;
+  logic                                                      acc_composite_q;
+  logic      [        Channels-1:0][   FIX_W-1:0]            acc_color_add_q;
+  logic      [           FIX_W-1:0]                          acc_depth_add_q;
+  logic      [        Channels-1:0][   FIX_W-1:0]            color_final;
+  logic      [           FIX_W-1:0]                          depth_final;
+
+  logic                                                      rb_rd_valid_q;
+  tag_t                                                      rb_rd_tag_q;
+  logic                                                      acc_wr_valid_q;
+  acc_wr_t                                                   acc_wr_q;
+  logic                                                      handback_valid_q;
+  handback_t                                                 handback_q;
+  logic                                                      perf_composited_q;
+
+  // pick into the lowest free context
+  always_comb begin
+    alloc_ctx = '0;
+    for (int c = NumContexts - 1; c >= 0; c--) begin
+      if (!busy_q[c]) begin
+        alloc_ctx = CtxW'(c);
+      end
+    end
+  end
+
+  assign pick_ready_o = !(&busy_q);
+  assign alloc = pick_valid_i && pick_ready_o;
+
+  // entry read returning this cycle
+  assign returned = issue_line_q[RB_READ_LATENCY-1];
+  assign returned_sample = returned.valid && returned.read && rb_rd_entry_i.valid
+      && !(EarlyTerm && term_q[returned.ctx]);
+
+  // the sample at the last index carries the hand-back itself
+  assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SEG_MAX);
+
+  // one entry read or hand-back token a cycle, round robin
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      eligible[c] = busy_q[c] && !stop_q[c]
+          && (!wait_q[c] || (returned_sample && !returned_last && returned.ctx == CtxW'(c)));
+    end
+    grant_valid = 1'b0;
+    grant_ctx   = '0;
+    for (int offset = NumContexts - 1; offset >= 0; offset--) begin
+      logic [CtxW-1:0] candidate;
+      candidate = CtxW'((32'(rr_q) + offset) % NumContexts);
+      if (eligible[candidate]) begin
+        grant_valid = 1'b1;
+        grant_ctx   = candidate;
+      end
+    end
+    grant_read = (32'(read_idx_q[grant_ctx]) < SEG_MAX) && !(EarlyTerm && term_q[grant_ctx]);
+  end
+
+  // context control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= '0;
+      wait_q     <= '0;
+      stop_q     <= '0;
+      term_q     <= '0;
+      slot_q     <= '0;
+      start_q    <= '0;
+      read_idx_q <= '0;
+      count_q    <= '0;
+      rr_q       <= '0;
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (alloc && alloc_ctx == CtxW'(c)) begin
+          busy_q[c]     <= 1'b1;
+          wait_q[c]     <= 1'b0;
+          stop_q[c]     <= 1'b0;
+          term_q[c]     <= 1'b0;
+          slot_q[c]     <= pick_i.slot;
+          start_q[c]    <= pick_i.idx;
+          read_idx_q[c] <= pick_i.idx;
+          count_q[c]    <= '0;
+        end
+
+        if (returned.valid && returned.ctx == CtxW'(c)) begin
+          wait_q[c] <= 1'b0;
+          if (!returned_sample || returned_last) begin
+            stop_q[c] <= 1'b1;
+          end
+        end
+
+        if (grant_valid && grant_ctx == CtxW'(c)) begin
+          wait_q[c] <= 1'b1;
+          if (grant_read) begin
+            read_idx_q[c] <= read_idx_q[c] + 1'b1;
+          end else begin
+            stop_q[c] <= 1'b1;
+          end
+        end
+
+        if (l2_composite && l2_token.ctx == CtxW'(c)) begin
+          count_q[c] <= count_q[c] + 1'b1;
+        end
+
+        if (w_terminate && w_side.token.ctx == CtxW'(c)) begin
+          term_q[c] <= 1'b1;
+        end
+
+        if (acc_token_q.valid && acc_token_q.handback && acc_token_q.ctx == CtxW'(c)) begin
+          busy_q[c] <= 1'b0;
+        end
+      end
+
+      if (grant_valid) begin
+        rr_q <= CtxW'((32'(grant_ctx) + 1) % NumContexts);
+      end
+    end
+  end
+
+  // entry read port and its return line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_rd_valid_q <= 1'b0;
+      rb_rd_tag_q   <= '0;
+      issue_q       <= '0;
+      issue_line_q  <= '0;
+    end else begin
+      rb_rd_valid_q <= grant_valid && grant_read;
+      if (grant_valid && grant_read) begin
+        rb_rd_tag_q.slot <= slot_q[grant_ctx];
+        rb_rd_tag_q.idx  <= IDX_W'(read_idx_q[grant_ctx]);
+      end
+      issue_q.valid   <= grant_valid;
+      issue_q.ctx     <= grant_ctx;
+      issue_q.read    <= grant_read;
+      issue_line_q[0] <= issue_q;
+      for (int s = 1; s < RB_READ_LATENCY; s++) begin
+        issue_line_q[s] <= issue_line_q[s-1];
+      end
+    end
+  end
+
+  assign rb_rd_valid_o = rb_rd_valid_q;
+  assign rb_rd_tag_o   = rb_rd_tag_q;
+
+  // accumulator read at pick
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_rd_valid_q <= 1'b0;
+      acc_rd_slot_q  <= '0;
+      acc_rd_ctx_q   <= '0;
+      acc_line_q     <= '0;
+    end else begin
+      acc_rd_valid_q <= alloc;
+      if (alloc) begin
+        acc_rd_slot_q <= pick_i.slot;
+        acc_rd_ctx_q  <= alloc_ctx;
+      end
+      acc_line_q[0].valid <= acc_rd_valid_q;
+      acc_line_q[0].ctx   <= acc_rd_ctx_q;
+      for (int s = 1; s < ACC_READ_LATENCY; s++) begin
+        acc_line_q[s] <= acc_line_q[s-1];
+      end
+    end
+  end
+
+  assign acc_rd_valid_o = acc_rd_valid_q;
+  assign acc_rd_slot_o  = acc_rd_slot_q;
+  assign acc_load       = acc_line_q[ACC_READ_LATENCY-1];
+
+  // entry register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_token_q <= '0;
+    end else begin
+      entry_token_q.valid    <= returned.valid;
+      entry_token_q.ctx      <= returned.ctx;
+      entry_token_q.sample   <= returned_sample;
+      entry_token_q.handback <= !returned_sample || returned_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (returned.valid) begin
+      entry_q <= rb_rd_entry_i;
+    end
+  end
+
+  // density times spacing
+  always_ff @(posedge clk_i) begin
+    logic [FP16_W-1:0]    sigma;
+    logic [SigmaExpW-1:0] exponent;
+    sigma    = entry_q.result.sigma;
+    exponent = sigma[SigmaManW+:SigmaExpW];
+    a1_prod_q <= {1'b1, sigma[SigmaManW-1:0]} * entry_q.delta;
+    a1_exp_q <= exponent;
+    a1_opaque_q <= sigma == 16'h7C00;
+    // nan, negative, zero and subnormal sigma carry no density
+    a1_zero_q   <= sigma[FP16_W-1] || exponent == '0
+        || (exponent == '1 && sigma[SigmaManW-1:0] != '0);
+  end
+
+  // scale by log2(e)
+  always_ff @(posedge clk_i) begin
+    a2_high_q   <= a1_prod_q * Log2eHigh;
+    a2_low_q    <= a1_prod_q * Log2eLow;
+    a2_exp_q    <= a1_exp_q;
+    a2_opaque_q <= a1_opaque_q;
+    a2_zero_q   <= a1_zero_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    a3_scaled_q <= (ScaledW'(a2_high_q) << Log2eSplit) + ScaledW'(a2_low_q);
+    a3_exp_q    <= a2_exp_q;
+    a3_opaque_q <= a2_opaque_q;
+    a3_zero_q   <= a2_zero_q;
+  end
+
+  // exponent alignment to Q6.16 with saturation
+  always_ff @(posedge clk_i) begin
+    logic [       5:0] distance;
+    logic [XFullW-1:0] x_full;
+    distance = 6'(ShiftBias) - 6'(a3_exp_q);
+    x_full   = XFullW'(a3_scaled_q >> distance);
+    if (a3_zero_q) begin
+      x_q <= '0;
+    end else if (a3_opaque_q || x_full[XFullW-1:XW] != '0) begin
+      x_q <= XMax;
+    end else begin
+      x_q <= x_full[XW-1:0];
+    end
+  end
+
+  ftb_exp2 u_exp2 (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .x_i   (x_q),
+      .a_o   (attenuation)
+  );
+
+  // side line to the weight stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_q <= '0;
+    end else begin
+      side_q[0].token <= entry_token_q;
+      side_q[0].red   <= entry_q.result.red;
+      side_q[0].green <= entry_q.result.green;
+      side_q[0].blue  <= entry_q.result.blue;
+      side_q[0].t     <= entry_q.t;
+      for (int s = 1; s < SideDepth; s++) begin
+        side_q[s] <= side_q[s-1];
+      end
+    end
+  end
+
+  // transmittance loop, select
+  always_ff @(posedge clk_i) begin
+    l1_trans_q <= trans_q[side_q[SideAtL0].token.ctx];
+    l1_atten_q <= attenuation;
+  end
+
+  // transmittance loop, partial products
+  always_ff @(posedge clk_i) begin
+    l2_high_q  <= l1_trans_q * l1_atten_q[FIX_W-1:HalfW];
+    l2_low_q   <= l1_trans_q * l1_atten_q[HalfW-1:0];
+    l2_trans_q <= l1_trans_q;
+  end
+
+  // transmittance loop, sum and write back
+  assign l2_product    = (FullW'(l2_high_q) << HalfW) + FullW'(l2_low_q);
+  assign l2_trans_next = l2_product[FracBits+:FIX_W];
+  assign l2_sticky     = l2_product[FracBits-1:0] != '0;
+  assign l2_token      = side_q[SideAtL2].token;
+  assign l2_composite  = l2_token.valid && l2_token.sample && !(EarlyTerm && term_q[l2_token.ctx]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_composite_q <= 1'b0;
+    end else begin
+      w_composite_q <= l2_composite;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    w_trans_old_q <= l2_trans_q;
+    w_trans_new_q <= l2_trans_next;
+    w_sticky_q    <= l2_sticky;
+  end
+
+  // weight is the rounded-down share of the removed transmittance
+  assign w_side      = side_q[SideAtW];
+  assign weight      = w_trans_old_q - w_trans_new_q - FIX_W'(w_sticky_q);
+  assign w_terminate = EarlyTerm && w_composite_q && (w_trans_new_q < cfg_i.t_thresh);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m1_token_q      <= '0;
+      m1_composite_q  <= 1'b0;
+      m2_token_q      <= '0;
+      m2_composite_q  <= 1'b0;
+      acc_token_q     <= '0;
+      acc_composite_q <= 1'b0;
+    end else begin
+      m1_token_q      <= w_side.token;
+      m1_composite_q  <= w_composite_q;
+      m2_token_q      <= m1_token_q;
+      m2_composite_q  <= m1_composite_q;
+      acc_token_q     <= m2_token_q;
+      acc_composite_q <= m2_composite_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    m1_weight_q   <= weight;
+    m1_color_q[0] <= color_fix(w_side.red);
+    m1_color_q[1] <= color_fix(w_side.green);
+    m1_color_q[2] <= color_fix(w_side.blue);
+    m1_t_q        <= w_side.t;
+  end
+
+  // color and depth products
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < Channels; ch++) begin
+      m2_color_high_q[ch] <= m1_weight_q * m1_color_q[ch][FIX_W-1:HalfW];
+      m2_color_low_q[ch]  <= m1_weight_q * m1_color_q[ch][HalfW-1:0];
+    end
+    m2_depth_high_q <= m1_weight_q * m1_t_q[FIX_W-1:HalfW];
+    m2_depth_low_q  <= m1_weight_q * m1_t_q[HalfW-1:0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < Channels; ch++) begin
+      acc_color_add_q[ch] <= FIX_W'(((FullW'(m2_color_high_q[ch]) << HalfW)
+          + FullW'(m2_color_low_q[ch])) >> FracBits);
+    end
+    acc_depth_add_q <= FIX_W'(((FullW'(m2_depth_high_q) << HalfW)
+        + FullW'(m2_depth_low_q)) >> FracBits);
+  end
+
+  // accumulators, loaded at pick and updated per sample
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumContexts; c++) begin
+      if (acc_load.valid && acc_load.ctx == CtxW'(c)) begin
+        trans_q[c] <= acc_rd_data_i.trans;
+        color_q[c] <= acc_rd_data_i.color;
+        depth_q[c] <= acc_rd_data_i.depth;
+      end
+      if (l2_composite && l2_token.ctx == CtxW'(c)) begin
+        trans_q[c] <= l2_trans_next;
+      end
+      if (acc_composite_q && acc_token_q.ctx == CtxW'(c)) begin
+        for (int ch = 0; ch < Channels; ch++) begin
+          color_q[c][ch] <= color_q[c][ch] + acc_color_add_q[ch];
+        end
+        depth_q[c] <= depth_q[c] + acc_depth_add_q;
+      end
+    end
+  end
+
+  // hand-back with the final accumulators, including a sample in the same stage
+  always_comb begin
+    for (int ch = 0; ch < Channels; ch++) begin
+      color_final[ch] = color_q[acc_token_q.ctx][ch] + (acc_composite_q ? acc_color_add_q[ch] : '0);
+    end
+    depth_final = depth_q[acc_token_q.ctx] + (acc_composite_q ? acc_depth_add_q : '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_wr_valid_q    <= 1'b0;
+      acc_wr_q          <= '0;
+      handback_valid_q  <= 1'b0;
+      handback_q        <= '0;
+      perf_composited_q <= 1'b0;
+    end else begin
+      acc_wr_valid_q    <= acc_token_q.valid && acc_token_q.handback;
+      handback_valid_q  <= acc_token_q.valid && acc_token_q.handback;
+      perf_composited_q <= l2_composite;
+      if (acc_token_q.valid && acc_token_q.handback) begin
+        acc_wr_q.slot         <= slot_q[acc_token_q.ctx];
+        acc_wr_q.acc.trans    <= trans_q[acc_token_q.ctx];
+        acc_wr_q.acc.color    <= color_final;
+        acc_wr_q.acc.depth    <= depth_final;
+        handback_q.slot       <= slot_q[acc_token_q.ctx];
+        handback_q.next_idx   <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
+        handback_q.composited <= count_q[acc_token_q.ctx];
+        handback_q.terminate  <= EarlyTerm && term_q[acc_token_q.ctx];
+      end
+    end
+  end
+
+  assign acc_wr_valid_o    = acc_wr_valid_q;
+  assign acc_wr_o          = acc_wr_q;
+  assign handback_valid_o  = handback_valid_q;
+  assign handback_o        = handback_q;
+  assign perf_composited_o = perf_composited_q;
+
+  // invariants
+  `FTB_ASSERT(pick_index_range, pick_valid_i |-> 32'(pick_i.idx) <= SEG_MAX)
+  `FTB_ASSERT(grant_busy, grant_valid |-> busy_q[grant_ctx])
+  `FTB_ASSERT(return_busy, returned.valid |-> busy_q[returned.ctx] && wait_q[returned.ctx])
+  `FTB_ASSERT(load_before_samples, acc_load.valid |-> busy_q[acc_load.ctx])
+  `FTB_ASSERT(
+      load_not_in_use,
+      acc_load.valid |-> !(l2_composite && l2_token.ctx == acc_load.ctx) && !(acc_composite_q && acc_token_q.ctx == acc_load.ctx))
+  `FTB_ASSERT(sample_of_busy, l2_token.valid |-> busy_q[l2_token.ctx])
+  `FTB_ASSERT(handback_of_busy,
+              acc_token_q.valid && acc_token_q.handback |-> busy_q[acc_token_q.ctx])
+  `FTB_ASSERT(read_index_range, rb_rd_valid_o |-> 32'(rb_rd_tag_o.idx) < SEG_MAX)
+  `FTB_ASSERT(handback_index_range, handback_valid_o |-> 32'(handback_o.next_idx) <= SEG_MAX)
+  `FTB_ASSERT(handback_with_write, handback_valid_o == acc_wr_valid_o)
+  `FTB_ASSERT(trans_bound, acc_wr_valid_o |-> acc_wr_o.acc.trans <= ONE_Q1_23)
+  `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
+  `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
+  `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)
+  `FTB_ASSERT_KNOWN(pick_ready_known, pick_ready_o)
+  `FTB_COVER(all_contexts_busy, &busy_q)
+  `FTB_COVER(read_every_cycle, rb_rd_valid_o && $past(rb_rd_valid_o) && $past(rb_rd_valid_o, 2))
+
+endmodule
