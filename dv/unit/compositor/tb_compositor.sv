@@ -1,0 +1,505 @@
+`timescale 1ns / 1ps
+
+module tb_compositor;
+  import ftb_pkg::*;
+
+  localparam int TbSlots = 64;
+  localparam int Watchdog = 4000;
+  localparam logic [FIX_W-1:0] Thresh = 24'h000347;
+
+  typedef struct {
+    logic [15:0] sigma;
+    logic [15:0] rgb[3];
+    logic [23:0] t;
+    logic [23:0] delta;
+  } smp_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  frame_cfg_t              cfg;
+  logic                    pick_valid;
+  logic                    pick_ready;
+  pick_t                   pick;
+  logic                    rb_rd_valid;
+  tag_t                    rb_rd_tag;
+  rb_entry_t               rb_rd_entry;
+  logic                    acc_rd_valid;
+  logic       [SLOT_W-1:0] acc_rd_slot;
+  acc_t                    acc_rd_data;
+  logic                    acc_wr_valid;
+  acc_wr_t                 acc_wr;
+  logic                    handback_valid;
+  handback_t               handback;
+  logic                    perf_composited;
+
+  ftb_compositor u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .pick_valid_i     (pick_valid),
+      .pick_ready_o     (pick_ready),
+      .pick_i           (pick),
+      .rb_rd_valid_o    (rb_rd_valid),
+      .rb_rd_tag_o      (rb_rd_tag),
+      .rb_rd_entry_i    (rb_rd_entry),
+      .acc_rd_valid_o   (acc_rd_valid),
+      .acc_rd_slot_o    (acc_rd_slot),
+      .acc_rd_data_i    (acc_rd_data),
+      .acc_wr_valid_o   (acc_wr_valid),
+      .acc_wr_o         (acc_wr),
+      .handback_valid_o (handback_valid),
+      .handback_o       (handback),
+      .perf_composited_o(perf_composited)
+  );
+
+  // reference compositing from the interface specification
+  longint exp2_table[65];
+
+  function automatic longint color_ref(logic [15:0] h);
+    int  e;
+    real v;
+    e = h[14:10];
+    if (e == 31 && h[9:0] != 0) return 0;
+    if (e == 0) v = 0.0;
+    else v = (1.0 + h[9:0] / 1024.0) * (2.0 ** (e - 15));
+    if (h[15]) v = -v;
+    if (v < 0.0) v = 0.0;
+    if (v > 1.0) v = 1.0;
+    return longint'($floor(v * 8388608.0));
+  endfunction
+
+  function automatic longint x_ref(logic [15:0] sigma, longint delta);
+    longint m, q, x;
+    int e, s;
+    e = sigma[14:10];
+    m = 1024 + sigma[9:0];
+    q = m * delta * 94548;
+    s = (e - 25) - 19;
+    x = (s >= 0) ? (q <<< s) : (q >>> -s);
+    if (x > 4194303) x = 4194303;
+    return x;
+  endfunction
+
+  function automatic bit opaque_ref(logic [15:0] sigma);
+    return sigma == 16'h7C00;
+  endfunction
+
+  function automatic bit zero_ref(logic [15:0] sigma);
+    return sigma[15] || sigma[14:10] == 0 || (sigma[14:10] == 31 && sigma[9:0] != 0);
+  endfunction
+
+  function automatic longint atten_ref(longint x);
+    longint k, r, g;
+    k = (x >>> 10) & 63;
+    r = x & 'h3FF;
+    g = exp2_table[k] - (((exp2_table[k] - exp2_table[k+1]) * r) >>> 10);
+    return g >>> (x >>> 16);
+  endfunction
+
+  bit seg_seen  [64];
+  bit shift_seen[64];
+
+  task automatic ref_step(inout longint tr, inout longint col[3], inout longint dep, input smp_t s);
+    longint a, alpha, w, x;
+    if (opaque_ref(s.sigma)) a = 0;
+    else if (zero_ref(s.sigma)) a = 1 << 23;
+    else begin
+      x = x_ref(s.sigma, s.delta);
+      seg_seen[(x>>10)&63] = 1'b1;
+      shift_seen[x>>16] = 1'b1;
+      a = atten_ref(x);
+    end
+    alpha = (1 << 23) - a;
+    w = (tr * alpha) >>> 23;
+    tr = (tr * a) >>> 23;
+    for (int ch = 0; ch < 3; ch++) col[ch] = col[ch] + ((w * color_ref(s.rgb[ch])) >>> 23);
+    dep = dep + ((w * longint'(s.t)) >>> 23);
+  endtask
+
+  // stimulus state
+  smp_t      smp                  [TbSlots] [8];
+  bit        ent_valid            [TbSlots] [8];
+  longint    arrive               [TbSlots] [8];
+  int        seg_n                [TbSlots];
+  int        seg_next             [TbSlots];
+  int        segs_left            [TbSlots];
+  bit        active               [TbSlots];
+  bit        held                 [TbSlots];
+  bit        queued               [TbSlots];
+  int        read_next            [TbSlots];
+  int        read_good            [TbSlots];
+  bit        read_stop            [TbSlots];
+  int        pick_idx             [TbSlots];
+  longint    ref_tr               [TbSlots];
+  longint    ref_col              [TbSlots] [3];
+  longint    ref_dep              [TbSlots];
+  acc_t      acc_mem              [TbSlots];
+  int        ready_q              [      $];
+
+  acc_t      acc_s1;
+  rb_entry_t rb_s1;
+  longint    cycle = 0;
+  longint    last_progress = 0;
+  int        errors = 0;
+  int        composited_total = 0;
+  int        perf_total = 0;
+  int        samples_total = 0;
+  int        rays_left = 0;
+  int        rays_to_start = 0;
+  int        phase = 0;
+  int        sweep_pos = 0;
+  int        sweep_len = 0;
+  longint    sweep_x              [      $];
+  bit        prearrive = 1'b0;
+  longint    end_cycle = 0;
+
+  function automatic logic [15:0] rand_sigma();
+    logic [15:0] specials[14] = '{
+        16'h7C00,
+        16'hFC00,
+        16'h7E00,
+        16'h7C01,
+        16'hFE00,
+        16'h8000,
+        16'h0000,
+        16'h0001,
+        16'h03FF,
+        16'h8400,
+        16'h7BFF,
+        16'h0400,
+        16'h7800,
+        16'hFBFF
+    };
+    case ($urandom % 8)
+      0: return specials[$urandom%14];
+      1: return 16'($urandom);
+      default: return {1'b0, 5'(10 + $urandom % 16), 10'($urandom)};
+    endcase
+  endfunction
+
+  function automatic logic [15:0] rand_color();
+    logic [15:0] specials[16] = '{
+        16'h7C00,
+        16'hFC00,
+        16'h7E00,
+        16'h7C01,
+        16'hFE00,
+        16'h8000,
+        16'h0000,
+        16'h0001,
+        16'h03FF,
+        16'h8400,
+        16'h7BFF,
+        16'h0400,
+        16'h3C00,
+        16'h3BFF,
+        16'h3C01,
+        16'h4000
+    };
+    case ($urandom % 6)
+      0: return specials[$urandom%16];
+      1: return 16'($urandom);
+      default: return {1'b0, 5'(1 + $urandom % 15), 10'($urandom)};
+    endcase
+  endfunction
+
+  function automatic logic [23:0] rand_delta();
+    case ($urandom % 6)
+      0: return 24'h000800;
+      1: return 24'($urandom);
+      2: return (($urandom % 2) != 0) ? 24'hFFFFFF : 24'h000000;
+      default: return 24'($urandom % 'h4000);
+    endcase
+  endfunction
+
+  // a sample whose Q6.16 exponent argument lands on x0
+  function automatic smp_t sweep_sample(longint x0);
+    smp_t   s;
+    longint m;
+    s.sigma = {1'b0, 5'd20, 10'($urandom)};
+    m = 1024 + s.sigma[9:0];
+    s.delta = 24'((x0 << 24) / (m * 94548));
+    for (int ch = 0; ch < 3; ch++) s.rgb[ch] = rand_color();
+    s.t = 24'($urandom);
+    return s;
+  endfunction
+
+  task automatic new_segment(int slot);
+    int n;
+    n = (phase == 0) ? 1 : (phase == 2) ? 8 : 1 + $urandom % 8;
+    seg_n[slot] = n;
+    seg_next[slot] = 0;
+    for (int i = 0; i < 8; i++) begin
+      ent_valid[slot][i] = 1'b0;
+      arrive[slot][i] = -1;
+    end
+    for (int i = 0; i < n; i++) begin
+      if (phase == 0) begin
+        smp[slot][i] = sweep_sample(sweep_x[sweep_pos]);
+        sweep_pos++;
+      end else begin
+        smp[slot][i].sigma = rand_sigma();
+        for (int ch = 0; ch < 3; ch++) smp[slot][i].rgb[ch] = rand_color();
+        smp[slot][i].t = 24'($urandom);
+        smp[slot][i].delta = rand_delta();
+      end
+      arrive[slot][i] = prearrive ? cycle + 1 : cycle + 1 + $urandom % 40;
+      samples_total++;
+    end
+  endtask
+
+  task automatic new_ray(int slot);
+    rays_to_start--;
+    active[slot] = 1'b1;
+    segs_left[slot] = (phase == 0) ? 1 : 1 + $urandom % 4;
+    ref_tr[slot] = 1 << 23;
+    ref_dep[slot] = 0;
+    for (int ch = 0; ch < 3; ch++) ref_col[slot][ch] = 0;
+    acc_mem[slot].trans = ONE_Q1_23;
+    acc_mem[slot].color = '0;
+    acc_mem[slot].depth = '0;
+    new_segment(slot);
+  endtask
+
+  task automatic end_segment(int slot);
+    segs_left[slot]--;
+    if (segs_left[slot] > 0) begin
+      new_segment(slot);
+    end else begin
+      active[slot] = 1'b0;
+      rays_left--;
+      if (rays_to_start > 0 && !(phase == 0 && sweep_pos >= sweep_len)) begin
+        new_ray(slot);
+      end
+    end
+  endtask
+
+  // behavioral tag manager and ray table
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+
+      if (perf_composited) perf_total++;
+
+      // hand-back with accumulators
+      if (handback_valid !== acc_wr_valid) begin
+        $error("hand-back and accumulator write not in one cycle");
+        errors++;
+      end
+      if (handback_valid) begin
+        int slot;
+        slot = handback.slot;
+        last_progress = cycle;
+        if (slot >= TbSlots || !held[slot]) begin
+          $error("hand-back of slot %0d not held", slot);
+          errors++;
+        end else begin
+          if (acc_wr.slot != handback.slot) begin
+            $error("accumulator write slot %0d, hand-back slot %0d", acc_wr.slot, slot);
+            errors++;
+          end
+          if (handback.terminate !== 1'b0) begin
+            $error("terminate set in this build");
+            errors++;
+          end
+          if (handback.composited != read_good[slot]
+              || handback.next_idx != pick_idx[slot] + read_good[slot]
+              || !(read_stop[slot] || handback.next_idx == 8)) begin
+            $error("slot %0d hand-back next %0d composited %0d, expected %0d and %0d", slot,
+                   handback.next_idx, handback.composited, pick_idx[slot] + read_good[slot],
+                   read_good[slot]);
+            errors++;
+          end
+          for (int i = seg_next[slot]; i < handback.next_idx && i < seg_n[slot]; i++) begin
+            ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], smp[slot][i]);
+          end
+          composited_total += handback.composited;
+          if (acc_wr.acc.trans != ref_tr[slot] || acc_wr.acc.depth != ref_dep[slot]
+              || acc_wr.acc.color[0] != ref_col[slot][0]
+              || acc_wr.acc.color[1] != ref_col[slot][1]
+              || acc_wr.acc.color[2] != ref_col[slot][2]) begin
+            $error("slot %0d accumulators T %h C %h %h %h D %h, reference T %h C %h %h %h D %h",
+                   slot, acc_wr.acc.trans, acc_wr.acc.color[0], acc_wr.acc.color[1],
+                   acc_wr.acc.color[2], acc_wr.acc.depth, ref_tr[slot], ref_col[slot][0],
+                   ref_col[slot][1], ref_col[slot][2], ref_dep[slot]);
+            errors++;
+          end
+          held[slot] = 1'b0;
+          seg_next[slot] = handback.next_idx;
+          acc_mem[slot] = acc_wr.acc;
+          if (seg_next[slot] == seg_n[slot]) end_segment(slot);
+        end
+      end
+
+      // accumulator read, forwarding a write of the same cycle
+      acc_s1 <= (acc_wr_valid && acc_wr.slot == acc_rd_slot) ? acc_wr.acc
+          : acc_mem[acc_rd_slot % TbSlots];
+      acc_rd_data <= acc_s1;
+      if (acc_rd_valid && (acc_rd_slot >= TbSlots || !held[acc_rd_slot])) begin
+        $error("accumulator read of slot %0d not held", acc_rd_slot);
+        errors++;
+      end
+
+      // entry read as it stands before this cycle's arrivals
+      if (rb_rd_valid) begin
+        int slot;
+        int idx;
+        rb_entry_t e;
+        slot = rb_rd_tag.slot;
+        idx  = rb_rd_tag.idx;
+        if (slot >= TbSlots || !held[slot] || read_stop[slot] || idx != read_next[slot]) begin
+          $error("entry read %0d.%0d out of order", slot, idx);
+          errors++;
+        end else begin
+          e.valid = ent_valid[slot][idx];
+          e.result.sigma = smp[slot][idx].sigma;
+          e.result.red = smp[slot][idx].rgb[0];
+          e.result.green = smp[slot][idx].rgb[1];
+          e.result.blue = smp[slot][idx].rgb[2];
+          e.t = smp[slot][idx].t;
+          e.delta = smp[slot][idx].delta;
+          read_next[slot]++;
+          if (e.valid) read_good[slot]++;
+          else read_stop[slot] = 1'b1;
+          rb_s1 <= e;
+        end
+      end
+      rb_rd_entry <= rb_s1;
+
+      // arrivals
+      for (int s = 0; s < TbSlots; s++) begin
+        for (int i = 0; i < 8; i++) begin
+          if (active[s] && arrive[s][i] == cycle) ent_valid[s][i] = 1'b1;
+        end
+      end
+
+      // pick handshake
+      if (pick_valid && pick_ready) begin
+        int slot;
+        slot = ready_q.pop_front();
+        queued[slot] = 1'b0;
+        held[slot] = 1'b1;
+        pick_idx[slot] = pick.idx;
+        read_next[slot] = pick.idx;
+        read_good[slot] = 0;
+        read_stop[slot] = 1'b0;
+      end
+
+      // wake-up
+      for (int s = 0; s < TbSlots; s++) begin
+        if (active[s] && !held[s] && !queued[s] && seg_next[s] < 8 && ent_valid[s][seg_next[s]]) begin
+          queued[s] = 1'b1;
+          ready_q.push_back(s);
+        end
+      end
+
+      if (ready_q.size() > 0 && ($urandom % 8 != 0 || prearrive)) begin
+        pick_valid <= 1'b1;
+        pick.slot  <= SLOT_W'(ready_q[0]);
+        pick.idx   <= CNT_W'(seg_next[ready_q[0]]);
+      end else if (!(pick_valid && !pick_ready)) begin
+        pick_valid <= 1'b0;
+      end
+
+      if (cycle - last_progress > Watchdog) begin
+        $error("watchdog: no hand-back for %0d cycles", Watchdog);
+        $finish;
+      end
+    end
+  end
+
+  task automatic run_phase(int p, int rays, bit pre);
+    longint start;
+    int done_before;
+    phase = p;
+    prearrive = pre;
+    rays_left = rays;
+    rays_to_start = rays;
+    start = cycle;
+    done_before = composited_total;
+    for (int s = 0; s < TbSlots && s < rays; s++) new_ray(s);
+    last_progress = cycle;
+    @(posedge clk);
+    while (busy()) @(posedge clk);
+    end_cycle = cycle;
+    repeat (40) @(posedge clk);
+    $display("phase %0d: %0d samples composited in %0d cycles", p, composited_total - done_before,
+             cycle - start);
+  endtask
+
+  function automatic bit busy();
+    for (int s = 0; s < TbSlots; s++) if (active[s]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  initial begin
+    int seed;
+    longint start;
+    real rate;
+    for (int k = 0; k <= 64; k++)
+    exp2_table[k] = longint'($floor((2.0 ** 23) * (2.0 ** (-k / 64.0)) + 0.5));
+    if (exp2_table[1] != 8298246 || exp2_table[63] != 4239977 || exp2_table[64] != 4194304) begin
+      $error("exp2 reference table");
+      errors++;
+    end
+    cfg = '0;
+    cfg.t_thresh = Thresh;
+    pick_valid = 1'b0;
+    pick = '0;
+    rb_rd_entry = '0;
+    acc_rd_data = '0;
+    for (int s = 0; s < TbSlots; s++) begin
+      active[s] = 0;
+      held[s]   = 0;
+      queued[s] = 0;
+    end
+
+    // every exp2 segment at every integer shift, then a dense sweep
+    for (int sh = 0; sh < 64; sh++)
+    for (int k = 0; k < 64; k++)
+    sweep_x.push_back((longint'(sh) << 16) | (k << 10) | ($urandom % 1024));
+    for (longint x = 0; x < 4194304; x += 263) sweep_x.push_back(x);
+    sweep_len = sweep_x.size();
+
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+
+    run_phase(0, 1 << 30, 1'b0);
+    for (int i = 0; i < 64; i++) begin
+      if (!seg_seen[i] || !shift_seen[i]) begin
+        $error("exp2 segment or shift %0d not reached", i);
+        errors++;
+      end
+    end
+
+    run_phase(1, 3000, 1'b0);
+
+    // rate with every entry present at pick
+    start = cycle;
+    seed  = composited_total;
+    run_phase(2, 2000, 1'b1);
+    rate = real'(composited_total - seed) / real'(end_cycle - start);
+
+    if (busy()) begin
+      $error("rays left unfinished");
+      errors++;
+    end
+    if (composited_total != samples_total || perf_total != composited_total) begin
+      $error("composited %0d, perf %0d, issued %0d", composited_total, perf_total, samples_total);
+      errors++;
+    end
+    $display("samples %0d, composited %0d, rate with entries present %0.3f a cycle", samples_total,
+             composited_total, rate);
+    if (rate < 0.95) begin
+      $error("compositing rate %0.3f below 0.95 a cycle", rate);
+      errors++;
+    end
+    if (errors == 0) $display("PASS tb_compositor");
+    else $error("FAIL tb_compositor: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
