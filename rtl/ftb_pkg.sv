@@ -35,6 +35,7 @@ package ftb_pkg;
   parameter int unsigned DEPTH_W = 16;
   parameter int unsigned HASH_W = 11;
   parameter int unsigned SEG_TABLE_ENTRIES = 8;
+  parameter int unsigned SQUASH_CNT_W = $clog2(SEG_MAX + 3);
 
   // buses
   parameter int unsigned APB_ADDR_W = 12;
@@ -338,7 +339,7 @@ package ftb_pkg;
     logic       mlp_issue;
     logic       mlp_stall;
     logic       composited;
-    logic       squashed;
+    logic [SQUASH_CNT_W-1:0] squashed;
   } perf_event_t;
 
 endpackage

@@ -192,7 +192,7 @@ module ftb_top
   logic         perf_mlp_issue;
   logic         perf_mlp_stall;
   logic         perf_composited;
-  logic         perf_squashed;
+  logic [SQUASH_CNT_W-1:0] perf_squashed;
 
   ftb_rst_sync u_rst_sync (
     .clk_i (clk_i),
