@@ -31,7 +31,8 @@ module ftb_ram_1r1w #(
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
   if (UseMacro) begin : g_macro
-    logic [Rows-1:0][Cols*TileWidth-1:0] tile_rdata;
+    // padded to a power of two so that the row select never passes the end
+    logic [(1<<RowW)-1:0][Cols*TileWidth-1:0] tile_rdata;
     logic [Cols*TileWidth-1:0] wdata_padded;
     logic [RowW-1:0] read_row;
     logic [RowW-1:0] write_row;
@@ -66,6 +67,10 @@ module ftb_ram_1r1w #(
           .wmask_in ({TileWidth{1'b1}})
         );
       end
+    end
+
+    for (genvar row = Rows; row < (1 << RowW); row++) begin : g_spare_rows
+      assign tile_rdata[row] = '0;
     end
 
     logic [Width-1:0] hold_q;

@@ -32,7 +32,8 @@ module ftb_ram_sp #(
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
   if (UseMacro) begin : g_macro
-    logic [Rows-1:0][Cols*TileWidth-1:0] tile_rdata;
+    // padded to a power of two so that the row select never passes the end
+    logic [(1<<RowW)-1:0][Cols*TileWidth-1:0] tile_rdata;
     logic [Cols*TileWidth-1:0] wdata_padded;
     logic [RowW-1:0] row_sel;
     logic [RowW-1:0] row_q;
@@ -82,6 +83,10 @@ module ftb_ram_sp #(
     end
 
     // macro outputs are held in a register because the macros do not keep them
+    for (genvar row = Rows; row < (1 << RowW); row++) begin : g_spare_rows
+      assign tile_rdata[row] = '0;
+    end
+
     logic [Width-1:0] hold_q;
     logic read_q;
     always_ff @(posedge clk_i) begin
