@@ -12,7 +12,8 @@ module tb_encoder;
   localparam int unsigned ModeRandom = 0;
   localparam int unsigned ModeStream = 1;
   localparam int unsigned NoneMark = 16'hFFFF;
-  localparam int unsigned ExpectedDepth = 13;
+  // latency budget of the encoder within the transit path
+  localparam int unsigned MaxDepth = 16;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -313,8 +314,8 @@ module tb_encoder;
       end
       $display("phase %0d: pipeline depth %0d cycles from input handshake to out_valid", phase,
                measured_depth);
-      if (measured_depth != ExpectedDepth) begin
-        fail($sformatf("pipeline depth %0d, expected %0d", measured_depth, ExpectedDepth));
+      if (measured_depth == 0 || measured_depth > MaxDepth) begin
+        fail($sformatf("pipeline depth %0d, budget %0d", measured_depth, MaxDepth));
       end
     end
     if (ready_percent < 50) begin

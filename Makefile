@@ -1,0 +1,103 @@
+include tools/tools.mk
+
+BUILD   ?= build
+PYTHON  ?= python3
+RTL_F   := rtl/ftb_rtl.f
+VLT_CFG := rtl/lint.vlt
+
+# blocks linted on their own at the proof size
+PROOF_UNITS := ftb_raytable ftb_tagmgr ftb_binner ftb_compositor
+
+.PHONY: ci lint lint-verilator lint-slang lint-proof lint-header test test-unit test-model \
+	test-top elab clean
+
+ci: lint test elab
+
+# lint
+
+lint: lint-verilator lint-slang lint-proof lint-header
+
+lint-verilator:
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_top
+	verilator --lint-only -Wall $(VLT_CFG) -f rtl/ftb_macro.f --top-module ftb_top
+
+lint-slang:
+	slang --quiet -f $(RTL_F) --top ftb_top
+	slang --quiet -f rtl/ftb_macro.f --top ftb_top
+
+lint-proof:
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_raytable -GNumSlots=8
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_tagmgr -GNumSlots=8 -GSegMax=2
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner
+
+lint-header:
+	$(PYTHON) sw/gen_regs.py --check
+
+# tests
+
+test: test-unit test-model test-top
+	@$(PYTHON) dv/scripts/report.py $(BUILD)
+
+UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
+	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner
+
+test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
+
+$(BUILD)/unit/%.pass: FORCE
+	@mkdir -p $(@D)
+	@echo "unit $*"
+	@$(MAKE) --no-print-directory unit-$* > $(BUILD)/unit/$*.log 2>&1 \
+		|| { tail -30 $(BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
+	@touch $@
+
+unit-ram:
+	$(call sim_run,+incdir+rtl rtl/ftb_ram_sp.sv rtl/ftb_ram_1r1w.sv dv/unit/prims/tb_ram.sv,tb_ram,1,)
+	$(call sim_run,-f rtl/ftb_macro.f dv/unit/prims/tb_ram.sv,tb_ram,2,)
+
+unit-fifo:
+	$(call sim_run,+incdir+rtl rtl/ftb_ram_1r1w.sv rtl/ftb_fifo.sv dv/unit/prims/tb_fifo.sv,tb_fifo,3,)
+
+unit-fp16:
+	$(PYTHON) dv/unit/encoder/gen_fp16.py --seed 1 --out $(BUILD)/vectors/fp16
+	$(call sim_run,-f dv/unit/encoder/files_fp16.f +vectors=$(BUILD)/vectors/fp16,tb_fp16,1,)
+
+unit-encoder:
+	$(PYTHON) dv/unit/encoder/gen_encoder.py --seed 1 --out $(BUILD)/vectors/encoder
+	$(call sim_run,-f dv/unit/encoder/files.f +vectors=$(BUILD)/vectors/encoder,tb_encoder,1,$(call sim_random_start,ftb_encoder))
+
+unit-compositor-%:
+	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
+
+unit-tagmgr-%:
+	$(call sim_run,-f dv/unit/tagmgr/files.f,tb_tagmgr,$*,$(call sim_random_start,ftb_tagmgr))
+
+unit-raygen-%:
+	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
+	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
+
+unit-binner:
+	$(call sim_run,-f dv/unit/raygen/files_binner.f,tb_binner,1,$(call sim_random_start,ftb_binner))
+
+unit-marcher-%:
+	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
+
+unit-raytable-%:
+	$(call sim_run,-f dv/unit/raytable/files.f,tb_raytable,$*,$(call sim_random_start,ftb_raytable))
+
+unit-raytable-small:
+	$(call sim_run,-f dv/unit/raytable/files.f -GSlots=8,tb_raytable,5,$(call sim_random_start,ftb_raytable))
+
+unit-writeback:
+	$(call sim_run,-f dv/unit/raytable/files_writeback.f,tb_writeback,1,$(call sim_random_start,ftb_writeback))
+
+test-model:
+	$(PYTHON) -m unittest discover -s dv/model
+
+elab:
+	$(call elab_run,ftb_top,-f $(RTL_F))
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/ftb_pkg.sv
+rtl/ftb_fp16_mul.sv
+rtl/ftb_fp16_add.sv
+rtl/ftb_fp16_from_fixed.sv
+dv/unit/encoder/tb_fp16.sv
