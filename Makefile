@@ -28,7 +28,7 @@ lint-slang:
 lint-proof:
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_raytable -GNumSlots=8
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_tagmgr -GNumSlots=8 -GSegMax=2
-	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor -GSegMax=2
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner
 
 lint-header:

@@ -4,6 +4,7 @@ module ftb_compositor
   import ftb_pkg::*;
 #(
     parameter int unsigned NumContexts = 16,
+    parameter int unsigned SegMax      = SEG_MAX,
     parameter bit          EarlyTerm   = 1'b0
 ) (
     input  logic                    clk_i,
@@ -210,7 +211,7 @@ module ftb_compositor
       && !(EarlyTerm && term_q[returned.ctx]);
 
   // the sample at the last index carries the hand-back itself
-  assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SEG_MAX);
+  assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SegMax);
 
   // one entry read or hand-back token a cycle, round robin
   always_comb begin
@@ -228,7 +229,7 @@ module ftb_compositor
         grant_ctx   = candidate;
       end
     end
-    grant_read = (32'(read_idx_q[grant_ctx]) < SEG_MAX) && !(EarlyTerm && term_q[grant_ctx]);
+    grant_read = (32'(read_idx_q[grant_ctx]) < SegMax) && !(EarlyTerm && term_q[grant_ctx]);
   end
 
   // context control
@@ -571,7 +572,7 @@ module ftb_compositor
   assign perf_composited_o = perf_composited_q;
 
   // invariants
-  `FTB_ASSERT(pick_index_range, pick_valid_i |-> 32'(pick_i.idx) <= SEG_MAX)
+  `FTB_ASSERT(pick_index_range, pick_valid_i |-> 32'(pick_i.idx) <= SegMax)
   `FTB_ASSERT(grant_busy, grant_valid |-> busy_q[grant_ctx])
   `FTB_ASSERT(return_busy, returned.valid |-> busy_q[returned.ctx] && wait_q[returned.ctx])
   `FTB_ASSERT(load_before_samples, acc_load.valid |-> busy_q[acc_load.ctx])
@@ -581,8 +582,8 @@ module ftb_compositor
   `FTB_ASSERT(sample_of_busy, l2_token.valid |-> busy_q[l2_token.ctx])
   `FTB_ASSERT(handback_of_busy,
               acc_token_q.valid && acc_token_q.handback |-> busy_q[acc_token_q.ctx])
-  `FTB_ASSERT(read_index_range, rb_rd_valid_o |-> 32'(rb_rd_tag_o.idx) < SEG_MAX)
-  `FTB_ASSERT(handback_index_range, handback_valid_o |-> 32'(handback_o.next_idx) <= SEG_MAX)
+  `FTB_ASSERT(read_index_range, rb_rd_valid_o |-> 32'(rb_rd_tag_o.idx) < SegMax)
+  `FTB_ASSERT(handback_index_range, handback_valid_o |-> 32'(handback_o.next_idx) <= SegMax)
   `FTB_ASSERT(handback_with_write, handback_valid_o == acc_wr_valid_o)
   `FTB_ASSERT(trans_bound, acc_wr_valid_o |-> acc_wr_o.acc.trans <= ONE_Q1_23)
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
