@@ -1,0 +1,90 @@
+#!/usr/bin/env bash
+# run the mutants of mutants.tsv, each in its own copy of the work tree
+# usage: dv/mutants/run.sh [unit ...]   (with no unit every row runs)
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+root=$PWD
+build=$(realpath -m "${BUILD:-build}")/mutants
+limit=${MUTANT_TIMEOUT:-1800}
+log_limit=${MUTANT_LOG_LIMIT:-100000000}
+jobs=${JOBS:-4}
+table=dv/mutants/mutants.tsv
+export root build limit log_limit
+
+# one row of the table; a row whose new text is "-" runs its test on an unmutated copy
+run_one() {
+    local id unit file line class old new test result
+    IFS=$'\t' read -r id unit file line class old new test <<< "$1"
+    local dir=$build/$id
+    rm -rf "$dir" && mkdir -p "$dir"
+    git -C "$root" ls-files -co --exclude-standard | rsync -a --files-from=- "$root/" "$dir/"
+
+    if [ "$new" != - ]; then
+        if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')" != "$old" ]; then
+            echo "line gone" > "$dir/result"
+            return
+        fi
+        NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } 1' \
+            "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
+    fi
+
+    # the open front end tells a build failure apart from a kill before the test runs
+    if ! make -C "$dir" -n "$test" > /dev/null 2>&1; then
+        result="no target"
+    elif ! (cd "$dir" && slang --quiet -f rtl/ftb_rtl.f --top ftb_top) > "$dir/build.log" 2>&1; then
+        result=error
+    else
+        # a test that floods its log is stopped and, like a time-out, not counted as a kill
+        timeout "$limit" make -C "$dir" BUILD="$dir/build" "$test" > "$dir/test.log" 2>&1 &
+        local pid=$! status
+        while kill -0 "$pid" 2> /dev/null; do
+            [ "$(stat -c %s "$dir/test.log")" -ge "$log_limit" ] && kill "$pid"
+            sleep 2
+        done
+        wait "$pid"
+        status=$?
+        if [ "$(stat -c %s "$dir/test.log")" -ge "$log_limit" ]; then
+            result="log limit"
+        else
+            case $status in
+                0) result=survived ;;
+                124) result=timeout ;;
+                *) result=killed ;;
+            esac
+        fi
+    fi
+    echo "$result" > "$dir/result"
+}
+export -f run_one
+
+units=" $* "
+rows=$(awk -F '\t' -v units="$units" 'NR > 2 && (units == "  " || index(units, " " $2 " "))' "$table")
+[ -n "$rows" ] || { echo "no rows selected"; exit 1; }
+tests=$(cut -f8 <<< "$rows" | sort -u)
+mkdir -p "$build"
+
+# every test also runs unmutated, so that a kill is the mutant's and not a broken test's
+{
+    for test in $tests; do
+        printf 'base-%s\t-\t-\t-\t-\t-\t-\t%s\n' "$test" "$test"
+    done
+    echo "$rows"
+} | xargs -d '\n' -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+
+# summary
+status=0
+for test in $tests; do
+    base=$(cat "$build/base-$test/result" 2>/dev/null || echo "not run")
+    [ "$base" = survived ] && base=passes || status=1
+    printf '%-6s %-28s %s\n' base "$test" "unmutated $base"
+done
+while IFS=$'\t' read -r id unit file line class old new test; do
+    result=$(cat "$build/$id/result" 2>/dev/null || echo "not run")
+    case $result in
+        killed | survived)
+            [ "$(cat "$build/base-$test/result" 2>/dev/null)" = survived ] || result="$result, not judged: unmutated test fails" ;;
+    esac
+    printf '%-6s %-28s %s\n' "$id" "$file:$line" "$result"
+    [ "$result" = killed ] || status=1
+done <<< "$rows"
+exit $status
