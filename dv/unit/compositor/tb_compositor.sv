@@ -143,6 +143,8 @@ module tb_compositor;
   longint    cycle = 0;
   longint    last_progress = 0;
   int        errors = 0;
+  localparam int CycleLimit = 2_000_000;
+  localparam int MaxErrors = 20;
   int        composited_total = 0;
   int        perf_total = 0;
   int        samples_total = 0;
@@ -405,6 +407,16 @@ module tb_compositor;
 
       if (cycle - last_progress > Watchdog) begin
         $error("watchdog: no hand-back for %0d cycles", Watchdog);
+        $finish;
+      end
+
+      // a hand-back stream that never completes the sweep would run forever
+      if (cycle > CycleLimit) begin
+        $error("cycle limit of %0d reached", CycleLimit);
+        $finish;
+      end
+      if (errors > MaxErrors) begin
+        $error("stopping after %0d errors", errors);
         $finish;
       end
     end
