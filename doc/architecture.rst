@@ -180,3 +180,119 @@ Shared pieces
      - combinational FP16 arithmetic
    * - ``ftb_exp2``
      - piecewise 2^-x, two stages
+
+Units as built
+--------------
+
+Job unit
+~~~~~~~~
+
+``ftb_job`` decodes APB with one wait state: the access is decoded and read in
+the first access cycle and a write lands in the completing cycle. The shadow
+copies are presented as ``cfg`` from the cycle after a start is accepted,
+together with FRAME_BUSY and the one-cycle ``frame_start`` strobe. The frame
+ends one cycle after the last ``tile_done``. ``ftb_job_perf`` registers the
+event strobes before counting, so a read sees the counters one cycle late.
+``ftb_job_loader`` issues one 16-beat read a cycle while it has read
+credit, 2,113 bursts for the whole image, and registers every beat before it
+writes it as an ``occ_wr`` or ``feat_wr`` strobe. After an error response it
+stops issuing and drains the bursts already issued without writing them.
+
+AXI memory unit
+~~~~~~~~~~~~~~~
+
+``ftb_axi`` arbitrates the read clients round robin. Each read client has its
+own data buffer (256 beats for the loader, 64 for the descriptor reader) and
+a read is issued only when the buffer has room for all its beats counting the
+bursts already outstanding, so ``m_axi_rready_o`` stays high. R and B are
+registered on input. A write credit is held until the B response has been
+passed to the writeback. W beats start at the earliest in the cycle after
+their AW handshake. The readies returned to the clients are combinational
+from the port readies.
+
+Ray generator
+~~~~~~~~~~~~~
+
+``ftb_raygen`` runs four lane pipelines of 39 stages (camera 7, normalize 16,
+reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
+lane a cycle. Work is issued against 64 credits of a RAM-backed output buffer,
+so no stage stalls. The next tile's context is requested while the current
+tile issues, through a two-entry tile queue. The origin is added to the rays
+as they leave the buffer. The slab test uses ``tb = ta + 2^19 inv``, which is
+the specified product with one multiply.
+
+Ray table
+~~~~~~~~~
+
+``ftb_raytable`` holds one ``ftb_raytable_lane`` per lane. A lane keeps its
+free list as a counter of never-used slots followed by a queue of freed
+slots, the per-slot state in flops, and the accumulators in a one-read
+one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
+win the RAM port, and writes in flight are forwarded. Continuation requests
+wait in a per-lane queue as deep as the lane's slots and go ahead of new
+admissions. A segment that ends its ray reserves a place in the 16-entry
+finalize queue when its count is sent to the tag manager, so ``seg_done``
+never has to wait. A slot is freed when finalize reads its accumulators.
+``ftb_raytable_finalize`` computes one pixel a cycle.
+
+Occupancy marcher
+~~~~~~~~~~~~~~~~~
+
+Each ``ftb_marcher_lane`` holds six thread contexts with a two-cycle step
+loop: a round-robin pick with the add ``t + dt`` in the first cycle and the
+compare with t_far in the second. Samples pass through a four-stage position
+pipeline (``ftb_marcher_pos``) into an eight-entry queue fed against credits.
+Geometry and resume state sit in separate per-lane RAMs. The occupancy
+copies (16 x 256 bits of coarse grid in flops, 1,024 x 256 bits of fine grid
+in a single-port RAM per lane) are written by the loader and not yet read.
+
+Binner
+~~~~~~
+
+``ftb_binner`` is a four-entry queue in this build.
+
+Encoder and feature store
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ftb_encoder`` checks the dead flag in its input stage and sends a squash
+strobe one cycle after the handshake for a dead sample. A live sample takes a
+credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 10 stages to the buffer: the resolution multiply, the
+index products, the feature read (two cycles), three FP16 multiply stages and
+three FP16 add stages. ``ftb_feature_store`` holds 128 banks of 2,048 x 32
+bits, each a single-port RAM with an output register.
+
+Tag manager
+~~~~~~~~~~~
+
+``ftb_tagmgr`` issues one request a cycle from a registered output, counting
+credit from the request handshake to the response. A response frees its
+credit in its own cycle. The sideband and result RAMs hold 8,192 entries
+each. One ``ftb_tagmgr_slot`` instance per slot takes every event on the slot
+in one update. Slots to be queued for the compositor or reported accounted
+are collected in pending vectors and drained one a cycle, lowest slot first,
+into the 1,024-entry ready queue or the ``seg_done`` strobe. No request is
+issued in the first 256 cycles after reset.
+
+Compositor
+~~~~~~~~~~
+
+``ftb_compositor`` holds 16 contexts. A context issues its next return-buffer
+read when its previous read has returned, three cycles apart. The
+transmittance loop is three cycles (select, two 24 x 12 partial products,
+sum and write back), and the weight is taken as the difference of the old
+and new transmittance less one when the discarded low bits of ``T a`` are
+nonzero, which equals ``(T alpha) >> 23``. An invalid entry, or index
+SegMax, travels down the pipeline behind the samples and triggers the
+accumulator write and the hand-back in one cycle. The threshold comparison
+is built and early termination is off (``EarlyTerm``).
+
+Tile writeback
+~~~~~~~~~~~~~~
+
+``ftb_writeback`` keeps four lane banks of 8 contexts x 64 pixels x 80 bits.
+Finalized pixels have priority over constant pixels on a bank. Tiles drain in
+the order they fill, one 64-beat color burst followed by one 16-beat depth
+burst assembled from the depths read with the color beats. A context is freed
+when its last W beat is accepted and the tile is reported done after its
+second B response.
