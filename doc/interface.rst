@@ -511,8 +511,11 @@ MLP streams
 The request stream is a valid/ready stream. Once ``mlp_req_valid_o`` is high,
 it stays high with its tag and features unchanged until
 ``mlp_req_ready_i`` is high. At most 256 requests are outstanding, counted
-from the request handshake to the response with the same tag, and the block
-issues one request a cycle while fewer are outstanding. A tag is unique among
+from the request handshake to the response with the same tag. A response
+returns its credit in its own cycle, and the next request can be presented
+in the following cycle. The latency of a request is counted in cycles from
+its handshake to its response, both included, so at a latency of 256 or less
+the block can issue one request every cycle. A tag is unique among
 the outstanding requests.
 
 The response stream has no ready. Every cycle with ``mlp_rsp_valid_i`` high
