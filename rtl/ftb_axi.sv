@@ -79,6 +79,11 @@ module ftb_axi
   localparam int unsigned READ_CNT_W = $clog2(AXI_MAX_READS + 1);
   localparam int unsigned WRITE_CNT_W = $clog2(AXI_MAX_WRITES + 1);
 
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    axi_addr_t           ar;
+  } ar_entry_t;
+
   logic active_q;
 
   // read address
@@ -92,9 +97,9 @@ module ftb_axi
   logic ar_load;
   logic last_grant_scene_q;
   logic [READ_CNT_W-1:0] read_credits_q;
-  logic ar_valid_q;
-  logic [AXI_ID_W-1:0] ar_id_q;
-  axi_addr_t ar_q;
+  logic ar_slice_ready;
+  ar_entry_t ar_in;
+  ar_entry_t ar_out;
 
   // read data
   logic rready_q;
@@ -106,14 +111,14 @@ module ftb_axi
   // write address and data
   logic aw_load;
   logic aw_handshake;
-  logic aw_valid_q;
-  axi_addr_t aw_q;
+  logic aw_slice_ready;
+  axi_addr_t aw_out;
   logic [WRITE_CNT_W-1:0] write_credits_q;
   logic [WRITE_CNT_W-1:0] w_open_q;
   logic w_load;
   logic w_last_load;
-  logic w_valid_q;
-  axi_wdata_t w_q;
+  logic w_slice_ready;
+  axi_wdata_t w_out;
 
   // write response
   logic bready_q;
@@ -135,8 +140,7 @@ module ftb_axi
   // read arbitration, round robin
   assign desc_eligible = desc_ar_valid_i && desc_fit;
   assign scene_eligible = scene_ar_valid_i && scene_fit;
-  assign ar_slot_free   = active_q && (!ar_valid_q || m_axi_arready_i)
-      && (32'(read_credits_q) < AXI_MAX_READS);
+  assign ar_slot_free = active_q && ar_slice_ready && (32'(read_credits_q) < AXI_MAX_READS);
   assign grant_desc = ar_slot_free && desc_eligible && (!scene_eligible || last_grant_scene_q);
   assign grant_scene = ar_slot_free && scene_eligible && (!desc_eligible || !last_grant_scene_q);
   assign ar_load = grant_desc || grant_scene;
@@ -146,21 +150,28 @@ module ftb_axi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q         <= 1'b0;
-      ar_id_q            <= '0;
-      ar_q               <= '0;
       last_grant_scene_q <= 1'b0;
-    end else begin
-      if (ar_load) begin
-        ar_valid_q         <= 1'b1;
-        ar_id_q            <= grant_scene ? AXI_ID_SCENE : AXI_ID_DESC;
-        ar_q               <= grant_scene ? scene_ar_i : desc_ar_i;
-        last_grant_scene_q <= grant_scene;
-      end else if (m_axi_arready_i) begin
-        ar_valid_q <= 1'b0;
-      end
+    end else if (ar_load) begin
+      last_grant_scene_q <= grant_scene;
     end
   end
+
+  // read address slice
+  assign ar_in.id = grant_scene ? AXI_ID_SCENE : AXI_ID_DESC;
+  assign ar_in.ar = grant_scene ? scene_ar_i : desc_ar_i;
+
+  ftb_axi_slice #(
+      .Width($bits(ar_entry_t))
+  ) u_ar_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (ar_load),
+      .in_ready_o (ar_slice_ready),
+      .in_i       (ar_in),
+      .out_valid_o(m_axi_arvalid_o),
+      .out_ready_i(m_axi_arready_i),
+      .out_o      (ar_out)
+  );
 
   // a read credit is held from the address load to the last beat
   assign r_burst_end = r_valid_q && r_q.last;
@@ -173,15 +184,14 @@ module ftb_axi
     end
   end
 
-  assign m_axi_arid_o    = ar_id_q;
-  assign m_axi_araddr_o  = ar_q.addr;
-  assign m_axi_arlen_o   = ar_q.len;
+  assign m_axi_arid_o    = ar_out.id;
+  assign m_axi_araddr_o  = ar_out.ar.addr;
+  assign m_axi_arlen_o   = ar_out.ar.len;
   assign m_axi_arsize_o  = AXI_SIZE_32B;
   assign m_axi_arburst_o = AXI_BURST_INCR;
   assign m_axi_arlock_o  = 1'b0;
   assign m_axi_arcache_o = '0;
   assign m_axi_arprot_o  = '0;
-  assign m_axi_arvalid_o = ar_valid_q;
 
   // read data, registered then routed by id
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,24 +249,22 @@ module ftb_axi
   );
 
   // write address
-  assign aw_load = active_q && pixel_aw_valid_i && (!aw_valid_q || m_axi_awready_i)
-      && (32'(write_credits_q) < AXI_MAX_WRITES);
-  assign aw_handshake = aw_valid_q && m_axi_awready_i;
-  assign pixel_aw_ready_o = aw_load;
+  assign pixel_aw_ready_o = active_q && aw_slice_ready && (32'(write_credits_q) < AXI_MAX_WRITES);
+  assign aw_load = pixel_aw_valid_i && pixel_aw_ready_o;
+  assign aw_handshake = m_axi_awvalid_o && m_axi_awready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-      aw_q       <= '0;
-    end else begin
-      if (aw_load) begin
-        aw_valid_q <= 1'b1;
-        aw_q       <= pixel_aw_i;
-      end else if (m_axi_awready_i) begin
-        aw_valid_q <= 1'b0;
-      end
-    end
-  end
+  ftb_axi_slice #(
+      .Width($bits(axi_addr_t))
+  ) u_aw_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_load),
+      .in_ready_o (aw_slice_ready),
+      .in_i       (pixel_aw_i),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_o      (aw_out)
+  );
 
   // a write credit is held until the response has been passed on, so that the
   // response buffer can never overflow and bready stays high
@@ -269,46 +277,43 @@ module ftb_axi
   end
 
   assign m_axi_awid_o = AXI_ID_PIXEL;
-  assign m_axi_awaddr_o = aw_q.addr;
-  assign m_axi_awlen_o = aw_q.len;
+  assign m_axi_awaddr_o = aw_out.addr;
+  assign m_axi_awlen_o = aw_out.len;
   assign m_axi_awsize_o = AXI_SIZE_32B;
   assign m_axi_awburst_o = AXI_BURST_INCR;
   assign m_axi_awlock_o = 1'b0;
   assign m_axi_awcache_o = '0;
   assign m_axi_awprot_o = '0;
-  assign m_axi_awvalid_o = aw_valid_q;
 
-  // write data, only for bursts whose address has been accepted
-  assign w_load = active_q && pixel_w_valid_i && (!w_valid_q || m_axi_wready_i) && (w_open_q != '0);
+  // write data, only for bursts whose address has been accepted at the port
+  assign pixel_w_ready_o = active_q && w_slice_ready && (w_open_q != '0);
+  assign w_load = pixel_w_valid_i && pixel_w_ready_o;
   assign w_last_load = w_load && pixel_w_i.last;
-  assign pixel_w_ready_o = w_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_open_q  <= '0;
-      w_valid_q <= 1'b0;
-      w_q.last  <= 1'b0;
+      w_open_q <= '0;
     end else begin
       w_open_q <= w_open_q + WRITE_CNT_W'(aw_handshake) - WRITE_CNT_W'(w_last_load);
-      if (w_load) begin
-        w_valid_q <= 1'b1;
-        w_q.last  <= pixel_w_i.last;
-      end else if (m_axi_wready_i) begin
-        w_valid_q <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_load) begin
-      w_q.data <= pixel_w_i.data;
-    end
-  end
+  ftb_axi_slice #(
+      .Width($bits(axi_wdata_t))
+  ) u_w_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (w_load),
+      .in_ready_o (w_slice_ready),
+      .in_i       (pixel_w_i),
+      .out_valid_o(m_axi_wvalid_o),
+      .out_ready_i(m_axi_wready_i),
+      .out_o      (w_out)
+  );
 
-  assign m_axi_wdata_o  = w_q.data;
-  assign m_axi_wstrb_o  = '1;
-  assign m_axi_wlast_o  = w_q.last;
-  assign m_axi_wvalid_o = w_valid_q;
+  assign m_axi_wdata_o = w_out.data;
+  assign m_axi_wstrb_o = '1;
+  assign m_axi_wlast_o = w_out.last;
 
   // write response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -398,6 +403,8 @@ module ftb_axi
 
   `FTB_ASSERT(read_credits_bound, 32'(read_credits_q) <= AXI_MAX_READS)
   `FTB_ASSERT(write_credits_bound, 32'(write_credits_q) <= AXI_MAX_WRITES)
+  `FTB_ASSERT(w_open_bound, 32'(w_open_q) <= AXI_MAX_WRITES)
+  `FTB_ASSERT(one_read_grant, !(grant_desc && grant_scene))
   `FTB_ASSERT(reads_outstanding_bound, 32'(reads_outstanding_q) <= AXI_MAX_READS)
   `FTB_ASSERT(writes_outstanding_bound, 32'(writes_outstanding_q) <= AXI_MAX_WRITES)
   `FTB_ASSERT(r_beat_expected, m_axi_rvalid_i && m_axi_rready_o |-> reads_outstanding_q != '0)
@@ -424,5 +431,8 @@ module ftb_axi
   `FTB_COVER(both_readers_wait, desc_eligible && scene_eligible && ar_slot_free)
   `FTB_COVER(read_credits_full, 32'(read_credits_q) == AXI_MAX_READS)
   `FTB_COVER(write_credits_full, 32'(write_credits_q) == AXI_MAX_WRITES)
+  `FTB_COVER(ar_slice_full, active_q && !ar_slice_ready)
+  `FTB_COVER(aw_slice_full, active_q && !aw_slice_ready)
+  `FTB_COVER(w_slice_full, active_q && !w_slice_ready)
 
 endmodule

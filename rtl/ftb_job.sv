@@ -189,15 +189,27 @@ module ftb_job
     addr_read_only = 1'b0;
     read_word      = '0;
     if ((word >= W_POSE_BASE) && (word < W_POSE_BASE + WORD_W'(NUM_POSE))) begin
-      read_word = APB_DATA_W'(pose_q[4'(word-W_POSE_BASE)]);
+      for (int i = 0; i < NUM_POSE; i++) begin
+        if (word == W_POSE_BASE + WORD_W'(i)) begin
+          read_word = APB_DATA_W'(pose_q[i]);
+        end
+      end
     end else if ((word >= W_LEVEL_BASE) && (word < W_LEVEL_BASE + WORD_W'(NUM_LEVELS))) begin
       read_word[RES_W-1:0] = level_q[LEVEL_W'(word-W_LEVEL_BASE)].res;
       read_word[16]        = level_q[LEVEL_W'(word-W_LEVEL_BASE)].dense;
     end else if ((word >= W_PERF_BASE) && (word < W_PERF_BASE + WORD_W'(NUM_PERF))) begin
       addr_read_only = 1'b1;
-      read_word      = perf_count[4'(word-W_PERF_BASE)];
+      for (int i = 0; i < NUM_PERF; i++) begin
+        if (word == W_PERF_BASE + WORD_W'(i)) begin
+          read_word = perf_count[i];
+        end
+      end
     end else if ((word >= W_HASH_K0) && (word < W_HASH_K0 + WORD_W'(3))) begin
-      read_word = hash_k_q[2'(word-W_HASH_K0)];
+      for (int i = 0; i < 3; i++) begin
+        if (word == W_HASH_K0 + WORD_W'(i)) begin
+          read_word = hash_k_q[i];
+        end
+      end
     end else begin
       case (word)
         W_ID: begin

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ftb_pkg.sv
 rtl/ftb_raygen_pkg.sv
+rtl/ftb_axi_slice.sv
 rtl/ftb_axi.sv
 rtl/ftb_axi_rbuf.sv
 rtl/ftb_binner.sv
