@@ -207,8 +207,11 @@ a read is issued only when the buffer has room for all its beats counting the
 bursts already outstanding, so ``m_axi_rready_o`` stays high. R and B are
 registered on input. A write credit is held until the B response has been
 passed to the writeback. W beats start at the earliest in the cycle after
-their AW handshake. The readies returned to the clients are combinational
-from the port readies.
+their AW handshake. AR, AW and W each pass through a two-entry skid buffer
+(``ftb_axi_slice``), so the readies returned to the clients and the valids at
+the port come from registers. The read-address readies still depend on the
+clients' own valid and length through the round-robin choice and the room
+check.
 
 Ray generator
 ~~~~~~~~~~~~~
