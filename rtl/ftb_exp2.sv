@@ -85,7 +85,8 @@ module ftb_exp2
   };
 
   logic [ShiftW-1:0] segment;
-  logic [  ShiftW:0] segment_next;
+  logic [ShiftW-1:0] segment_next;
+  logic [ FIX_W-1:0] next_base;
   logic [ FracW-1:0] frac;
   logic [ FIX_W-1:0] base;
   logic [ DiffW-1:0] diff;
@@ -99,8 +100,9 @@ module ftb_exp2
   assign segment      = x_i[FracW+:ShiftW];
   assign frac         = x_i[FracW-1:0];
   assign base         = Exp2Table[segment];
-  assign segment_next = {1'b0, segment} + 1'b1;
-  assign diff         = DiffW'(Exp2Table[segment] - Exp2Table[segment_next]);
+  assign segment_next = segment + 1'b1;
+  assign next_base    = (segment == '1) ? Exp2Table[Segments] : Exp2Table[segment_next];
+  assign diff         = DiffW'(base - next_base);
 
   always_ff @(posedge clk_i) begin
     base_q  <= base;
