@@ -93,6 +93,40 @@ unit-writeback:
 
 test-model:
 	$(PYTHON) -m unittest discover -s dv/model
+	mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/check_float.py --case content > $(BUILD)/model/float_check.log
+	cat $(BUILD)/model/float_check.log
+
+# top-level tests, each a line of the test list: name, seed, case plusargs
+
+TOP_LIST  := dv/tests/ftb_tests.txt
+TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
+MODEL_CASES := content small empty onebrick miss specials segments
+EXTRA_CASES := axis axis_edge origin_lo origin_hi
+
+test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
+
+$(BUILD)/top/%.pass: FORCE
+	@mkdir -p $(@D)
+	@echo "top $*"
+	@$(MAKE) --no-print-directory top-$* > $(BUILD)/top/$*.log 2>&1 \
+		|| { tail -30 $(BUILD)/top/$*.log; echo "FAIL top $*"; exit 1; }
+	@touch $@
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt:
+	$(PYTHON) dv/model/run_case.py --case $* --out $(@D)
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt:
+	$(PYTHON) dv/tests/cases/ftb_extra_cases.py --case $* --out $(@D)
+
+top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))
+top_seed = $(word 2,$(call top_line,$(1)))
+top_cases = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),$(lastword $(subst =, ,$(arg))))
+top_args = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),+$(firstword $(subst =, ,$(arg)))=$(BUILD)/cases/$(lastword $(subst =, ,$(arg))))
+
+.SECONDEXPANSION:
+top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
+	$(call sim_run,-f $(RTL_F) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$* $(call top_args,$*),tb_top,$(call top_seed,$*),$(call sim_random_start,ftb_top))
 
 elab:
 	$(call elab_run,ftb_top,-f $(RTL_F))

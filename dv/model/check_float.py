@@ -28,7 +28,8 @@ def main():
     end = time.time()
     print(f"case {args.case}: bit-accurate model {middle - start:.1f} s "
           f"(scene included), float64 model {end - middle:.1f} s")
-    ftb_float.compare(frame, reference, args.limit)
+    share = ftb_float.compare(frame, reference, args.limit)
+    print(f"METRIC {args.case}_float_agreement {share:.4f}")
     hits = frame.depth > 0
     if hits.any():
         error = abs(frame.depth.astype(float) - depth)[hits]

@@ -10,8 +10,8 @@ TARGETS = [
     ("content_enc_issue_fraction", 0.90, ">=", "encoder issue fraction after fill, content frame"),
     ("content_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, content frame"),
     ("empty_frame_rays_per_cycle", 4.0, ">=", "empty scene, rays per cycle, frame level"),
-    ("miss_ray_path_rays_per_cycle", 4.0, ">=", "rays per cycle on the ray path"),
-    ("mlp_fixed256_issue_rate", 1.0, ">=", "MLP issues per cycle at fixed 256-cycle latency"),
+    ("miss_ray_table_rays_per_cycle", 4.0, ">=", "rays per cycle on the ray path, all-miss frame"),
+    ("mlp_fixed256_unit_issue_rate", 1.0, ">=", "MLP issues per cycle at a fixed 256-cycle latency, tag manager alone"),
 ]
 
 

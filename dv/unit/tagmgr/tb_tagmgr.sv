@@ -594,6 +594,7 @@ module tb_tagmgr;
     repeat (3000) @(posedge clk);
     $display("issue rate at a fixed latency: %0d in %0d cycles, %0d outstanding at most",
              issued - issued_start, cycle - start, max_outstanding);
+    $display("METRIC mlp_fixed256_unit_issue_rate %0.4f", real'(issued - issued_start) / real'(cycle - start));
     if (issued - issued_start != cycle - start) fail("issue rate below one a cycle");
     sending = 1'b0;
     segments_left = 0;
