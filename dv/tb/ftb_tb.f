@@ -1,0 +1,4 @@
+-Idv/tb
+dv/tb/ftb_tb_if.sv
+dv/tb/ftb_tb_pkg.sv
+dv/tb/tb_top.sv

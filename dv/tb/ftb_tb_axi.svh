@@ -1,0 +1,382 @@
+typedef struct {
+  bit [3:0]  id;
+  bit [39:0] addr;
+  int        len;
+  int        beat;
+  longint    due;
+} axi_burst_t;
+
+typedef struct {
+  bit [3:0] id;
+  bit [1:0] resp;
+  longint   due;
+} axi_bresp_t;
+
+typedef struct {
+  bit [39:0] addr;
+  int        len;
+  longint    cycle;
+} axi_write_log_t;
+
+class axi_mem;
+
+  virtual ftb_axi_if vif;
+  virtual ftb_ctl_if ctl;
+
+  // sparse memory of 32-byte beats, indexed by address bits 39:5
+  bit [255:0] mem[bit [34:0]];
+  int unsigned beat_writes[bit [34:0]];
+
+  // timing knobs, percentages and cycle ranges
+  int unsigned ar_ready_pct = 70;
+  int unsigned aw_ready_pct = 70;
+  int unsigned w_ready_pct  = 80;
+  int unsigned r_valid_pct  = 80;
+  int unsigned b_valid_pct  = 80;
+  int unsigned r_lat_min = 2,  r_lat_max = 30;
+  int unsigned b_lat_min = 1,  b_lat_max = 20;
+
+  // error injection, counted from arm_errors()
+  bit          rd_err_beat[int unsigned];
+  bit          wr_err_resp[int unsigned];
+  int unsigned rd_beats_since_arm;
+  int unsigned b_since_arm;
+  int unsigned rd_errors_sent;
+  int unsigned wr_errors_sent;
+
+  // channel state
+  axi_burst_t  rd_q[$];
+  axi_burst_t  aw_q[$];
+  axi_bresp_t  b_q[$];
+  int unsigned reads_out;
+  int unsigned writes_out;
+  longint      cyc;
+
+  // previous sample, for the stability checks
+  bit          ar_wait, aw_wait, w_wait;
+  bit [3:0]    ar_id_q, aw_id_q;
+  bit [39:0]   ar_addr_q, aw_addr_q;
+  bit [7:0]    ar_len_q, aw_len_q;
+  bit [2:0]    ar_size_q, aw_size_q;
+  bit [1:0]    ar_burst_q, aw_burst_q;
+  bit [255:0]  w_data_q;
+  bit          w_last_q;
+  bit [31:0]   w_strb_q;
+  bit          r_drv, b_drv;
+
+  // statistics
+  int unsigned ar_count, aw_count, r_beats, w_beats, b_count;
+  int unsigned max_reads_out, max_writes_out;
+  axi_write_log_t write_log[$];
+
+  function new(virtual ftb_axi_if vif, virtual ftb_ctl_if ctl);
+    this.vif = vif;
+    this.ctl = ctl;
+  endfunction
+
+  // memory access
+  function automatic bit [255:0] read_beat(bit [39:0] addr);
+    bit [34:0] key = addr[39:5];
+    if (mem.exists(key)) return mem[key];
+    return {8{32'hDEAD_BEEF}};
+  endfunction
+
+  function automatic void write_beat(bit [39:0] addr, bit [255:0] data);
+    mem[addr[39:5]] = data;
+  endfunction
+
+  function automatic bit beat_present(bit [39:0] addr);
+    return mem.exists(addr[39:5]);
+  endfunction
+
+  function automatic void clear_range(bit [39:0] base, longint unsigned bytes);
+    for (longint unsigned offset = 0; offset < bytes; offset += 32) begin
+      bit [34:0] key = 35'((base + 40'(offset)) >> 5);
+      if (mem.exists(key)) mem.delete(key);
+      if (beat_writes.exists(key)) beat_writes.delete(key);
+    end
+  endfunction
+
+  function automatic void clear_write_log();
+    write_log.delete();
+    beat_writes.delete();
+  endfunction
+
+  function automatic void set_timing(string profile);
+    case (profile)
+      "fast": begin
+        ar_ready_pct = 100; aw_ready_pct = 100; w_ready_pct = 100;
+        r_valid_pct = 100; b_valid_pct = 100;
+        r_lat_min = 1; r_lat_max = 1; b_lat_min = 1; b_lat_max = 1;
+      end
+      "late_b": begin
+        ar_ready_pct = 70; aw_ready_pct = 60; w_ready_pct = 75;
+        r_valid_pct = 80; b_valid_pct = 90;
+        r_lat_min = 2; r_lat_max = 30; b_lat_min = 100; b_lat_max = 180;
+      end
+      "slow": begin
+        ar_ready_pct = 30; aw_ready_pct = 30; w_ready_pct = 40;
+        r_valid_pct = 40; b_valid_pct = 40;
+        r_lat_min = 5; r_lat_max = 60; b_lat_min = 5; b_lat_max = 60;
+      end
+      default: begin
+        ar_ready_pct = 70; aw_ready_pct = 70; w_ready_pct = 80;
+        r_valid_pct = 80; b_valid_pct = 80;
+        r_lat_min = 2; r_lat_max = 30; b_lat_min = 1; b_lat_max = 20;
+      end
+    endcase
+  endfunction
+
+  function automatic void arm_errors();
+    rd_err_beat.delete();
+    wr_err_resp.delete();
+    rd_beats_since_arm = 0;
+    b_since_arm = 0;
+    rd_errors_sent = 0;
+    wr_errors_sent = 0;
+  endfunction
+
+  function automatic void reset_state();
+    rd_q.delete();
+    aw_q.delete();
+    b_q.delete();
+    reads_out = 0;
+    writes_out = 0;
+    ar_wait = 0;
+    aw_wait = 0;
+    w_wait = 0;
+    r_drv = 0;
+    b_drv = 0;
+  endfunction
+
+  task automatic drive_idle();
+    vif.arready = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready  = 1'b0;
+    vif.rvalid  = 1'b0;
+    vif.rid     = '0;
+    vif.rdata   = '0;
+    vif.rresp   = '0;
+    vif.rlast   = 1'b0;
+    vif.bvalid  = 1'b0;
+    vif.bid     = '0;
+    vif.bresp   = '0;
+  endtask
+
+  task automatic drive();
+    if (ctl.rst_n !== 1'b1) begin
+      reset_state();
+      drive_idle();
+      return;
+    end
+    vif.arready = chance(ar_ready_pct);
+    vif.awready = chance(aw_ready_pct);
+    vif.wready  = chance(w_ready_pct);
+
+    // read data, held until taken
+    if (!r_drv && rd_q.size() > 0 && rd_q[0].due <= cyc + 1 && chance(r_valid_pct)) begin
+      bit [1:0] resp = 2'b00;
+      if (rd_err_beat.exists(rd_beats_since_arm)) resp = 2'b10;
+      vif.rvalid = 1'b1;
+      vif.rid    = rd_q[0].id;
+      vif.rdata  = read_beat(rd_q[0].addr + 40'(32 * rd_q[0].beat));
+      vif.rresp  = resp;
+      vif.rlast  = (rd_q[0].beat == rd_q[0].len);
+      r_drv = 1'b1;
+    end else if (!r_drv) begin
+      vif.rvalid = 1'b0;
+      vif.rdata  = {8{32'($urandom())}};
+      vif.rresp  = 2'($urandom());
+      vif.rlast  = 1'($urandom());
+    end
+
+    // write response, held until taken
+    if (!b_drv && b_q.size() > 0 && b_q[0].due <= cyc + 1 && chance(b_valid_pct)) begin
+      vif.bvalid = 1'b1;
+      vif.bid    = b_q[0].id;
+      vif.bresp  = b_q[0].resp;
+      b_drv = 1'b1;
+    end else if (!b_drv) begin
+      vif.bvalid = 1'b0;
+      vif.bresp  = 2'($urandom());
+    end
+  endtask
+
+  task automatic sample();
+    bit ar_hs, aw_hs, w_hs, r_hs, b_hs;
+    bit in_reset;
+    cyc++;
+    in_reset = ctl.since_reset <= RELEASE_SAMPLES;
+    if (in_reset) begin
+      if (vif.arvalid !== 1'b0 || vif.awvalid !== 1'b0 || vif.wvalid !== 1'b0 ||
+          vif.rready !== 1'b0 || vif.bready !== 1'b0)
+        tb_fail($sformatf("AXI valid or ready high in reset (ar %b aw %b w %b r %b b %b)",
+                          vif.arvalid, vif.awvalid, vif.wvalid, vif.rready, vif.bready));
+      if (ctl.rst_n !== 1'b1) reset_state();
+      return;
+    end
+
+    ar_hs = vif.arvalid && vif.arready;
+    aw_hs = vif.awvalid && vif.awready;
+    w_hs  = vif.wvalid && vif.wready;
+    r_hs  = vif.rvalid && vif.rready;
+    b_hs  = vif.bvalid && vif.bready;
+
+    if ($isunknown({vif.arvalid, vif.awvalid, vif.wvalid, vif.rready, vif.bready}))
+      tb_fail("AXI valid or ready unknown");
+
+    // manager must not withdraw or change a pending request
+    if (ar_wait && (!vif.arvalid || vif.arid != ar_id_q || vif.araddr != ar_addr_q ||
+                    vif.arlen != ar_len_q || vif.arsize != ar_size_q || vif.arburst != ar_burst_q))
+      tb_fail("AR changed or dropped while waiting for arready");
+    if (aw_wait && (!vif.awvalid || vif.awid != aw_id_q || vif.awaddr != aw_addr_q ||
+                    vif.awlen != aw_len_q || vif.awsize != aw_size_q || vif.awburst != aw_burst_q))
+      tb_fail("AW changed or dropped while waiting for awready");
+    if (w_wait && (!vif.wvalid || vif.wdata != w_data_q || vif.wlast != w_last_q ||
+                   vif.wstrb != w_strb_q))
+      tb_fail("W changed or dropped while waiting for wready");
+
+    // ready must stay up while anything is outstanding
+    if (reads_out > 0 && vif.rready !== 1'b1)
+      tb_fail($sformatf("rready low with %0d reads outstanding", reads_out));
+    if (writes_out > 0 && vif.bready !== 1'b1)
+      tb_fail($sformatf("bready low with %0d writes outstanding", writes_out));
+
+    if (vif.wvalid && aw_q.size() == 0 && !aw_hs)
+      tb_fail("W valid before its AW handshake");
+
+    // read data
+    if (r_hs && rd_q.size() > 0) begin
+      rd_q[0].beat++;
+      r_beats++;
+      if (vif.rresp != 2'b00) rd_errors_sent++;
+      rd_beats_since_arm++;
+      if (vif.rlast) begin
+        void'(rd_q.pop_front());
+        reads_out--;
+      end
+      r_drv = 1'b0;
+    end
+
+    // read address
+    if (ar_hs) begin
+      axi_burst_t burst;
+      check_addr("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst,
+                 vif.arlock, vif.arcache, vif.arprot);
+      if (vif.arid != AXI_ID_SCENE) tb_fail($sformatf("AR with ID %0d, only the scene loader reads", vif.arid));
+      if (vif.arlen != 8'd15 || vif.araddr[8:0] != 0)
+        tb_fail($sformatf("scene read %s len %0d, expected 16 beats at 512-byte alignment",
+                          hex40(vif.araddr), vif.arlen));
+      burst.id   = vif.arid;
+      burst.addr = vif.araddr;
+      burst.len  = vif.arlen;
+      burst.beat = 0;
+      burst.due  = cyc + pick_range(r_lat_min, r_lat_max);
+      rd_q.push_back(burst);
+      reads_out++;
+      ar_count++;
+      if (reads_out > max_reads_out) max_reads_out = reads_out;
+      if (reads_out > AXI_MAX_READS) tb_fail($sformatf("%0d reads outstanding", reads_out));
+    end
+
+    // write address
+    if (aw_hs) begin
+      axi_burst_t burst;
+      axi_write_log_t entry;
+      check_addr("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst,
+                 vif.awlock, vif.awcache, vif.awprot);
+      if (vif.awid != AXI_ID_PIXEL) tb_fail($sformatf("AW with ID %0d, only the writeback writes", vif.awid));
+      if (!((vif.awlen == 8'd63 && vif.awaddr[10:0] == 0) || (vif.awlen == 8'd15 && vif.awaddr[8:0] == 0)))
+        tb_fail($sformatf("pixel write %s len %0d is neither a color nor a depth tile",
+                          hex40(vif.awaddr), vif.awlen));
+      burst.id   = vif.awid;
+      burst.addr = vif.awaddr;
+      burst.len  = vif.awlen;
+      burst.beat = 0;
+      burst.due  = 0;
+      aw_q.push_back(burst);
+      entry.addr = vif.awaddr;
+      entry.len  = vif.awlen;
+      entry.cycle = ctl.cycle;
+      write_log.push_back(entry);
+      writes_out++;
+      aw_count++;
+      if (writes_out > max_writes_out) max_writes_out = writes_out;
+      if (writes_out > AXI_MAX_WRITES) tb_fail($sformatf("%0d writes outstanding", writes_out));
+    end
+
+    // write data, after the AW of the same edge is queued
+    if (w_hs && aw_q.size() > 0) begin
+      bit [39:0] addr = aw_q[0].addr + 40'(32 * aw_q[0].beat);
+      bit [34:0] key = addr[39:5];
+      bit last_expected = (aw_q[0].beat == aw_q[0].len);
+      if (vif.wstrb != '1) tb_fail($sformatf("wstrb 0x%08h at %s", vif.wstrb, hex40(addr)));
+      if (vif.wlast != last_expected)
+        tb_fail($sformatf("wlast %0b at beat %0d of a %0d-beat burst at %s",
+                          vif.wlast, aw_q[0].beat, aw_q[0].len + 1, hex40(aw_q[0].addr)));
+      mem[key] = vif.wdata;
+      if (beat_writes.exists(key)) beat_writes[key]++;
+      else beat_writes[key] = 1;
+      w_beats++;
+      aw_q[0].beat++;
+      if (last_expected) begin
+        axi_bresp_t resp;
+        resp.id   = aw_q[0].id;
+        resp.resp = wr_err_resp.exists(b_since_arm) ? 2'b10 : 2'b00;
+        resp.due  = cyc + pick_range(b_lat_min, b_lat_max);
+        b_since_arm++;
+        b_q.push_back(resp);
+        void'(aw_q.pop_front());
+      end
+    end
+
+    // write response
+    if (b_hs && b_q.size() > 0) begin
+      if (b_q[0].resp != 2'b00) wr_errors_sent++;
+      void'(b_q.pop_front());
+      writes_out--;
+      b_count++;
+      b_drv = 1'b0;
+    end
+
+    ar_wait    = vif.arvalid && !vif.arready;
+    ar_id_q    = vif.arid;
+    ar_addr_q  = vif.araddr;
+    ar_len_q   = vif.arlen;
+    ar_size_q  = vif.arsize;
+    ar_burst_q = vif.arburst;
+    aw_wait    = vif.awvalid && !vif.awready;
+    aw_id_q    = vif.awid;
+    aw_addr_q  = vif.awaddr;
+    aw_len_q   = vif.awlen;
+    aw_size_q  = vif.awsize;
+    aw_burst_q = vif.awburst;
+    w_wait     = vif.wvalid && !vif.wready;
+    w_data_q   = vif.wdata;
+    w_last_q   = vif.wlast;
+    w_strb_q   = vif.wstrb;
+  endtask
+
+  function automatic void check_addr(string ch, bit [3:0] id, bit [39:0] addr, bit [7:0] len,
+                                     bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,
+                                     bit [2:0] prot);
+    longint unsigned last_byte = longint'(addr[11:0]) + 32 * (longint'(len) + 1);
+    if (size != 3'd5) tb_fail($sformatf("%s size %0d at %s", ch, size, hex40(addr)));
+    if (burst != 2'd1) tb_fail($sformatf("%s burst type %0d at %s", ch, burst, hex40(addr)));
+    if (lock != 0 || cache != 0 || prot != 0)
+      tb_fail($sformatf("%s lock %0d cache %0d prot %0d at %s", ch, lock, cache, prot, hex40(addr)));
+    if (addr[4:0] != 0) tb_fail($sformatf("%s address %s not beat aligned", ch, hex40(addr)));
+    if (last_byte > 4096) tb_fail($sformatf("%s burst at %s len %0d crosses 4 KiB", ch, hex40(addr), len));
+  endfunction
+
+  task automatic run();
+    drive_idle();
+    forever begin
+      @(negedge vif.clk);
+      drive();
+      #(SAMPLE_DELAY);
+      sample();
+    end
+  endtask
+
+endclass

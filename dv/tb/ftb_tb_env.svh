@@ -1,0 +1,423 @@
+localparam bit [31:0] IRQ_ALL = (32'd1 << NUM_IRQ) - 1;
+
+function automatic bit [31:0] irq_bit(irq_bit_e which);
+  return 32'd1 << int'(which);
+endfunction
+
+function automatic string irq_names(bit [31:0] bits);
+  string names[9] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
+                      "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY"};
+  string text = "";
+  for (int i = 0; i < 9; i++)
+    if (bits[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
+  if (bits[31:9] != 0) text = {text, $sformatf("|reserved 0x%0h", bits[31:9])};
+  return (text == "") ? "none" : text;
+endfunction
+
+class scoreboard;
+
+  axi_mem mem;
+  int unsigned max_report = 8;
+  int unsigned frames_checked;
+
+  function new(axi_mem mem);
+    this.mem = mem;
+  endfunction
+
+  function automatic void describe_color(case_data c, int unsigned beat, bit [255:0] exp_beat,
+                                         bit [255:0] seen_beat, ref int unsigned reported);
+    for (int k = 0; k < 4; k++) begin
+      bit [63:0] e = exp_beat[64*k +: 64];
+      bit [63:0] s = seen_beat[64*k +: 64];
+      if (e != s && reported < max_report) begin
+        int unsigned tile = beat / RGBA_TILE_BEATS;
+        int unsigned pix  = (beat % RGBA_TILE_BEATS) * 4 + k;
+        $display("  color tile (%0d,%0d) x %0d y %0d: expected R %04h G %04h B %04h A %04h, seen R %04h G %04h B %04h A %04h",
+                 tile % c.tiles_x, tile / c.tiles_x, pix % 16, pix / 16,
+                 e[15:0], e[31:16], e[47:32], e[63:48], s[15:0], s[31:16], s[47:32], s[63:48]);
+        reported++;
+      end
+    end
+  endfunction
+
+  function automatic void describe_depth(case_data c, int unsigned beat, bit [255:0] exp_beat,
+                                         bit [255:0] seen_beat, ref int unsigned reported);
+    for (int k = 0; k < 16; k++) begin
+      bit [15:0] e = exp_beat[16*k +: 16];
+      bit [15:0] s = seen_beat[16*k +: 16];
+      if (e != s && reported < max_report) begin
+        int unsigned tile = beat / DEPTH_TILE_BEATS;
+        int unsigned pix  = (beat % DEPTH_TILE_BEATS) * 16 + k;
+        $display("  depth tile (%0d,%0d) x %0d y %0d: expected %04h, seen %04h",
+                 tile % c.tiles_x, tile / c.tiles_x, pix % 16, pix / 16, e, s);
+        reported++;
+      end
+    end
+  endfunction
+
+  // both surfaces against the model, every beat written exactly once
+  function automatic bit compare(case_data c, string what);
+    int unsigned bad_color = 0, bad_depth = 0, unwritten = 0, rewritten = 0, stray = 0;
+    int unsigned reported = 0;
+    int unsigned color_bursts = 0, depth_bursts = 0;
+
+    foreach (mem.write_log[i]) begin
+      bit [39:0] addr = mem.write_log[i].addr;
+      if (mem.write_log[i].len == 63 && addr >= c.rgba_base && addr < c.rgba_base + 40'(c.rgba_beats * 32))
+        color_bursts++;
+      else if (mem.write_log[i].len == 15 && addr >= c.depth_base && addr < c.depth_base + 40'(c.depth_beats * 32))
+        depth_bursts++;
+      else begin
+        stray++;
+        if (stray <= 4) $display("  write burst outside both surfaces at %s len %0d", hex40(addr), mem.write_log[i].len);
+      end
+    end
+
+    for (int unsigned i = 0; i < c.rgba_beats; i++) begin
+      bit [39:0] addr = c.rgba_base + 40'(32 * i);
+      bit [34:0] key = addr[39:5];
+      if (!mem.beat_writes.exists(key)) begin
+        unwritten++;
+        if (unwritten <= 4) $display("  color beat %0d (tile %0d) never written", i, i / RGBA_TILE_BEATS);
+        continue;
+      end
+      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.mem[key] != c.exp_rgba[i]) begin
+        bad_color++;
+        describe_color(c, i, c.exp_rgba[i], mem.mem[key], reported);
+      end
+    end
+    for (int unsigned i = 0; i < c.depth_beats; i++) begin
+      bit [39:0] addr = c.depth_base + 40'(32 * i);
+      bit [34:0] key = addr[39:5];
+      if (!mem.beat_writes.exists(key)) begin
+        unwritten++;
+        if (unwritten <= 4) $display("  depth beat %0d (tile %0d) never written", i, i / DEPTH_TILE_BEATS);
+        continue;
+      end
+      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.mem[key] != c.exp_depth[i]) begin
+        bad_depth++;
+        describe_depth(c, i, c.exp_depth[i], mem.mem[key], reported);
+      end
+    end
+    frames_checked++;
+    if (bad_color || bad_depth || unwritten || rewritten || stray ||
+        color_bursts != c.tiles() || depth_bursts != c.tiles()) begin
+      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written twice, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
+                        what, bad_color, bad_depth, unwritten, rewritten, stray, color_bursts,
+                        depth_bursts, c.tiles()));
+      return 0;
+    end
+    $display("%s: color and depth surfaces match the model (%0d tiles)", what, c.tiles());
+    return 1;
+  endfunction
+
+  // surfaces of two runs against each other
+  function automatic void snapshot(case_data c, ref bit [255:0] color[], ref bit [255:0] depth[]);
+    color = new[c.rgba_beats];
+    depth = new[c.depth_beats];
+    foreach (color[i]) color[i] = mem.read_beat(c.rgba_base + 40'(32 * i));
+    foreach (depth[i]) depth[i] = mem.read_beat(c.depth_base + 40'(32 * i));
+  endfunction
+
+  function automatic bit same_as(case_data c, bit [255:0] color[], bit [255:0] depth[], string what);
+    int unsigned diffs = 0;
+    foreach (color[i]) if (mem.read_beat(c.rgba_base + 40'(32 * i)) != color[i]) diffs++;
+    foreach (depth[i]) if (mem.read_beat(c.depth_base + 40'(32 * i)) != depth[i]) diffs++;
+    if (diffs != 0) begin
+      tb_fail($sformatf("%s: %0d beats differ from the first run", what, diffs));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+endclass
+
+class ftb_env;
+
+  virtual ftb_ctl_if ctl;
+  apb_driver apb;
+  axi_mem    axi;
+  mlp_model  mlp;
+  scoreboard sb;
+
+  longint unsigned watchdog_cycles = 2_000_000;
+  string   test_name;
+
+  // last frame
+  longint  frame_start_cycle;
+  longint  frame_done_cycle;
+  bit [31:0] perf[string];
+
+  function new(virtual ftb_ctl_if ctl, virtual ftb_apb_if apb_vif, virtual ftb_axi_if axi_vif,
+               virtual ftb_mlp_if mlp_vif);
+    this.ctl = ctl;
+    apb = new(apb_vif, ctl);
+    axi = new(axi_vif, ctl);
+    mlp = new(mlp_vif, ctl);
+    sb  = new(axi);
+  endfunction
+
+  task automatic start();
+    apb.idle();
+    fork
+      apb.monitor();
+      axi.run();
+      mlp.run();
+      watchdog();
+    join_none
+  endtask
+
+  task automatic watchdog();
+    forever begin
+      @(posedge ctl.clk);
+      if (ctl.cycle > watchdog_cycles) begin
+        tb_fail($sformatf("watchdog: %0d cycles without the test ending", watchdog_cycles));
+        finish();
+      end
+    end
+  endtask
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(negedge ctl.clk);
+  endtask
+
+  function automatic longint now();
+    return ctl.cycle;
+  endfunction
+
+  task automatic finish();
+    if (fail_count == 0) begin
+      $display("TEST PASSED %s", test_name);
+      $finish;
+    end else begin
+      $display("TEST FAILED %s: %0d failures, first: %s", test_name, fail_count, fail_first);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+  // reset, held through the flop unless async is set
+  task automatic reset_block(int unsigned hold_cycles = 8, bit async = 0);
+    if (async) begin
+      // assert away from the sample point and the rising edge
+      @(negedge ctl.clk);
+      if (chance(50)) #(pick_range(1, 2));
+      else #(pick_range(6, 9));
+      ctl.rst_async_n = 1'b0;
+    end else begin
+      @(negedge ctl.clk);
+      ctl.rst_req_n = 1'b0;
+    end
+    repeat (hold_cycles) @(negedge ctl.clk);
+    ctl.rst_req_n = 1'b0;
+    @(negedge ctl.clk);
+    ctl.rst_async_n = 1'b1;
+    ctl.rst_req_n = 1'b1;
+  endtask
+
+  // until the first sample point at which the block may respond
+  task automatic wait_reset_done();
+    do begin
+      @(negedge ctl.clk);
+      #(SAMPLE_DELAY);
+    end while (ctl.since_reset <= RELEASE_SAMPLES);
+  endtask
+
+  task automatic wait_quiet_window();
+    while (ctl.since_reset <= RELEASE_SAMPLES + MLP_QUIET_CYCLES + 2) @(negedge ctl.clk);
+  endtask
+
+  task automatic read_reg(bit [11:0] addr, output bit [31:0] data);
+    apb.read(addr, data);
+  endtask
+
+  task automatic write_reg(bit [11:0] addr, bit [31:0] data);
+    apb.write(addr, data);
+  endtask
+
+  task automatic read_status(output bit [31:0] status);
+    apb.read(REG_STATUS, status);
+  endtask
+
+  // irq bits that must be exactly the expected set, then cleared
+  task automatic expect_irq(bit [31:0] expected, string what);
+    bit [31:0] status;
+    apb.read(REG_IRQ_STATUS, status);
+    if (status != expected)
+      tb_fail($sformatf("%s: IRQ_STATUS %s (0x%03h), expected %s (0x%03h)", what,
+                        irq_names(status), status, irq_names(expected), expected));
+    if (status != 0) apb.write(REG_IRQ_STATUS, status);
+  endtask
+
+  task automatic load_scene_image(case_data c);
+    foreach (c.scene[i]) axi.write_beat(c.scene_base + 40'(32 * i), c.scene[i]);
+  endtask
+
+  task automatic write_case_regs(case_data c);
+    foreach (c.reg_addr[i]) apb.write(c.reg_addr[i], c.reg_data[i]);
+  endtask
+
+  // wait for an irq status bit with IRQ_ENABLE covering it, returns IRQ_STATUS
+  task automatic wait_irq(bit [31:0] mask, longint unsigned timeout, string what, output bit [31:0] status);
+    longint deadline = now() + longint'(timeout);
+    status = 0;
+    forever begin
+      while (ctl.irq !== 1'b1 && now() < deadline) @(negedge ctl.clk);
+      if (now() >= deadline) begin
+        tb_fail($sformatf("%s: no interrupt within %0d cycles", what, timeout));
+        return;
+      end
+      apb.read(REG_IRQ_STATUS, status);
+      if ((status & mask) != 0) return;
+      // irq held up by another bit, poll from here on
+      while ((status & mask) == 0 && now() < deadline) begin
+        cycles(16);
+        apb.read(REG_IRQ_STATUS, status);
+      end
+      if ((status & mask) == 0) begin
+        tb_fail($sformatf("%s: IRQ_STATUS %s after %0d cycles", what, irq_names(status), timeout));
+        return;
+      end
+      return;
+    end
+  endtask
+
+  // scene load through CTRL, expected to end cleanly unless told otherwise
+  task automatic scene_load(longint unsigned timeout = 400_000, bit expect_valid = 1);
+    bit [31:0] status, irq;
+    apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    apb.write(REG_CTRL, 32'h2);
+    wait_irq(irq_bit(IRQ_SCENE_DONE), timeout, "scene load", irq);
+    apb.read(REG_STATUS, status);
+    if (status[STATUS_SCENE_VALID] != expect_valid)
+      tb_fail($sformatf("scene load: SCENE_VALID %0b, expected %0b (STATUS 0x%02h)",
+                        status[STATUS_SCENE_VALID], expect_valid, status));
+    if (status[STATUS_SCENE_LOADING] || status[STATUS_LOAD_PENDING])
+      tb_fail($sformatf("scene load: STATUS 0x%02h after SCENE_DONE", status));
+    if (expect_valid) expect_irq(irq_bit(IRQ_SCENE_DONE), "scene load");
+  endtask
+
+  task automatic prepare(case_data c);
+    load_scene_image(c);
+    write_case_regs(c);
+    scene_load();
+  endtask
+
+  function automatic void clear_surfaces(case_data c);
+    axi.clear_range(c.rgba_base, longint'(c.rgba_beats) * 32);
+    axi.clear_range(c.depth_base, longint'(c.depth_beats) * 32);
+    axi.clear_write_log();
+  endfunction
+
+  task automatic start_frame();
+    clear_stats();
+    apb.write(REG_CTRL, 32'h1);
+    frame_start_cycle = apb.done_cycle;
+  endtask
+
+  function automatic void clear_stats();
+    mlp.clear_stats();
+  endfunction
+
+  task automatic read_perf();
+    string names[9] = '{"cycles", "rays", "emitted", "issued", "composited", "squashed",
+                        "enc_issue", "enc_window", "mlp_stall"};
+    foreach (names[i]) begin
+      bit [31:0] value;
+      apb.read(REG_PERF_CYCLES + 12'(4 * i), value);
+      perf[names[i]] = value;
+    end
+  endtask
+
+  // wait for FRAME_DONE, then check the counters and the interrupt
+  task automatic wait_frame(case_data c, longint unsigned timeout, bit [31:0] extra_irq, string what);
+    bit [31:0] irq, status;
+    wait_irq(irq_bit(IRQ_FRAME_DONE), timeout, what, irq);
+    frame_done_cycle = now();
+    if (axi.writes_out != 0)
+      tb_fail($sformatf("%s: FRAME_DONE with %0d write responses outstanding", what, axi.writes_out));
+    apb.read(REG_STATUS, status);
+    if (status[STATUS_FRAME_BUSY]) tb_fail($sformatf("%s: FRAME_BUSY set after FRAME_DONE", what));
+    expect_irq(irq_bit(IRQ_FRAME_DONE) | extra_irq, what);
+    read_perf();
+    if (c != null) begin
+      string names[5] = '{"rays", "emitted", "issued", "composited", "squashed"};
+      foreach (names[i]) begin
+        if (!c.counts.exists(names[i])) tb_fail($sformatf("%s: counts.txt has no %s", what, names[i]));
+        else if (perf[names[i]] != 32'(c.counts[names[i]]))
+          tb_fail($sformatf("%s: PERF %s %0d, model %0d", what, names[i], perf[names[i]], c.counts[names[i]]));
+      end
+      if (perf["issued"] != 32'(mlp.handshakes))
+        tb_fail($sformatf("%s: PERF issued %0d, MLP handshakes seen %0d", what, perf["issued"], mlp.handshakes));
+      if (perf["mlp_stall"] != 32'(mlp.stall_cycles))
+        tb_fail($sformatf("%s: PERF mlp_stall %0d, stalled cycles seen %0d", what, perf["mlp_stall"], mlp.stall_cycles));
+      if (perf["enc_issue"] != perf["emitted"] - perf["squashed"])
+        tb_fail($sformatf("%s: PERF enc_issue %0d, emitted %0d less squashed %0d", what, perf["enc_issue"],
+                          perf["emitted"], perf["squashed"]));
+      if (perf["enc_window"] < perf["enc_issue"])
+        tb_fail($sformatf("%s: PERF enc_window %0d below enc_issue %0d", what, perf["enc_window"], perf["enc_issue"]));
+      if (perf["cycles"] > 32'(now() - frame_start_cycle))
+        tb_fail($sformatf("%s: PERF cycles %0d, frame took at most %0d", what, perf["cycles"], now() - frame_start_cycle));
+    end
+    check_perf_hold(what);
+  endtask
+
+  // counters hold their values once the frame is done
+  task automatic check_perf_hold(string what);
+    bit [31:0] held[string];
+    held = perf;
+    cycles(20);
+    read_perf();
+    foreach (held[name])
+      if (perf[name] != held[name])
+        tb_fail($sformatf("%s: PERF %s moved from %0d to %0d after the frame", what, name, held[name], perf[name]));
+  endtask
+
+  // one whole frame compared with the model
+  task automatic render(case_data c, string what, longint unsigned timeout = 0, bit [31:0] extra_irq = 0);
+    if (timeout == 0) timeout = frame_timeout(c);
+    apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    clear_surfaces(c);
+    start_frame();
+    wait_frame(c, timeout, extra_irq, what);
+    void'(sb.compare(c, what));
+    report_frame(what);
+    apb.read_expect(REG_STATUS, 32'hC, '1, {what, ": STATUS after the frame"});
+  endtask
+
+  function automatic longint unsigned frame_timeout(case_data c);
+    longint unsigned samples = c.counts.exists("emitted") ? c.counts["emitted"] : 0;
+    return 20_000 + 8 * samples + 2_000 * c.tiles();
+  endfunction
+
+  function automatic void report_frame(string what);
+    $display("%s: %0d cycles, PERF cycles %0d rays %0d emitted %0d issued %0d composited %0d squashed %0d enc %0d/%0d stall %0d, MLP max outstanding %0d, AXI max %0d reads %0d writes",
+             what, frame_done_cycle - frame_start_cycle, perf["cycles"], perf["rays"], perf["emitted"],
+             perf["issued"], perf["composited"], perf["squashed"], perf["enc_issue"],
+             perf["enc_window"], perf["mlp_stall"], mlp.max_outstanding, axi.max_reads_out,
+             axi.max_writes_out);
+  endfunction
+
+  // rays over the cycles from the start write to the last tile's first write address
+  function automatic real ray_path_rate(case_data c);
+    longint last = 0;
+    foreach (axi.write_log[i]) if (axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
+    if (axi.write_log.size() < 2 || last <= frame_start_cycle) return 0.0;
+    // the last tile sends two bursts, so take the earlier of its pair
+    last = 0;
+    foreach (axi.write_log[i])
+      if (i < axi.write_log.size() - 1 && axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
+    return real'(c.tiles() * TILE_PIXELS) / real'(last - frame_start_cycle);
+  endfunction
+
+  function automatic void metric(string name, real value);
+    $display("METRIC %s %0.4f", name, value);
+  endfunction
+
+  function automatic real ratio(bit [31:0] num, bit [31:0] den);
+    if (den == 0) return 0.0;
+    return real'(num) / real'(den);
+  endfunction
+
+endclass

@@ -1,0 +1,44 @@
+`timescale 1ns / 1ps
+
+package ftb_tb_pkg;
+
+  import ftb_pkg::*;
+
+  // drive at the falling edge, sample one unit before the rising edge
+  localparam int SAMPLE_DELAY = 4;
+
+  // sample points after the release of rst_ni at which every output must still be quiet
+  localparam int RELEASE_SAMPLES = 2;
+
+  int unsigned fail_count;
+  string fail_first;
+
+  function automatic void tb_fail(string msg);
+    fail_count++;
+    if (fail_count == 1) fail_first = msg;
+    $display("TB_FAIL %0t: %s", $time, msg);
+  endfunction
+
+  function automatic bit chance(int unsigned pct);
+    return $urandom_range(99, 0) < pct;
+  endfunction
+
+  function automatic int unsigned pick_range(int unsigned lo, int unsigned hi);
+    if (hi <= lo) return lo;
+    return $urandom_range(hi, lo);
+  endfunction
+
+  function automatic string hex40(bit [39:0] value);
+    return $sformatf("0x%010h", value);
+  endfunction
+
+  import "DPI-C" function void ftb_mlp_eval(input bit [511:0] feat, output bit [63:0] result);
+
+  `include "ftb_tb_apb.svh"
+  `include "ftb_tb_axi.svh"
+  `include "ftb_tb_mlp.svh"
+  `include "ftb_tb_case.svh"
+  `include "ftb_tb_env.svh"
+  `include "ftb_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,693 @@
+typedef struct {
+  bit [11:0] addr;
+  bit [31:0] reset_value;
+  bit [31:0] mask;
+} reg_spec_t;
+
+// coarse grid, fine grid and feature tables, 512 bytes a burst
+localparam int unsigned LOAD_BURSTS = (512 + 32 * 1024 + 1024 * 1024) / 512;
+
+class ftb_tests;
+
+  ftb_env env;
+
+  function new(ftb_env env);
+    this.env = env;
+  endfunction
+
+  // case folder from a plusarg, loaded or failed
+  function automatic case_data get_case(string plusarg);
+    case_data c = new();
+    string dir;
+    if (!$value$plusargs({plusarg, "=%s"}, dir)) begin
+      tb_fail($sformatf("+%s=DIR not given", plusarg));
+      return null;
+    end
+    if (!c.load(dir)) return null;
+    return c;
+  endfunction
+
+  task automatic run(string name);
+    env.test_name = name;
+    $display("test %s", name);
+    env.reset_block(8);
+    env.wait_reset_done();
+    case (name)
+      "reg_access":      test_reg_access();
+      "frame_small":     test_frame_small();
+      "frame_content":   test_frame_content();
+      "frame_orders":    test_frame_orders();
+      "frame_miss":      test_frame_miss();
+      "frame_empty":     test_frame_empty();
+      "frame_onebrick":  test_frame_one("CASE", 0);
+      "frame_specials":  test_frame_one("CASE", 0);
+      "frame_segments":  test_frame_one("CASE", 0);
+      "frame_axis":      test_frame_pair("CASE", "CASE_B");
+      "origin_range":    test_origin_range();
+      "reset_frame":     test_reset_frame();
+      "reset_load":      test_reset_load();
+      "err_axi_read":    test_err_axi_read();
+      "err_axi_write":   test_err_axi_write();
+      "err_mlp_tag":     test_err_mlp_tag();
+      "err_no_scene":    test_err_no_scene();
+      "load_busy":       test_load_busy();
+      "start_busy":      test_start_busy();
+      "late_bresp":      test_late_bresp();
+      "mlp_fixed256":    test_mlp_fixed256();
+      default: tb_fail($sformatf("unknown test %s", name));
+    endcase
+    env.cycles(10);
+    env.finish();
+  endtask
+
+  // registers
+
+  function automatic void reg_table(ref reg_spec_t regs[$]);
+    bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
+    regs.delete();
+    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_01FF});
+    regs.push_back('{REG_SCENE_BASE_LO, 32'h0,        32'hFFFF_F000});
+    regs.push_back('{REG_SCENE_BASE_HI, 32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_RGBA_BASE_LO,  32'h0,        32'hFFFF_F000});
+    regs.push_back('{REG_RGBA_BASE_HI,  32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_DEPTH_BASE_LO, 32'h0,        32'hFFFF_F000});
+    regs.push_back('{REG_DEPTH_BASE_HI, 32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_IMG_TILES,     32'h0101,     32'h0000_FFFF});
+    regs.push_back('{REG_PRINCIPAL,     32'h0,        32'hFFFF_FFFF});
+    regs.push_back('{REG_INV_FX,        32'h0,        32'h00FF_FFFF});
+    regs.push_back('{REG_INV_FY,        32'h0,        32'h00FF_FFFF});
+    for (int i = 0; i < 12; i++)
+      regs.push_back('{REG_POSE_BASE + 12'(4 * i), (i % 4 == i / 4) ? 32'h0040_0000 : 32'h0, 32'h00FF_FFFF});
+    regs.push_back('{REG_DT,            32'h0000_0800, 32'h00FF_FFFF});
+    regs.push_back('{REG_SEG_TABLE,     32'h8888_8884, 32'hFFFF_FFFF});
+    regs.push_back('{REG_T_THRESH,      32'h0000_0347, 32'h00FF_FFFF});
+    regs.push_back('{REG_DEPTH_SCALE,   32'h0000_0800, 32'h0000_FFFF});
+    regs.push_back('{REG_BG_RG,         32'h0,        32'hFFFF_FFFF});
+    regs.push_back('{REG_BG_B,          32'h0,        32'h0000_FFFF});
+    regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
+    regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
+    regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
+    for (int l = 0; l < 16; l++)
+      regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
+  endfunction
+
+  function automatic bit is_mapped(bit [11:0] addr);
+    if (addr[1:0] != 0) return 0;
+    if (addr <= 12'h010) return 1;
+    if (addr >= 12'h020 && addr <= 12'h034) return 1;
+    if (addr >= 12'h040 && addr <= 12'h094) return 1;
+    if (addr >= 12'h0A0 && addr <= 12'h0A8) return 1;
+    if (addr >= 12'h0C0 && addr <= 12'h120) return 1;
+    return 0;
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  task automatic read_all(ref reg_spec_t regs[$], ref bit [31:0] values[$]);
+    values.delete();
+    foreach (regs[i]) begin
+      bit [31:0] value;
+      env.apb.read(regs[i].addr, value);
+      values.push_back(value);
+    end
+  endtask
+
+  task automatic test_reg_access();
+    reg_spec_t regs[$];
+    bit [31:0] shadow[$], regs_before[$], regs_after[$];
+    bit [31:0] data, status;
+    bit err;
+    bit [11:0] bad_addr[$];
+    bit [11:0] read_only[$];
+
+    reg_table(regs);
+
+    // reset values
+    env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID");
+    env.apb.read_expect(REG_CTRL, 32'h0, '1, "CTRL reads zero");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset");
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
+    foreach (regs[i]) env.apb.read_expect(regs[i].addr, regs[i].reset_value, '1, "reset value");
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_MLP_STALL; a += 4)
+      env.apb.read_expect(a, 32'h0, '1, "PERF after reset");
+
+    // read-write with random data and strobes, reserved bits read zero
+    foreach (regs[i]) shadow.push_back(regs[i].reset_value);
+    for (int pass = 0; pass < 4; pass++) begin
+      foreach (regs[i]) begin
+        bit [31:0] value = $urandom();
+        bit [3:0] strb = (pass == 0) ? 4'hF : 4'($urandom());
+        bit [31:0] keep = strobe_mask(strb) & regs[i].mask;
+        if (regs[i].addr == REG_IRQ_ENABLE) value = 0;
+        env.apb.write(regs[i].addr, value, strb);
+        shadow[i] = (shadow[i] & ~keep) | (value & keep);
+      end
+      foreach (regs[i])
+        env.apb.read_expect(regs[i].addr, shadow[i], '1, $sformatf("read back, pass %0d", pass));
+    end
+
+    // PSLVERR cases, nothing may change
+    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h098, 12'h09C, 12'h0AC,
+                 12'h0B0, 12'h0BC, 12'h124, 12'h128, 12'h200, 12'h800, 12'hFFC,
+                 12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101};
+    read_only = '{REG_ID, REG_STATUS, REG_PERF_CYCLES, REG_PERF_RAYS, REG_PERF_EMITTED,
+                  REG_PERF_ISSUED, REG_PERF_COMPOSITED, REG_PERF_SQUASHED, REG_PERF_ENC_ISSUE,
+                  REG_PERF_ENC_WINDOW, REG_PERF_MLP_STALL};
+    read_all(regs, regs_before);
+    foreach (bad_addr[i]) begin
+      env.apb.xfer(1'b1, bad_addr[i], 32'hFFFF_FFFF, 4'hF, data, err);
+      if (!err) tb_fail($sformatf("write to unmapped or unaligned 0x%03h completed without PSLVERR", bad_addr[i]));
+      env.apb.xfer(1'b0, bad_addr[i], 0, 4'h0, data, err);
+      if (!err) tb_fail($sformatf("read of unmapped or unaligned 0x%03h completed without PSLVERR", bad_addr[i]));
+    end
+    // an unaligned CTRL write must not act
+    env.apb.xfer(1'b1, REG_CTRL + 12'd1, 32'h3, 4'hF, data, err);
+    if (!err) tb_fail("unaligned CTRL write completed without PSLVERR");
+    foreach (read_only[i]) begin
+      env.apb.xfer(1'b1, read_only[i], 32'hFFFF_FFFF, 4'hF, data, err);
+      if (!err) tb_fail($sformatf("write to read-only 0x%03h completed without PSLVERR", read_only[i]));
+    end
+    read_all(regs, regs_after);
+    foreach (regs[i])
+      if (regs_before[i] != regs_after[i])
+        tb_fail($sformatf("register 0x%03h changed from 0x%08h to 0x%08h by a refused access",
+                          regs[i].addr, regs_before[i], regs_after[i]));
+    env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID after refused write");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after refused accesses");
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after refused accesses");
+
+    // CTRL with its strobe off requests nothing, with it on the frame start is refused
+    env.apb.write(REG_CTRL, 32'h1, 4'hE);
+    env.cycles(4);
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "CTRL write without strobe 0");
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "frame start without a scene");
+
+    // irq follows enable, W1C honours strobes and zeros
+    if (env.ctl.irq !== 1'b0) tb_fail("irq_o high with IRQ_ENABLE clear");
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_ERR_NO_SCENE));
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b1) tb_fail("irq_o low with ERR_NO_SCENE enabled and set");
+    env.apb.write(REG_IRQ_ENABLE, IRQ_ALL & ~irq_bit(IRQ_ERR_NO_SCENE));
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b0) tb_fail("irq_o high with ERR_NO_SCENE masked");
+    env.apb.write(REG_IRQ_STATUS, 32'h0);
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "W1C of zero");
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'hE);
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "W1C with strobe 0 off");
+    env.apb.write(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE));
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "W1C");
+
+    // no scene is flagged ahead of a bad origin
+    env.apb.write(REG_POSE_BASE + 12'h0C, 32'h0080_0000);
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "no scene ahead of origin");
+    env.apb.write(REG_IRQ_STATUS, IRQ_ALL);
+    env.apb.write(REG_IRQ_ENABLE, 0);
+
+    // STATUS never moved and nothing reached AXI or the MLP
+    env.read_status(status);
+    if (status != 32'h8) tb_fail($sformatf("STATUS 0x%02h at the end", status));
+    if (env.axi.ar_count || env.axi.aw_count || env.mlp.handshakes)
+      tb_fail("register accesses caused bus or MLP traffic");
+  endtask
+
+  // frames
+
+  task automatic test_frame_one(string plusarg, longint unsigned timeout);
+    case_data c = get_case(plusarg);
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, {env.test_name, " frame"}, timeout);
+  endtask
+
+  task automatic test_frame_pair(string first, string second);
+    case_data a = get_case(first);
+    case_data b = get_case(second);
+    if (a == null || b == null) return;
+    env.prepare(a);
+    env.render(a, {env.test_name, " frame ", first});
+    env.prepare(b);
+    env.render(b, {env.test_name, " frame ", second});
+  endtask
+
+  task automatic test_frame_small();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, "small frame");
+    env.metric("enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    env.metric("small_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("small_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
+  endtask
+
+  task automatic test_frame_content();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, "content frame", 30_000_000);
+    env.metric("content_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    env.metric("content_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
+    env.metric("content_mlp_steady_issue_rate", env.mlp.steady_rate());
+    env.metric("content_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+  endtask
+
+  // the image depends on nothing but the registers and the scene
+  task automatic test_frame_orders();
+    string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
+    string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
+    int unsigned ready_pct[5] = '{100, 100, 60, 85, 40};
+    bit [255:0] color[], depth[];
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    foreach (mlp_profiles[i]) begin
+      string what = $sformatf("run %0d (MLP %s ready %0d%%, AXI %s)", i, mlp_profiles[i], ready_pct[i], axi_profiles[i]);
+      env.mlp.set_latency(mlp_profiles[i]);
+      env.mlp.ready_pct = ready_pct[i];
+      env.axi.set_timing(axi_profiles[i]);
+      env.render(c, what);
+      if (i == 0) env.sb.snapshot(c, color, depth);
+      else void'(env.sb.same_as(c, color, depth, what));
+    end
+  endtask
+
+  // rays taken per cycle while the ray table is filling, from PERF_RAYS read in the frame
+  task automatic sample_ray_rate(case_data c, output real rate);
+    longint first_cycle = -1, last_cycle = -1;
+    bit [31:0] first_rays, last_rays, rays;
+    int unsigned total = c.tiles() * TILE_PIXELS;
+    rate = 0.0;
+    while (env.ctl.irq !== 1'b1) begin
+      env.apb.read(REG_PERF_RAYS, rays);
+      if (rays > 0 && rays < total) begin
+        if (first_cycle < 0) begin
+          first_cycle = env.apb.done_cycle;
+          first_rays = rays;
+        end
+        last_cycle = env.apb.done_cycle;
+        last_rays = rays;
+      end
+    end
+    if (last_cycle > first_cycle) rate = real'(last_rays - first_rays) / real'(last_cycle - first_cycle);
+    else tb_fail("too few PERF_RAYS samples to measure the ray path");
+  endtask
+
+  task automatic test_frame_miss();
+    real rate;
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.axi.set_timing("fast");
+    env.prepare(c);
+    env.render(c, "all-miss frame");
+    env.clear_surfaces(c);
+    env.start_frame();
+    sample_ray_rate(c, rate);
+    env.wait_frame(c, env.frame_timeout(c), 0, "all-miss frame, polled");
+    void'(env.sb.compare(c, "all-miss frame, polled"));
+    env.metric("miss_ray_table_rays_per_cycle", rate);
+    if (env.perf["emitted"] != 0) tb_fail($sformatf("all-miss frame emitted %0d samples", env.perf["emitted"]));
+    env.metric("miss_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("miss_ray_path_rays_per_cycle", env.ray_path_rate(c));
+  endtask
+
+  task automatic test_frame_empty();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.axi.set_timing("fast");
+    env.prepare(c);
+    env.render(c, "empty-scene frame");
+    env.metric("empty_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("empty_frame_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
+  endtask
+
+  // both ends of the origin range render, one step beyond is refused on every axis
+  task automatic test_origin_range();
+    bit [31:0] beyond[2] = '{32'h00BF_FFFF, 32'h0048_0000};
+    string ends[2] = '{"CASE_LO", "CASE_HI"};
+    case_data c;
+    foreach (ends[e]) begin
+      c = get_case(ends[e]);
+      if (c == null) return;
+      env.prepare(c);
+      env.render(c, $sformatf("origin %s frame", ends[e]));
+    end
+    for (int axis = 0; axis < 3; axis++) begin
+      foreach (beyond[b]) begin
+        bit [11:0] addr = REG_POSE_BASE + 12'(16 * axis + 12);
+        bit [31:0] saved = c.reg_value(addr, 0);
+        bit [31:0] status;
+        int unsigned writes = env.axi.aw_count;
+        env.apb.write(addr, beyond[b]);
+        env.apb.write(REG_CTRL, 32'h1);
+        env.cycles(20);
+        env.read_status(status);
+        if (status[STATUS_FRAME_BUSY]) tb_fail("frame started with the origin out of range");
+        env.expect_irq(irq_bit(IRQ_ERR_ORIGIN), $sformatf("origin axis %0d = 0x%06h", axis, beyond[b]));
+        if (env.axi.aw_count != writes) tb_fail("refused frame wrote to memory");
+        env.apb.write(addr, saved);
+      end
+    end
+    // the last case renders again with its own origin
+    env.render(c, "frame after the refused starts");
+  endtask
+
+  // resets
+
+  // wait until the frame has samples at the MLP and tile writes on AXI
+  task automatic wait_traffic(int unsigned mlp_min, bit need_writes, longint unsigned timeout);
+    longint deadline = env.now() + longint'(timeout);
+    while (env.now() < deadline &&
+           !(env.mlp.count_outstanding() >= mlp_min && (!need_writes || env.axi.writes_out > 0)))
+      @(negedge env.ctl.clk);
+    if (env.now() >= deadline)
+      tb_fail($sformatf("no traffic to reset in: %0d MLP outstanding, %0d writes outstanding",
+                        env.mlp.count_outstanding(), env.axi.writes_out));
+  endtask
+
+  // access in the first cycle the block is out of reset
+  task automatic apb_after_release();
+    bit [31:0] data;
+    bit err;
+    env.apb.xfer(1'b0, REG_ID, 0, 4'h0, data, err);
+    if (err || data != FTB_ID_VALUE)
+      tb_fail($sformatf("ID read right after reset: 0x%08h err %0b", data, err));
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS right after reset");
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS right after reset");
+  endtask
+
+  task automatic test_reset_frame();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.mlp.set_latency("reset");
+    env.mlp.reset_with_block = 0;
+    env.prepare(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    wait_traffic(128, 1, 400_000);
+    $display("reset with %0d MLP requests and %0d AXI writes outstanding",
+             env.mlp.count_outstanding(), env.axi.writes_out);
+    // reset from the flop, the MLP keeps running
+    env.reset_block(6, 0);
+    apb_after_release();
+    env.wait_quiet_window();
+    if (env.mlp.stale_left != 0)
+      tb_fail($sformatf("test setup: %0d stale MLP responses left after the quiet window", env.mlp.stale_left));
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "stale MLP responses in the quiet window");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset in a frame");
+    $display("%0d stale MLP responses arrived after the release", env.mlp.stale_in_window);
+    if (env.mlp.stale_in_window == 0) tb_fail("test setup: no stale response arrived after the release");
+
+    // the scene must be loaded again, a frame before that is refused
+    env.write_case_regs(c);
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.expect_irq(irq_bit(IRQ_ERR_NO_SCENE), "frame start after reset");
+    env.scene_load();
+    env.render(c, "frame after reset");
+  endtask
+
+  task automatic test_reset_load();
+    case_data c = get_case("CASE");
+    bit [31:0] data;
+    bit err;
+    if (c == null) return;
+    env.load_scene_image(c);
+    env.write_case_regs(c);
+    env.apb.write(REG_CTRL, 32'h2);
+    while (env.axi.reads_out < 4) @(negedge env.ctl.clk);
+    $display("reset with %0d AXI reads outstanding", env.axi.reads_out);
+
+    // asynchronous assertion, the MLP is reset with the block
+    env.mlp.reset_with_block = 1;
+    fork
+      env.reset_block(5, 1);
+      begin
+        // a transfer started in reset is held until the block leaves it
+        env.cycles(2);
+        env.apb.xfer(1'b0, REG_ID, 0, 4'h0, data, err);
+        if (err || data != FTB_ID_VALUE)
+          tb_fail($sformatf("ID read started in reset: 0x%08h err %0b", data, err));
+      end
+    join
+    apb_after_release();
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset in a load");
+
+    env.write_case_regs(c);
+    env.scene_load();
+    env.render(c, "frame after reset in a load");
+
+    // and once more in a frame, with the MLP reset too
+    env.start_frame();
+    wait_traffic(64, 0, 400_000);
+    env.reset_block(3, 1);
+    apb_after_release();
+    env.write_case_regs(c);
+    env.scene_load();
+    env.render(c, "frame after asynchronous reset in a frame");
+  endtask
+
+  // errors
+
+  task automatic test_err_axi_read();
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq;
+    int unsigned beats_before;
+    if (c == null) return;
+    env.load_scene_image(c);
+    env.write_case_regs(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE));
+
+    // two errors in the fine grid
+    env.axi.arm_errors();
+    env.axi.rd_err_beat[300] = 1;
+    env.axi.rd_err_beat[301] = 1;
+    beats_before = env.axi.r_beats;
+    env.apb.write(REG_CTRL, 32'h2);
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "failed scene load", irq);
+    env.read_status(status);
+    if (status[STATUS_SCENE_VALID] || status[STATUS_SCENE_LOADING])
+      tb_fail($sformatf("STATUS 0x%02h after a failed load", status));
+    env.expect_irq(irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), "failed scene load");
+    if (env.axi.reads_out != 0) tb_fail("load ended with reads outstanding");
+    if (env.axi.r_beats - beats_before >= LOAD_BURSTS * SCENE_BURST_BEATS)
+      tb_fail("loader kept issuing bursts after the error response");
+    $display("failed load took %0d beats", env.axi.r_beats - beats_before);
+
+    // no frame on a failed scene
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.expect_irq(irq_bit(IRQ_ERR_NO_SCENE), "frame start after a failed load");
+
+    // an error in the last beat of the image
+    env.axi.arm_errors();
+    env.axi.rd_err_beat[LOAD_BURSTS * SCENE_BURST_BEATS - 1] = 1;
+    env.apb.write(REG_CTRL, 32'h2);
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "scene load failing on its last beat", irq);
+    env.read_status(status);
+    if (status[STATUS_SCENE_VALID]) tb_fail("SCENE_VALID after an error on the last beat");
+    env.expect_irq(irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), "load failing on its last beat");
+
+    // clean load recovers
+    env.axi.arm_errors();
+    env.scene_load();
+    env.render(c, "frame after failed loads");
+  endtask
+
+  task automatic test_err_axi_write();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.axi.arm_errors();
+    env.axi.wr_err_resp[1] = 1;
+    env.axi.wr_err_resp[2 * c.tiles() - 1] = 1;
+    env.render(c, "frame with write errors", 0, irq_bit(IRQ_ERR_AXI_WRITE));
+    if (env.axi.wr_errors_sent != 2) tb_fail($sformatf("%0d write errors sent, 2 planned", env.axi.wr_errors_sent));
+    env.axi.arm_errors();
+    env.render(c, "frame after write errors");
+  endtask
+
+  task automatic test_err_mlp_tag();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+
+    // any tag is unexpected while idle
+    env.wait_quiet_window();
+    env.mlp.inject_tag = 13'h0155;
+    env.mlp.inject_request = 1;
+    env.cycles(6);
+    env.expect_irq(irq_bit(IRQ_ERR_MLP_TAG), "unexpected tag while idle");
+
+    // dropped in a frame, the image is unaffected
+    env.prepare(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    wait_traffic(32, 0, 400_000);
+    env.mlp.inject_tag = 13'($urandom());
+    env.mlp.inject_request = 1;
+    env.cycles(400);
+    env.mlp.inject_tag = 13'($urandom());
+    env.mlp.inject_request = 1;
+    env.wait_frame(c, env.frame_timeout(c), irq_bit(IRQ_ERR_MLP_TAG), "frame with unexpected tags");
+    void'(env.sb.compare(c, "frame with unexpected tags"));
+    if (env.mlp.injected != 3) tb_fail($sformatf("%0d unexpected tags sent, 3 planned", env.mlp.injected));
+  endtask
+
+  task automatic test_err_no_scene();
+    case_data c = get_case("CASE");
+    bit [31:0] status;
+    if (c == null) return;
+    env.load_scene_image(c);
+    env.write_case_regs(c);
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(10);
+    env.read_status(status);
+    if (status != 32'h8) tb_fail($sformatf("STATUS 0x%02h after a refused frame", status));
+    env.expect_irq(irq_bit(IRQ_ERR_NO_SCENE), "frame start without a scene");
+
+    // refused while the load runs, and for a start and load in one write
+    env.apb.write(REG_CTRL, 32'h3);
+    env.cycles(2);
+    env.read_status(status);
+    if (!(status[STATUS_SCENE_LOADING] || status[STATUS_LOAD_PENDING]) || status[STATUS_FRAME_BUSY])
+      tb_fail($sformatf("STATUS 0x%02h after CTRL = 3 without a scene", status));
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(2);
+    // a second load request while loading is ignored
+    env.apb.write(REG_CTRL, 32'h2);
+    begin
+      bit [31:0] irq;
+      env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE));
+      env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "load after CTRL = 3", irq);
+    end
+    env.expect_irq(irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_NO_SCENE), "load with refused starts");
+    env.cycles(200);
+    if (env.axi.ar_count != LOAD_BURSTS)
+      tb_fail($sformatf("%0d read bursts for one load of %0d", env.axi.ar_count, LOAD_BURSTS));
+    env.read_status(status);
+    if (status != 32'hC) tb_fail($sformatf("STATUS 0x%02h after the load, expected 0x0C", status));
+    env.render(c, "frame after refused starts");
+  endtask
+
+  task automatic test_load_busy();
+    case_data c = get_case("CASE");
+    bit [31:0] status;
+    int unsigned reads;
+    bit [31:0] irq;
+    if (c == null) return;
+    env.prepare(c);
+
+    // load requested in a frame is refused, the frame is unaffected
+    env.clear_surfaces(c);
+    env.start_frame();
+    wait_traffic(16, 0, 400_000);
+    reads = env.axi.ar_count;
+    env.apb.write(REG_CTRL, 32'h2);
+    env.read_status(status);
+    if (status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING] || !status[STATUS_SCENE_VALID])
+      tb_fail($sformatf("STATUS 0x%02h after a load request in a frame", status));
+    env.wait_frame(c, env.frame_timeout(c), irq_bit(IRQ_ERR_LOAD_BUSY), "frame with a refused load");
+    void'(env.sb.compare(c, "frame with a refused load"));
+    env.cycles(100);
+    if (env.axi.ar_count != reads) tb_fail("a refused load read memory");
+
+    // start and load in one write, the frame runs and the load is refused
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.apb.write(REG_CTRL, 32'h3);
+    env.wait_frame(c, env.frame_timeout(c), irq_bit(IRQ_ERR_LOAD_BUSY) | irq_bit(IRQ_ERR_START_BUSY),
+                   "frame with CTRL = 3 while busy");
+    void'(env.sb.compare(c, "frame with CTRL = 3 while busy"));
+
+    env.clear_surfaces(c);
+    env.apb.write(REG_CTRL, 32'h3);
+    env.frame_start_cycle = env.now();
+    env.mlp.clear_stats();
+    env.wait_frame(c, env.frame_timeout(c), irq_bit(IRQ_ERR_LOAD_BUSY), "frame from CTRL = 3");
+    void'(env.sb.compare(c, "frame from CTRL = 3"));
+    env.read_status(status);
+    if (!status[STATUS_SCENE_VALID] || status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING])
+      tb_fail($sformatf("STATUS 0x%02h after CTRL = 3 with a scene", status));
+
+    // load requested in the cycle FRAME_DONE is seen, held until idle and then done
+    env.clear_surfaces(c);
+    env.start_frame();
+    while (env.ctl.irq !== 1'b1) @(negedge env.ctl.clk);
+    reads = env.axi.ar_count;
+    env.apb.write(REG_CTRL, 32'h2);
+    env.read_status(status);
+    $display("STATUS 0x%02h right after a load request at frame done (LOAD_PENDING %0b)",
+             status, status[STATUS_LOAD_PENDING]);
+    if (!(status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING] || status[STATUS_SCENE_VALID] == 0))
+      tb_fail($sformatf("load request at frame done was dropped, STATUS 0x%02h", status));
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "load requested at frame done", irq);
+    env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE), "load requested at frame done");
+    void'(env.sb.compare(c, "frame ended by a load request"));
+    if (env.axi.ar_count - reads != LOAD_BURSTS)
+      tb_fail($sformatf("%0d read bursts for the load after the frame", env.axi.ar_count - reads));
+    env.render(c, "frame after the held load");
+  endtask
+
+  task automatic test_start_busy();
+    case_data c = get_case("CASE");
+    bit [31:0] status;
+    if (c == null) return;
+    env.prepare(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.cycles(50);
+    env.apb.write(REG_CTRL, 32'h1);
+    env.read_status(status);
+    if (!status[STATUS_FRAME_BUSY]) tb_fail($sformatf("STATUS 0x%02h in a frame", status));
+
+    // frame registers written now belong to the next frame
+    env.apb.write(REG_BG_RG, 32'h1234_5678);
+    env.apb.write(REG_IMG_TILES, 32'h0303);
+    env.apb.write(REG_RGBA_BASE_LO, 32'h0000_0000);
+    env.apb.write(REG_POSE_BASE + 12'h0C, 32'h00BF_FFFF);
+    wait_traffic(16, 0, 400_000);
+    env.apb.write(REG_CTRL, 32'h1);
+    env.wait_frame(c, env.frame_timeout(c), irq_bit(IRQ_ERR_START_BUSY), "frame with refused starts");
+    void'(env.sb.compare(c, "frame with refused starts"));
+
+    // the origin written in the frame is checked at the next start
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.expect_irq(irq_bit(IRQ_ERR_ORIGIN), "start with the origin written in the frame");
+    env.write_case_regs(c);
+    env.render(c, "frame after refused starts");
+  endtask
+
+  // timing
+
+  task automatic test_late_bresp();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.axi.set_timing("late_b");
+    env.render(c, "frame with late write responses");
+    env.metric("late_b_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("late_b_frame_cycles", real'(env.perf["cycles"]));
+    env.axi.set_timing("default");
+    env.render(c, "frame with random write responses");
+    env.metric("random_b_frame_cycles", real'(env.perf["cycles"]));
+  endtask
+
+  task automatic test_mlp_fixed256();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.axi.set_timing("fast");
+    env.prepare(c);
+    env.mlp.set_latency("fixed256");
+    env.render(c, "frame with fixed MLP latency");
+    env.metric("mlp_fixed256_issue_rate", env.mlp.steady_rate());
+    env.metric("mlp_fixed256_max_outstanding", real'(env.mlp.max_outstanding));
+    env.metric("mlp_fixed256_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    if (env.mlp.max_outstanding > MLP_MAX_OUT) tb_fail("more than 256 MLP requests outstanding");
+  endtask
+
+endclass

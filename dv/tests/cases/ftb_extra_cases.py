@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Cases of the top-level testbench that the model's scene set does not hold.
+
+The scenes and every expected surface come from the reference model; this
+script only chooses cameras. It writes the same files as run_case.py.
+"""
+import argparse
+import json
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+
+import numpy as np  # noqa: E402
+
+import run_case  # noqa: E402
+import scene  # noqa: E402
+
+LOWEST = -8.0
+HIGHEST = 9.0 - 2.0 ** -19
+
+
+def far_camera(eye, rng):
+    regs = scene.content_registers(2, 2)
+    regs += scene.camera_registers(2, 2, eye, scene.CENTER, 0.07)
+    regs += [("DT", 0x8000)]
+    levels = scene.effective_levels(scene.reset_levels())
+    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
+    return image, regs
+
+
+def case_origin_lo(rng):
+    return far_camera((LOWEST, LOWEST, LOWEST), rng)
+
+
+def case_origin_hi(rng):
+    return far_camera((HIGHEST, HIGHEST, HIGHEST), rng)
+
+
+def axis_camera(eye, rng):
+    """identity rotation, principal point on the center of pixel (16, 16)"""
+    regs = scene.content_registers(2, 2)
+    words = scene.look_at(eye, tuple(np.array(eye) + np.array([0.0, 0.0, 1.0])))
+    regs += [(f"POSE{i}", word) for i, word in enumerate(words)]
+    regs += [("PRINCIPAL", (16 * 16 + 8) | ((16 * 16 + 8) << 16))]
+    levels = scene.effective_levels(scene.reset_levels())
+    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
+    return image, regs
+
+
+def case_axis(rng):
+    # the parallel rays of column 16 start on the lower x face
+    return axis_camera((0.0, 0.5, -0.5), rng)
+
+
+def case_axis_edge(rng):
+    # the parallel rays of row 16 and column 16 start on the upper faces and miss
+    return axis_camera((1.0, 1.0, -0.5), rng)
+
+
+EXTRA = {
+    "origin_lo": case_origin_lo,
+    "origin_hi": case_origin_hi,
+    "axis": case_axis,
+    "axis_edge": case_axis_edge,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="write an extra testbench case")
+    parser.add_argument("--case", required=True, choices=sorted(EXTRA))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=scene.SEED)
+    args = parser.parse_args()
+    scene.CASES.update(EXTRA)
+    summary = run_case.write_case(args.case, args.out, args.seed)
+    print(json.dumps(summary))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
