@@ -361,6 +361,19 @@ class ftb_env;
         tb_fail($sformatf("%s: PERF cycles %0d, frame took at most %0d", what, perf["cycles"], now() - frame_start_cycle));
     end
     check_perf_hold(what);
+    check_idle_after(what);
+  endtask
+
+  // every slot, marcher thread and MLP tag is released after frame done; a load
+  // only starts from an idle engine, so a running load also shows that
+  task automatic check_idle_after(string what);
+    bit [31:0] status;
+    longint deadline = now() + 4000;
+    do begin
+      apb.read(REG_STATUS, status);
+      if (status[STATUS_ENGINE_IDLE] || status[STATUS_SCENE_LOADING]) return;
+    end while (now() < deadline);
+    tb_fail($sformatf("%s: engine not idle 4000 cycles after the frame, STATUS 0x%02h", what, status));
   endtask
 
   // counters hold their values once the frame is done

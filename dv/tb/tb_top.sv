@@ -28,6 +28,15 @@ module tb_top;
 
   always @(posedge clk) ctl_if.cycle <= ctl_if.cycle + 1;
 
+  // the MLP request valid may move only at a rising edge while the MLP keeps
+  // running, which holds only if rst_ni is asserted from a clock flop
+  realtime last_edge = 0;
+  always @(posedge clk) last_edge = $realtime;
+  always @(mlp_if.req_valid) begin
+    if ($realtime > 0 && $realtime != last_edge && ctl_if.rst_async_n === 1'b1)
+      $error("mlp_req_valid_o moved at %0t, away from a clock edge, while the MLP keeps running", $realtime);
+  end
+
   // reset age, updated one unit ahead of the sample point so that every reader sees it
   always @(negedge clk) begin
     #(SAMPLE_DELAY - 1);
