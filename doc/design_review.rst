@@ -1,0 +1,134 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, by reading concrete cases through it. Each finding below names the
+failing case, its severity, the fix taken into the design and the test or
+run that covers it. A second reading of the plan added the last two rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A segment's last sample is followed by empty cells, or a segment finds
+       no sample at all. Samples carry no last flag, so the segment never
+       completes, the slot is never freed and the frame hangs.
+     - high
+     - The marcher reports the count n in its segment end, the ray table
+       forwards it, a segment completes when its next index reaches n and
+       n = 0 is accounted at once.
+     - ``unit-marcher-*`` (rays whose last sample is just below t_far, empty
+       segments), ``unit-tagmgr-*`` (n before, with and after the samples,
+       n = 0), ``top-frame_segments``, and the idle check after every frame
+       of the top-level tests
+   * - A ray terminates while its marcher thread is still stepping. The slot
+       is reallocated and the old thread's resume write or segment end lands
+       on the new ray.
+     - high
+     - A slot is freed only when its segment end has arrived, the segment is
+       accounted and the pixel is handed to finalize.
+     - ``unit-raytable-*`` (no new first request for a slot before its
+       final accounting). Early termination is not built, so the case of a
+       ray terminating mid-segment is not yet run, and the formal property is
+       not yet written.
+   * - The compositor decides to stop on an invalid entry, the entry's
+       return lands before the hand-back, and the held slot is never queued
+       again.
+     - high
+     - Wake-up depends on state and is checked on every return, hand-back and
+       arrival of n.
+     - ``unit-tagmgr-*`` (a return at every offset from -3 to +3 cycles
+       around a hand-back of the same slot, with a cycle watchdog)
+   * - A slot is handed back and picked up again two cycles later, and the
+       accumulator read returns the values from before the hand-back write.
+     - high
+     - The ray table forwards hand-back writes in flight, including one in
+       the same cycle as the read.
+     - ``unit-raytable-*`` (reads in the same cycle as a write and in the next
+       one), ``top-frame_orders`` (one frame under several MLP latency
+       distributions, return orders and seeds, bit for bit)
+   * - A scene load during a frame writes the feature banks and occupancy
+       copies that the encoder and marcher are reading.
+     - high
+     - Loads run only when the engine is idle. The register path refuses a
+       load while a frame runs and holds one that arrives after frame done
+       until the engine is idle. Scene-valid clears when a load starts.
+     - ``top-load_busy`` (a load mid-frame is refused, a load at frame done
+       is held). The descriptor path is not built.
+   * - A camera far outside the box wraps t_near and t_far, and a rounded
+       down t_near puts the first sample outside the box.
+     - high
+     - The origin must lie in [-8, 9) on every axis or the frame is refused,
+       t_near rounds up, t_far rounds down and positions are clamped.
+     - ``top-origin_range`` (both ends of the range and just beyond),
+       ``top-frame_axis`` (axis-parallel rays), ``unit-raygen-*``
+   * - Hashing the full corner coordinates fixes bit 0 of the index within a
+       bank, and a dense level with 25 vertices per axis overflows its bank.
+     - medium
+     - Indices are formed from the halved coordinates, and dense indexing is
+       used only up to 24 vertices per axis.
+     - ``unit-encoder`` (indices against the reference across resolutions, a
+       dense level at 24 vertices, every bank address reached)
+   * - Opaque surfaces squash most of an eight-sample segment, because the
+       first segment starts at the surface shell.
+     - medium
+     - Segments close early after a programmable count at first contact and
+       grow while the transmittance stays high. Not built yet: this build has
+       the segment length table only.
+     - not yet covered
+   * - Admissions, hand-backs and segment ends oversubscribe the ray table's
+       accumulator RAM port.
+     - medium
+     - A fresh flag replaces the admission write, next t and slot state live
+       outside the accumulator RAM, accumulators and geometry are banked by
+       lane and each tile buffer bank has a per-lane queue.
+     - the encoder issue fraction of ``top-frame_content`` and the ray path
+       rate of ``top-frame_miss``, both printed by ``make test``
+   * - A row-by-row output layout needs 32 short bursts per tile and starves
+       the write channel when write responses are late.
+     - medium
+     - Tile-major surfaces with one 64-beat and one 16-beat burst per tile.
+     - ``top-late_bresp`` (write responses 100 cycles or more late)
+   * - Four rays a cycle exceed the AXI port for an empty scene, because
+       every pixel writes 80 bits.
+     - medium
+     - None within one 256-bit manager. The frame-level figure is reported as
+       missed and the ray path's own rate beside it.
+     - ``top-frame_miss`` and ``top-frame_empty``, which print both figures
+   * - Counting MLP credit at the encoder input either exceeds 256
+       outstanding or closes a 290-cycle loop that issues 0.88 a cycle.
+     - medium
+     - Credit is counted from issue at the port to response, and encoder
+       entry is gated only on its output buffer.
+     - ``unit-tagmgr-*`` (one issue a cycle at a fixed 256-cycle latency),
+       ``top-mlp_fixed256`` (never more than 256 outstanding at the port)
+   * - Rays in flight equal samples in flight over the mean segment length,
+       so short segments could run out of slots.
+     - low
+     - The budget is stated in the architecture and the segment policy is
+       tuned against it.
+     - not yet covered
+   * - ``rst_ni`` falls asynchronously just before a clock edge while the MLP
+       keeps running and takes a request, so the request valid drops inside
+       the MLP's setup window and can corrupt its state.
+     - high
+     - ``rst_ni`` must be asserted from a ``clk_i`` flop when the MLP is not
+       reset with the block, and the reset paths to the ports are timed by
+       the constraints.
+     - every top-level test asserts ``rst_ni`` from a clock flop, and
+       ``tb_top`` fails a test in which the request valid moves away from a
+       rising edge while the MLP keeps running. The constraints time
+       ``rst_ni`` as data. No timing run has been made.
+   * - A terminated ray's marcher thread is still reading the occupancy RAM
+       when the frame is done, and a queued scene load starts writing it.
+     - high
+     - A scene load starts only when the engine is idle (no frame, every slot
+       free, every marcher thread retired, nothing outstanding at the MLP),
+       and a request between frame done and idle is held.
+     - ``top-load_busy`` (a load requested at frame done is held as
+       LOAD_PENDING). Early termination is not built, so the terminated-ray
+       case itself cannot occur yet.
