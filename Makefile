@@ -5,17 +5,15 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-# blocks linted on their own at the proof size
-PROOF_UNITS := ftb_raytable ftb_tagmgr ftb_binner ftb_compositor
 
-.PHONY: ci lint lint-verilator lint-slang lint-proof lint-header test test-unit test-model \
+.PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top elab clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # lint
 
-lint: lint-verilator lint-slang lint-proof lint-header
+lint: lint-verilator lint-slang lint-proof lint-header lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_top
@@ -30,6 +28,10 @@ lint-proof:
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_tagmgr -GNumSlots=8 -GSegMax=2
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor -GSegMax=2
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner
+
+lint-format:
+	for file in rtl/*.sv rtl/macros/*.sv; do verible-verilog-format --verify $$file > /dev/null \
+		|| { echo "not formatted: $$file"; exit 1; }; done
 
 lint-header:
 	$(PYTHON) sw/gen_regs.py --check
@@ -127,6 +129,13 @@ top_args = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),+$(firstword $(s
 .SECONDEXPANSION:
 top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	$(call sim_run,-f $(RTL_F) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$* $(call top_args,$*),tb_top,$(call top_seed,$*),$(call sim_random_start,ftb_top))
+
+# deliberate test bugs, each applied to a copy of the tree
+mutants:
+	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
+
+top-regs: top-reg_access
+top-small: top-frame_small
 
 elab:
 	$(call elab_run,ftb_top,-f $(RTL_F))

@@ -1,19 +1,19 @@
 `include "ftb_assert.svh"
 
 module ftb_fifo #(
-  parameter int unsigned Width    = 8,
-  parameter int unsigned Depth    = 4,
-  localparam int unsigned CountW  = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  logic [Width-1:0]  in_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [Width-1:0]  out_o,
-  output logic [CountW-1:0] count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  logic [ Width-1:0] in_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output logic [ Width-1:0] out_o,
+    output logic [CountW-1:0] count_o
 );
 
   // short queues stay in flops whatever their width
@@ -74,8 +74,7 @@ module ftb_fifo #(
     logic buf_wr_q;
     logic [1:0] buf_count_q;
 
-    assign ram_read = (stored_q != '0)
-        && ((32'(buf_count_q) + 32'(read_q) - 32'(pop)) < BufDepth);
+    assign ram_read = (stored_q != '0) && ((32'(buf_count_q) + 32'(read_q) - 32'(pop)) < BufDepth);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -114,16 +113,16 @@ module ftb_fifo #(
     end
 
     ftb_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+        .Depth(Depth),
+        .Width(Width)
     ) u_ram (
-      .clk_i  (clk_i),
-      .re_i   (ram_read),
-      .raddr_i(rd_ptr_q),
-      .rdata_o(ram_rdata),
-      .we_i   (push),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(in_i)
+        .clk_i  (clk_i),
+        .re_i   (ram_read),
+        .raddr_i(rd_ptr_q),
+        .rdata_o(ram_rdata),
+        .we_i   (push),
+        .waddr_i(wr_ptr_q),
+        .wdata_i(in_i)
     );
 
     assign in_ready_o  = 32'(count_q) < Depth;

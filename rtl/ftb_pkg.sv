@@ -150,23 +150,23 @@ package ftb_pkg;
 
   // frame parameters, stable from frame start to frame done
   typedef struct packed {
-    logic [TILES_W-1:0]                                     width_tiles;
-    logic [TILES_W-1:0]                                     height_tiles;
-    logic [15:0]                                            cx;
-    logic [15:0]                                            cy;
-    logic [FIX_W-1:0]                                       inv_fx;
-    logic [FIX_W-1:0]                                       inv_fy;
-    logic [2:0][2:0][FIX_W-1:0]                             rot;
-    logic [2:0][FIX_W-1:0]                                  trans;
-    logic [FIX_W-1:0]                                       dt;
-    logic [SEG_TABLE_ENTRIES-1:0][3:0]                      seg_table;
-    logic [FIX_W-1:0]                                       t_thresh;
-    logic [DEPTH_W-1:0]                                     depth_scale;
-    logic [2:0][15:0]                                       bg;
-    logic [2:0][HASH_W-1:0]                                 hash_k;
-    level_cfg_t [NUM_LEVELS-1:0]                            level;
-    logic [AXI_ADDR_W-1:0]                                  rgba_base;
-    logic [AXI_ADDR_W-1:0]                                  depth_base;
+    logic [TILES_W-1:0]                width_tiles;
+    logic [TILES_W-1:0]                height_tiles;
+    logic [15:0]                       cx;
+    logic [15:0]                       cy;
+    logic [FIX_W-1:0]                  inv_fx;
+    logic [FIX_W-1:0]                  inv_fy;
+    logic [2:0][2:0][FIX_W-1:0]        rot;
+    logic [2:0][FIX_W-1:0]             trans;
+    logic [FIX_W-1:0]                  dt;
+    logic [SEG_TABLE_ENTRIES-1:0][3:0] seg_table;
+    logic [FIX_W-1:0]                  t_thresh;
+    logic [DEPTH_W-1:0]                depth_scale;
+    logic [2:0][15:0]                  bg;
+    logic [2:0][HASH_W-1:0]            hash_k;
+    level_cfg_t [NUM_LEVELS-1:0]       level;
+    logic [AXI_ADDR_W-1:0]             rgba_base;
+    logic [AXI_ADDR_W-1:0]             depth_base;
   } frame_cfg_t;
 
   // ray generator to ray table, one per lane
@@ -301,10 +301,10 @@ package ftb_pkg;
 
   // finished pixel for the tile buffer
   typedef struct packed {
-    logic [CTX_W-1:0]        ctx;
-    logic [PIX_W-1:0]        pix;
-    logic [3:0][FP16_W-1:0]  rgba;
-    logic [DEPTH_W-1:0]      depth;
+    logic [CTX_W-1:0]       ctx;
+    logic [PIX_W-1:0]       pix;
+    logic [3:0][FP16_W-1:0] rgba;
+    logic [DEPTH_W-1:0]     depth;
   } pixel_t;
 
   // axi client channels, 32-byte incrementing bursts
@@ -333,12 +333,12 @@ package ftb_pkg;
 
   // event strobes for the performance counters
   typedef struct packed {
-    logic [2:0] rays;
-    logic       emitted;
-    logic       enc_issue;
-    logic       mlp_issue;
-    logic       mlp_stall;
-    logic       composited;
+    logic [2:0]              rays;
+    logic                    emitted;
+    logic                    enc_issue;
+    logic                    mlp_issue;
+    logic                    mlp_stall;
+    logic                    composited;
     logic [SQUASH_CNT_W-1:0] squashed;
   } perf_event_t;
 

@@ -1,18 +1,18 @@
 `include "ftb_assert.svh"
 
 module ftb_ram_1r1w #(
-  parameter int unsigned Depth     = 256,
-  parameter int unsigned Width     = 32,
-  parameter int unsigned OutputReg = 0,
-  localparam int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth     = 256,
+    parameter  int unsigned Width     = 32,
+    parameter  int unsigned OutputReg = 0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i
+    input  logic             clk_i,
+    input  logic             re_i,
+    input  logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] waddr_i,
+    input  logic [Width-1:0] wdata_i
 );
 
   logic [Width-1:0] array_rdata;
@@ -56,15 +56,15 @@ module ftb_ram_1r1w #(
     for (genvar row = 0; row < Rows; row++) begin : g_row_tiles
       for (genvar col = 0; col < Cols; col++) begin : g_col_tiles
         fakeregfile_128x64 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (re_i && (read_row == RowW'(row))),
-          .raddr_in (TileAddrW'(raddr_i)),
-          .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
-          .wclk     (clk_i),
-          .wen_in   (we_i && (write_row == RowW'(row))),
-          .waddr_in (TileAddrW'(waddr_i)),
-          .wdata_in (wdata_padded[col*TileWidth+:TileWidth]),
-          .wmask_in ({TileWidth{1'b1}})
+            .rclk     (clk_i),
+            .ren_in   (re_i && (read_row == RowW'(row))),
+            .raddr_in (TileAddrW'(raddr_i)),
+            .rdata_out(tile_rdata[row][col*TileWidth+:TileWidth]),
+            .wclk     (clk_i),
+            .wen_in   (we_i && (write_row == RowW'(row))),
+            .waddr_in (TileAddrW'(waddr_i)),
+            .wdata_in (wdata_padded[col*TileWidth+:TileWidth]),
+            .wmask_in ({TileWidth{1'b1}})
         );
       end
     end
@@ -109,13 +109,19 @@ module ftb_ram_1r1w #(
   end
 
 `ifndef FTB_NO_ASSERT
-  read_in_range: assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
-    else $error("%m: read address out of range");
-  write_in_range: assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
-    else $error("%m: write address out of range");
-  known_addr: assert property (@(posedge clk_i)
-    (re_i |-> !$isunknown(raddr_i)) and (we_i |-> !$isunknown(waddr_i)))
-    else $error("%m: address unknown");
+  read_in_range :
+  assert property (@(posedge clk_i) re_i |-> (32'(raddr_i) < Depth))
+  else $error("%m: read address out of range");
+  write_in_range :
+  assert property (@(posedge clk_i) we_i |-> (32'(waddr_i) < Depth))
+  else $error("%m: write address out of range");
+  known_addr :
+  assert property (@(posedge clk_i) (re_i |-> !$isunknown(
+      raddr_i
+  )) and(we_i |-> !$isunknown(
+      waddr_i
+  )))
+  else $error("%m: address unknown");
 `endif
 
 endmodule

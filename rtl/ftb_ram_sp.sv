@@ -1,17 +1,17 @@
 `include "ftb_assert.svh"
 
 module ftb_ram_sp #(
-  parameter int unsigned Depth     = 256,
-  parameter int unsigned Width     = 32,
-  parameter int unsigned OutputReg = 0,
-  localparam int unsigned AddrW    = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth     = 256,
+    parameter  int unsigned Width     = 32,
+    parameter  int unsigned OutputReg = 0,
+    localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             req_i,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input  logic             clk_i,
+    input  logic             req_i,
+    input  logic             we_i,
+    input  logic [AddrW-1:0] addr_i,
+    input  logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
   logic [Width-1:0] array_rdata;
@@ -61,21 +61,21 @@ module ftb_ram_sp #(
         assign macro_ce = req_i && (row_sel == RowW'(row));
         if (Narrow) begin : g_narrow
           fakeram7_2048x39 u_macro (
-            .clk    (clk_i),
-            .ce_in  (macro_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[col*TileWidth+:TileWidth]),
-            .rd_out (macro_rdata)
+              .clk    (clk_i),
+              .ce_in  (macro_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[col*TileWidth+:TileWidth]),
+              .rd_out (macro_rdata)
           );
         end else begin : g_wide
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (macro_ce),
-            .we_in  (we_i),
-            .addr_in(tile_addr),
-            .wd_in  (wdata_padded[col*TileWidth+:TileWidth]),
-            .rd_out (macro_rdata)
+              .clk    (clk_i),
+              .ce_in  (macro_ce),
+              .we_in  (we_i),
+              .addr_in(tile_addr),
+              .wd_in  (wdata_padded[col*TileWidth+:TileWidth]),
+              .rd_out (macro_rdata)
           );
         end
         assign tile_rdata[row][col*TileWidth+:TileWidth] = macro_rdata;
@@ -124,10 +124,12 @@ module ftb_ram_sp #(
 
   // port use
 `ifndef FTB_NO_ASSERT
-  in_range: assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
-    else $error("%m: address out of range");
-  known_addr: assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}))
-    else $error("%m: address or write enable unknown");
+  in_range :
+  assert property (@(posedge clk_i) req_i |-> (32'(addr_i) < Depth))
+  else $error("%m: address out of range");
+  known_addr :
+  assert property (@(posedge clk_i) req_i |-> !$isunknown({we_i, addr_i}))
+  else $error("%m: address or write enable unknown");
 `endif
 
 endmodule

@@ -1,203 +1,203 @@
 module ftb_top
   import ftb_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // apb4 subordinate
-  input  logic                    psel_i,
-  input  logic                    penable_i,
-  input  logic                    pwrite_i,
-  input  logic [APB_ADDR_W-1:0]   paddr_i,
-  input  logic [APB_DATA_W-1:0]   pwdata_i,
-  input  logic [3:0]              pstrb_i,
-  input  logic [2:0]              pprot_i,
-  output logic                    pready_o,
-  output logic [APB_DATA_W-1:0]   prdata_o,
-  output logic                    pslverr_o,
+    // apb4 subordinate
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [APB_DATA_W-1:0] pwdata_i,
+    input  logic [           3:0] pstrb_i,
+    input  logic [           2:0] pprot_i,
+    output logic                  pready_o,
+    output logic [APB_DATA_W-1:0] prdata_o,
+    output logic                  pslverr_o,
 
-  // axi4 manager, write address
-  output logic [AXI_ID_W-1:0]     m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]   m_axi_awaddr_o,
-  output logic [AXI_LEN_W-1:0]    m_axi_awlen_o,
-  output logic [2:0]              m_axi_awsize_o,
-  output logic [1:0]              m_axi_awburst_o,
-  output logic                    m_axi_awlock_o,
-  output logic [3:0]              m_axi_awcache_o,
-  output logic [2:0]              m_axi_awprot_o,
-  output logic                    m_axi_awvalid_o,
-  input  logic                    m_axi_awready_i,
+    // axi4 manager, write address
+    output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic                  m_axi_awlock_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
 
-  // axi4 manager, write data
-  output logic [AXI_DATA_W-1:0]   m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]   m_axi_wstrb_o,
-  output logic                    m_axi_wlast_o,
-  output logic                    m_axi_wvalid_o,
-  input  logic                    m_axi_wready_i,
+    // axi4 manager, write data
+    output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
 
-  // axi4 manager, write response
-  input  logic [AXI_ID_W-1:0]     m_axi_bid_i,
-  input  logic [1:0]              m_axi_bresp_i,
-  input  logic                    m_axi_bvalid_i,
-  output logic                    m_axi_bready_o,
+    // axi4 manager, write response
+    input  logic [AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [         1:0] m_axi_bresp_i,
+    input  logic                m_axi_bvalid_i,
+    output logic                m_axi_bready_o,
 
-  // axi4 manager, read address
-  output logic [AXI_ID_W-1:0]     m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0]   m_axi_araddr_o,
-  output logic [AXI_LEN_W-1:0]    m_axi_arlen_o,
-  output logic [2:0]              m_axi_arsize_o,
-  output logic [1:0]              m_axi_arburst_o,
-  output logic                    m_axi_arlock_o,
-  output logic [3:0]              m_axi_arcache_o,
-  output logic [2:0]              m_axi_arprot_o,
-  output logic                    m_axi_arvalid_o,
-  input  logic                    m_axi_arready_i,
+    // axi4 manager, read address
+    output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    output logic                  m_axi_arlock_o,
+    output logic [           3:0] m_axi_arcache_o,
+    output logic [           2:0] m_axi_arprot_o,
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
 
-  // axi4 manager, read data
-  input  logic [AXI_ID_W-1:0]     m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0]   m_axi_rdata_i,
-  input  logic [1:0]              m_axi_rresp_i,
-  input  logic                    m_axi_rlast_i,
-  input  logic                    m_axi_rvalid_i,
-  output logic                    m_axi_rready_o,
+    // axi4 manager, read data
+    input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o,
 
-  // mlp request stream
-  output logic                    mlp_req_valid_o,
-  input  logic                    mlp_req_ready_i,
-  output logic [TAG_W-1:0]        mlp_req_tag_o,
-  output logic [MLP_FEAT_W-1:0]   mlp_req_feat_o,
+    // mlp request stream
+    output logic                  mlp_req_valid_o,
+    input  logic                  mlp_req_ready_i,
+    output logic [     TAG_W-1:0] mlp_req_tag_o,
+    output logic [MLP_FEAT_W-1:0] mlp_req_feat_o,
 
-  // mlp response stream, always accepted
-  input  logic                    mlp_rsp_valid_i,
-  input  logic [TAG_W-1:0]        mlp_rsp_tag_i,
-  input  logic [MLP_RSP_W-1:0]    mlp_rsp_data_i,
+    // mlp response stream, always accepted
+    input logic                 mlp_rsp_valid_i,
+    input logic [    TAG_W-1:0] mlp_rsp_tag_i,
+    input logic [MLP_RSP_W-1:0] mlp_rsp_data_i,
 
-  output logic                    irq_o
+    output logic irq_o
 );
 
-  logic rst_sync_n;
+  logic                           rst_sync_n;
 
   // job unit
-  frame_cfg_t   cfg;
-  logic         frame_start;
-  logic         tile_done;
-  logic         pixel_write_error;
-  logic         mlp_tag_error;
-  logic         slots_idle;
-  logic         marcher_idle;
-  logic         tagmgr_idle;
-  perf_event_t  perf_event;
+  frame_cfg_t                     cfg;
+  logic                           frame_start;
+  logic                           tile_done;
+  logic                           pixel_write_error;
+  logic                           mlp_tag_error;
+  logic                           slots_idle;
+  logic                           marcher_idle;
+  logic                           tagmgr_idle;
+  perf_event_t                    perf_event;
 
   // axi clients
-  logic         desc_ar_valid;
-  logic         desc_ar_ready;
-  axi_addr_t    desc_ar;
-  logic         desc_r_valid;
-  logic         desc_r_ready;
-  axi_rdata_t   desc_r;
-  logic         scene_ar_valid;
-  logic         scene_ar_ready;
-  axi_addr_t    scene_ar;
-  logic         scene_r_valid;
-  logic         scene_r_ready;
-  axi_rdata_t   scene_r;
-  logic         pixel_aw_valid;
-  logic         pixel_aw_ready;
-  axi_addr_t    pixel_aw;
-  logic         pixel_w_valid;
-  logic         pixel_w_ready;
-  axi_wdata_t   pixel_w;
-  logic         pixel_b_valid;
-  logic         pixel_b_ready;
-  logic [1:0]   pixel_b_resp;
+  logic                           desc_ar_valid;
+  logic                           desc_ar_ready;
+  axi_addr_t                      desc_ar;
+  logic                           desc_r_valid;
+  logic                           desc_r_ready;
+  axi_rdata_t                     desc_r;
+  logic                           scene_ar_valid;
+  logic                           scene_ar_ready;
+  axi_addr_t                      scene_ar;
+  logic                           scene_r_valid;
+  logic                           scene_r_ready;
+  axi_rdata_t                     scene_r;
+  logic                           pixel_aw_valid;
+  logic                           pixel_aw_ready;
+  axi_addr_t                      pixel_aw;
+  logic                           pixel_w_valid;
+  logic                           pixel_w_ready;
+  axi_wdata_t                     pixel_w;
+  logic                           pixel_b_valid;
+  logic                           pixel_b_ready;
+  logic        [             1:0] pixel_b_resp;
 
   // scene loader writes
-  logic         occ_wr_valid;
-  occ_wr_t      occ_wr;
-  logic         feat_wr_valid;
-  feat_wr_t     feat_wr;
+  logic                           occ_wr_valid;
+  occ_wr_t                        occ_wr;
+  logic                           feat_wr_valid;
+  feat_wr_t                       feat_wr;
 
   // ray generation
-  logic                  ctx_grant_valid;
-  logic                  ctx_grant_ready;
-  logic [CTX_W-1:0]      ctx_grant;
-  logic                  tile_open_valid;
-  tile_open_t            tile_open;
-  logic                  ray_valid;
-  logic                  ray_ready;
-  ray_t [NUM_LANES-1:0]  ray;
+  logic                           ctx_grant_valid;
+  logic                           ctx_grant_ready;
+  logic        [       CTX_W-1:0] ctx_grant;
+  logic                           tile_open_valid;
+  tile_open_t                     tile_open;
+  logic                           ray_valid;
+  logic                           ray_ready;
+  ray_t        [   NUM_LANES-1:0] ray;
 
   // marching
-  logic [NUM_LANES-1:0]        march_req_valid;
-  logic [NUM_LANES-1:0]        march_req_ready;
-  march_req_t [NUM_LANES-1:0]  march_req;
-  logic [NUM_LANES-1:0]        seg_end_valid;
-  logic [NUM_LANES-1:0]        seg_end_ready;
-  seg_end_t [NUM_LANES-1:0]    seg_end;
-  logic                        march_sample_valid;
-  logic                        march_sample_ready;
-  sample_t                     march_sample;
+  logic        [   NUM_LANES-1:0] march_req_valid;
+  logic        [   NUM_LANES-1:0] march_req_ready;
+  march_req_t  [   NUM_LANES-1:0] march_req;
+  logic        [   NUM_LANES-1:0] seg_end_valid;
+  logic        [   NUM_LANES-1:0] seg_end_ready;
+  seg_end_t    [   NUM_LANES-1:0] seg_end;
+  logic                           march_sample_valid;
+  logic                           march_sample_ready;
+  sample_t                        march_sample;
 
   // binner to encoder
-  logic         bin_sample_valid;
-  logic         bin_sample_ready;
-  sample_t      bin_sample;
+  logic                           bin_sample_valid;
+  logic                           bin_sample_ready;
+  sample_t                        bin_sample;
 
   // encoder
-  logic [NUM_SLOTS-1:0] slot_dead;
-  logic                 squash_valid;
-  tag_t                 squash;
-  logic                 enc_valid;
-  logic                 enc_ready;
-  enc_out_t             enc;
-  logic                 feat_rd_en;
-  feat_addr_t           feat_rd_addr;
-  feat_data_t           feat_rd_data;
+  logic        [   NUM_SLOTS-1:0] slot_dead;
+  logic                           squash_valid;
+  tag_t                           squash;
+  logic                           enc_valid;
+  logic                           enc_ready;
+  enc_out_t                       enc;
+  logic                           feat_rd_en;
+  feat_addr_t                     feat_rd_addr;
+  feat_data_t                     feat_rd_data;
 
   // segment accounting
-  logic         seg_count_valid;
-  seg_count_t   seg_count;
-  logic         seg_done_valid;
-  logic [SLOT_W-1:0] seg_done_slot;
+  logic                           seg_count_valid;
+  seg_count_t                     seg_count;
+  logic                           seg_done_valid;
+  logic        [      SLOT_W-1:0] seg_done_slot;
 
   // compositing
-  logic         pick_valid;
-  logic         pick_ready;
-  pick_t        pick;
-  logic         rb_rd_valid;
-  tag_t         rb_rd_tag;
-  rb_entry_t    rb_rd_entry;
-  logic         handback_valid;
-  handback_t    handback;
-  logic         acc_rd_valid;
-  logic [SLOT_W-1:0] acc_rd_slot;
-  acc_t         acc_rd_data;
-  logic         acc_wr_valid;
-  acc_wr_t      acc_wr;
+  logic                           pick_valid;
+  logic                           pick_ready;
+  pick_t                          pick;
+  logic                           rb_rd_valid;
+  tag_t                           rb_rd_tag;
+  rb_entry_t                      rb_rd_entry;
+  logic                           handback_valid;
+  handback_t                      handback;
+  logic                           acc_rd_valid;
+  logic        [      SLOT_W-1:0] acc_rd_slot;
+  acc_t                           acc_rd_data;
+  logic                           acc_wr_valid;
+  acc_wr_t                        acc_wr;
 
   // pixels
-  logic [NUM_LANES-1:0]    const_px_valid;
-  logic [NUM_LANES-1:0]    const_px_ready;
-  pixel_t [NUM_LANES-1:0]  const_px;
-  logic                    fin_px_valid;
-  logic                    fin_px_ready;
-  pixel_t                  fin_px;
-  logic                    ctx_free_valid;
-  logic [CTX_W-1:0]        ctx_free;
+  logic        [   NUM_LANES-1:0] const_px_valid;
+  logic        [   NUM_LANES-1:0] const_px_ready;
+  pixel_t      [   NUM_LANES-1:0] const_px;
+  logic                           fin_px_valid;
+  logic                           fin_px_ready;
+  pixel_t                         fin_px;
+  logic                           ctx_free_valid;
+  logic        [       CTX_W-1:0] ctx_free;
 
   // perf strobes
-  logic [2:0]   perf_rays;
-  logic         perf_emitted;
-  logic         perf_enc_issue;
-  logic         perf_mlp_issue;
-  logic         perf_mlp_stall;
-  logic         perf_composited;
-  logic [SQUASH_CNT_W-1:0] perf_squashed;
+  logic        [             2:0] perf_rays;
+  logic                           perf_emitted;
+  logic                           perf_enc_issue;
+  logic                           perf_mlp_issue;
+  logic                           perf_mlp_stall;
+  logic                           perf_composited;
+  logic        [SQUASH_CNT_W-1:0] perf_squashed;
 
   ftb_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_sync_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
   );
 
   always_comb begin
@@ -211,299 +211,299 @@ module ftb_top
   end
 
   ftb_job u_job (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_sync_n),
-    .psel_i             (psel_i),
-    .penable_i          (penable_i),
-    .pwrite_i           (pwrite_i),
-    .paddr_i            (paddr_i),
-    .pwdata_i           (pwdata_i),
-    .pstrb_i            (pstrb_i),
-    .pprot_i            (pprot_i),
-    .pready_o           (pready_o),
-    .prdata_o           (prdata_o),
-    .pslverr_o          (pslverr_o),
-    .cfg_o              (cfg),
-    .frame_start_o      (frame_start),
-    .tile_done_i        (tile_done),
-    .pixel_write_error_i(pixel_write_error),
-    .mlp_tag_error_i    (mlp_tag_error),
-    .slots_idle_i       (slots_idle),
-    .marcher_idle_i     (marcher_idle),
-    .tagmgr_idle_i      (tagmgr_idle),
-    .perf_event_i       (perf_event),
-    .desc_ar_valid_o    (desc_ar_valid),
-    .desc_ar_ready_i    (desc_ar_ready),
-    .desc_ar_o          (desc_ar),
-    .desc_r_valid_i     (desc_r_valid),
-    .desc_r_ready_o     (desc_r_ready),
-    .desc_r_i           (desc_r),
-    .scene_ar_valid_o   (scene_ar_valid),
-    .scene_ar_ready_i   (scene_ar_ready),
-    .scene_ar_o         (scene_ar),
-    .scene_r_valid_i    (scene_r_valid),
-    .scene_r_ready_o    (scene_r_ready),
-    .scene_r_i          (scene_r),
-    .occ_wr_valid_o     (occ_wr_valid),
-    .occ_wr_o           (occ_wr),
-    .feat_wr_valid_o    (feat_wr_valid),
-    .feat_wr_o          (feat_wr),
-    .irq_o              (irq_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .pready_o           (pready_o),
+      .prdata_o           (prdata_o),
+      .pslverr_o          (pslverr_o),
+      .cfg_o              (cfg),
+      .frame_start_o      (frame_start),
+      .tile_done_i        (tile_done),
+      .pixel_write_error_i(pixel_write_error),
+      .mlp_tag_error_i    (mlp_tag_error),
+      .slots_idle_i       (slots_idle),
+      .marcher_idle_i     (marcher_idle),
+      .tagmgr_idle_i      (tagmgr_idle),
+      .perf_event_i       (perf_event),
+      .desc_ar_valid_o    (desc_ar_valid),
+      .desc_ar_ready_i    (desc_ar_ready),
+      .desc_ar_o          (desc_ar),
+      .desc_r_valid_i     (desc_r_valid),
+      .desc_r_ready_o     (desc_r_ready),
+      .desc_r_i           (desc_r),
+      .scene_ar_valid_o   (scene_ar_valid),
+      .scene_ar_ready_i   (scene_ar_ready),
+      .scene_ar_o         (scene_ar),
+      .scene_r_valid_i    (scene_r_valid),
+      .scene_r_ready_o    (scene_r_ready),
+      .scene_r_i          (scene_r),
+      .occ_wr_valid_o     (occ_wr_valid),
+      .occ_wr_o           (occ_wr),
+      .feat_wr_valid_o    (feat_wr_valid),
+      .feat_wr_o          (feat_wr),
+      .irq_o              (irq_o)
   );
 
   ftb_axi u_axi (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_sync_n),
-    .desc_ar_valid_i (desc_ar_valid),
-    .desc_ar_ready_o (desc_ar_ready),
-    .desc_ar_i       (desc_ar),
-    .desc_r_valid_o  (desc_r_valid),
-    .desc_r_ready_i  (desc_r_ready),
-    .desc_r_o        (desc_r),
-    .scene_ar_valid_i(scene_ar_valid),
-    .scene_ar_ready_o(scene_ar_ready),
-    .scene_ar_i      (scene_ar),
-    .scene_r_valid_o (scene_r_valid),
-    .scene_r_ready_i (scene_r_ready),
-    .scene_r_o       (scene_r),
-    .pixel_aw_valid_i(pixel_aw_valid),
-    .pixel_aw_ready_o(pixel_aw_ready),
-    .pixel_aw_i      (pixel_aw),
-    .pixel_w_valid_i (pixel_w_valid),
-    .pixel_w_ready_o (pixel_w_ready),
-    .pixel_w_i       (pixel_w),
-    .pixel_b_valid_o (pixel_b_valid),
-    .pixel_b_ready_i (pixel_b_ready),
-    .pixel_b_resp_o  (pixel_b_resp),
-    .m_axi_awid_o    (m_axi_awid_o),
-    .m_axi_awaddr_o  (m_axi_awaddr_o),
-    .m_axi_awlen_o   (m_axi_awlen_o),
-    .m_axi_awsize_o  (m_axi_awsize_o),
-    .m_axi_awburst_o (m_axi_awburst_o),
-    .m_axi_awlock_o  (m_axi_awlock_o),
-    .m_axi_awcache_o (m_axi_awcache_o),
-    .m_axi_awprot_o  (m_axi_awprot_o),
-    .m_axi_awvalid_o (m_axi_awvalid_o),
-    .m_axi_awready_i (m_axi_awready_i),
-    .m_axi_wdata_o   (m_axi_wdata_o),
-    .m_axi_wstrb_o   (m_axi_wstrb_o),
-    .m_axi_wlast_o   (m_axi_wlast_o),
-    .m_axi_wvalid_o  (m_axi_wvalid_o),
-    .m_axi_wready_i  (m_axi_wready_i),
-    .m_axi_bid_i     (m_axi_bid_i),
-    .m_axi_bresp_i   (m_axi_bresp_i),
-    .m_axi_bvalid_i  (m_axi_bvalid_i),
-    .m_axi_bready_o  (m_axi_bready_o),
-    .m_axi_arid_o    (m_axi_arid_o),
-    .m_axi_araddr_o  (m_axi_araddr_o),
-    .m_axi_arlen_o   (m_axi_arlen_o),
-    .m_axi_arsize_o  (m_axi_arsize_o),
-    .m_axi_arburst_o (m_axi_arburst_o),
-    .m_axi_arlock_o  (m_axi_arlock_o),
-    .m_axi_arcache_o (m_axi_arcache_o),
-    .m_axi_arprot_o  (m_axi_arprot_o),
-    .m_axi_arvalid_o (m_axi_arvalid_o),
-    .m_axi_arready_i (m_axi_arready_i),
-    .m_axi_rid_i     (m_axi_rid_i),
-    .m_axi_rdata_i   (m_axi_rdata_i),
-    .m_axi_rresp_i   (m_axi_rresp_i),
-    .m_axi_rlast_i   (m_axi_rlast_i),
-    .m_axi_rvalid_i  (m_axi_rvalid_i),
-    .m_axi_rready_o  (m_axi_rready_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .desc_ar_valid_i (desc_ar_valid),
+      .desc_ar_ready_o (desc_ar_ready),
+      .desc_ar_i       (desc_ar),
+      .desc_r_valid_o  (desc_r_valid),
+      .desc_r_ready_i  (desc_r_ready),
+      .desc_r_o        (desc_r),
+      .scene_ar_valid_i(scene_ar_valid),
+      .scene_ar_ready_o(scene_ar_ready),
+      .scene_ar_i      (scene_ar),
+      .scene_r_valid_o (scene_r_valid),
+      .scene_r_ready_i (scene_r_ready),
+      .scene_r_o       (scene_r),
+      .pixel_aw_valid_i(pixel_aw_valid),
+      .pixel_aw_ready_o(pixel_aw_ready),
+      .pixel_aw_i      (pixel_aw),
+      .pixel_w_valid_i (pixel_w_valid),
+      .pixel_w_ready_o (pixel_w_ready),
+      .pixel_w_i       (pixel_w),
+      .pixel_b_valid_o (pixel_b_valid),
+      .pixel_b_ready_i (pixel_b_ready),
+      .pixel_b_resp_o  (pixel_b_resp),
+      .m_axi_awid_o    (m_axi_awid_o),
+      .m_axi_awaddr_o  (m_axi_awaddr_o),
+      .m_axi_awlen_o   (m_axi_awlen_o),
+      .m_axi_awsize_o  (m_axi_awsize_o),
+      .m_axi_awburst_o (m_axi_awburst_o),
+      .m_axi_awlock_o  (m_axi_awlock_o),
+      .m_axi_awcache_o (m_axi_awcache_o),
+      .m_axi_awprot_o  (m_axi_awprot_o),
+      .m_axi_awvalid_o (m_axi_awvalid_o),
+      .m_axi_awready_i (m_axi_awready_i),
+      .m_axi_wdata_o   (m_axi_wdata_o),
+      .m_axi_wstrb_o   (m_axi_wstrb_o),
+      .m_axi_wlast_o   (m_axi_wlast_o),
+      .m_axi_wvalid_o  (m_axi_wvalid_o),
+      .m_axi_wready_i  (m_axi_wready_i),
+      .m_axi_bid_i     (m_axi_bid_i),
+      .m_axi_bresp_i   (m_axi_bresp_i),
+      .m_axi_bvalid_i  (m_axi_bvalid_i),
+      .m_axi_bready_o  (m_axi_bready_o),
+      .m_axi_arid_o    (m_axi_arid_o),
+      .m_axi_araddr_o  (m_axi_araddr_o),
+      .m_axi_arlen_o   (m_axi_arlen_o),
+      .m_axi_arsize_o  (m_axi_arsize_o),
+      .m_axi_arburst_o (m_axi_arburst_o),
+      .m_axi_arlock_o  (m_axi_arlock_o),
+      .m_axi_arcache_o (m_axi_arcache_o),
+      .m_axi_arprot_o  (m_axi_arprot_o),
+      .m_axi_arvalid_o (m_axi_arvalid_o),
+      .m_axi_arready_i (m_axi_arready_i),
+      .m_axi_rid_i     (m_axi_rid_i),
+      .m_axi_rdata_i   (m_axi_rdata_i),
+      .m_axi_rresp_i   (m_axi_rresp_i),
+      .m_axi_rlast_i   (m_axi_rlast_i),
+      .m_axi_rvalid_i  (m_axi_rvalid_i),
+      .m_axi_rready_o  (m_axi_rready_o)
   );
 
   ftb_raygen u_raygen (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .cfg_i            (cfg),
-    .frame_start_i    (frame_start),
-    .ctx_grant_valid_i(ctx_grant_valid),
-    .ctx_grant_ready_o(ctx_grant_ready),
-    .ctx_grant_i      (ctx_grant),
-    .tile_open_valid_o(tile_open_valid),
-    .tile_open_o      (tile_open),
-    .ray_valid_o      (ray_valid),
-    .ray_ready_i      (ray_ready),
-    .ray_o            (ray)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .ctx_grant_valid_i(ctx_grant_valid),
+      .ctx_grant_ready_o(ctx_grant_ready),
+      .ctx_grant_i      (ctx_grant),
+      .tile_open_valid_o(tile_open_valid),
+      .tile_open_o      (tile_open),
+      .ray_valid_o      (ray_valid),
+      .ray_ready_i      (ray_ready),
+      .ray_o            (ray)
   );
 
   ftb_raytable u_raytable (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .cfg_i            (cfg),
-    .ctx_grant_valid_o(ctx_grant_valid),
-    .ctx_grant_ready_i(ctx_grant_ready),
-    .ctx_grant_o      (ctx_grant),
-    .ctx_free_valid_i (ctx_free_valid),
-    .ctx_free_i       (ctx_free),
-    .ray_valid_i      (ray_valid),
-    .ray_ready_o      (ray_ready),
-    .ray_i            (ray),
-    .march_req_valid_o(march_req_valid),
-    .march_req_ready_i(march_req_ready),
-    .march_req_o      (march_req),
-    .seg_end_valid_i  (seg_end_valid),
-    .seg_end_ready_o  (seg_end_ready),
-    .seg_end_i        (seg_end),
-    .seg_count_valid_o(seg_count_valid),
-    .seg_count_o      (seg_count),
-    .seg_done_valid_i (seg_done_valid),
-    .seg_done_slot_i  (seg_done_slot),
-    .acc_rd_valid_i   (acc_rd_valid),
-    .acc_rd_slot_i    (acc_rd_slot),
-    .acc_rd_data_o    (acc_rd_data),
-    .acc_wr_valid_i   (acc_wr_valid),
-    .acc_wr_i         (acc_wr),
-    .const_px_valid_o (const_px_valid),
-    .const_px_ready_i (const_px_ready),
-    .const_px_o       (const_px),
-    .fin_px_valid_o   (fin_px_valid),
-    .fin_px_ready_i   (fin_px_ready),
-    .fin_px_o         (fin_px),
-    .slots_idle_o     (slots_idle),
-    .perf_rays_o      (perf_rays)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg),
+      .ctx_grant_valid_o(ctx_grant_valid),
+      .ctx_grant_ready_i(ctx_grant_ready),
+      .ctx_grant_o      (ctx_grant),
+      .ctx_free_valid_i (ctx_free_valid),
+      .ctx_free_i       (ctx_free),
+      .ray_valid_i      (ray_valid),
+      .ray_ready_o      (ray_ready),
+      .ray_i            (ray),
+      .march_req_valid_o(march_req_valid),
+      .march_req_ready_i(march_req_ready),
+      .march_req_o      (march_req),
+      .seg_end_valid_i  (seg_end_valid),
+      .seg_end_ready_o  (seg_end_ready),
+      .seg_end_i        (seg_end),
+      .seg_count_valid_o(seg_count_valid),
+      .seg_count_o      (seg_count),
+      .seg_done_valid_i (seg_done_valid),
+      .seg_done_slot_i  (seg_done_slot),
+      .acc_rd_valid_i   (acc_rd_valid),
+      .acc_rd_slot_i    (acc_rd_slot),
+      .acc_rd_data_o    (acc_rd_data),
+      .acc_wr_valid_i   (acc_wr_valid),
+      .acc_wr_i         (acc_wr),
+      .const_px_valid_o (const_px_valid),
+      .const_px_ready_i (const_px_ready),
+      .const_px_o       (const_px),
+      .fin_px_valid_o   (fin_px_valid),
+      .fin_px_ready_i   (fin_px_ready),
+      .fin_px_o         (fin_px),
+      .slots_idle_o     (slots_idle),
+      .perf_rays_o      (perf_rays)
   );
 
   ftb_marcher u_marcher (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .cfg_i            (cfg),
-    .occ_wr_valid_i   (occ_wr_valid),
-    .occ_wr_i         (occ_wr),
-    .march_req_valid_i(march_req_valid),
-    .march_req_ready_o(march_req_ready),
-    .march_req_i      (march_req),
-    .seg_end_valid_o  (seg_end_valid),
-    .seg_end_ready_i  (seg_end_ready),
-    .seg_end_o        (seg_end),
-    .sample_valid_o   (march_sample_valid),
-    .sample_ready_i   (march_sample_ready),
-    .sample_o         (march_sample),
-    .idle_o           (marcher_idle),
-    .perf_emitted_o   (perf_emitted)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg),
+      .occ_wr_valid_i   (occ_wr_valid),
+      .occ_wr_i         (occ_wr),
+      .march_req_valid_i(march_req_valid),
+      .march_req_ready_o(march_req_ready),
+      .march_req_i      (march_req),
+      .seg_end_valid_o  (seg_end_valid),
+      .seg_end_ready_i  (seg_end_ready),
+      .seg_end_o        (seg_end),
+      .sample_valid_o   (march_sample_valid),
+      .sample_ready_i   (march_sample_ready),
+      .sample_o         (march_sample),
+      .idle_o           (marcher_idle),
+      .perf_emitted_o   (perf_emitted)
   );
 
   ftb_binner u_binner (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_sync_n),
-    .in_valid_i    (march_sample_valid),
-    .in_ready_o    (march_sample_ready),
-    .in_i          (march_sample),
-    .out_valid_o   (bin_sample_valid),
-    .out_ready_i   (bin_sample_ready),
-    .out_o         (bin_sample)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .in_valid_i (march_sample_valid),
+      .in_ready_o (march_sample_ready),
+      .in_i       (march_sample),
+      .out_valid_o(bin_sample_valid),
+      .out_ready_i(bin_sample_ready),
+      .out_o      (bin_sample)
   );
 
   ftb_encoder u_encoder (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_sync_n),
-    .cfg_i          (cfg),
-    .in_valid_i     (bin_sample_valid),
-    .in_ready_o     (bin_sample_ready),
-    .in_i           (bin_sample),
-    .slot_dead_i    (slot_dead),
-    .squash_valid_o (squash_valid),
-    .squash_o       (squash),
-    .feat_rd_en_o   (feat_rd_en),
-    .feat_rd_addr_o (feat_rd_addr),
-    .feat_rd_data_i (feat_rd_data),
-    .out_valid_o    (enc_valid),
-    .out_ready_i    (enc_ready),
-    .out_o          (enc),
-    .perf_issue_o   (perf_enc_issue)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg),
+      .in_valid_i    (bin_sample_valid),
+      .in_ready_o    (bin_sample_ready),
+      .in_i          (bin_sample),
+      .slot_dead_i   (slot_dead),
+      .squash_valid_o(squash_valid),
+      .squash_o      (squash),
+      .feat_rd_en_o  (feat_rd_en),
+      .feat_rd_addr_o(feat_rd_addr),
+      .feat_rd_data_i(feat_rd_data),
+      .out_valid_o   (enc_valid),
+      .out_ready_i   (enc_ready),
+      .out_o         (enc),
+      .perf_issue_o  (perf_enc_issue)
   );
 
   ftb_feature_store u_feature_store (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_sync_n),
-    .rd_en_i      (feat_rd_en),
-    .rd_addr_i    (feat_rd_addr),
-    .rd_data_o    (feat_rd_data),
-    .wr_valid_i   (feat_wr_valid),
-    .wr_i         (feat_wr)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_sync_n),
+      .rd_en_i   (feat_rd_en),
+      .rd_addr_i (feat_rd_addr),
+      .rd_data_o (feat_rd_data),
+      .wr_valid_i(feat_wr_valid),
+      .wr_i      (feat_wr)
   );
 
   ftb_tagmgr u_tagmgr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .enc_valid_i      (enc_valid),
-    .enc_ready_o      (enc_ready),
-    .enc_i            (enc),
-    .squash_valid_i   (squash_valid),
-    .squash_i         (squash),
-    .slot_dead_o      (slot_dead),
-    .mlp_req_valid_o  (mlp_req_valid_o),
-    .mlp_req_ready_i  (mlp_req_ready_i),
-    .mlp_req_tag_o    (mlp_req_tag_o),
-    .mlp_req_feat_o   (mlp_req_feat_o),
-    .mlp_rsp_valid_i  (mlp_rsp_valid_i),
-    .mlp_rsp_tag_i    (mlp_rsp_tag_i),
-    .mlp_rsp_data_i   (mlp_rsp_data_i),
-    .seg_count_valid_i(seg_count_valid),
-    .seg_count_i      (seg_count),
-    .seg_done_valid_o (seg_done_valid),
-    .seg_done_slot_o  (seg_done_slot),
-    .pick_valid_o     (pick_valid),
-    .pick_ready_i     (pick_ready),
-    .pick_o           (pick),
-    .rb_rd_valid_i    (rb_rd_valid),
-    .rb_rd_tag_i      (rb_rd_tag),
-    .rb_rd_entry_o    (rb_rd_entry),
-    .handback_valid_i (handback_valid),
-    .handback_i       (handback),
-    .tag_error_o      (mlp_tag_error),
-    .idle_o           (tagmgr_idle),
-    .perf_issue_o     (perf_mlp_issue),
-    .perf_stall_o     (perf_mlp_stall),
-    .perf_squashed_o  (perf_squashed)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .enc_valid_i      (enc_valid),
+      .enc_ready_o      (enc_ready),
+      .enc_i            (enc),
+      .squash_valid_i   (squash_valid),
+      .squash_i         (squash),
+      .slot_dead_o      (slot_dead),
+      .mlp_req_valid_o  (mlp_req_valid_o),
+      .mlp_req_ready_i  (mlp_req_ready_i),
+      .mlp_req_tag_o    (mlp_req_tag_o),
+      .mlp_req_feat_o   (mlp_req_feat_o),
+      .mlp_rsp_valid_i  (mlp_rsp_valid_i),
+      .mlp_rsp_tag_i    (mlp_rsp_tag_i),
+      .mlp_rsp_data_i   (mlp_rsp_data_i),
+      .seg_count_valid_i(seg_count_valid),
+      .seg_count_i      (seg_count),
+      .seg_done_valid_o (seg_done_valid),
+      .seg_done_slot_o  (seg_done_slot),
+      .pick_valid_o     (pick_valid),
+      .pick_ready_i     (pick_ready),
+      .pick_o           (pick),
+      .rb_rd_valid_i    (rb_rd_valid),
+      .rb_rd_tag_i      (rb_rd_tag),
+      .rb_rd_entry_o    (rb_rd_entry),
+      .handback_valid_i (handback_valid),
+      .handback_i       (handback),
+      .tag_error_o      (mlp_tag_error),
+      .idle_o           (tagmgr_idle),
+      .perf_issue_o     (perf_mlp_issue),
+      .perf_stall_o     (perf_mlp_stall),
+      .perf_squashed_o  (perf_squashed)
   );
 
   ftb_compositor u_compositor (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_sync_n),
-    .cfg_i           (cfg),
-    .pick_valid_i    (pick_valid),
-    .pick_ready_o    (pick_ready),
-    .pick_i          (pick),
-    .rb_rd_valid_o   (rb_rd_valid),
-    .rb_rd_tag_o     (rb_rd_tag),
-    .rb_rd_entry_i   (rb_rd_entry),
-    .acc_rd_valid_o  (acc_rd_valid),
-    .acc_rd_slot_o   (acc_rd_slot),
-    .acc_rd_data_i   (acc_rd_data),
-    .acc_wr_valid_o  (acc_wr_valid),
-    .acc_wr_o        (acc_wr),
-    .handback_valid_o(handback_valid),
-    .handback_o      (handback),
-    .perf_composited_o(perf_composited)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg),
+      .pick_valid_i     (pick_valid),
+      .pick_ready_o     (pick_ready),
+      .pick_i           (pick),
+      .rb_rd_valid_o    (rb_rd_valid),
+      .rb_rd_tag_o      (rb_rd_tag),
+      .rb_rd_entry_i    (rb_rd_entry),
+      .acc_rd_valid_o   (acc_rd_valid),
+      .acc_rd_slot_o    (acc_rd_slot),
+      .acc_rd_data_i    (acc_rd_data),
+      .acc_wr_valid_o   (acc_wr_valid),
+      .acc_wr_o         (acc_wr),
+      .handback_valid_o (handback_valid),
+      .handback_o       (handback),
+      .perf_composited_o(perf_composited)
   );
 
   ftb_writeback u_writeback (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_sync_n),
-    .cfg_i                (cfg),
-    .frame_start_i        (frame_start),
-    .tile_open_valid_i    (tile_open_valid),
-    .tile_open_i          (tile_open),
-    .const_px_valid_i     (const_px_valid),
-    .const_px_ready_o     (const_px_ready),
-    .const_px_i           (const_px),
-    .fin_px_valid_i       (fin_px_valid),
-    .fin_px_ready_o       (fin_px_ready),
-    .fin_px_i             (fin_px),
-    .ctx_free_valid_o     (ctx_free_valid),
-    .ctx_free_o           (ctx_free),
-    .tile_done_o          (tile_done),
-    .write_error_o        (pixel_write_error),
-    .aw_valid_o           (pixel_aw_valid),
-    .aw_ready_i           (pixel_aw_ready),
-    .aw_o                 (pixel_aw),
-    .w_valid_o            (pixel_w_valid),
-    .w_ready_i            (pixel_w_ready),
-    .w_o                  (pixel_w),
-    .b_valid_i            (pixel_b_valid),
-    .b_ready_o            (pixel_b_ready),
-    .b_resp_i             (pixel_b_resp)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg),
+      .frame_start_i    (frame_start),
+      .tile_open_valid_i(tile_open_valid),
+      .tile_open_i      (tile_open),
+      .const_px_valid_i (const_px_valid),
+      .const_px_ready_o (const_px_ready),
+      .const_px_i       (const_px),
+      .fin_px_valid_i   (fin_px_valid),
+      .fin_px_ready_o   (fin_px_ready),
+      .fin_px_i         (fin_px),
+      .ctx_free_valid_o (ctx_free_valid),
+      .ctx_free_o       (ctx_free),
+      .tile_done_o      (tile_done),
+      .write_error_o    (pixel_write_error),
+      .aw_valid_o       (pixel_aw_valid),
+      .aw_ready_i       (pixel_aw_ready),
+      .aw_o             (pixel_aw),
+      .w_valid_o        (pixel_w_valid),
+      .w_ready_i        (pixel_w_ready),
+      .w_o              (pixel_w),
+      .b_valid_i        (pixel_b_valid),
+      .b_ready_o        (pixel_b_ready),
+      .b_resp_i         (pixel_b_resp)
   );
 
 endmodule

@@ -20,9 +20,15 @@ run_one() {
     git -C "$root" ls-files -co --exclude-standard | rsync -a --files-from=- "$root/" "$dir/"
 
     if [ "$new" != - ]; then
+        # a line moved by later edits is found again by its text, if that text is unique
         if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')" != "$old" ]; then
-            echo "line gone" > "$dir/result"
-            return
+            local found
+            found=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$dir/$file" | grep -nxF -- "$old" | cut -d: -f1)
+            if [ "$(wc -w <<< "$found")" -ne 1 ]; then
+                echo "line gone" > "$dir/result"
+                return
+            fi
+            line=$found
         fi
         NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } 1' \
             "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
@@ -84,7 +90,12 @@ while IFS=$'\t' read -r id unit file line class old new test; do
         killed | survived)
             [ "$(cat "$build/base-$test/result" 2>/dev/null)" = survived ] || result="$result, not judged: unmutated test fails" ;;
     esac
+    waiver=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waivers.tsv)
+    if [ "$result" = survived ] && [ -n "$waiver" ]; then
+        result="survived, waived: $waiver"
+    elif [ "$result" != killed ]; then
+        status=1
+    fi
     printf '%-6s %-28s %s\n' "$id" "$file:$line" "$result"
-    [ "$result" = killed ] || status=1
 done <<< "$rows"
 exit $status

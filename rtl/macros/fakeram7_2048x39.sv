@@ -1,11 +1,11 @@
 // simulation model of the PDK macro, read and write on the rising edge
 module fakeram7_2048x39 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [11-1:0]  addr_in,
-  input  logic [39-1:0] wd_in,
-  output logic [39-1:0] rd_out
+    input  logic          clk,
+    input  logic          ce_in,
+    input  logic          we_in,
+    input  logic [11-1:0] addr_in,
+    input  logic [39-1:0] wd_in,
+    output logic [39-1:0] rd_out
 );
 
   logic [39-1:0] mem[2048];

@@ -1,11 +1,11 @@
 // simulation model of the PDK macro, read and write on the rising edge
 module fakeram7_256x256 (
-  input  logic          clk,
-  input  logic          ce_in,
-  input  logic          we_in,
-  input  logic [8-1:0]  addr_in,
-  input  logic [256-1:0] wd_in,
-  output logic [256-1:0] rd_out
+    input  logic           clk,
+    input  logic           ce_in,
+    input  logic           we_in,
+    input  logic [  8-1:0] addr_in,
+    input  logic [256-1:0] wd_in,
+    output logic [256-1:0] rd_out
 );
 
   logic [256-1:0] mem[256];
