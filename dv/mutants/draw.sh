@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # draw the mutant table once; the first draw stands, so do not rerun to get another set
+# usage: dv/mutants/draw.sh              the first draw
+#        dv/mutants/draw.sh add N CLASS  a later draw that appends N rows of one class
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -154,6 +156,21 @@ for path in sys.argv[1:]:
         print('\t'.join([name, path, str(number), 'control' if control else 'data', text, new, test]))
 PY
 )
+
+# a later draw: its own byte stream, lines already in the table skipped, rows appended
+if [ "${1:-}" = add ]; then
+    count=$2
+    class=$3
+    next=$(awk -F '\t' 'NR > 2 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$out")
+    added=$(awk -F '\t' 'NR > 2 { print $3 "\t" $6 }' "$out" |
+        awk -F '\t' -v OFS='\t' 'NR == FNR { seen[$1 "\t" $2] = 1; next } !(($2 "\t" $5) in seen)' - \
+            <(shuf --random-source=<(yes "foulard-tbr-mutants-$next") <<< "$candidates") |
+        awk -F '\t' -v n="$count" -v class="$class" '$6 != "-" && $4 == class && taken < n { taken++; print }')
+    awk -F '\t' -v first="$next" '{ printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n", first + NR - 1, $1, $2, $3, $4, $5, $6, $7 }' \
+        <<< "$added" >> "$out"
+    echo "appended $count $class rows to $out"
+    exit 0
+fi
 
 # one shuffle from a fixed byte stream, then walk it and keep the first lines of each class that mutate
 drawn=$(shuf --random-source=<(yes foulard-tbr-mutants) <<< "$candidates" |

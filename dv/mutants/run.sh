@@ -44,7 +44,7 @@ run_one() {
         timeout "$limit" make -C "$dir" BUILD="$dir/build" "$test" > "$dir/test.log" 2>&1 &
         local pid=$! status
         while kill -0 "$pid" 2> /dev/null; do
-            [ "$(stat -c %s "$dir/test.log")" -ge "$log_limit" ] && kill "$pid"
+            [ "$(stat -c %s "$dir/test.log" 2> /dev/null || echo 0)" -ge "$log_limit" ] && kill "$pid"
             sleep 2
         done
         wait "$pid"
