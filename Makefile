@@ -7,9 +7,14 @@ VLT_CFG := rtl/lint.vlt
 
 
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top elab clean
+	test-top test-verilator elab clean
 
-ci: lint test elab mutants
+# one step after another, each running its own parts in parallel
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants
 
 # lint
 
@@ -38,7 +43,7 @@ lint-header:
 
 # tests
 
-test: test-unit test-model test-top
+test: test-unit test-model test-top test-verilator
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
@@ -129,6 +134,19 @@ top_args = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),+$(firstword $(s
 .SECONDEXPANSION:
 top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	$(call sim_run,-f $(RTL_F) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$* $(call top_args,$*),tb_top,$(call top_seed,$*),$(call sim_random_start,ftb_top))
+
+# the same testbench built by Verilator, as used for coverage, with one short test run
+VL_DIR := $(BUILD)/verilator
+
+test-verilator: $(BUILD)/cases/small/layout.txt
+	@mkdir -p $(VL_DIR)
+	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
+	verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+		--top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb \
+		-j $$(nproc) > $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
+	$(VL_DIR)/vtb +TEST=reg_access +verilator+seed+101 +verilator+rand+reset+2 > $(VL_DIR)/reg_access.log 2>&1 \
+		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
+	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
 
 # deliberate test bugs, each applied to a copy of the tree
 mutants:
