@@ -117,7 +117,10 @@ Every figure is printed by `make test` (the test named in the last column).
   valid and length through the round-robin choice, and the AXI slice data
   registers are not reset (their valids are).
 - The 256x256 content frame takes about 7.5 minutes of simulation and the
-  Verilator build about 10, so `make -j8 ci` takes well over the ten minutes
-  aimed at.
+  Verilator build about 9, so `.ci/run` took 19 minutes from a clean clone on
+  this machine against the ten minutes aimed at.
+- The tag manager's wake-up and accounting drains use 1,024-wide priority
+  encoders, and the ray generator holds about 31,000 registers. Neither has
+  been through a timing run at 480 MHz.
 - The rule that an interrupt event wins over a clearing write in the same
   cycle, and DECERR and EXOKAY responses, are not tested at the top level.
