@@ -82,11 +82,11 @@ module ftb_ram_sp #(
       end
     end
 
-    // macro outputs are held in a register because the macros do not keep them
     for (genvar row = Rows; row < (1 << RowW); row++) begin : g_spare_rows
       assign tile_rdata[row] = '0;
     end
 
+    // macro outputs are held in a register because the macros do not keep them
     logic [Width-1:0] hold_q;
     logic read_q;
     always_ff @(posedge clk_i) begin
