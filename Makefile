@@ -5,7 +5,6 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator elab clean
 
@@ -51,11 +50,12 @@ UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 ra
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
-$(BUILD)/unit/%.pass: FORCE
+# build/unit/NAME.pass runs unit-NAME and build/top/NAME.pass runs top-NAME, each with its own log
+$(BUILD)/%.pass: FORCE
 	@mkdir -p $(@D)
-	@echo "unit $*"
-	@$(MAKE) --no-print-directory unit-$* > $(BUILD)/unit/$*.log 2>&1 \
-		|| { tail -30 $(BUILD)/unit/$*.log; echo "FAIL unit $*"; exit 1; }
+	@echo "$(subst /, ,$*)"
+	@$(MAKE) --no-print-directory $(subst /,-,$*) > $(BUILD)/$*.log 2>&1 \
+		|| { tail -30 $(BUILD)/$*.log; echo "FAIL $(subst /, ,$*)"; exit 1; }
 	@touch $@
 
 unit-ram:
@@ -113,13 +113,6 @@ EXTRA_CASES := axis axis_edge origin_lo origin_hi
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
-$(BUILD)/top/%.pass: FORCE
-	@mkdir -p $(@D)
-	@echo "top $*"
-	@$(MAKE) --no-print-directory top-$* > $(BUILD)/top/$*.log 2>&1 \
-		|| { tail -30 $(BUILD)/top/$*.log; echo "FAIL top $*"; exit 1; }
-	@touch $@
-
 $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt:
 	$(PYTHON) dv/model/run_case.py --case $* --out $(@D)
 
@@ -138,7 +131,7 @@ top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt
 # the same testbench built by Verilator, as used for coverage, with one short test run
 VL_DIR := $(BUILD)/verilator
 
-test-verilator: $(BUILD)/cases/small/layout.txt
+test-verilator:
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
 	verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
