@@ -7,15 +7,11 @@ programs the camera and rendering parameters over APB and starts a frame.
 The block generates one ray per pixel, samples each ray at a fixed spacing
 inside the unit box, encodes every sample through 16 hash-grid levels held on
 chip, sends the 32 features to an external MLP and composites the returned
-density and color front to back. This document specifies everything that is
-visible at the ports, to the bit, so that a model written from it matches
-the RTL exactly.
-
-In this build the marcher samples uniformly from the near to the far
-intersection with the box without reading the occupancy grid, the binner
-passes samples through in order and rays never terminate early. The
-occupancy grid is loaded and stored all the same, and the termination
-threshold register exists and is latched.
+density and color front to back. Empty space is skipped with a two-level
+occupancy grid, and a ray stops once its transmittance falls below a
+threshold. Frames are started from registers or from a queue of descriptors
+in memory. This document specifies everything that is visible at the ports,
+to the bit, so that a model written from it matches the RTL exactly.
 
 
 Ports
@@ -177,7 +173,8 @@ starts.
      - STATUS
      - RO
      - 0x8
-     - bit 0 FRAME_BUSY, bit 1 SCENE_LOADING, bit 2 SCENE_VALID, bit 3 ENGINE_IDLE, bit 4 LOAD_PENDING
+     - bit 0 FRAME_BUSY, bit 1 SCENE_LOADING, bit 2 SCENE_VALID, bit 3 ENGINE_IDLE, bit 4 LOAD_PENDING,
+       bit 5 QUEUE_RUNNING, bit 6 QUEUE_HALTED
    * - 0x00C
      - IRQ_STATUS
      - W1C
@@ -249,10 +246,10 @@ starts.
      - 0x000800
      - bits 23:0, sample spacing, unsigned Q5.19
    * - 0x084
-     - SEG_TABLE
+     - SEG_TABLE0
      - RW S
-     - 0x88888884
-     - eight 4-bit segment lengths, entry k in bits 4k+3:4k
+     - 0x44228842
+     - segment length entries 0 to 7, entry k in bits 4k+3:4k
    * - 0x088
      - T_THRESH
      - RW S
@@ -273,6 +270,16 @@ starts.
      - RW S
      - 0
      - bits 15:0 blue, unsigned Q1.15
+   * - 0x098
+     - SEG_TABLE1
+     - RW S
+     - 0x11112222
+     - segment length entries 8 to 15, entry k in bits 4(k-8)+3:4(k-8)
+   * - 0x09C
+     - CONTACT
+     - RW S
+     - 0x2
+     - bits 3:0, samples a segment takes from its first contact sample, 0 disables the early close
    * - 0x0A0
      - HASH_K0
      - RW S
@@ -338,13 +345,91 @@ starts.
      - RO
      - 0
      - cycles with ``mlp_req_valid_o`` high and ``mlp_req_ready_i`` low
+   * - 0x124
+     - PERF_SEGMENTS
+     - RO
+     - 0
+     - segment ends reported by the marcher, n = 0 included
+   * - 0x128
+     - PERF_SLOT_CYCLES
+     - RO
+     - 0
+     - sum over cycles of the ray table slots in use
+   * - 0x12C
+     - PERF_SLOTS_PEAK
+     - RO
+     - 0
+     - largest number of ray table slots in use in one cycle
+   * - 0x130
+     - PERF_BINS_FULL
+     - RO
+     - 0
+     - bins closed because they were full
+   * - 0x134
+     - PERF_BINS_AGED
+     - RO
+     - 0
+     - bins closed because their oldest sample reached the age limit
+   * - 0x138
+     - PERF_BIN_PEAK
+     - RO
+     - 0
+     - largest sample count of a bin closed by age
+   * - 0x13C
+     - PERF_TERMINATED
+     - RO
+     - 0
+     - rays terminated by the transmittance threshold
+   * - 0x140
+     - PERF_TERM_LAST
+     - RO
+     - 0
+     - terminations on the last sample of a segment whose count n had already arrived
+   * - 0x180
+     - DQ_CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE of the descriptor queue
+   * - 0x184
+     - DQ_BASE_LO
+     - RW
+     - 0
+     - bits 31:8 of the descriptor ring address, bits 7:0 read 0
+   * - 0x188
+     - DQ_BASE_HI
+     - RW
+     - 0
+     - bits 7:0 hold address bits 39:32
+   * - 0x18C
+     - DQ_SIZE
+     - RW
+     - 0
+     - bits 7:0, the ring holds DQ_SIZE + 1 descriptors
+   * - 0x190
+     - DQ_PROD
+     - RW
+     - 0
+     - bits 7:0, producer index, the ring entry software fills next
+   * - 0x194
+     - DQ_CONS
+     - RW
+     - 0
+     - bits 7:0, consumer index, the ring entry whose frame completes next
 
 The reset resolutions of LEVEL[0] to LEVEL[15] are 16, 22, 30, 42, 58, 80,
 111, 153, 212, 294, 406, 561, 776, 1072, 1482 and 2048, with DENSE set for
 levels 0 and 1. POSE resets to the identity rotation (0x400000 on the
 diagonal) and a zero translation. The counters are cleared when a frame start
-is accepted, count while FRAME_BUSY is set and hold their values afterwards.
-They wrap at 2^32.
+is accepted, from registers or from a descriptor. PERF_CYCLES counts while
+FRAME_BUSY is set. The other counters count every event from that start to
+the next one, including the squashed samples of terminated rays that are
+drained after FRAME_DONE, so once the engine is idle PERF_EMITTED equals
+PERF_COMPOSITED plus PERF_SQUASHED. The counters wrap at 2^32 and
+PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
+
+PERF_RAYS and PERF_COMPOSITED depend only on the registers and the scene.
+The other event counters also depend on MLP latency, AXI timing and the
+segment policy.
 
 Interrupts
 ~~~~~~~~~~
@@ -386,6 +471,18 @@ IRQ_STATUS AND IRQ_ENABLE is set.
    * - 8
      - ERR_START_BUSY
      - a frame start was refused because a frame was running
+   * - 9
+     - QUEUE_EMPTY
+     - the descriptor queue completed the frame of its last descriptor, see Descriptor queue
+   * - 10
+     - ERR_DESC_READ
+     - a descriptor fetch received a read response other than OKAY
+   * - 11
+     - ERR_DESC_BAD
+     - a fetched descriptor was malformed
+   * - 12
+     - ERR_QUEUE_BUSY
+     - a frame start or scene load was written to CTRL while DQ_CTRL.ENABLE was set
 
 
 Frames and scene loads
@@ -420,6 +517,99 @@ occupancy copies or into the feature store in the cycle it is taken. When a
 response other than OKAY arrives, the loader stops issuing bursts, drains the
 bursts already issued and ends the load with SCENE_VALID clear and
 ERR_AXI_READ set. A clean load sets SCENE_VALID. Both set SCENE_DONE.
+
+While it writes the coarse grid, the loader records the occupied box: for
+each axis the lowest and the highest coordinate of a coarse cell whose
+coarse bit is set. The box is empty when no coarse bit is set. Every frame
+clips its rays to the box of the last clean load (see Slab test).
+
+While DQ_CTRL.ENABLE is set, frames and scene loads come from the
+descriptor queue only. A write of 1 to CTRL.FRAME_START or CTRL.SCENE_LOAD is
+then refused with ERR_QUEUE_BUSY and changes nothing else, and this check
+comes before the others.
+
+Descriptor queue
+~~~~~~~~~~~~~~~~
+
+The descriptor ring holds DQ_SIZE + 1 descriptors of 256 bytes at the
+256-byte aligned address DQ_BASE, entry i at ``DQ_BASE + 256 i``. Software
+fills the entry at DQ_PROD and then advances DQ_PROD by one, wrapping from
+DQ_SIZE to 0. The ring is empty when DQ_CONS equals DQ_PROD, so it holds
+at most DQ_SIZE descriptors at once.
+
+A descriptor is an image of the register window from 0x000 to 0x0FF: its
+32-bit little-endian word w, at byte ``4 w``, stands for the register at
+offset ``4 w``. The words of the shadowed registers (marked S) give the
+frame's parameters, with the same fields, masks and meaning as the
+registers. Word 1, at the offset of CTRL, holds the descriptor flags, of
+which bit 1 SCENE_LOAD asks for a scene load from the address in words 8
+and 9 (the offsets of SCENE_BASE_LO and SCENE_BASE_HI) before the frame.
+Every other word and bit is ignored. A descriptor changes no register that
+software can read, so the registers keep the values software wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte
+     - word
+     - content
+   * - 0x004
+     - 1
+     - flags, bit 1 SCENE_LOAD
+   * - 0x020, 0x024
+     - 8, 9
+     - scene image address, bits 31:0 and bits 39:32 in bits 7:0
+   * - 0x028 to 0x034
+     - 10 to 13
+     - color and depth surface addresses, low word with all 32 address bits, high word bits 7:0
+   * - 0x040 to 0x09C
+     - 16 to 39
+     - IMG_TILES to CONTACT, as the registers
+   * - 0x0A0 to 0x0A8
+     - 40 to 42
+     - HASH_K0 to HASH_K2
+   * - 0x0C0 to 0x0FC
+     - 48 to 63
+     - LEVEL[0] to LEVEL[15]
+
+A descriptor is malformed when its width or height in tiles is zero, when a
+translation entry of its POSE lies outside [-8, 9) as for ERR_ORIGIN, when
+bits 11:0 of its color or depth surface address are not zero, or when it
+asks for a scene load and bits 11:0 of its scene address are not zero.
+
+The queue runs while DQ_CTRL.ENABLE is set and QUEUE_HALTED is clear, which
+STATUS.QUEUE_RUNNING shows. A running queue fetches the descriptor at the
+next entry not yet fetched, as one 8-beat read, when that entry differs
+from DQ_PROD. It fetches the next descriptor while the previous frame runs
+and holds at most one fetched descriptor that has not started. A fetched
+descriptor is checked first. A malformed one is not started: the queue
+halts with ERR_DESC_BAD set. A descriptor that asks for a scene load waits
+until the engine is idle, then loads the scene exactly as a CTRL.SCENE_LOAD
+would, from its own address. A load that ends with an error halts the queue
+after setting ERR_AXI_READ and SCENE_DONE. Otherwise the frame starts as
+soon as no frame is busy, and it is refused only when SCENE_VALID is clear,
+in which case the queue halts with ERR_NO_SCENE set. An accepted frame
+latches the descriptor's parameters as its shadow copies and runs exactly as
+a frame started from registers, with the same FRAME_DONE. When the frame is
+done, DQ_CONS advances by one, wrapping from DQ_SIZE to 0, and QUEUE_EMPTY is
+set when the new DQ_CONS equals DQ_PROD.
+
+A fetch that receives a read response other than OKAY halts the queue with
+ERR_DESC_READ set, once the whole burst has arrived. In every halt DQ_CONS
+stays at the entry of the descriptor that caused it, QUEUE_HALTED is set and
+no later descriptor is started. A descriptor fetched ahead of it is dropped
+and fetched again after the restart. Software restarts a halted queue by
+writing DQ_CTRL.ENABLE to 0, which clears QUEUE_HALTED, then correcting the
+descriptor in memory or writing DQ_CONS past it, and writing
+DQ_CTRL.ENABLE to 1.
+
+Clearing DQ_CTRL.ENABLE stops further fetches and starts. A frame already
+started runs to completion and advances DQ_CONS, a scene load already
+started runs to its end, and a descriptor fetched but not started is
+dropped, as is a fetch still in flight when it returns. DQ_BASE, DQ_SIZE
+and DQ_CONS can be written only while QUEUE_RUNNING and FRAME_BUSY are both
+clear. A write to them at another time completes with ``pslverr_o`` high and
+has no effect. DQ_PROD can be written at any time.
 
 
 Scene image
@@ -487,7 +677,7 @@ AXI manager
      - traffic
    * - descriptor reader
      - 0
-     - reserved, issues no transfer in this build
+     - 8-beat reads of one descriptor, 256-byte aligned
    * - scene loader
      - 1
      - 16-beat reads, 512-byte aligned
@@ -635,45 +825,69 @@ parallel and gets no reciprocal:
 Slab test
 ~~~~~~~~~
 
-With ``o[i] = T[i]``, the near and far parameters of each axis are:
+Rays are clipped to the occupied box of the scene (see Frames and scene
+loads), whose inclusive coarse cell bounds are ``blo[i]`` and ``bhi[i]``.
+With ``o[i] = T[i]``, ``box_lo[i] = 2^15 blo[i]`` and ``box_hi[i] = 2^15
+(bhi[i] + 1)``, the near and far parameters of each axis are:
 
 .. code-block:: text
 
-   parallel axis:  lo[i] = -inf, hi[i] = +inf  if 0 <= o[i] < 2^19, else the ray misses
-   other axes:     ta = (0 - o[i]) * inv[i]
-                   tb = (2^19 - o[i]) * inv[i]
+   parallel axis:  lo[i] = -inf, hi[i] = +inf  if box_lo[i] <= o[i] < box_hi[i], else the ray misses
+   other axes:     ta = (box_lo[i] - o[i]) * inv[i]
+                   tb = (box_hi[i] - o[i]) * inv[i]
                    lo[i] = -((-min(ta, tb)) >> 16)      # rounded up
                    hi[i] = max(ta, tb) >> 16            # rounded down
    t_near = max(0, lo[0], lo[1], lo[2])
    t_far  = min(2^24 - 1, hi[0], hi[1], hi[2])
 
-The ray hits when it has not missed above and ``t_near <= t_far``. A ray that
-misses writes the constant background pixel.
+The ray hits when the box is not empty, it has not missed above and
+``t_near <= t_far``. A ray that misses writes the constant background pixel.
+A scene whose box is the whole grid gives the slab test of the unit box.
 
 Marching
 ~~~~~~~~
 
-A ray is sampled at ``t_k = t_near + k dt`` for k = 0, 1 and so on, while
-``t_k <= t_far``. A DT of zero is taken as 1. Every sample has
-``delta = dt`` and the position
+A ray's grid points are ``t_k = t_near + k dt`` for k = 0, 1 and so on,
+while ``t_k <= t_far``. A DT of zero is taken as 1. Grid point k has the
+position
 
 .. code-block:: text
 
-   pos[i] = clamp((o[i] << 5) + ((t * d[i]) >> 17), 0, 2^24 - 1)
+   pos[i] = clamp((o[i] << 5) + ((t_k * d[i]) >> 17), 0, 2^24 - 1)
+   c      = (pos[0] >> 20) + 16 (pos[1] >> 20) + 256 (pos[2] >> 20)     # coarse cell
+   f      = ((pos[0] >> 18) & 3) + 4 ((pos[1] >> 18) & 3) + 16 ((pos[2] >> 18) & 3)
 
-The samples are taken in segments. A segment of length L emits the next
-samples of the ray, at most L of them, with indices 0 to n - 1. The segment
-end reports n, the parameter of the next sample (limited to 2^24 - 1) and
-whether the ray has ended, which is the case when that next parameter, taken
-before the limit, exceeds t_far. A segment
-with n = 0 also ends the ray. A ray that ends after one or more segments is
-finalized from its accumulators, even when no sample was composited.
+and is occupied when bit c of the coarse grid and bit f of the fine word of
+coarse cell c are both set. Every occupied grid point is emitted as a sample
+with ``t = t_k`` and ``delta = dt``, in increasing k, and no other point is.
+How the marcher skips empty cells is not visible: the samples of a ray
+depend only on the ray, DT and the scene image. An emitted sample is a
+contact sample when it is grid point 0 or when grid point k - 1 was not
+occupied.
 
-The length of a segment comes from SEG_TABLE entry ``2 band + since``. For a
-ray's first segment band and since are 0. For a later segment since is 1 and
-band is 0, 1, 2 or 3 as the ray's transmittance is at least 0x600000, at
-least 0x400000, at least 0x200000 or lower. An entry of 1 to 8 is the length
-and any other entry means 8.
+The samples are taken in segments, one segment of a ray at a time. A
+segment of length L emits the ray's next samples, at most L of them, with
+indices 0 to n - 1. When a segment emits a contact sample as its index j and
+CONTACT is not zero, it closes after ``min(L, j + CONTACT)`` samples, so only
+its first contact sample counts. The segment end reports n, whether the
+segment emitted a contact sample, and whether the ray has ended, which is
+the case when no grid point of the ray is left to examine. A segment with
+n = 0 also ends the ray. A ray that ends after one or more segments is
+finalized from its accumulators, even when no sample was composited, and
+then gives the same pixel as a miss.
+
+The length of a segment comes from entry ``4 band + since`` of the
+16-entry segment table held in SEG_TABLE0 (entries 0 to 7) and SEG_TABLE1
+(entries 8 to 15). An entry of 1 to 8 is the length and any other entry
+means 8. For a ray's first segment band is 0 and since is 3. For a later
+segment, band is 0, 1, 2 or 3 as the ray's transmittance after its last
+composited sample is at least 0x600000, at least 0x400000, at least 0x200000
+or lower, and since is 0 when the previous segment emitted a contact sample
+and otherwise one more than the previous segment's since, at most 3.
+
+The segment table and CONTACT change how a ray is cut into segments and
+never which samples are composited, so the color and depth surfaces do not
+depend on them.
 
 Encoding
 ~~~~~~~~
@@ -737,6 +951,15 @@ segment:
                      else clamp(value, 0, 1)
                      C[ch] = C[ch] + ((w * floor(col 2^23)) >> 23)
    D     = D + ((w * t) >> 23)
+   if T < T_THRESH: the ray terminates
+
+A terminated ray composites no further sample. Its pixel is finalized from
+the accumulators after the terminating sample, and its samples still in
+flight are squashed wherever they are: not sent to the MLP when they reach
+the encoder, dropped when their response returns, and dropped from the
+return buffer. A T_THRESH of zero never terminates a ray, and one above
+0x800000 terminates every ray at its first composited sample. Infinite
+sigma gives T = 0 and so terminates the ray for any T_THRESH above zero.
 
 Finalize
 ~~~~~~~~
@@ -780,6 +1003,18 @@ Errors
      - dropped silently
    * - sigma infinite, NaN or negative
      - opaque, zero density, zero density
+   * - CTRL.FRAME_START or CTRL.SCENE_LOAD while DQ_CTRL.ENABLE is set
+     - refused, ERR_QUEUE_BUSY
+   * - read response other than OKAY during a descriptor fetch
+     - queue halts, ERR_DESC_READ
+   * - malformed descriptor
+     - not started, queue halts, ERR_DESC_BAD
+   * - read response other than OKAY during a scene load from a descriptor
+     - load ends as above, queue halts
+   * - frame from a descriptor without a valid scene
+     - not started, queue halts, ERR_NO_SCENE
+   * - write to DQ_BASE, DQ_SIZE or DQ_CONS while the queue runs or a frame is busy
+     - PSLVERR, no effect
    * - RGB NaN or outside [0, 1]
      - NaN as 0, otherwise clamped
 
@@ -807,15 +1042,29 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the ray table returns the latest accumulators, forwarding a write made
        in the same cycle as the read or before
    * - kill token and MLP response for one slot in one cycle
-     - both are counted, the response as squashed once the slot is dead;
-       early termination is not enabled in this build
+     - both are counted as squashed, each exactly once
+   * - MLP response for a slot in the cycle it terminates
+     - the response is counted as squashed and never composited
+   * - termination while the marcher still emits samples of the segment
+     - the marcher ends the segment with the samples it has emitted, which are
+       all composited or squashed; the slot is freed only after that segment
+       end and the accounting of every one of them
    * - count n arriving before, with or after the segment's samples
      - the segment is accounted when n is known, the slot is not held and the
        next index equals n, in whichever event makes that true; n = 0 is
        accounted at once
    * - termination on a segment's last sample
-     - the ray is finalized only after both the accounting and the marcher's
-       segment end; no further segment is requested
+     - the pixel is finalized at the termination and no further segment is
+       requested; the slot is freed only after both the accounting and the
+       marcher's segment end
+   * - DQ_PROD written in the cycle DQ_CONS advances
+     - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
+       before the write
+   * - register write to DQ_CTRL during a descriptor fetch
+     - clearing ENABLE lets the fetch complete and drops the descriptor;
+       setting it while already set has no effect
+   * - reset during a descriptor fetch or a queued frame
+     - everything is cleared as for any reset, including the queue registers
    * - admission and free in one lane in one cycle
      - both take effect; the freed slot can be granted from the next cycle
    * - scene load requested mid-frame

@@ -554,6 +554,7 @@ module ftb_compositor
       perf_composited_q <= l2_composite;
       if (acc_token_q.valid && acc_token_q.handback) begin
         acc_wr_q.slot         <= slot_q[acc_token_q.ctx];
+        acc_wr_q.terminate    <= EarlyTerm && term_q[acc_token_q.ctx];
         acc_wr_q.acc.trans    <= trans_q[acc_token_q.ctx];
         acc_wr_q.acc.color    <= color_final;
         acc_wr_q.acc.depth    <= depth_final;

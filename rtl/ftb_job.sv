@@ -99,7 +99,9 @@ module ftb_job
   localparam logic [WORD_W-1:0] W_INV_FY = REG_INV_FY[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_POSE_BASE = REG_POSE_BASE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DT = REG_DT[APB_ADDR_W-1:2];
-  localparam logic [WORD_W-1:0] W_SEG_TABLE = REG_SEG_TABLE[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_SEG_TABLE0 = REG_SEG_TABLE0[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_SEG_TABLE1 = REG_SEG_TABLE1[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_CONTACT = REG_CONTACT[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_T_THRESH = REG_T_THRESH[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DEPTH_SCALE = REG_DEPTH_SCALE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_BG_RG = REG_BG_RG[APB_ADDR_W-1:2];
@@ -139,7 +141,8 @@ module ftb_job
   logic [FIX_W-1:0] inv_fy_q;
   logic [NUM_POSE-1:0][FIX_W-1:0] pose_q;
   logic [FIX_W-1:0] dt_q;
-  logic [APB_DATA_W-1:0] seg_table_q;
+  logic [1:0][APB_DATA_W-1:0] seg_table_q;
+  logic [3:0] contact_q;
   logic [FIX_W-1:0] t_thresh_q;
   logic [DEPTH_W-1:0] depth_scale_q;
   logic [APB_DATA_W-1:0] bg_rg_q;
@@ -238,7 +241,9 @@ module ftb_job
         W_INV_FX:        read_word = APB_DATA_W'(inv_fx_q);
         W_INV_FY:        read_word = APB_DATA_W'(inv_fy_q);
         W_DT:            read_word = APB_DATA_W'(dt_q);
-        W_SEG_TABLE:     read_word = seg_table_q;
+        W_SEG_TABLE0:    read_word = seg_table_q[0];
+        W_SEG_TABLE1:    read_word = seg_table_q[1];
+        W_CONTACT:       read_word = APB_DATA_W'(contact_q);
         W_T_THRESH:      read_word = APB_DATA_W'(t_thresh_q);
         W_DEPTH_SCALE:   read_word = APB_DATA_W'(depth_scale_q);
         W_BG_RG:         read_word = bg_rg_q;
@@ -293,7 +298,9 @@ module ftb_job
         pose_q[i] <= (i % 5 == 0 && i < 11) ? POSE_DIAG_RESET : '0;
       end
       dt_q          <= 24'h00_0800;
-      seg_table_q   <= 32'h8888_8884;
+      seg_table_q[0] <= 32'h4422_8842;
+      seg_table_q[1] <= 32'h1111_2222;
+      contact_q     <= 4'd2;
       t_thresh_q    <= 24'h00_0347;
       depth_scale_q <= 16'h0800;
       bg_rg_q       <= '0;
@@ -333,7 +340,9 @@ module ftb_job
         W_INV_FX: inv_fx_q <= merged[FIX_W-1:0];
         W_INV_FY: inv_fy_q <= merged[FIX_W-1:0];
         W_DT: dt_q <= merged[FIX_W-1:0];
-        W_SEG_TABLE: seg_table_q <= merged;
+        W_SEG_TABLE0: seg_table_q[0] <= merged;
+        W_SEG_TABLE1: seg_table_q[1] <= merged;
+        W_CONTACT: contact_q <= merged[3:0];
         W_T_THRESH: t_thresh_q <= merged[FIX_W-1:0];
         W_DEPTH_SCALE: depth_scale_q <= merged[DEPTH_W-1:0];
         W_BG_RG: bg_rg_q <= merged;
@@ -442,6 +451,7 @@ module ftb_job
     end
     cfg_d.dt          = dt_q;
     cfg_d.seg_table   = seg_table_q;
+    cfg_d.contact     = contact_q;
     cfg_d.t_thresh    = t_thresh_q;
     cfg_d.depth_scale = depth_scale_q;
     cfg_d.bg[0]       = bg_rg_q[15:0];

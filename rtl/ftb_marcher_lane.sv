@@ -294,6 +294,7 @@ module ftb_marcher_lane
     retire_seg_end.count  = retire_count;
     retire_seg_end.next_t = retire_next_t;
     retire_seg_end.ended  = !retire_inside || (retire_count == '0);
+    retire_seg_end.contact = 1'b0;
   end
 
   // the resume write lands in the retire cycle, the end leaves the fifo a cycle later

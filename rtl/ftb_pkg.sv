@@ -34,7 +34,10 @@ package ftb_pkg;
   parameter int unsigned FP16_W = 16;
   parameter int unsigned DEPTH_W = 16;
   parameter int unsigned HASH_W = 11;
-  parameter int unsigned SEG_TABLE_ENTRIES = 8;
+  parameter int unsigned SEG_TABLE_ENTRIES = 16;
+  parameter int unsigned SEG_BANDS = 4;
+  parameter int unsigned SEG_SINCE_MAX = 3;
+  parameter int unsigned BOX_W = 4;
   parameter int unsigned SQUASH_CNT_W = $clog2(SEG_MAX + 3);
 
   // buses
@@ -64,6 +67,18 @@ package ftb_pkg;
   parameter int unsigned SCENE_FEAT_BEATS = NUM_LEVELS * BANK_ENTRIES;
   parameter int unsigned SCENE_BURST_BEATS = 16;
   parameter int unsigned OCC_ADDR_W = 10;
+  parameter int unsigned COARSE_DIM = 16;
+  parameter int unsigned FINE_DIM = 64;
+  parameter int unsigned BRICK_DIM = 4;
+  parameter int unsigned NUM_BRICKS = 64;
+  parameter int unsigned BRICK_W = $clog2(NUM_BRICKS);
+
+  // frame descriptors: one 256-byte image of the register window per frame
+  parameter int unsigned DESC_BYTES = 256;
+  parameter int unsigned DESC_BEATS = DESC_BYTES / (AXI_DATA_W / 8);
+  parameter int unsigned DESC_WORDS = DESC_BYTES / 4;
+  parameter int unsigned DQ_INDEX_W = 8;
+  parameter int unsigned DESC_FLAG_SCENE_LOAD = 1;
 
   // output surfaces
   parameter int unsigned RGBA_TILE_BYTES = 2048;
@@ -93,11 +108,13 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_INV_FY = 12'h04C;
   parameter logic [APB_ADDR_W-1:0] REG_POSE_BASE = 12'h050;
   parameter logic [APB_ADDR_W-1:0] REG_DT = 12'h080;
-  parameter logic [APB_ADDR_W-1:0] REG_SEG_TABLE = 12'h084;
+  parameter logic [APB_ADDR_W-1:0] REG_SEG_TABLE0 = 12'h084;
   parameter logic [APB_ADDR_W-1:0] REG_T_THRESH = 12'h088;
   parameter logic [APB_ADDR_W-1:0] REG_DEPTH_SCALE = 12'h08C;
   parameter logic [APB_ADDR_W-1:0] REG_BG_RG = 12'h090;
   parameter logic [APB_ADDR_W-1:0] REG_BG_B = 12'h094;
+  parameter logic [APB_ADDR_W-1:0] REG_SEG_TABLE1 = 12'h098;
+  parameter logic [APB_ADDR_W-1:0] REG_CONTACT = 12'h09C;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K0 = 12'h0A0;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K1 = 12'h0A4;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K2 = 12'h0A8;
@@ -111,6 +128,20 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_ISSUE = 12'h118;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_WINDOW = 12'h11C;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_MLP_STALL = 12'h120;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_SEGMENTS = 12'h124;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_SLOT_CYCLES = 12'h128;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_SLOTS_PEAK = 12'h12C;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_BINS_FULL = 12'h130;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_BINS_AGED = 12'h134;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_BIN_PEAK = 12'h138;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_TERMINATED = 12'h13C;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_TERM_LAST = 12'h140;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_CTRL = 12'h180;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_LO = 12'h184;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_HI = 12'h188;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_SIZE = 12'h18C;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_PROD = 12'h190;
+  parameter logic [APB_ADDR_W-1:0] REG_DQ_CONS = 12'h194;
 
   parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4201;
 
@@ -125,7 +156,9 @@ package ftb_pkg;
     STATUS_SCENE_LOADING = 1,
     STATUS_SCENE_VALID   = 2,
     STATUS_ENGINE_IDLE   = 3,
-    STATUS_LOAD_PENDING  = 4
+    STATUS_LOAD_PENDING  = 4,
+    STATUS_QUEUE_RUNNING = 5,
+    STATUS_QUEUE_HALTED  = 6
   } status_bit_e;
 
   typedef enum int unsigned {
@@ -137,10 +170,14 @@ package ftb_pkg;
     IRQ_ERR_NO_SCENE   = 5,
     IRQ_ERR_ORIGIN     = 6,
     IRQ_ERR_LOAD_BUSY  = 7,
-    IRQ_ERR_START_BUSY = 8
+    IRQ_ERR_START_BUSY = 8,
+    IRQ_QUEUE_EMPTY    = 9,
+    IRQ_ERR_DESC_READ  = 10,
+    IRQ_ERR_DESC_BAD   = 11,
+    IRQ_ERR_QUEUE_BUSY = 12
   } irq_bit_e;
 
-  parameter int unsigned NUM_IRQ = 9;
+  parameter int unsigned NUM_IRQ = 13;
 
   // per-level encoder setup
   typedef struct packed {
@@ -160,6 +197,7 @@ package ftb_pkg;
     logic [2:0][FIX_W-1:0]             trans;
     logic [FIX_W-1:0]                  dt;
     logic [SEG_TABLE_ENTRIES-1:0][3:0] seg_table;
+    logic [3:0]                        contact;
     logic [FIX_W-1:0]                  t_thresh;
     logic [DEPTH_W-1:0]                depth_scale;
     logic [2:0][15:0]                  bg;
@@ -168,6 +206,13 @@ package ftb_pkg;
     logic [AXI_ADDR_W-1:0]             rgba_base;
     logic [AXI_ADDR_W-1:0]             depth_base;
   } frame_cfg_t;
+
+  // box of occupied coarse cells, inclusive bounds per axis, from the scene loader
+  typedef struct packed {
+    logic                  empty;
+    logic [2:0][BOX_W-1:0] lo;
+    logic [2:0][BOX_W-1:0] hi;
+  } occ_box_t;
 
   // ray generator to ray table, one per lane
   typedef struct packed {
@@ -207,6 +252,7 @@ package ftb_pkg;
     logic [CNT_W-1:0]  count;
     logic [FIX_W-1:0]  next_t;
     logic              ended;
+    logic              contact;
   } seg_end_t;
 
   // one sample position
@@ -292,6 +338,7 @@ package ftb_pkg;
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic              terminate;
     acc_t              acc;
   } acc_wr_t;
 
@@ -340,6 +387,13 @@ package ftb_pkg;
     logic                    mlp_stall;
     logic                    composited;
     logic [SQUASH_CNT_W-1:0] squashed;
+    logic                    segment;
+    logic [SLOT_W:0]         slots_in_use;
+    logic                    bin_full;
+    logic                    bin_aged;
+    logic [$clog2(BIN_DEPTH+1)-1:0] bin_aged_count;
+    logic                    terminated;
+    logic                    term_last;
   } perf_event_t;
 
 endpackage

@@ -208,6 +208,13 @@ module ftb_top
     perf_event.mlp_stall  = perf_mlp_stall;
     perf_event.composited = perf_composited;
     perf_event.squashed   = perf_squashed;
+    perf_event.segment        = 1'b0;
+    perf_event.slots_in_use   = '0;
+    perf_event.bin_full       = 1'b0;
+    perf_event.bin_aged       = 1'b0;
+    perf_event.bin_aged_count = '0;
+    perf_event.terminated     = 1'b0;
+    perf_event.term_last      = 1'b0;
   end
 
   ftb_job u_job (
