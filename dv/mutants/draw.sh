@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # draw the mutant table once; the first draw stands, so do not rerun to get another set
 # usage: dv/mutants/draw.sh              the first draw
-#        dv/mutants/draw.sh add N CLASS  a later draw that appends N rows of one class
+#        dv/mutants/draw.sh add N CLASS [UNIT]  a later draw that appends N rows of one class,
+#                                               from one unit's files when UNIT is given
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -165,7 +166,8 @@ if [ "${1:-}" = add ]; then
     added=$(awk -F '\t' 'NR > 2 { print $3 "\t" $6 }' "$out" |
         awk -F '\t' -v OFS='\t' 'NR == FNR { seen[$1 "\t" $2] = 1; next } !(($2 "\t" $5) in seen)' - \
             <(shuf --random-source=<(yes "foulard-tbr-mutants-$next") <<< "$candidates") |
-        awk -F '\t' -v n="$count" -v class="$class" '$6 != "-" && $4 == class && taken < n { taken++; print }')
+        awk -F '\t' -v n="$count" -v class="$class" -v unit="${4:-}" \
+            '$6 != "-" && $4 == class && (unit == "" || $1 == unit) && taken < n { taken++; print }')
     awk -F '\t' -v first="$next" '{ printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n", first + NR - 1, $1, $2, $3, $4, $5, $6, $7 }' \
         <<< "$added" >> "$out"
     echo "appended $count $class rows to $out"
