@@ -424,7 +424,10 @@ is accepted, from registers or from a descriptor. PERF_CYCLES counts while
 FRAME_BUSY is set. The other counters count every event from that start to
 the next one, including the squashed samples of terminated rays that are
 drained after FRAME_DONE, so once the engine is idle PERF_EMITTED equals
-PERF_COMPOSITED plus PERF_SQUASHED. The counters wrap at 2^32 and
+PERF_COMPOSITED plus PERF_SQUASHED. This holds for a frame that was started
+with the engine idle. When a frame starts before the previous one has
+drained, as queued frames can, the late squashes of the previous frame are
+counted in the new one. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
 
 PERF_RAYS and PERF_COMPOSITED depend only on the registers and the scene.
@@ -711,8 +714,11 @@ the outstanding requests.
 The response stream has no ready. Every cycle with ``mlp_rsp_valid_i`` high
 delivers one response, which the block always takes. A response whose tag is
 not outstanding is dropped and sets ERR_MLP_TAG, except in the quiet window
-after reset, where it is dropped silently. Responses may come in any order
-and at any latency.
+after reset, where it is dropped silently. Responses may come in any order.
+The MLP neighbor must return every response at a latency of 256 cycles or
+less. The quiet window after reset relies on that bound when the neighbor is
+not reset with the block: a response to a request made before the reset
+arrives inside the window and cannot be taken for a new sample.
 
 
 Number formats
