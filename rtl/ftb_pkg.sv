@@ -380,20 +380,20 @@ package ftb_pkg;
 
   // event strobes for the performance counters
   typedef struct packed {
-    logic [2:0]              rays;
-    logic                    emitted;
-    logic                    enc_issue;
-    logic                    mlp_issue;
-    logic                    mlp_stall;
-    logic                    composited;
-    logic [SQUASH_CNT_W-1:0] squashed;
-    logic                    segment;
-    logic [SLOT_W:0]         slots_in_use;
-    logic                    bin_full;
-    logic                    bin_aged;
+    logic [2:0]                     rays;
+    logic                           emitted;
+    logic                           enc_issue;
+    logic                           mlp_issue;
+    logic                           mlp_stall;
+    logic                           composited;
+    logic [SQUASH_CNT_W-1:0]        squashed;
+    logic                           segment;
+    logic [SLOT_W:0]                slots_in_use;
+    logic                           bin_full;
+    logic                           bin_aged;
     logic [$clog2(BIN_DEPTH+1)-1:0] bin_aged_count;
-    logic                    terminated;
-    logic                    term_last;
+    logic                           terminated;
+    logic                           term_last;
   } perf_event_t;
 
 endpackage
