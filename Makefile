@@ -31,7 +31,7 @@ lint-proof:
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_raytable -GNumSlots=8
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_tagmgr -GNumSlots=8 -GSegMax=2
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor -GSegMax=2
-	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner -GNumBins=4 -GBinDepth=4
 
 lint-format:
 	for file in rtl/*.sv rtl/macros/*.sv; do verible-verilog-format --verify $$file > /dev/null \

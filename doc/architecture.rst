@@ -252,7 +252,92 @@ in a single-port RAM per lane) are written by the loader and not yet read.
 Binner
 ~~~~~~
 
-``ftb_binner`` is a four-entry queue in this build.
+``ftb_binner`` gathers samples into bins by brick, so that the encoder sees
+runs of samples from one region of the grid. The brick of a sample is
+``{pos[2][23:22], pos[1][23:22], pos[0][23:22]}``, one of 64 blocks of
+4 x 4 x 4 coarse cells. The brick count stays 64 whatever the bin count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - size at 64 bins of 32
+     - held in
+   * - brick table (open flag, bin, fill count, deadline)
+     - 64 x 22 bits
+     - flops
+   * - sample store, address ``{bin, index}``
+     - 2,048 x 133 bits
+     - ``ftb_ram_1r1w`` with output register
+   * - free list of bins
+     - 64 x 6 bits
+     - flops
+   * - opening order (brick, deadline) and oldest-bin register
+     - 80 x 16 bits
+     - ``ftb_fifo``
+   * - closed bins in close order (bin, last index)
+     - 64 x 11 bits
+     - flops
+   * - output buffer
+     - 4 x 133 bits
+     - ``ftb_fifo``
+
+Every cycle the sample at the input looks up its brick in the table. It joins
+the brick's open bin, or it opens a bin taken from the head of the free list
+when the brick has none. The cycle of a sample is the cycle of its input
+handshake, and the open cycle c0 of a bin is that of its first sample. The
+following rules apply:
+
+* A bin closes full in the cycle its BinDepth-th sample is taken.
+* A bin still open closes by age in cycle c0 + AgeLimit. A sample of its
+  brick taken in that cycle or later opens a new bin, also when it would have
+  been the BinDepth-th. A bin that fills in cycle c0 + AgeLimit - 1 closes
+  full.
+* At most one bin opens per cycle, so at most one bin closes by age per cycle.
+  When a bin closes full and another by age in the same cycle, the aged bin
+  drains first.
+* Closed bins drain in close order, each in the order its samples were taken,
+  one sample a cycle.
+* ``in_ready_o`` is low only when the sample's brick has no open bin, or its
+  bin closes by age in this cycle, and the free list is empty. It is decoded
+  from the brick table, the oldest-bin register and the free count, all
+  registers.
+
+The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
+2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
+pushes its brick and deadline into the opening-order queue, whose head is
+kept in the oldest-bin register. Only that bin can be next to age out. A bin
+that closes full leaves its entry behind, and the entry is recognized as
+stale when the brick is no longer open or holds a different deadline. One
+entry leaves the head per cycle, either stale or closing by age. A live entry
+therefore reaches the head by its deadline, and the queue never holds more
+than NumBins + AgeLimit / BinDepth entries (80).
+
+The sample is written to the store one cycle after its handshake, at index
+equal to the bin's fill count. The delay is safe because a bin's last sample
+is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
+must be 2 or more.
+
+The drain reads one sample a cycle while the output buffer has room for it
+(buffer count plus reads in flight below 4). A read takes two cycles through
+the store and its output register and enters the buffer in the third, so
+``out_valid_o`` rises four cycles after the read is decided. With the drain
+idle and the buffer empty, the first sample of a bin closed in cycle x is
+presented in cycle x + 4. A bin that closes while another drains follows it
+without a gap. A bin returns to the free list in the cycle its last sample is
+read, and can be opened again from the next cycle, before that sample has
+left the binner.
+
+``perf_full_o`` and ``perf_aged_o`` pulse one cycle after the close, with the
+sample count of an aged bin on ``perf_aged_count_o``. ``idle_o`` comes from a
+count of held samples, which rises in the cycle after an input handshake and
+falls in the cycle after an output handshake. It is not part of the engine
+idle condition, because every sample in the binner belongs to a ray table
+slot that is still in use.
+
+The binner takes NumBins, BinDepth and AgeLimit as parameters and also
+elaborates at 4 bins of 4 samples. The deadline width then follows AgeLimit
+and the store shrinks to 16 entries.
 
 Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -2,42 +2,444 @@
 
 module ftb_binner
   import ftb_pkg::*;
-(
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  logic    in_valid_i,
-    output logic    in_ready_o,
-    input  sample_t in_i,
-    output logic    out_valid_o,
-    input  logic    out_ready_i,
-    output sample_t out_o
+#(
+    parameter  int unsigned NumBins  = NUM_BINS,
+    parameter  int unsigned BinDepth = BIN_DEPTH,
+    parameter  int unsigned AgeLimit = AGE_LIMIT,
+    localparam int unsigned CountW   = $clog2(BinDepth + 1)
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 in_valid_i,
+    output logic                 in_ready_o,
+    input  sample_t              in_i,
+    output logic                 out_valid_o,
+    input  logic                 out_ready_i,
+    output sample_t              out_o,
+    output logic                 idle_o,
+    output logic                 perf_full_o,
+    output logic                 perf_aged_o,
+    output logic    [CountW-1:0] perf_aged_count_o
 );
 
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned BinW = $clog2(NumBins);
+  localparam int unsigned IdxW = $clog2(BinDepth);
+  localparam int unsigned ListW = $clog2(NumBins + 1);
+  localparam int unsigned RamDepth = NumBins * (2 ** IdxW);
+  localparam int unsigned AddrW = $clog2(RamDepth);
+  localparam int unsigned BrickAxisW = $clog2(BRICK_DIM);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned HeldW = $clog2(NumBins * BinDepth + OutDepth + 1);
 
-  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+  // stamps are compared for equality only, so one bit above the age limit avoids aliasing
+  localparam int unsigned StampW = $clog2(AgeLimit) + 1;
+  localparam logic [StampW-1:0] AgeStamp = StampW'(AgeLimit);
 
-  // samples pass in arrival order
+  // every open bin has one live entry in the opening order, and a bin that closed full
+  // leaves a stale one behind for at most AgeLimit cycles, so the stale entries are bounded
+  // by the samples of that window; the depth is rounded up to a power of two so that the
+  // read pointer covers exactly the array
+  localparam int unsigned OpenBound = NumBins + AgeLimit / BinDepth;
+  localparam int unsigned OpenDepth = 2 ** $clog2(OpenBound);
+
+  localparam logic [IdxW-1:0] LastIdx = IdxW'(BinDepth - 1);
+
+  typedef struct packed {
+    logic            open;
+    logic [BinW-1:0] bin;
+    logic [IdxW-1:0] count;
+  } brick_entry_t;
+
+  typedef struct packed {
+    logic [BRICK_W-1:0] brick;
+    logic [StampW-1:0]  deadline;
+  } open_entry_t;
+
+  typedef struct packed {
+    logic [BinW-1:0] bin;
+    logic [IdxW-1:0] last;
+  } closed_entry_t;
+
+  if (NumBins < 2 || BinDepth < 2 || AgeLimit < 2) begin : g_param_check
+    $fatal(1, "NumBins, BinDepth and AgeLimit must be at least 2");
+  end
+
+  // brick table and time base
+  brick_entry_t brick_q[NUM_BRICKS];
+  logic [StampW-1:0] deadline_q[NUM_BRICKS];
+  logic [StampW-1:0] now_q;
+
+  // free list
+  logic [BinW-1:0] free_q[NumBins];
+  logic [BinW-1:0] free_rd_q;
+  logic [BinW-1:0] free_wr_q;
+  logic [ListW-1:0] free_count_q;
+  logic [BinW-1:0] free_head;
+
+  // oldest open bin
+  open_entry_t open_head;
+  logic open_head_valid;
+  logic open_push_ready;
+  logic [$clog2(OpenDepth+1)-1:0] open_count;
+  open_entry_t oldest_q;
+  logic oldest_valid_q;
+  brick_entry_t oldest_entry;
+  logic oldest_live;
+  logic oldest_due;
+  logic oldest_pop;
+  logic age_close;
+
+  // insert
+  logic [BRICK_W-1:0] in_brick;
+  brick_entry_t in_entry;
+  logic age_hit;
+  logic join_ok;
+  logic in_take;
+  logic in_join;
+  logic open_new;
+  logic fill;
+  logic wr_valid_q;
+  logic [AddrW-1:0] wr_addr_q;
+  sample_t wr_data_q;
+
+  // closed bins in close order
+  closed_entry_t closed_q[NumBins];
+  logic [BinW-1:0] closed_rd_q;
+  logic [BinW-1:0] closed_wr_q;
+  logic [ListW-1:0] closed_count_q;
+  closed_entry_t closed_head;
+  closed_entry_t aged_entry;
+  closed_entry_t full_entry;
+  logic [BinW-1:0] closed_wr_next;
+
+  // drain
+  logic cur_valid_q;
+  logic [BinW-1:0] cur_bin_q;
+  logic [IdxW-1:0] cur_idx_q;
+  logic [IdxW-1:0] cur_last_q;
+  logic read_credit;
+  logic rd_issue;
+  logic [BinW-1:0] rd_bin;
+  logic [IdxW-1:0] rd_idx;
+  logic [IdxW-1:0] rd_last;
+  logic rd_done;
+  logic closed_pop;
+  logic read_q;
+  logic read2_q;
+  sample_t ram_rdata;
+  logic out_push_ready;
+  logic [OutCountW-1:0] out_count;
+
+  logic [HeldW-1:0] held_q;
+  logic perf_full_q;
+  logic perf_aged_q;
+  logic [CountW-1:0] perf_aged_count_q;
+
+  function automatic logic [BinW-1:0] next_bin(logic [BinW-1:0] ptr);
+    return (32'(ptr) == NumBins - 1) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // brick lookup
+  assign in_brick = {
+    in_i.pos[2][FIX_W-1-:BrickAxisW],
+    in_i.pos[1][FIX_W-1-:BrickAxisW],
+    in_i.pos[0][FIX_W-1-:BrickAxisW]
+  };
+  assign in_entry = brick_q[in_brick];
+
+  // age check on the oldest open bin, skipping one stale entry a cycle
+  assign oldest_entry = brick_q[oldest_q.brick];
+  assign oldest_live = oldest_valid_q && oldest_entry.open && (deadline_q[oldest_q.brick] == oldest_q.deadline);
+  assign oldest_due = oldest_q.deadline == now_q;
+  assign age_close = oldest_live && oldest_due;
+  assign oldest_pop = oldest_valid_q && (!oldest_live || oldest_due);
+
+  // insert decision
+  assign age_hit = age_close && (oldest_q.brick == in_brick);
+  assign join_ok = in_entry.open && !age_hit;
+  assign in_ready_o = (free_count_q != '0) || join_ok;
+  assign in_take = in_valid_i && in_ready_o;
+  assign in_join = in_take && join_ok;
+  assign open_new = in_take && !join_ok;
+  assign fill = in_join && (in_entry.count == LastIdx);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < NUM_BRICKS; k++) begin
+        brick_q[k]    <= '0;
+        deadline_q[k] <= '0;
+      end
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (age_close) begin
+        brick_q[oldest_q.brick].open <= 1'b0;
+      end
+      if (in_join) begin
+        brick_q[in_brick].count <= in_entry.count + 1'b1;
+      end
+      if (fill) begin
+        brick_q[in_brick].open <= 1'b0;
+      end
+      // a new bin of the brick whose old bin ages out in this cycle takes the entry
+      if (open_new) begin
+        brick_q[in_brick].open  <= 1'b1;
+        brick_q[in_brick].bin   <= free_head;
+        brick_q[in_brick].count <= IdxW'(1);
+        deadline_q[in_brick]    <= now_q + AgeStamp;
+      end
+    end
+  end
+
+  // sample write, one cycle after the handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= in_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_take) begin
+      wr_addr_q <= join_ok ? AddrW'({in_entry.bin, in_entry.count}) : AddrW'({free_head, IdxW'(0)});
+      wr_data_q <= in_i;
+    end
+  end
+
+  // free list
+  assign free_head = free_q[free_rd_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < NumBins; b++) begin
+        free_q[b] <= BinW'(b);
+      end
+      free_rd_q    <= '0;
+      free_wr_q    <= '0;
+      free_count_q <= ListW'(NumBins);
+    end else begin
+      if (open_new) begin
+        free_rd_q <= next_bin(free_rd_q);
+      end
+      if (rd_done) begin
+        free_q[free_wr_q] <= rd_bin;
+        free_wr_q <= next_bin(free_wr_q);
+      end
+      free_count_q <= free_count_q + ListW'(rd_done) - ListW'(open_new);
+    end
+  end
+
+  // opening order
   ftb_fifo #(
-      .Width($bits(sample_t)),
-      .Depth(QueueDepth)
-  ) u_queue (
+      .Width($bits(open_entry_t)),
+      .Depth(OpenDepth)
+  ) u_open_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready_o),
-      .in_i       (in_i),
+      .in_valid_i (open_new),
+      .in_ready_o (open_push_ready),
+      .in_i       ({in_brick, now_q + AgeStamp}),
+      .out_valid_o(open_head_valid),
+      .out_ready_i(!oldest_valid_q || oldest_pop),
+      .out_o      (open_head),
+      .count_o    (open_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_valid_q <= 1'b0;
+      oldest_q       <= '0;
+    end else if (!oldest_valid_q || oldest_pop) begin
+      oldest_valid_q <= open_head_valid;
+      oldest_q       <= open_head;
+    end
+  end
+
+  // closed bins, the aged one ahead of the full one of the same cycle
+  assign aged_entry = '{bin: oldest_entry.bin, last: oldest_entry.count - 1'b1};
+  assign full_entry = '{bin: in_entry.bin, last: LastIdx};
+  assign closed_wr_next = next_bin(closed_wr_q);
+  assign closed_head = closed_q[closed_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (age_close) begin
+      closed_q[closed_wr_q] <= aged_entry;
+    end
+    if (fill) begin
+      closed_q[age_close?closed_wr_next : closed_wr_q] <= full_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_rd_q    <= '0;
+      closed_wr_q    <= '0;
+      closed_count_q <= '0;
+    end else begin
+      if (age_close && fill) begin
+        closed_wr_q <= next_bin(closed_wr_next);
+      end else if (age_close || fill) begin
+        closed_wr_q <= closed_wr_next;
+      end
+      if (closed_pop) begin
+        closed_rd_q <= next_bin(closed_rd_q);
+      end
+      closed_count_q <= closed_count_q + ListW'(age_close) + ListW'(fill) - ListW'(closed_pop);
+    end
+  end
+
+  // drain, reading ahead against the output buffer
+  assign read_credit = (out_count + OutCountW'(read_q) + OutCountW'(read2_q)) < OutCountW'(OutDepth);
+  assign rd_issue = read_credit && (cur_valid_q || (closed_count_q != '0));
+  assign rd_bin = cur_valid_q ? cur_bin_q : closed_head.bin;
+  assign rd_idx = cur_valid_q ? cur_idx_q : '0;
+  assign rd_last = cur_valid_q ? cur_last_q : closed_head.last;
+  assign rd_done = rd_issue && (rd_idx == rd_last);
+  assign closed_pop = rd_issue && !cur_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_bin_q   <= '0;
+      cur_idx_q   <= '0;
+      cur_last_q  <= '0;
+      read_q      <= 1'b0;
+      read2_q     <= 1'b0;
+    end else begin
+      if (rd_issue) begin
+        cur_valid_q <= !rd_done;
+        cur_bin_q   <= rd_bin;
+        cur_idx_q   <= rd_idx + 1'b1;
+        cur_last_q  <= rd_last;
+      end
+      read_q  <= rd_issue;
+      read2_q <= read_q;
+    end
+  end
+
+  ftb_ram_1r1w #(
+      .Depth    (RamDepth),
+      .Width    ($bits(sample_t)),
+      .OutputReg(1)
+  ) u_store (
+      .clk_i  (clk_i),
+      .re_i   (rd_issue),
+      .raddr_i(AddrW'({rd_bin, rd_idx})),
+      .rdata_o(ram_rdata),
+      .we_i   (wr_valid_q),
+      .waddr_i(wr_addr_q),
+      .wdata_i(wr_data_q)
+  );
+
+  ftb_fifo #(
+      .Width($bits(sample_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (read2_q),
+      .in_ready_o (out_push_ready),
+      .in_i       (ram_rdata),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_o),
-      .count_o    (queue_count)
+      .count_o    (out_count)
   );
+
+  // occupancy and perf strobes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q            <= '0;
+      perf_full_q       <= 1'b0;
+      perf_aged_q       <= 1'b0;
+      perf_aged_count_q <= '0;
+    end else begin
+      held_q            <= held_q + HeldW'(in_take) - HeldW'(out_valid_o && out_ready_i);
+      perf_full_q       <= fill;
+      perf_aged_q       <= age_close;
+      perf_aged_count_q <= age_close ? CountW'(oldest_entry.count) : '0;
+    end
+  end
+
+  assign idle_o            = held_q == '0;
+  assign perf_full_o       = perf_full_q;
+  assign perf_aged_o       = perf_aged_q;
+  assign perf_aged_count_o = perf_aged_count_q;
 
   `FTB_ASSERT_HS(in_stable, in_valid_i, in_ready_o, in_i)
   `FTB_ASSERT_HS(out_stable, out_valid_o, out_ready_i, out_o)
-  `FTB_ASSERT_KNOWN(in_ready_known, in_ready_o)
+  `FTB_ASSERT(in_ready_known, in_valid_i |-> !$isunknown(in_ready_o))
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown(out_o))
-  `FTB_COVER(queue_full, queue_count == 3'(QueueDepth))
+  `FTB_ASSERT_KNOWN(idle_known, idle_o)
+  `FTB_ASSERT(open_order_room, open_new |-> open_push_ready)
+  `FTB_ASSERT(open_order_bound, 32'(open_count) + 32'(oldest_valid_q) <= OpenBound)
+  `FTB_ASSERT(read_after_write, rd_issue && wr_valid_q |-> AddrW'({rd_bin, rd_idx}) != wr_addr_q)
+  `FTB_ASSERT(out_room, read2_q |-> out_push_ready)
+  `FTB_ASSERT(free_bound, 32'(free_count_q) <= NumBins)
+  `FTB_ASSERT(closed_bound, 32'(closed_count_q) <= NumBins)
+  `FTB_ASSERT(held_bound, 32'(held_q) <= NumBins * BinDepth + OutDepth)
+  `FTB_ASSERT(open_needs_free, open_new |-> free_count_q != '0)
+  `FTB_ASSERT(one_close_full, !(age_close && fill && oldest_entry.bin == in_entry.bin))
+  `FTB_ASSERT(idle_empty, idle_o |-> !out_valid_o && closed_count_q == '0 && !cur_valid_q)
+  `FTB_COVER(cover_age_and_full, age_close && fill)
+  `FTB_COVER(cover_join_refused_by_age, in_take && age_hit)
+  `FTB_COVER(cover_stall, in_valid_i && !in_ready_o)
+  `FTB_COVER(cover_stale_skip, oldest_valid_q && !oldest_live)
+  `FTB_COVER(cover_no_free, free_count_q == '0)
+
+  // age bound, every open bin closes in its deadline cycle
+  for (genvar k = 0; k < NUM_BRICKS; k++) begin : g_age_check
+    `FTB_ASSERT(age_bound, brick_q[k].open |-> (deadline_q[k] - now_q) < AgeStamp)
+  end
+
+`ifndef FTB_NO_ASSERT
+  // bin ownership, kept for the checks only
+  logic [NumBins-1:0] shadow_free_q;
+  logic [NumBins-1:0] shadow_open_q;
+  logic [BRICK_W-1:0] shadow_brick_q[NumBins];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_free_q <= '1;
+      shadow_open_q <= '0;
+      for (int b = 0; b < NumBins; b++) begin
+        shadow_brick_q[b] <= '0;
+      end
+    end else begin
+      if (open_new) begin
+        shadow_free_q[free_head]  <= 1'b0;
+        shadow_open_q[free_head]  <= 1'b1;
+        shadow_brick_q[free_head] <= in_brick;
+      end
+      if (age_close) begin
+        shadow_open_q[oldest_entry.bin] <= 1'b0;
+      end
+      if (fill) begin
+        shadow_open_q[in_entry.bin] <= 1'b0;
+      end
+      if (rd_done) begin
+        shadow_free_q[rd_bin] <= 1'b1;
+      end
+    end
+  end
+
+  `FTB_ASSERT(free_pop_is_free, open_new |-> shadow_free_q[free_head])
+  `FTB_ASSERT(free_push_once, rd_done |-> !shadow_free_q[rd_bin] && !shadow_open_q[rd_bin])
+  `FTB_ASSERT(free_count_match, 32'($countones(shadow_free_q)) == 32'(free_count_q))
+
+  for (genvar k = 0; k < NUM_BRICKS; k++) begin : g_brick_check
+    `FTB_ASSERT(
+        brick_owns_bin,
+        brick_q[k].open |-> shadow_open_q[brick_q[k].bin] && (shadow_brick_q[brick_q[k].bin] == k))
+  end
+
+  for (genvar b = 0; b < NumBins; b++) begin : g_bin_check
+    `FTB_ASSERT(bin_has_brick,
+                shadow_open_q[b] |-> brick_q[shadow_brick_q[b]].open && (brick_q[shadow_brick_q[b]].bin == b))
+  end
+`endif
 
 endmodule

@@ -193,6 +193,9 @@ module ftb_top
   logic                           perf_mlp_stall;
   logic                           perf_composited;
   logic        [SQUASH_CNT_W-1:0] perf_squashed;
+  logic                           perf_bin_full;
+  logic                           perf_bin_aged;
+  logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
 
   ftb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -210,9 +213,9 @@ module ftb_top
     perf_event.squashed   = perf_squashed;
     perf_event.segment        = 1'b0;
     perf_event.slots_in_use   = '0;
-    perf_event.bin_full       = 1'b0;
-    perf_event.bin_aged       = 1'b0;
-    perf_event.bin_aged_count = '0;
+    perf_event.bin_full       = perf_bin_full;
+    perf_event.bin_aged       = perf_bin_aged;
+    perf_event.bin_aged_count = perf_bin_aged_count;
     perf_event.terminated     = 1'b0;
     perf_event.term_last      = 1'b0;
   end
@@ -391,14 +394,18 @@ module ftb_top
   );
 
   ftb_binner u_binner (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_sync_n),
-      .in_valid_i (march_sample_valid),
-      .in_ready_o (march_sample_ready),
-      .in_i       (march_sample),
-      .out_valid_o(bin_sample_valid),
-      .out_ready_i(bin_sample_ready),
-      .out_o      (bin_sample)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .in_valid_i       (march_sample_valid),
+      .in_ready_o       (march_sample_ready),
+      .in_i             (march_sample),
+      .out_valid_o      (bin_sample_valid),
+      .out_ready_i      (bin_sample_ready),
+      .out_o            (bin_sample),
+      .idle_o           (),
+      .perf_full_o      (perf_bin_full),
+      .perf_aged_o      (perf_bin_aged),
+      .perf_aged_count_o(perf_bin_aged_count)
   );
 
   ftb_encoder u_encoder (
