@@ -83,8 +83,33 @@ unit-raygen-%:
 	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
 	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
 
+# binner tests at the full size and at four bins of four, each on its own, failing once all have run
+BINNER_TESTS := one_brick many_bricks every_bin_full age_exact backpressure full_at_age closing_brick reset \
+	all_open random
+BINNER_SMALL := -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
+BINNER_FILES ?= dv/unit/binner/files.f
+binner_run = $(call sim_run,-f $(BINNER_FILES) $(1) +TEST=$(2),tb_binner,$(3),$(call sim_random_start,ftb_binner))
+
 unit-binner:
-	$(call sim_run,-f dv/unit/raygen/files_binner.f,tb_binner,1,$(call sim_random_start,ftb_binner))
+	failed=""; \
+	for test in $(BINNER_TESTS); do \
+		$(call binner_run,,$$test,1) || failed="$$failed $$test"; \
+		$(call binner_run,$(BINNER_SMALL),$$test,1) || failed="$$failed $$test-small"; \
+	done; \
+	$(call binner_run,,random,2) || failed="$$failed random-seed2"; \
+	$(call binner_run,$(BINNER_SMALL),random,2) || failed="$$failed random-small-seed2"; \
+	test -z "$$failed" || { echo "FAIL binner:$$failed"; exit 1; }
+
+unit-binner-small:
+	failed=""; \
+	for test in $(BINNER_TESTS); do \
+		$(call binner_run,$(BINNER_SMALL),$$test,1) || failed="$$failed $$test"; \
+	done; \
+	test -z "$$failed" || { echo "FAIL binner-small:$$failed"; exit 1; }
+
+# the same tests against a behavioural binner, to check the testbench itself
+unit-binner-model:
+	$(MAKE) --no-print-directory unit-binner BINNER_FILES=dv/unit/binner/files_model.f
 
 unit-marcher-%:
 	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
