@@ -298,10 +298,12 @@ following rules apply:
   drains first.
 * Closed bins drain in close order, each in the order its samples were taken,
   one sample a cycle.
-* ``in_ready_o`` is low only when the sample's brick has no open bin, or its
-  bin closes by age in this cycle, and the free list is empty. It is decoded
-  from the brick table, the oldest-bin register and the free count, all
-  registers.
+* ``in_ready_o`` is low exactly when the sample's brick has no open bin, or
+  its bin closes by age in this cycle, and the free list is empty. It is
+  decoded from the brick table, the oldest-bin register and the free count,
+  all registers.
+* A bin returns to the free list in the cycle its last sample leaves at the
+  output, and can be opened again from the next cycle.
 
 The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
 2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
@@ -324,9 +326,9 @@ the store and its output register and enters the buffer in the third, so
 ``out_valid_o`` rises four cycles after the read is decided. With the drain
 idle and the buffer empty, the first sample of a bin closed in cycle x is
 presented in cycle x + 4. A bin that closes while another drains follows it
-without a gap. A bin returns to the free list in the cycle its last sample is
-read, and can be opened again from the next cycle, before that sample has
-left the binner.
+without a gap. Every read carries its bin number and a last flag through the
+output buffer, which return the bin to the free list at the output
+handshake.
 
 ``perf_full_o`` and ``perf_aged_o`` pulse one cycle after the close, with the
 sample count of an aged bin on ``perf_aged_count_o``. ``idle_o`` comes from a

@@ -61,6 +61,11 @@ module ftb_binner
     logic [IdxW-1:0] last;
   } closed_entry_t;
 
+  typedef struct packed {
+    logic            last;
+    logic [BinW-1:0] bin;
+  } read_tag_t;
+
   if (NumBins < 2 || BinDepth < 2 || AgeLimit < 2) begin : g_param_check
     $fatal(1, "NumBins, BinDepth and AgeLimit must be at least 2");
   end
@@ -127,9 +132,13 @@ module ftb_binner
   logic closed_pop;
   logic read_q;
   logic read2_q;
+  read_tag_t read_tag_q;
+  read_tag_t read_tag2_q;
   sample_t ram_rdata;
   logic out_push_ready;
   logic [OutCountW-1:0] out_count;
+  read_tag_t out_tag;
+  logic free_push;
 
   logic [HeldW-1:0] held_q;
   logic perf_full_q;
@@ -223,11 +232,11 @@ module ftb_binner
       if (open_new) begin
         free_rd_q <= next_bin(free_rd_q);
       end
-      if (rd_done) begin
-        free_q[free_wr_q] <= rd_bin;
+      if (free_push) begin
+        free_q[free_wr_q] <= out_tag.bin;
         free_wr_q <= next_bin(free_wr_q);
       end
-      free_count_q <= free_count_q + ListW'(rd_done) - ListW'(open_new);
+      free_count_q <= free_count_q + ListW'(free_push) - ListW'(open_new);
     end
   end
 
@@ -319,6 +328,11 @@ module ftb_binner
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    read_tag_q  <= '{last: rd_done, bin: rd_bin};
+    read_tag2_q <= read_tag_q;
+  end
+
   ftb_ram_1r1w #(
       .Depth    (RamDepth),
       .Width    ($bits(sample_t)),
@@ -333,20 +347,23 @@ module ftb_binner
       .wdata_i(wr_data_q)
   );
 
+  // a bin returns to the free list when its last sample leaves
   ftb_fifo #(
-      .Width($bits(sample_t)),
+      .Width($bits(read_tag_t) + $bits(sample_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (read2_q),
       .in_ready_o (out_push_ready),
-      .in_i       (ram_rdata),
+      .in_i       ({read_tag2_q, ram_rdata}),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_o      (out_o),
+      .out_o      ({out_tag, out_o}),
       .count_o    (out_count)
   );
+
+  assign free_push = out_valid_o && out_ready_i && out_tag.last;
 
   // occupancy and perf strobes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -420,14 +437,15 @@ module ftb_binner
       if (fill) begin
         shadow_open_q[in_entry.bin] <= 1'b0;
       end
-      if (rd_done) begin
-        shadow_free_q[rd_bin] <= 1'b1;
+      if (free_push) begin
+        shadow_free_q[out_tag.bin] <= 1'b1;
       end
     end
   end
 
   `FTB_ASSERT(free_pop_is_free, open_new |-> shadow_free_q[free_head])
-  `FTB_ASSERT(free_push_once, rd_done |-> !shadow_free_q[rd_bin] && !shadow_open_q[rd_bin])
+  `FTB_ASSERT(free_push_once,
+              free_push |-> !shadow_free_q[out_tag.bin] && !shadow_open_q[out_tag.bin])
   `FTB_ASSERT(free_count_match, 32'($countones(shadow_free_q)) == 32'(free_count_q))
 
   for (genvar k = 0; k < NUM_BRICKS; k++) begin : g_brick_check
