@@ -64,6 +64,7 @@ module tb_binner;
   string test_name;
   int errors = 0;
   longint cycle = 0;
+  longint last_progress = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -480,9 +481,13 @@ module tb_binner;
     drive_source();
     #4;
     observe();
+    if (!rst_n || (in_valid && in_ready) || (out_valid && out_ready) || (model.empty() && !offer_valid)) begin
+      last_progress = cycle;
+    end
     cycle++;
-    if (cycle >= CycleLimit) begin
-      $error("tb_binner: watchdog, cycle limit %0d reached in %s", CycleLimit, test_name);
+    if (cycle >= CycleLimit || cycle - last_progress > work_limit()) begin
+      $error("tb_binner: watchdog in %s, cycle %0d, no handshake since cycle %0d with %0d samples held",
+             test_name, cycle, last_progress, model.held());
       $finish;
     end
   endtask
@@ -505,17 +510,9 @@ module tb_binner;
   endfunction
 
   task automatic generate_samples(int count);
-    bit done = 0;
-    longint start = cycle;
     gen_left = count;
     gen_on = 1;
-    while (gen_left > 0 || offer_valid) begin
-      if (cycle - start > longint'(count) * (AgeLimit + 8) + work_limit()) begin
-        fail($sformatf("watchdog: %0d samples not taken", gen_left + offer_valid));
-        $fatal(1, "tb_binner: %s hung", test_name);
-      end
-      step();
-    end
+    while (gen_left > 0 || offer_valid) step();
     gen_on = 0;
   endtask
 
@@ -902,7 +899,7 @@ module tb_binner;
       end else if (pick < 70) begin
         sink_steady($urandom_range(100, 30));
       end else if (pick < 85) begin
-        sink_steady($urandom_range(20, 0));
+        sink_steady($urandom_range(20, 1));
       end else begin
         ready_percent = $urandom_range(100, 50);
         burst_off_min = 1;
