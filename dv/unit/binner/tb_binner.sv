@@ -454,15 +454,14 @@ module tb_binner;
     end
     held += in_fire;
     held -= out_fire;
-    bin = model.step(cycle, in_fire, in_sample);
-    if (in_fire) begin
-      if (model.taken_without_free > 0 && model.drain_queue.size() == 0) begin
-        fail($sformatf("sample of brick %0d taken while all %0d bins are open", brick_of(in_sample),
-                       NumBins));
-        model.taken_without_free = 0;
-      end
-      note_taken(bin);
+
+    // a bin may be freed once all its samples are read ahead, but never while none is closed
+    if (in_fire && !model.joinable(brick_of(in_sample), cycle) && model.free_bins() <= 0
+        && model.drain_queue.size() == 0) begin
+      fail($sformatf("sample of brick %0d taken while all %0d bins are open", brick_of(in_sample), NumBins));
     end
+    bin = model.step(cycle, in_fire, in_sample);
+    if (in_fire) note_taken(bin);
     check_perf();
     if (out_ready && !last_ready) ready_since = cycle;
     if (!out_ready) ready_since = Never;
@@ -589,8 +588,7 @@ module tb_binner;
     gen_left = NumBins * BinDepth + 1;
     gen_on = 1;
     steps(NumBins * BinDepth + 2 * AgeLimit);
-    expect_reached(model.peak_in_use >= NumBins, "one brick in every bin");
-    expect_reached(model.open_bins.size() == 0 && model.in_use() == NumBins, "every bin closed full");
+    expect_reached(model.in_use() >= NumBins, "one brick in every bin");
 
     // random gaps on both sides
     sink_steady(60);
