@@ -308,38 +308,43 @@ following rules apply:
 The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
 2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
 pushes its brick and deadline into the opening-order queue, whose head is
-kept in the oldest-bin register. Only that bin can be next to age out. A bin
-that closes full leaves its entry behind, and the entry is recognized as
-stale when the brick is no longer open or holds a different deadline. One
-entry leaves the head per cycle, either stale or closing by age. A live entry
-therefore reaches the head by its deadline, and the queue never holds more
-than NumBins + AgeLimit / BinDepth entries (80).
+kept in the oldest-bin register. The push is registered, so an entry can
+reach that register three cycles after its opening. Only the bin in the
+register can be next to age out. A bin that closes full leaves its entry
+behind, and the entry is recognized as stale when the brick is no longer
+open or holds a different deadline. One entry leaves the head per cycle,
+either stale or closing by age. A live entry therefore reaches the head by
+its deadline, and the queue never holds more than
+NumBins + AgeLimit / BinDepth entries (80). Its array is rounded up to 128
+entries, a power of two.
 
 The sample is written to the store one cycle after its handshake, at index
 equal to the bin's fill count. The delay is safe because a bin's last sample
 is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
 must be 2 or more.
 
-The drain reads one sample a cycle while the output buffer has room for it
-(buffer count plus reads in flight below 4). A read takes two cycles through
-the store and its output register and enters the buffer in the third, so
-``out_valid_o`` rises four cycles after the read is decided. With the drain
-idle and the buffer empty, the first sample of a bin closed in cycle x is
-presented in cycle x + 4. A bin that closes while another drains follows it
-without a gap. Every read carries its bin number and a last flag through the
-output buffer, which return the bin to the free list at the output
-handshake.
+Close events are registered and enter the queue of closed bins one cycle
+after the close, the aged bin first. The drain reads one sample a cycle
+while the 4-entry output buffer has room for it (buffer count plus reads in
+flight below 4). Read data comes out of the store's output register two
+cycles after the read and is presented directly while the buffer is empty,
+or joins the buffer. With the drain idle and the buffer empty, the first
+sample of a bin closed in cycle x is read in cycle x + 2 and presented in
+cycle x + 4. A bin that closes while another drains follows it without a
+gap. Every read carries its bin number and a last flag, which return the bin
+to the free list at the output handshake of its last sample.
 
-``perf_full_o`` and ``perf_aged_o`` pulse one cycle after the close, with the
-sample count of an aged bin on ``perf_aged_count_o``. ``idle_o`` comes from a
+``perf_full_o`` and ``perf_aged_o`` are the registered close events and
+pulse one cycle after the close, with the sample count of an aged bin on
+``perf_aged_count_o``. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table
 slot that is still in use.
 
-The binner takes NumBins, BinDepth and AgeLimit as parameters and also
-elaborates at 4 bins of 4 samples. The deadline width then follows AgeLimit
-and the store shrinks to 16 entries.
+The binner takes NumBins, BinDepth and AgeLimit as parameters (at least 2,
+2 and 4) and also elaborates at 4 bins of 4 samples. The deadline width then
+follows AgeLimit and the store shrinks to 16 entries.
 
 Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~

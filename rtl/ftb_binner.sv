@@ -66,8 +66,8 @@ module ftb_binner
     logic [BinW-1:0] bin;
   } read_tag_t;
 
-  if (NumBins < 2 || BinDepth < 2 || AgeLimit < 2) begin : g_param_check
-    $fatal(1, "NumBins, BinDepth and AgeLimit must be at least 2");
+  if (NumBins < 2 || BinDepth < 2 || AgeLimit < 4) begin : g_param_check
+    $fatal(1, "NumBins and BinDepth must be at least 2, AgeLimit at least 4");
   end
 
   // brick table and time base
@@ -85,6 +85,8 @@ module ftb_binner
   // oldest open bin
   open_entry_t open_head;
   logic open_head_valid;
+  logic open_push_q;
+  open_entry_t open_entry_q;
   logic open_push_ready;
   logic [$clog2(OpenDepth+1)-1:0] open_count;
   open_entry_t oldest_q;
@@ -114,9 +116,12 @@ module ftb_binner
   logic [BinW-1:0] closed_wr_q;
   logic [ListW-1:0] closed_count_q;
   closed_entry_t closed_head;
-  closed_entry_t aged_entry;
-  closed_entry_t full_entry;
   logic [BinW-1:0] closed_wr_next;
+  logic aged_q;
+  closed_entry_t aged_entry_q;
+  logic [CountW-1:0] aged_count_q;
+  logic full_q;
+  closed_entry_t full_entry_q;
 
   // drain
   logic cur_valid_q;
@@ -138,12 +143,15 @@ module ftb_binner
   logic out_push_ready;
   logic [OutCountW-1:0] out_count;
   read_tag_t out_tag;
+  logic out_push;
+  logic out_buffered;
+  read_tag_t buffer_tag;
+  sample_t buffer_sample;
   logic free_push;
 
   logic [HeldW-1:0] held_q;
-  logic perf_full_q;
-  logic perf_aged_q;
-  logic [CountW-1:0] perf_aged_count_q;
+  logic held_in_q;
+  logic held_out_q;
 
   function automatic logic [BinW-1:0] next_bin(logic [BinW-1:0] ptr);
     return (32'(ptr) == NumBins - 1) ? '0 : ptr + 1'b1;
@@ -240,16 +248,30 @@ module ftb_binner
     end
   end
 
-  // opening order
+  // opening order, entered a cycle after the opening
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_push_q <= 1'b0;
+    end else begin
+      open_push_q <= open_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (open_new) begin
+      open_entry_q <= '{brick: in_brick, deadline: now_q + AgeStamp};
+    end
+  end
+
   ftb_fifo #(
       .Width($bits(open_entry_t)),
       .Depth(OpenDepth)
   ) u_open_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (open_new),
+      .in_valid_i (open_push_q),
       .in_ready_o (open_push_ready),
-      .in_i       ({in_brick, now_q + AgeStamp}),
+      .in_i       (open_entry_q),
       .out_valid_o(open_head_valid),
       .out_ready_i(!oldest_valid_q || oldest_pop),
       .out_o      (open_head),
@@ -266,18 +288,37 @@ module ftb_binner
     end
   end
 
+  // close events, registered before they enter the queue of closed bins
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q       <= 1'b0;
+      aged_entry_q <= '0;
+      aged_count_q <= '0;
+      full_q       <= 1'b0;
+      full_entry_q <= '0;
+    end else begin
+      aged_q       <= age_close;
+      aged_count_q <= age_close ? CountW'(oldest_entry.count) : '0;
+      full_q       <= fill;
+      if (age_close) begin
+        aged_entry_q <= '{bin: oldest_entry.bin, last: oldest_entry.count - 1'b1};
+      end
+      if (fill) begin
+        full_entry_q <= '{bin: in_entry.bin, last: LastIdx};
+      end
+    end
+  end
+
   // closed bins, the aged one ahead of the full one of the same cycle
-  assign aged_entry = '{bin: oldest_entry.bin, last: oldest_entry.count - 1'b1};
-  assign full_entry = '{bin: in_entry.bin, last: LastIdx};
   assign closed_wr_next = next_bin(closed_wr_q);
   assign closed_head = closed_q[closed_rd_q];
 
   always_ff @(posedge clk_i) begin
-    if (age_close) begin
-      closed_q[closed_wr_q] <= aged_entry;
+    if (aged_q) begin
+      closed_q[closed_wr_q] <= aged_entry_q;
     end
-    if (fill) begin
-      closed_q[age_close?closed_wr_next : closed_wr_q] <= full_entry;
+    if (full_q) begin
+      closed_q[aged_q?closed_wr_next : closed_wr_q] <= full_entry_q;
     end
   end
 
@@ -287,15 +328,15 @@ module ftb_binner
       closed_wr_q    <= '0;
       closed_count_q <= '0;
     end else begin
-      if (age_close && fill) begin
+      if (aged_q && full_q) begin
         closed_wr_q <= next_bin(closed_wr_next);
-      end else if (age_close || fill) begin
+      end else if (aged_q || full_q) begin
         closed_wr_q <= closed_wr_next;
       end
       if (closed_pop) begin
         closed_rd_q <= next_bin(closed_rd_q);
       end
-      closed_count_q <= closed_count_q + ListW'(age_close) + ListW'(fill) - ListW'(closed_pop);
+      closed_count_q <= closed_count_q + ListW'(aged_q) + ListW'(full_q) - ListW'(closed_pop);
     end
   end
 
@@ -347,43 +388,49 @@ module ftb_binner
       .wdata_i(wr_data_q)
   );
 
-  // a bin returns to the free list when its last sample leaves
+  // the store output is presented directly while the buffer is empty
   ftb_fifo #(
       .Width($bits(read_tag_t) + $bits(sample_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read2_q),
+      .in_valid_i (out_push),
       .in_ready_o (out_push_ready),
       .in_i       ({read_tag2_q, ram_rdata}),
-      .out_valid_o(out_valid_o),
+      .out_valid_o(out_buffered),
       .out_ready_i(out_ready_i),
-      .out_o      ({out_tag, out_o}),
+      .out_o      ({buffer_tag, buffer_sample}),
       .count_o    (out_count)
   );
 
+  assign out_push = read2_q && (out_buffered || !out_ready_i);
+  assign out_valid_o = out_buffered || read2_q;
+  assign out_o = out_buffered ? buffer_sample : ram_rdata;
+  assign out_tag = out_buffered ? buffer_tag : read_tag2_q;
+
+  // a bin returns to the free list when its last sample leaves
+
   assign free_push = out_valid_o && out_ready_i && out_tag.last;
 
-  // occupancy and perf strobes
+  // occupancy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q            <= '0;
-      perf_full_q       <= 1'b0;
-      perf_aged_q       <= 1'b0;
-      perf_aged_count_q <= '0;
+      held_q     <= '0;
+      held_in_q  <= 1'b0;
+      held_out_q <= 1'b0;
     end else begin
-      held_q            <= held_q + HeldW'(in_take) - HeldW'(out_valid_o && out_ready_i);
-      perf_full_q       <= fill;
-      perf_aged_q       <= age_close;
-      perf_aged_count_q <= age_close ? CountW'(oldest_entry.count) : '0;
+      held_in_q  <= in_take;
+      held_out_q <= out_valid_o && out_ready_i;
+      held_q     <= held_q + HeldW'(held_in_q) - HeldW'(held_out_q);
     end
   end
 
-  assign idle_o            = held_q == '0;
-  assign perf_full_o       = perf_full_q;
-  assign perf_aged_o       = perf_aged_q;
-  assign perf_aged_count_o = perf_aged_count_q;
+  // the count trails the handshakes by a cycle, which is made up here
+  assign idle_o = held_in_q ? (held_out_q && held_q == '0) : (held_q == HeldW'(held_out_q));
+  assign perf_full_o = full_q;
+  assign perf_aged_o = aged_q;
+  assign perf_aged_count_o = aged_count_q;
 
   `FTB_ASSERT_HS(in_stable, in_valid_i, in_ready_o, in_i)
   `FTB_ASSERT_HS(out_stable, out_valid_o, out_ready_i, out_o)
@@ -394,7 +441,7 @@ module ftb_binner
   `FTB_ASSERT(open_order_room, open_new |-> open_push_ready)
   `FTB_ASSERT(open_order_bound, 32'(open_count) + 32'(oldest_valid_q) <= OpenBound)
   `FTB_ASSERT(read_after_write, rd_issue && wr_valid_q |-> AddrW'({rd_bin, rd_idx}) != wr_addr_q)
-  `FTB_ASSERT(out_room, read2_q |-> out_push_ready)
+  `FTB_ASSERT(out_room, out_push |-> out_push_ready)
   `FTB_ASSERT(free_bound, 32'(free_count_q) <= NumBins)
   `FTB_ASSERT(closed_bound, 32'(closed_count_q) <= NumBins)
   `FTB_ASSERT(held_bound, 32'(held_q) <= NumBins * BinDepth + OutDepth)
