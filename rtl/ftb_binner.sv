@@ -199,7 +199,7 @@ module ftb_binner
       if (fill) begin
         brick_q[in_brick].open <= 1'b0;
       end
-      // a new bin of the brick whose old bin ages out in this cycle takes the entry
+      // an opening wins over the age close of the same brick's old bin
       if (open_new) begin
         brick_q[in_brick].open  <= 1'b1;
         brick_q[in_brick].bin   <= free_head;
