@@ -273,7 +273,7 @@ runs of samples from one region of the grid. The brick of a sample is
      - 64 x 6 bits
      - flops
    * - opening order (brick, deadline) and oldest-bin register
-     - 80 x 16 bits
+     - 128 x 16 bits, at most 80 in use
      - ``ftb_fifo``
    * - closed bins in close order (bin, last index)
      - 64 x 11 bits
@@ -315,8 +315,8 @@ behind, and the entry is recognized as stale when the brick is no longer
 open or holds a different deadline. One entry leaves the head per cycle,
 either stale or closing by age. A live entry therefore reaches the head by
 its deadline, and the queue never holds more than
-NumBins + AgeLimit / BinDepth entries (80). Its array is rounded up to 128
-entries, a power of two.
+NumBins + AgeLimit / BinDepth entries (80). The array is rounded up to a
+power of two.
 
 The sample is written to the store one cycle after its handshake, at index
 equal to the bin's fill count. The delay is safe because a bin's last sample
