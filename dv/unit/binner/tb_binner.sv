@@ -918,6 +918,11 @@ module tb_binner;
 
   task automatic run_test(string name);
     test_name = name;
+
+    // the directed timing needs room for a few samples per bin and every bin opened within one age
+    if (name != "random" && (BinDepth < 3 || AgeLimit < 2 * (NumBins + BinDepth))) begin
+      $fatal(1, "tb_binner: %s needs BinDepth >= 3 and AgeLimit >= 2 * (NumBins + BinDepth)", name);
+    end
     case (name)
       "one_brick": test_one_brick();
       "many_bricks": test_many_bricks();
