@@ -143,6 +143,7 @@ module tb_binner;
   longint latency_checks = 0;
   longint latency_worst = 0;
   longint switch_worst = 0;
+  longint switch_checks = 0;
   longint resets_with_data = 0;
 
   function automatic int close_kind_index(close_kind_e kind);
@@ -292,10 +293,11 @@ module tb_binner;
         longint start = (bin.close_cycle > model.last_bin_done) ? bin.close_cycle : model.last_bin_done;
         bin.first_shown = cycle;
         if (bin.close_cycle >= model.last_bin_done) begin
-          if (ready_since <= start) latency_checks++;
+          if (ready_since <= bin.close_cycle) latency_checks++;
           if (cycle - bin.close_cycle > latency_worst) latency_worst = cycle - bin.close_cycle;
-        end else if (cycle - start > switch_worst) begin
-          switch_worst = cycle - start;
+        end else begin
+          if (ready_since <= bin.close_cycle) switch_checks++;
+          if (cycle - start > switch_worst) switch_worst = cycle - start;
         end
       end
     end else begin
@@ -334,24 +336,25 @@ module tb_binner;
     end
   endtask
 
-  // A bin that closed while another was draining gets the rule 7 bound counted from the cycle the
-  // earlier bin's last sample left, since the contract gives no figure for that case.
+  // Rule 5 is read as one sample a cycle across bins as well: with out_ready_i high since its close,
+  // a bin's first sample follows the previous bin's last at once, or within the rule 7 bound.
   task automatic check_deadline();
     binner_bin bin;
-    longint start;
+    longint deadline;
     if (model.drain_queue.size() == 0) return;
     bin = model.drain_queue[0];
     if (bin.first_shown >= 0 || bin.late_reported) return;
-    start = (bin.close_cycle > model.last_bin_done) ? bin.close_cycle : model.last_bin_done;
-    if (cycle - start >= LatencyMax && ready_since <= start) begin
+    deadline = bin.close_cycle + LatencyMax;
+    if (model.last_bin_done + 1 > deadline) deadline = model.last_bin_done + 1;
+    if (cycle >= deadline && ready_since <= bin.close_cycle) begin
       bin.late_reported = 1;
-      if (bin.close_cycle >= model.last_bin_done) begin
+      if (deadline == bin.close_cycle + LatencyMax) begin
         fail($sformatf("bin %0d (brick %0d) closed %s in cycle %0d, nothing presented by cycle %0d",
                        bin.number, bin.brick, (bin.kind == CLOSE_FULL) ? "full" : "by age",
                        bin.close_cycle, cycle));
       end else begin
-        fail($sformatf("bin %0d waited behind bin ended in cycle %0d, nothing presented by cycle %0d",
-                       bin.number, model.last_bin_done, cycle));
+        fail($sformatf("bin %0d closed in cycle %0d, not presented right after bin ended in cycle %0d",
+                       bin.number, bin.close_cycle, model.last_bin_done));
       end
     end
   endtask
@@ -967,8 +970,8 @@ module tb_binner;
     end
     $display("tb_binner %s: bins %0d depth %0d age %0d, %0d cycles, %0d samples, %0d full and %0d aged bins",
              name, NumBins, BinDepth, AgeLimit, cycle, sent_count, model.closes_full, model.closes_aged);
-    $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d, perf delay %0d",
-             name, stall_cycles, latency_worst, latency_checks, switch_worst, perf_delay);
+    $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d (%0d checked), perf delay %0d",
+             name, stall_cycles, latency_worst, latency_checks, switch_worst, switch_checks, perf_delay);
     if (errors != 0) $error("tb_binner %s: FAIL, %0d errors", name, errors);
     else $display("tb_binner %s: PASS", name);
     $finish;
