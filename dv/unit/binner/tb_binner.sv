@@ -359,7 +359,8 @@ module tb_binner;
     end
   endtask
 
-  // A drained bin is read as free from the cycle after its last sample left the output.
+  // A drained bin is read as free from the cycle after its last sample left the output, and not
+  // before, so in_ready_o is checked both ways.
   task automatic check_input();
     int brick;
     if (!in_valid || in_ready) return;
@@ -458,10 +459,9 @@ module tb_binner;
     held += in_fire;
     held -= out_fire;
 
-    // a bin may be freed once all its samples are read ahead, but never while none is closed
-    if (in_fire && !model.joinable(brick_of(in_sample), cycle) && model.free_bins() <= 0
-        && model.drain_queue.size() == 0) begin
-      fail($sformatf("sample of brick %0d taken while all %0d bins are open", brick_of(in_sample), NumBins));
+    if (in_fire && !model.joinable(brick_of(in_sample), cycle) && model.free_bins() <= 0) begin
+      fail($sformatf("sample of brick %0d opened a bin while all %0d were in use", brick_of(in_sample),
+                     NumBins));
     end
     bin = model.step(cycle, in_fire, in_sample);
     if (in_fire) note_taken(bin);
@@ -591,7 +591,7 @@ module tb_binner;
     gen_left = NumBins * BinDepth + 1;
     gen_on = 1;
     steps(NumBins * BinDepth + 2 * AgeLimit);
-    expect_reached(model.in_use() >= NumBins, "one brick in every bin");
+    expect_reached(model.in_use() == NumBins && model.open_bins.size() == 0, "one brick in every bin");
 
     // random gaps on both sides
     sink_steady(60);
@@ -631,6 +631,7 @@ module tb_binner;
   task automatic test_every_bin_full();
     int bricks[$];
     int full_before;
+    longint stalls_before;
     tie_slots = 1;
     shuffle_bricks(bricks);
     full_before = model.closes_full;
@@ -641,9 +642,11 @@ module tb_binner;
     expect_reached(model.in_use() == NumBins && model.open_bins.size() == 0, "every bin full");
 
     // a new sample has no bin, and nothing may age while all are closed
+    stalls_before = stall_cycles;
     offer = make_sample(bricks[0], slot_for(bricks[0]));
     offer_valid = 1;
     steps(2 * AgeLimit);
+    expect_reached(stall_cycles - stalls_before == 2 * AgeLimit, "insert stalled while every bin is full");
     drain();
     expect_reached(model.closes_full - full_before >= NumBins, "every bin closed full");
   endtask
@@ -787,7 +790,7 @@ module tb_binner;
     offer = make_sample(bricks[1], slot_for(bricks[1]));
     offer_valid = 1;
     steps(2 * LatencyMax + 20);
-    expect_reached(stalls_on_aging > stalls_before || last_taken == c0 + AgeLimit, "sample for a brick whose bin ages");
+    expect_reached(stalls_on_aging > stalls_before, "stall for a brick whose bin ages with no bin free");
     drain();
   endtask
 
