@@ -654,7 +654,6 @@ module tb_binner;
   task automatic test_age_exact();
     int brick = $urandom_range(NUM_BRICKS - 1);
     longint c0;
-    sample_t first;
     binner_bin bin;
     tie_slots = 1;
     sink_steady(100);
