@@ -688,6 +688,43 @@ module tb_binner;
     expect_reached(model.joins_at_last_cycle >= 2 && model.opens_at_age >= 2, "joins and opens at the age boundary");
   endtask
 
+  // bins opened in consecutive cycles, a run of them filled between two that must age on time
+  task automatic test_opening_order();
+    int bricks[$];
+    int runs[$];
+    int most = (NumBins - 2 < (AgeLimit - 2 * BinDepth) / BinDepth) ? NumBins - 2 : (AgeLimit - 2 * BinDepth) / BinDepth;
+    tie_slots = 1;
+    sink_steady(100);
+    for (int filled = 1; filled <= most; filled = (filled < 2) ? filled + 1 : ((filled < most) ? most : most + 1)) begin
+      runs.push_back(filled);
+    end
+    foreach (runs[r]) begin
+      longint c0;
+      binner_bin first;
+      binner_bin last;
+      int filled = runs[r];
+      shuffle_bricks(bricks);
+      drain();
+      steps($urandom_range(2 * AgeLimit));
+      c0 = cycle + 2;
+      for (int k = 0; k <= filled + 1; k++) send_at(c0 + k, bricks[k]);
+      first = model.brick_bin[bricks[0]];
+      last = model.brick_bin[bricks[filled + 1]];
+      for (int k = 1; k <= filled; k++) begin
+        repeat (BinDepth - 1) send(bricks[k]);
+      end
+      send_at(c0 + AgeLimit - 1, bricks[0]);
+      send_at(c0 + AgeLimit, bricks[0]);
+      send_at(c0 + filled + AgeLimit, bricks[filled + 1]);
+      send_at(c0 + filled + 1 + AgeLimit, bricks[filled + 1]);
+      expect_reached(first.kind == CLOSE_AGED && first.close_cycle == c0 + AgeLimit && first.samples.size() == 2,
+                     "first bin aged on time");
+      expect_reached(last.kind == CLOSE_AGED && last.close_cycle == c0 + filled + 1 + AgeLimit
+                     && last.samples.size() == 2, "bin behind filled bins aged on time");
+    end
+    drain();
+  endtask
+
   task automatic test_backpressure();
     int bricks[$];
     tie_slots = 1;
@@ -938,6 +975,7 @@ module tb_binner;
       "closing_brick": test_closing_brick();
       "reset": test_reset();
       "all_open": test_all_open();
+      "opening_order": test_opening_order();
       "random": test_random();
       default: $fatal(1, "tb_binner: no test %s", name);
     endcase
@@ -947,7 +985,7 @@ module tb_binner;
     string name;
     string all_tests[$];
     all_tests = '{"one_brick", "many_bricks", "every_bin_full", "age_exact", "backpressure", "full_at_age",
-                  "closing_brick", "reset", "all_open", "random"};
+                  "closing_brick", "reset", "all_open", "opening_order", "random"};
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     model = new(NumBins, BinDepth, AgeLimit);
     test_name = "start";
