@@ -143,6 +143,7 @@ module tb_binner;
   longint latency_checks = 0;
   longint latency_worst = 0;
   longint switch_worst = 0;
+  longint switch_checks = 0;
   longint resets_with_data = 0;
 
   function automatic int close_kind_index(close_kind_e kind);
@@ -292,10 +293,11 @@ module tb_binner;
         longint start = (bin.close_cycle > model.last_bin_done) ? bin.close_cycle : model.last_bin_done;
         bin.first_shown = cycle;
         if (bin.close_cycle >= model.last_bin_done) begin
-          if (ready_since <= start) latency_checks++;
+          if (ready_since <= bin.close_cycle) latency_checks++;
           if (cycle - bin.close_cycle > latency_worst) latency_worst = cycle - bin.close_cycle;
-        end else if (cycle - start > switch_worst) begin
-          switch_worst = cycle - start;
+        end else begin
+          if (ready_since <= bin.close_cycle) switch_checks++;
+          if (cycle - start > switch_worst) switch_worst = cycle - start;
         end
       end
     end else begin
@@ -334,29 +336,31 @@ module tb_binner;
     end
   endtask
 
-  // A bin that closed while another was draining gets the rule 7 bound counted from the cycle the
-  // earlier bin's last sample left, since the contract gives no figure for that case.
+  // Rule 5 is read as one sample a cycle across bins as well: with out_ready_i high since its close,
+  // a bin's first sample follows the previous bin's last at once, or within the rule 7 bound.
   task automatic check_deadline();
     binner_bin bin;
-    longint start;
+    longint deadline;
     if (model.drain_queue.size() == 0) return;
     bin = model.drain_queue[0];
     if (bin.first_shown >= 0 || bin.late_reported) return;
-    start = (bin.close_cycle > model.last_bin_done) ? bin.close_cycle : model.last_bin_done;
-    if (cycle - start >= LatencyMax && ready_since <= start) begin
+    deadline = bin.close_cycle + LatencyMax;
+    if (model.last_bin_done + 1 > deadline) deadline = model.last_bin_done + 1;
+    if (cycle >= deadline && ready_since <= bin.close_cycle) begin
       bin.late_reported = 1;
-      if (bin.close_cycle >= model.last_bin_done) begin
+      if (deadline == bin.close_cycle + LatencyMax) begin
         fail($sformatf("bin %0d (brick %0d) closed %s in cycle %0d, nothing presented by cycle %0d",
                        bin.number, bin.brick, (bin.kind == CLOSE_FULL) ? "full" : "by age",
                        bin.close_cycle, cycle));
       end else begin
-        fail($sformatf("bin %0d waited behind bin ended in cycle %0d, nothing presented by cycle %0d",
-                       bin.number, model.last_bin_done, cycle));
+        fail($sformatf("bin %0d closed in cycle %0d, not presented right after bin ended in cycle %0d",
+                       bin.number, bin.close_cycle, model.last_bin_done));
       end
     end
   endtask
 
-  // A drained bin is read as free from the cycle after its last sample left the output.
+  // A drained bin is read as free from the cycle after its last sample left the output, and not
+  // before, so in_ready_o is checked both ways.
   task automatic check_input();
     int brick;
     if (!in_valid || in_ready) return;
@@ -455,10 +459,9 @@ module tb_binner;
     held += in_fire;
     held -= out_fire;
 
-    // a bin may be freed once all its samples are read ahead, but never while none is closed
-    if (in_fire && !model.joinable(brick_of(in_sample), cycle) && model.free_bins() <= 0
-        && model.drain_queue.size() == 0) begin
-      fail($sformatf("sample of brick %0d taken while all %0d bins are open", brick_of(in_sample), NumBins));
+    if (in_fire && !model.joinable(brick_of(in_sample), cycle) && model.free_bins() <= 0) begin
+      fail($sformatf("sample of brick %0d opened a bin while all %0d were in use", brick_of(in_sample),
+                     NumBins));
     end
     bin = model.step(cycle, in_fire, in_sample);
     if (in_fire) note_taken(bin);
@@ -588,7 +591,7 @@ module tb_binner;
     gen_left = NumBins * BinDepth + 1;
     gen_on = 1;
     steps(NumBins * BinDepth + 2 * AgeLimit);
-    expect_reached(model.in_use() >= NumBins, "one brick in every bin");
+    expect_reached(model.in_use() == NumBins && model.open_bins.size() == 0, "one brick in every bin");
 
     // random gaps on both sides
     sink_steady(60);
@@ -628,6 +631,7 @@ module tb_binner;
   task automatic test_every_bin_full();
     int bricks[$];
     int full_before;
+    longint stalls_before;
     tie_slots = 1;
     shuffle_bricks(bricks);
     full_before = model.closes_full;
@@ -638,9 +642,11 @@ module tb_binner;
     expect_reached(model.in_use() == NumBins && model.open_bins.size() == 0, "every bin full");
 
     // a new sample has no bin, and nothing may age while all are closed
+    stalls_before = stall_cycles;
     offer = make_sample(bricks[0], slot_for(bricks[0]));
     offer_valid = 1;
     steps(2 * AgeLimit);
+    expect_reached(stall_cycles - stalls_before == 2 * AgeLimit, "insert stalled while every bin is full");
     drain();
     expect_reached(model.closes_full - full_before >= NumBins, "every bin closed full");
   endtask
@@ -648,7 +654,6 @@ module tb_binner;
   task automatic test_age_exact();
     int brick = $urandom_range(NUM_BRICKS - 1);
     longint c0;
-    sample_t first;
     binner_bin bin;
     tie_slots = 1;
     sink_steady(100);
@@ -681,6 +686,43 @@ module tb_binner;
     expect_reached(bin.close_cycle == c0 + AgeLimit && bin.kind == CLOSE_AGED, "spread bin closed by age");
     drain();
     expect_reached(model.joins_at_last_cycle >= 2 && model.opens_at_age >= 2, "joins and opens at the age boundary");
+  endtask
+
+  // bins opened in consecutive cycles, a run of them filled between two that must age on time
+  task automatic test_opening_order();
+    int bricks[$];
+    int runs[$];
+    int most = (NumBins - 2 < (AgeLimit - 2 * BinDepth) / BinDepth) ? NumBins - 2 : (AgeLimit - 2 * BinDepth) / BinDepth;
+    tie_slots = 1;
+    sink_steady(100);
+    for (int filled = 1; filled <= most; filled = (filled < 2) ? filled + 1 : ((filled < most) ? most : most + 1)) begin
+      runs.push_back(filled);
+    end
+    foreach (runs[r]) begin
+      longint c0;
+      binner_bin first;
+      binner_bin last;
+      int filled = runs[r];
+      shuffle_bricks(bricks);
+      drain();
+      steps($urandom_range(2 * AgeLimit));
+      c0 = cycle + 2;
+      for (int k = 0; k <= filled + 1; k++) send_at(c0 + k, bricks[k]);
+      first = model.brick_bin[bricks[0]];
+      last = model.brick_bin[bricks[filled + 1]];
+      for (int k = 1; k <= filled; k++) begin
+        repeat (BinDepth - 1) send(bricks[k]);
+      end
+      send_at(c0 + AgeLimit - 1, bricks[0]);
+      send_at(c0 + AgeLimit, bricks[0]);
+      send_at(c0 + filled + AgeLimit, bricks[filled + 1]);
+      send_at(c0 + filled + 1 + AgeLimit, bricks[filled + 1]);
+      expect_reached(first.kind == CLOSE_AGED && first.close_cycle == c0 + AgeLimit && first.samples.size() == 2,
+                     "first bin aged on time");
+      expect_reached(last.kind == CLOSE_AGED && last.close_cycle == c0 + filled + 1 + AgeLimit
+                     && last.samples.size() == 2, "bin behind filled bins aged on time");
+    end
+    drain();
   endtask
 
   task automatic test_backpressure();
@@ -784,7 +826,7 @@ module tb_binner;
     offer = make_sample(bricks[1], slot_for(bricks[1]));
     offer_valid = 1;
     steps(2 * LatencyMax + 20);
-    expect_reached(stalls_on_aging > stalls_before || last_taken == c0 + AgeLimit, "sample for a brick whose bin ages");
+    expect_reached(stalls_on_aging > stalls_before, "stall for a brick whose bin ages with no bin free");
     drain();
   endtask
 
@@ -918,6 +960,11 @@ module tb_binner;
 
   task automatic run_test(string name);
     test_name = name;
+
+    // the directed timing needs room for a few samples per bin and every bin opened within one age
+    if (name != "random" && (BinDepth < 3 || AgeLimit < 2 * (NumBins + BinDepth))) begin
+      $fatal(1, "tb_binner: %s needs BinDepth >= 3 and AgeLimit >= 2 * (NumBins + BinDepth)", name);
+    end
     case (name)
       "one_brick": test_one_brick();
       "many_bricks": test_many_bricks();
@@ -928,6 +975,7 @@ module tb_binner;
       "closing_brick": test_closing_brick();
       "reset": test_reset();
       "all_open": test_all_open();
+      "opening_order": test_opening_order();
       "random": test_random();
       default: $fatal(1, "tb_binner: no test %s", name);
     endcase
@@ -937,7 +985,7 @@ module tb_binner;
     string name;
     string all_tests[$];
     all_tests = '{"one_brick", "many_bricks", "every_bin_full", "age_exact", "backpressure", "full_at_age",
-                  "closing_brick", "reset", "all_open", "random"};
+                  "closing_brick", "reset", "all_open", "opening_order", "random"};
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     model = new(NumBins, BinDepth, AgeLimit);
     test_name = "start";
@@ -962,8 +1010,8 @@ module tb_binner;
     end
     $display("tb_binner %s: bins %0d depth %0d age %0d, %0d cycles, %0d samples, %0d full and %0d aged bins",
              name, NumBins, BinDepth, AgeLimit, cycle, sent_count, model.closes_full, model.closes_aged);
-    $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d, perf delay %0d",
-             name, stall_cycles, latency_worst, latency_checks, switch_worst, perf_delay);
+    $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d (%0d checked), perf delay %0d",
+             name, stall_cycles, latency_worst, latency_checks, switch_worst, switch_checks, perf_delay);
     if (errors != 0) $error("tb_binner %s: FAIL, %0d errors", name, errors);
     else $display("tb_binner %s: PASS", name);
     $finish;
