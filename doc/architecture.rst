@@ -252,7 +252,99 @@ in a single-port RAM per lane) are written by the loader and not yet read.
 Binner
 ~~~~~~
 
-``ftb_binner`` is a four-entry queue in this build.
+``ftb_binner`` gathers samples into bins by brick, so that the encoder sees
+runs of samples from one region of the grid. The brick of a sample is
+``{pos[2][23:22], pos[1][23:22], pos[0][23:22]}``, one of 64 blocks of
+4 x 4 x 4 coarse cells. The brick count stays 64 whatever the bin count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - size at 64 bins of 32
+     - held in
+   * - brick table (open flag, bin, fill count, deadline)
+     - 64 x 22 bits
+     - flops
+   * - sample store, address ``{bin, index}``
+     - 2,048 x 133 bits
+     - ``ftb_ram_1r1w`` with output register
+   * - free list of bins
+     - 64 x 6 bits
+     - flops
+   * - opening order (brick, deadline) and oldest-bin register
+     - 128 x 16 bits, at most 80 in use
+     - ``ftb_fifo``
+   * - closed bins in close order (bin, last index)
+     - 64 x 11 bits
+     - flops
+   * - output buffer
+     - 4 x 133 bits
+     - ``ftb_fifo``
+
+Every cycle the sample at the input looks up its brick in the table. It joins
+the brick's open bin, or it opens a bin taken from the head of the free list
+when the brick has none. The cycle of a sample is the cycle of its input
+handshake, and the open cycle c0 of a bin is that of its first sample. The
+following rules apply:
+
+* A bin closes full in the cycle its BinDepth-th sample is taken.
+* A bin still open closes by age in cycle c0 + AgeLimit. A sample of its
+  brick taken in that cycle or later opens a new bin, also when it would have
+  been the BinDepth-th. A bin that fills in cycle c0 + AgeLimit - 1 closes
+  full.
+* At most one bin opens per cycle, so at most one bin closes by age per cycle.
+  When a bin closes full and another by age in the same cycle, the aged bin
+  drains first.
+* Closed bins drain in close order, each in the order its samples were taken,
+  one sample a cycle.
+* ``in_ready_o`` is low exactly when the sample's brick has no open bin, or
+  its bin closes by age in this cycle, and the free list is empty. It is
+  decoded from the brick table, the oldest-bin register and the free count,
+  all registers.
+* A bin returns to the free list in the cycle its last sample leaves at the
+  output, and can be opened again from the next cycle.
+
+The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
+2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
+pushes its brick and deadline into the opening-order queue, whose head is
+kept in the oldest-bin register. The push is registered, so an entry can
+reach that register three cycles after its opening. Only the bin in the
+register can be next to age out. A bin that closes full leaves its entry
+behind, and the entry is recognized as stale when the brick is no longer
+open or holds a different deadline. One entry leaves the head per cycle,
+either stale or closing by age. A live entry therefore reaches the head by
+its deadline, and the queue never holds more than
+NumBins + AgeLimit / BinDepth entries (80). The array is rounded up to a
+power of two.
+
+The sample is written to the store one cycle after its handshake, at index
+equal to the bin's fill count. The delay is safe because a bin's last sample
+is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
+must be 2 or more.
+
+Close events are registered and enter the queue of closed bins one cycle
+after the close, the aged bin first. The drain reads one sample a cycle
+while the 4-entry output buffer has room for it (buffer count plus reads in
+flight below 4). Read data comes out of the store's output register two
+cycles after the read and is presented directly while the buffer is empty,
+or joins the buffer. With the drain idle and the buffer empty, the first
+sample of a bin closed in cycle x is read in cycle x + 2 and presented in
+cycle x + 4. A bin that closes while another drains follows it without a
+gap. Every read carries its bin number and a last flag, which return the bin
+to the free list at the output handshake of its last sample.
+
+``perf_full_o`` and ``perf_aged_o`` are the registered close events and
+pulse one cycle after the close, with the sample count of an aged bin on
+``perf_aged_count_o``. ``idle_o`` comes from a
+count of held samples, which rises in the cycle after an input handshake and
+falls in the cycle after an output handshake. It is not part of the engine
+idle condition, because every sample in the binner belongs to a ray table
+slot that is still in use.
+
+The binner takes NumBins, BinDepth and AgeLimit as parameters (at least 2,
+2 and 4) and also elaborates at 4 bins of 4 samples. The deadline width then
+follows AgeLimit and the store shrinks to 16 entries.
 
 Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~
