@@ -48,13 +48,14 @@ module ftb_job
     output occ_wr_t    occ_wr_o,
     output logic       feat_wr_valid_o,
     output feat_wr_t   feat_wr_o,
+    output occ_box_t   occ_box_o,
 
     output logic irq_o
 );
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
   localparam int unsigned NUM_POSE = 12;
-  localparam int unsigned NUM_PERF = 9;
+  localparam int unsigned NUM_PERF = 17;
   localparam int unsigned BASE_LO_W = 20;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned TILE_COUNT_W = 2 * TILES_W;
@@ -78,6 +79,11 @@ module ftb_job
       2048
   };
   localparam logic [NUM_LEVELS-1:0] LEVEL_DENSE_RESET = 16'h0003;
+
+  // segment policy reset values, open to tuning
+  localparam logic [APB_DATA_W-1:0] SEG_TABLE0_RESET = 32'h4422_8842;
+  localparam logic [APB_DATA_W-1:0] SEG_TABLE1_RESET = 32'h1111_2222;
+  localparam logic [3:0] CONTACT_RESET = 4'd2;
   localparam logic [FIX_W-1:0] POSE_DIAG_RESET = 24'h40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_MIN = -25'sh40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_LIMIT = 25'sh48_0000;
@@ -109,6 +115,12 @@ module ftb_job
   localparam logic [WORD_W-1:0] W_HASH_K0 = REG_HASH_K0[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_LEVEL_BASE = REG_LEVEL_BASE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_PERF_BASE = REG_PERF_CYCLES[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_CTRL = REG_DQ_CTRL[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_BASE_LO = REG_DQ_BASE_LO[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_BASE_HI = REG_DQ_BASE_HI[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_SIZE = REG_DQ_SIZE[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_PROD = REG_DQ_PROD[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_DQ_CONS = REG_DQ_CONS[APB_ADDR_W-1:2];
 
   // apb
   logic access;
@@ -120,6 +132,7 @@ module ftb_job
   logic [WORD_W-1:0] word;
   logic addr_listed;
   logic addr_read_only;
+  logic addr_ring;
   logic access_error;
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] strobe_mask;
@@ -181,6 +194,28 @@ module ftb_job
   frame_cfg_t cfg_q;
   logic [NUM_PERF-1:0][APB_DATA_W-1:0] perf_count;
 
+  // descriptor queue
+  logic queue_enable;
+  logic queue_running;
+  logic queue_halted;
+  logic [APB_DATA_W-1:0] queue_base_lo;
+  logic [APB_DATA_W-1:0] queue_base_hi;
+  logic [DQ_INDEX_W-1:0] queue_size;
+  logic [DQ_INDEX_W-1:0] queue_prod;
+  logic [DQ_INDEX_W-1:0] queue_cons;
+  logic queue_load_start;
+  logic [AXI_ADDR_W-1:0] queue_load_base;
+  logic queue_frame_start;
+  frame_cfg_t queue_cfg;
+  logic [TILE_COUNT_W-1:0] queue_tiles;
+  logic queue_empty;
+  logic queue_read_error;
+  logic queue_bad;
+  logic queue_no_scene;
+  logic refuse_queue;
+  logic register_accept;
+  logic loader_start;
+
   // apb, one wait state: decode and read in the first access cycle
   assign access = psel_i && penable_i;
   assign first_access = access && !pready_q;
@@ -190,6 +225,7 @@ module ftb_job
   always_comb begin
     addr_listed    = 1'b1;
     addr_read_only = 1'b0;
+    addr_ring      = 1'b0;
     read_word      = '0;
     if ((word >= W_POSE_BASE) && (word < W_POSE_BASE + WORD_W'(NUM_POSE))) begin
       for (int i = 0; i < NUM_POSE; i++) begin
@@ -227,6 +263,8 @@ module ftb_job
           read_word[STATUS_SCENE_VALID]   = scene_valid_q;
           read_word[STATUS_ENGINE_IDLE]   = engine_idle;
           read_word[STATUS_LOAD_PENDING]  = load_pending_q;
+          read_word[STATUS_QUEUE_RUNNING] = queue_running;
+          read_word[STATUS_QUEUE_HALTED]  = queue_halted;
         end
         W_IRQ_STATUS:    read_word = APB_DATA_W'(irq_status_q);
         W_IRQ_ENABLE:    read_word = APB_DATA_W'(irq_enable_q);
@@ -248,12 +286,32 @@ module ftb_job
         W_DEPTH_SCALE:   read_word = APB_DATA_W'(depth_scale_q);
         W_BG_RG:         read_word = bg_rg_q;
         W_BG_B:          read_word = APB_DATA_W'(bg_b_q);
+        W_DQ_CTRL:       read_word = APB_DATA_W'(queue_enable);
+        W_DQ_BASE_LO: begin
+          addr_ring = 1'b1;
+          read_word = queue_base_lo;
+        end
+        W_DQ_BASE_HI: begin
+          addr_ring = 1'b1;
+          read_word = queue_base_hi;
+        end
+        W_DQ_SIZE: begin
+          addr_ring = 1'b1;
+          read_word = APB_DATA_W'(queue_size);
+        end
+        W_DQ_PROD:       read_word = APB_DATA_W'(queue_prod);
+        W_DQ_CONS: begin
+          addr_ring = 1'b1;
+          read_word = APB_DATA_W'(queue_cons);
+        end
         default:         addr_listed = 1'b0;
       endcase
     end
   end
 
-  assign access_error = !addr_listed || (paddr_i[1:0] != 2'b00) || (pwrite_i && addr_read_only);
+  // the ring registers are locked while the queue runs or a frame is busy
+  assign access_error = !addr_listed || (paddr_i[1:0] != 2'b00) || (pwrite_i && addr_read_only)
+      || (pwrite_i && addr_ring && (queue_running || frame_busy_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,17 +355,17 @@ module ftb_job
       for (int i = 0; i < NUM_POSE; i++) begin
         pose_q[i] <= (i % 5 == 0 && i < 11) ? POSE_DIAG_RESET : '0;
       end
-      dt_q          <= 24'h00_0800;
-      seg_table_q[0] <= 32'h4422_8842;
-      seg_table_q[1] <= 32'h1111_2222;
-      contact_q     <= 4'd2;
-      t_thresh_q    <= 24'h00_0347;
-      depth_scale_q <= 16'h0800;
-      bg_rg_q       <= '0;
-      bg_b_q        <= '0;
-      hash_k_q[0]   <= 32'h0000_0001;
-      hash_k_q[1]   <= 32'h9E37_79B1;
-      hash_k_q[2]   <= 32'h3002_5795;
+      dt_q           <= 24'h00_0800;
+      seg_table_q[0] <= SEG_TABLE0_RESET;
+      seg_table_q[1] <= SEG_TABLE1_RESET;
+      contact_q      <= CONTACT_RESET;
+      t_thresh_q     <= 24'h00_0347;
+      depth_scale_q  <= 16'h0800;
+      bg_rg_q        <= '0;
+      bg_b_q         <= '0;
+      hash_k_q[0]    <= 32'h0000_0001;
+      hash_k_q[1]    <= 32'h9E37_79B1;
+      hash_k_q[2]    <= 32'h3002_5795;
       for (int l = 0; l < NUM_LEVELS; l++) begin
         level_q[l].res   <= RES_W'(LEVEL_RES_RESET[l]);
         level_q[l].dense <= LEVEL_DENSE_RESET[l];
@@ -387,20 +445,24 @@ module ftb_job
     end
   end
 
-  // frame start, checks in order
-  assign refuse_busy = start_req_q && frame_busy_q;
-  assign refuse_no_scene = start_req_q && !frame_busy_q
+  // frame start, checks in order, the queue's own check first
+  assign refuse_queue = (start_req_q || load_req_q) && queue_enable;
+  assign refuse_busy = start_req_q && !queue_enable && frame_busy_q;
+  assign refuse_no_scene = start_req_q && !queue_enable && !frame_busy_q
       && (!scene_valid_q || loading || load_pending_q);
-  assign refuse_origin   = start_req_q && !frame_busy_q && scene_valid_q && !loading
-      && !load_pending_q && origin_bad_q;
-  assign frame_accept = start_req_q && !refuse_busy && !refuse_no_scene && !refuse_origin;
+  assign refuse_origin   = start_req_q && !queue_enable && !frame_busy_q && scene_valid_q
+      && !loading && !load_pending_q && origin_bad_q;
+  assign register_accept = start_req_q && !queue_enable && !refuse_busy && !refuse_no_scene
+      && !refuse_origin;
+  assign frame_accept = register_accept || queue_frame_start;
   assign frame_done = frame_busy_q && (tiles_left_q == '0);
 
   // scene load, taken after a frame start of the same write
   assign engine_idle = !frame_busy_q && !loading && slots_idle_i && marcher_idle_i && tagmgr_idle_i;
-  assign load_refuse = load_req_q && (frame_busy_q || frame_accept);
-  assign load_take = load_req_q && !load_refuse && !loading && !load_pending_q;
+  assign load_refuse = load_req_q && !queue_enable && (frame_busy_q || register_accept);
+  assign load_take = load_req_q && !queue_enable && !load_refuse && !loading && !load_pending_q;
   assign load_start = load_pending_q && engine_idle;
+  assign loader_start = load_start || queue_load_start;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,7 +475,7 @@ module ftb_job
       frame_start_q <= frame_accept;
       if (frame_accept) begin
         frame_busy_q <= 1'b1;
-        tiles_left_q <= tiles_total_q;
+        tiles_left_q <= queue_frame_start ? queue_tiles : tiles_total_q;
       end else if (frame_done) begin
         frame_busy_q <= 1'b0;
       end else if (frame_busy_q && tile_done_i) begin
@@ -426,7 +488,7 @@ module ftb_job
         load_pending_q <= 1'b0;
       end
 
-      if (load_take || load_start) begin
+      if (load_take || loader_start) begin
         scene_valid_q <= 1'b0;
       end else if (loader_done && !loader_error) begin
         scene_valid_q <= 1'b1;
@@ -466,7 +528,7 @@ module ftb_job
     if (!rst_ni) begin
       cfg_q <= '0;
     end else if (frame_accept) begin
-      cfg_q <= cfg_d;
+      cfg_q <= queue_frame_start ? queue_cfg : cfg_d;
     end
   end
 
@@ -481,10 +543,14 @@ module ftb_job
     irq_set[IRQ_ERR_MLP_TAG]    = mlp_tag_error_i;
     irq_set[IRQ_ERR_AXI_READ]   = loader_done && loader_error;
     irq_set[IRQ_ERR_AXI_WRITE]  = pixel_write_error_i;
-    irq_set[IRQ_ERR_NO_SCENE]   = refuse_no_scene;
+    irq_set[IRQ_ERR_NO_SCENE]   = refuse_no_scene || queue_no_scene;
     irq_set[IRQ_ERR_ORIGIN]     = refuse_origin;
     irq_set[IRQ_ERR_LOAD_BUSY]  = load_refuse;
     irq_set[IRQ_ERR_START_BUSY] = refuse_busy;
+    irq_set[IRQ_QUEUE_EMPTY]    = queue_empty;
+    irq_set[IRQ_ERR_DESC_READ]  = queue_read_error;
+    irq_set[IRQ_ERR_DESC_BAD]   = queue_bad;
+    irq_set[IRQ_ERR_QUEUE_BUSY] = refuse_queue;
   end
 
   assign irq_clear = (write_en && (word == W_IRQ_STATUS)) ? write_bits[NUM_IRQ-1:0] : '0;
@@ -511,8 +577,8 @@ module ftb_job
   ftb_job_loader u_loader (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (load_start),
-      .base_i         ({scene_hi_q, scene_lo_q, 12'h000}),
+      .start_i        (loader_start),
+      .base_i         (queue_load_start ? queue_load_base : {scene_hi_q, scene_lo_q, 12'h000}),
       .busy_o         (loading),
       .done_o         (loader_done),
       .error_o        (loader_error),
@@ -525,16 +591,54 @@ module ftb_job
       .occ_wr_valid_o (occ_wr_valid_o),
       .occ_wr_o       (occ_wr_o),
       .feat_wr_valid_o(feat_wr_valid_o),
-      .feat_wr_o      (feat_wr_o)
+      .feat_wr_o      (feat_wr_o),
+      .occ_box_o      (occ_box_o)
   );
 
-  // the descriptor reader takes no bursts until the descriptor queue exists
-  assign desc_ar_valid_o = 1'b0;
-  assign desc_ar_o       = '0;
-  assign desc_r_ready_o  = 1'b1;
+  ftb_job_queue u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_write_i   (write_en && (word == W_DQ_CTRL)),
+      .base_lo_write_i(write_en && (word == W_DQ_BASE_LO)),
+      .base_hi_write_i(write_en && (word == W_DQ_BASE_HI)),
+      .size_write_i   (write_en && (word == W_DQ_SIZE)),
+      .prod_write_i   (write_en && (word == W_DQ_PROD)),
+      .cons_write_i   (write_en && (word == W_DQ_CONS)),
+      .write_data_i   (merged),
+      .enable_o       (queue_enable),
+      .running_o      (queue_running),
+      .halted_o       (queue_halted),
+      .base_lo_o      (queue_base_lo),
+      .base_hi_o      (queue_base_hi),
+      .size_o         (queue_size),
+      .prod_o         (queue_prod),
+      .cons_o         (queue_cons),
+      .frame_busy_i   (frame_busy_q),
+      .frame_done_i   (frame_done),
+      .engine_idle_i  (engine_idle),
+      .load_pending_i (load_pending_q),
+      .scene_valid_i  (scene_valid_q),
+      .loader_done_i  (loader_done),
+      .loader_error_i (loader_error),
+      .load_start_o   (queue_load_start),
+      .load_base_o    (queue_load_base),
+      .frame_start_o  (queue_frame_start),
+      .cfg_o          (queue_cfg),
+      .tiles_o        (queue_tiles),
+      .empty_o        (queue_empty),
+      .read_error_o   (queue_read_error),
+      .bad_o          (queue_bad),
+      .no_scene_o     (queue_no_scene),
+      .ar_valid_o     (desc_ar_valid_o),
+      .ar_ready_i     (desc_ar_ready_i),
+      .ar_o           (desc_ar_o),
+      .r_valid_i      (desc_r_valid_i),
+      .r_ready_o      (desc_r_ready_o),
+      .r_i            (desc_r_i)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, desc_ar_ready_i, desc_r_valid_i, desc_r_i};
+  assign unused_inputs = ^pprot_i;
 
   `FTB_ASSERT(frame_start_pulse, frame_start_o |=> !frame_start_o)
   `FTB_ASSERT(cfg_stable_in_frame, frame_busy_q && !frame_start_o |-> $stable(cfg_o))
@@ -542,7 +646,9 @@ module ftb_job
   `FTB_ASSERT(no_scene_writes_in_frame, occ_wr_valid_o || feat_wr_valid_o |-> !frame_busy_q)
   `FTB_ASSERT(load_and_frame_exclusive, !(loading && frame_busy_q))
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
-  `FTB_ASSERT(one_refusal, $onehot0({refuse_busy, refuse_no_scene, refuse_origin, frame_accept}))
+  `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req_q, refuse_busy, refuse_no_scene,
+                                     refuse_origin, frame_accept}))
+  `FTB_ASSERT(one_load_source, !(load_start && queue_load_start))
   `FTB_ASSERT(apb_stable_access, first_access |=> psel_i && penable_i && $stable
                                  ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
   `FTB_ASSERT_KNOWN(pready_known, pready_o)

@@ -22,7 +22,9 @@ module ftb_job_loader
     output logic     occ_wr_valid_o,
     output occ_wr_t  occ_wr_o,
     output logic     feat_wr_valid_o,
-    output feat_wr_t feat_wr_o
+    output feat_wr_t feat_wr_o,
+
+    output occ_box_t occ_box_o
 );
 
   localparam int unsigned BURSTS_COARSE = SCENE_COARSE_BEATS / SCENE_BURST_BEATS;
@@ -73,6 +75,17 @@ module ftb_job_loader
   logic wr_fine_q;
   logic [FEAT_INDEX_W-1:0] wr_index_q;
   logic [AXI_DATA_W-1:0] wr_data_q;
+
+  // occupied box
+  logic [COARSE_DIM-1:0] plane_rows;
+  logic [COARSE_DIM-1:0] plane_cols;
+  logic plane_valid_q;
+  logic [COARSE_DIM-1:0] plane_rows_q;
+  logic [COARSE_DIM-1:0] plane_cols_q;
+  logic [BOX_W-1:0] plane_z_q;
+  occ_box_t plane_box;
+  occ_box_t box_acc_q;
+  occ_box_t box_q;
 
   assign r_ready_o = 1'b1;
   assign r_handshake = r_valid_i && r_ready_o;
@@ -202,15 +215,104 @@ module ftb_job_loader
     end
   end
 
-  assign occ_wr_valid_o  = occ_valid_q;
-  assign occ_wr_o.fine   = wr_fine_q;
-  assign occ_wr_o.addr   = OCC_ADDR_W'(wr_index_q);
-  assign occ_wr_o.data   = wr_data_q;
+  assign occ_wr_valid_o = occ_valid_q;
+  assign occ_wr_o.fine  = wr_fine_q;
+  assign occ_wr_o.addr  = OCC_ADDR_W'(wr_index_q);
+  assign occ_wr_o.data  = wr_data_q;
+
+  // occupied box: rows and columns of one z plane, then the bounds
+  always_comb begin
+    plane_rows = '0;
+    plane_cols = '0;
+    for (int y = 0; y < COARSE_DIM; y++) begin
+      for (int x = 0; x < COARSE_DIM; x++) begin
+        plane_rows[y] = plane_rows[y] | wr_data_q[COARSE_DIM*y+x];
+        plane_cols[x] = plane_cols[x] | wr_data_q[COARSE_DIM*y+x];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plane_valid_q <= 1'b0;
+    end else begin
+      plane_valid_q <= occ_valid_q && !wr_fine_q && !start_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (occ_valid_q && !wr_fine_q) begin
+      plane_rows_q <= plane_rows;
+      plane_cols_q <= plane_cols;
+      plane_z_q    <= BOX_W'(wr_index_q);
+    end
+  end
+
+  function automatic logic [BOX_W-1:0] lowest_set(logic [COARSE_DIM-1:0] bits);
+    lowest_set = '0;
+    for (int i = COARSE_DIM - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        lowest_set = BOX_W'(i);
+      end
+    end
+  endfunction
+
+  function automatic logic [BOX_W-1:0] highest_set(logic [COARSE_DIM-1:0] bits);
+    highest_set = '0;
+    for (int i = 0; i < COARSE_DIM; i++) begin
+      if (bits[i]) begin
+        highest_set = BOX_W'(i);
+      end
+    end
+  endfunction
+
+  always_comb begin
+    plane_box.empty = !(|plane_rows_q);
+    plane_box.lo[0] = lowest_set(plane_cols_q);
+    plane_box.hi[0] = highest_set(plane_cols_q);
+    plane_box.lo[1] = lowest_set(plane_rows_q);
+    plane_box.hi[1] = highest_set(plane_rows_q);
+    plane_box.lo[2] = plane_z_q;
+    plane_box.hi[2] = plane_z_q;
+  end
+
+  // planes arrive in increasing z, so the first occupied one gives lo z and the last hi z
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_acc_q <= '{empty: 1'b1, default: '0};
+    end else if (start_i) begin
+      box_acc_q <= '{empty: 1'b1, default: '0};
+    end else if (plane_valid_q && !plane_box.empty) begin
+      box_acc_q.empty <= 1'b0;
+      box_acc_q.hi[2] <= plane_box.hi[2];
+      for (int i = 0; i < 3; i++) begin
+        if (box_acc_q.empty || (plane_box.lo[i] < box_acc_q.lo[i])) begin
+          box_acc_q.lo[i] <= plane_box.lo[i];
+        end
+        if ((i < 2) && (box_acc_q.empty || (plane_box.hi[i] > box_acc_q.hi[i]))) begin
+          box_acc_q.hi[i] <= plane_box.hi[i];
+        end
+      end
+    end
+  end
+
+  // the box of the last clean load, empty from a load's start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      box_q <= '{empty: 1'b1, default: '0};
+    end else if (start_i) begin
+      box_q <= '{empty: 1'b1, default: '0};
+    end else if (finished && !error_q) begin
+      box_q <= box_acc_q;
+    end
+  end
+
+  assign occ_box_o = box_q;
 
   assign feat_wr_valid_o = feat_valid_q;
   assign feat_wr_o.level = wr_index_q[FEAT_INDEX_W-1-:LEVEL_W];
   assign feat_wr_o.index = wr_index_q[BANK_ADDR_W-1:0];
-  assign feat_wr_o.data  = wr_data_q;
+  assign feat_wr_o.data = wr_data_q;
 
   `FTB_ASSERT_HS(ar_stable, ar_valid_o, ar_ready_i, ar_o)
   `FTB_ASSERT(outstanding_bound, 32'(outstanding_q) <= AXI_MAX_READS)
@@ -219,6 +321,8 @@ module ftb_job_loader
   `FTB_ASSERT(feat_index_range,
               beat_ok && (region_q == RegionFeat) |-> 32'(beat_index_q) < SCENE_FEAT_BEATS)
   `FTB_ASSERT(one_write_strobe, !(occ_wr_valid_o && feat_wr_valid_o))
+  `FTB_ASSERT(box_settled_at_finish, finished |-> !plane_valid_q)
+  `FTB_ASSERT(box_empty_in_load, busy_q |-> occ_box_o.empty)
   `FTB_ASSERT_KNOWN(occ_valid_known, occ_wr_valid_o)
   `FTB_ASSERT_KNOWN(feat_valid_known, feat_wr_valid_o)
   `FTB_COVER(load_error, beat_error)

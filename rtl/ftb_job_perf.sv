@@ -3,7 +3,7 @@
 module ftb_job_perf
   import ftb_pkg::*;
 #(
-    localparam int unsigned NumCounters = 9
+    localparam int unsigned NumCounters = 17
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -22,7 +22,15 @@ module ftb_job_perf
     PerfSquashed   = 5,
     PerfEncIssue   = 6,
     PerfEncWindow  = 7,
-    PerfMlpStall   = 8
+    PerfMlpStall   = 8,
+    PerfSegments   = 9,
+    PerfSlotCycles = 10,
+    PerfSlotsPeak  = 11,
+    PerfBinsFull   = 12,
+    PerfBinsAged   = 13,
+    PerfBinPeak    = 14,
+    PerfTerminated = 15,
+    PerfTermLast   = 16
   } perf_index_e;
 
   // events and busy are registered together to keep them aligned
@@ -33,6 +41,9 @@ module ftb_job_perf
   logic [APB_DATA_W-1:0] enc_elapsed_d;
   logic [NumCounters-1:0][APB_DATA_W-1:0] count_q;
   logic [NumCounters-1:0][APB_DATA_W-1:0] increment;
+  logic [NumCounters-1:0] accumulate;
+  logic slots_higher;
+  logic bin_higher;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -46,7 +57,7 @@ module ftb_job_perf
 
   always_comb begin
     increment                 = '0;
-    increment[PerfCycles]     = APB_DATA_W'(1);
+    increment[PerfCycles]     = APB_DATA_W'(busy_q);
     increment[PerfRays]       = APB_DATA_W'(event_q.rays);
     increment[PerfEmitted]    = APB_DATA_W'(event_q.emitted);
     increment[PerfIssued]     = APB_DATA_W'(event_q.mlp_issue);
@@ -54,7 +65,28 @@ module ftb_job_perf
     increment[PerfSquashed]   = APB_DATA_W'(event_q.squashed);
     increment[PerfEncIssue]   = APB_DATA_W'(event_q.enc_issue);
     increment[PerfMlpStall]   = APB_DATA_W'(event_q.mlp_stall);
+    increment[PerfSegments]   = APB_DATA_W'(event_q.segment);
+    increment[PerfSlotCycles] = APB_DATA_W'(event_q.slots_in_use);
+    increment[PerfBinsFull]   = APB_DATA_W'(event_q.bin_full);
+    increment[PerfBinsAged]   = APB_DATA_W'(event_q.bin_aged);
+    increment[PerfTerminated] = APB_DATA_W'(event_q.terminated);
+    increment[PerfTermLast]   = APB_DATA_W'(event_q.term_last);
   end
+
+  always_comb begin
+    accumulate                = '1;
+    accumulate[PerfEncWindow] = 1'b0;
+    accumulate[PerfSlotsPeak] = 1'b0;
+    accumulate[PerfBinPeak]   = 1'b0;
+  end
+
+  // peaks compare only the low bits, the upper ones of a peak never get set
+  assign slots_higher = event_q.slots_in_use > count_q[PerfSlotsPeak][$bits(
+      event_q.slots_in_use
+  )-1:0];
+  assign bin_higher = event_q.bin_aged && (event_q.bin_aged_count > count_q[PerfBinPeak][$bits(
+      event_q.bin_aged_count
+  )-1:0]);
 
   // cycles since the first encoder issue, both ends included
   always_comb begin
@@ -66,6 +98,7 @@ module ftb_job_perf
     end
   end
 
+  // cycles count while busy, events from one start to the next
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q       <= '0;
@@ -75,11 +108,17 @@ module ftb_job_perf
       count_q       <= '0;
       enc_seen_q    <= 1'b0;
       enc_elapsed_q <= '0;
-    end else if (busy_q) begin
+    end else begin
       for (int i = 0; i < NumCounters; i++) begin
-        if (i != PerfEncWindow) begin
+        if (accumulate[i]) begin
           count_q[i] <= count_q[i] + increment[i];
         end
+      end
+      if (slots_higher) begin
+        count_q[PerfSlotsPeak] <= APB_DATA_W'(event_q.slots_in_use);
+      end
+      if (bin_higher) begin
+        count_q[PerfBinPeak] <= APB_DATA_W'(event_q.bin_aged_count);
       end
       enc_elapsed_q <= enc_elapsed_d;
       if (event_q.enc_issue) begin
@@ -92,7 +131,11 @@ module ftb_job_perf
   assign count_o = count_q;
 
   `FTB_ASSERT(rays_range, event_i.rays <= 3'(NUM_LANES))
+  `FTB_ASSERT(slots_range, 32'(event_i.slots_in_use) <= NUM_SLOTS)
+  `FTB_ASSERT(bin_count_range, event_i.bin_aged |-> 32'(event_i.bin_aged_count) <= BIN_DEPTH)
   `FTB_ASSERT(no_clear_while_busy, clear_i |-> !busy_i)
+  `FTB_ASSERT(peaks_fit,
+              (count_q[PerfSlotsPeak] <= NUM_SLOTS) && (count_q[PerfBinPeak] <= BIN_DEPTH))
   `FTB_ASSERT(
       window_covers_issues,
       count_q[PerfEncWindow] >= count_q[PerfEncIssue] || (count_q[PerfEncIssue] > 32'hFFFF_0000))

@@ -116,6 +116,7 @@ module ftb_top
   occ_wr_t                        occ_wr;
   logic                           feat_wr_valid;
   feat_wr_t                       feat_wr;
+  occ_box_t                       occ_box;
 
   // ray generation
   logic                           ctx_grant_valid;
@@ -255,6 +256,7 @@ module ftb_top
       .occ_wr_o           (occ_wr),
       .feat_wr_valid_o    (feat_wr_valid),
       .feat_wr_o          (feat_wr),
+      .occ_box_o          (occ_box),
       .irq_o              (irq_o)
   );
 

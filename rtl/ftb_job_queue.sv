@@ -1,0 +1,417 @@
+`include "ftb_assert.svh"
+
+module ftb_job_queue
+  import ftb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // register writes, landing in the completing apb cycle
+    input  logic                  ctrl_write_i,
+    input  logic                  base_lo_write_i,
+    input  logic                  base_hi_write_i,
+    input  logic                  size_write_i,
+    input  logic                  prod_write_i,
+    input  logic                  cons_write_i,
+    input  logic [APB_DATA_W-1:0] write_data_i,
+    output logic                  enable_o,
+    output logic                  running_o,
+    output logic                  halted_o,
+    output logic [APB_DATA_W-1:0] base_lo_o,
+    output logic [APB_DATA_W-1:0] base_hi_o,
+    output logic [DQ_INDEX_W-1:0] size_o,
+    output logic [DQ_INDEX_W-1:0] prod_o,
+    output logic [DQ_INDEX_W-1:0] cons_o,
+
+    // engine state
+    input logic frame_busy_i,
+    input logic frame_done_i,
+    input logic engine_idle_i,
+    input logic load_pending_i,
+    input logic scene_valid_i,
+    input logic loader_done_i,
+    input logic loader_error_i,
+
+    // scene load and frame start from a descriptor
+    output logic                        load_start_o,
+    output logic       [AXI_ADDR_W-1:0] load_base_o,
+    output logic                        frame_start_o,
+    output frame_cfg_t                  cfg_o,
+    output logic       [ 2*TILES_W-1:0] tiles_o,
+
+    // interrupt events
+    output logic empty_o,
+    output logic read_error_o,
+    output logic bad_o,
+    output logic no_scene_o,
+
+    // descriptor reader
+    output logic       ar_valid_o,
+    input  logic       ar_ready_i,
+    output axi_addr_t  ar_o,
+    input  logic       r_valid_i,
+    output logic       r_ready_o,
+    input  axi_rdata_t r_i
+);
+
+  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / APB_DATA_W;
+  localparam int unsigned BEAT_W = $clog2(DESC_BEATS);
+  localparam int unsigned RING_W = AXI_ADDR_W - $clog2(DESC_BYTES);
+  localparam int unsigned NUM_POSE = 12;
+  localparam int unsigned TILE_COUNT_W = 2 * TILES_W;
+  localparam int unsigned BASE_HI_W = AXI_ADDR_W - APB_DATA_W;
+  localparam logic signed [FIX_W:0] ORIGIN_MIN = -25'sh40_0000;
+  localparam logic signed [FIX_W:0] ORIGIN_LIMIT = 25'sh48_0000;
+
+  typedef enum logic [2:0] {
+    QueueIdle,
+    QueueAddr,
+    QueueData,
+    QueueCheck,
+    QueueReady,
+    QueueLoading
+  } queue_state_e;
+
+  // beat and lane of the descriptor word that stands for a register
+  function automatic logic [BEAT_W-1:0] beat_of(logic [APB_ADDR_W-1:0] offset);
+    return BEAT_W'(offset / APB_ADDR_W'(4 * WORDS_PER_BEAT));
+  endfunction
+
+  function automatic int unsigned lane_of(logic [APB_ADDR_W-1:0] offset);
+    return (int'(offset) / 4) % WORDS_PER_BEAT;
+  endfunction
+
+  // registers
+  logic enable_q;
+  logic halted_q;
+  logic [RING_W-1:0] base_q;
+  logic [DQ_INDEX_W-1:0] size_q;
+  logic [DQ_INDEX_W-1:0] prod_q;
+  logic [DQ_INDEX_W-1:0] cons_q;
+  logic [DQ_INDEX_W-1:0] cons_next;
+  logic [DQ_INDEX_W-1:0] fetch_index;
+  logic running;
+
+  // fetch and dispatch
+  queue_state_e state_q;
+  logic queue_frame_q;
+  logic drop_q;
+  logic ar_valid_q;
+  logic [RING_W-1:0] ar_entry_q;
+  logic [BEAT_W-1:0] beat_q;
+  logic [WORDS_PER_BEAT-1:0][APB_DATA_W-1:0] beat_words;
+  logic beat_take;
+  logic beat_last;
+  logic read_error_q;
+  logic fetch_start;
+  logic fetch_end;
+  logic halt;
+  logic halt_read;
+  logic halt_bad;
+  logic halt_load;
+  logic halt_no_scene;
+
+  // fetched descriptor
+  frame_cfg_t desc_q;
+  logic [AXI_ADDR_W-1:0] scene_base_q;
+  logic scene_load_q;
+  logic address_bad_q;
+  logic scene_address_bad_q;
+  logic origin_bad;
+  logic bad_q;
+  logic [TILE_COUNT_W-1:0] tiles_q;
+  logic ready;
+
+  assign running = enable_q && !halted_q;
+
+  function automatic logic [DQ_INDEX_W-1:0] ring_next(logic [DQ_INDEX_W-1:0] index,
+                                                      logic [DQ_INDEX_W-1:0] size);
+    return (index == size) ? '0 : index + 1'b1;
+  endfunction
+
+  // the entry after the one whose frame runs, or DQ_CONS when none runs
+  assign cons_next   = ring_next(cons_q, size_q);
+  assign fetch_index = queue_frame_q ? cons_next : cons_q;
+
+  // ring registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      base_q   <= '0;
+      size_q   <= '0;
+      prod_q   <= '0;
+      cons_q   <= '0;
+    end else begin
+      if (ctrl_write_i) begin
+        enable_q <= write_data_i[0];
+      end
+      if (base_lo_write_i) begin
+        base_q[APB_DATA_W-9:0] <= write_data_i[APB_DATA_W-1:8];
+      end
+      if (base_hi_write_i) begin
+        base_q[RING_W-1-:BASE_HI_W] <= write_data_i[BASE_HI_W-1:0];
+      end
+      if (size_write_i) begin
+        size_q <= write_data_i[DQ_INDEX_W-1:0];
+      end
+      if (prod_write_i) begin
+        prod_q <= write_data_i[DQ_INDEX_W-1:0];
+      end
+      if (cons_write_i) begin
+        cons_q <= write_data_i[DQ_INDEX_W-1:0];
+      end else if (frame_done_i && queue_frame_q) begin
+        cons_q <= cons_next;
+      end
+    end
+  end
+
+  // a halt holds only while ENABLE stays set, so a write of zero clears it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halted_q <= 1'b0;
+    end else if (ctrl_write_i && !write_data_i[0]) begin
+      halted_q <= 1'b0;
+    end else if (halt) begin
+      halted_q <= 1'b1;
+    end
+  end
+
+  assign enable_o  = enable_q;
+  assign running_o = running;
+  assign halted_o  = halted_q;
+  assign base_lo_o = {base_q[APB_DATA_W-9:0], 8'h00};
+  assign base_hi_o = APB_DATA_W'(base_q[RING_W-1-:BASE_HI_W]);
+  assign size_o    = size_q;
+  assign prod_o    = prod_q;
+  assign cons_o    = cons_q;
+
+  // fetch
+  assign fetch_start = (state_q == QueueIdle) && running && (fetch_index != prod_q);
+  assign r_ready_o = 1'b1;
+  assign beat_take = r_valid_i && (state_q == QueueData);
+  assign beat_last = beat_take && (beat_q == BEAT_W'(DESC_BEATS - 1));
+  assign fetch_end = beat_last && !drop_q && running;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q   <= 1'b0;
+      ar_entry_q   <= '0;
+      beat_q       <= '0;
+      read_error_q <= 1'b0;
+    end else begin
+      if (fetch_start) begin
+        ar_valid_q <= 1'b1;
+        ar_entry_q <= base_q + RING_W'(fetch_index);
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+
+      if (fetch_start) begin
+        beat_q       <= '0;
+        read_error_q <= 1'b0;
+      end else if (beat_take) begin
+        beat_q <= beat_q + 1'b1;
+        if (r_i.resp != AXI_RESP_OKAY) begin
+          read_error_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o.addr  = {ar_entry_q, 8'h00};
+  assign ar_o.len   = AXI_LEN_W'(DESC_BEATS - 1);
+
+  // descriptor fields, placed as the beats arrive
+  assign beat_words = r_i.data;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      if (beat_q == beat_of(REG_SCENE_BASE_LO)) begin
+        scene_base_q <= {
+          beat_words[lane_of(REG_SCENE_BASE_HI)][BASE_HI_W-1:0],
+          beat_words[lane_of(REG_SCENE_BASE_LO)]
+        };
+        desc_q.rgba_base <= {
+          beat_words[lane_of(REG_RGBA_BASE_HI)][BASE_HI_W-1:0],
+          beat_words[lane_of(REG_RGBA_BASE_LO)]
+        };
+        desc_q.depth_base <= {
+          beat_words[lane_of(REG_DEPTH_BASE_HI)][BASE_HI_W-1:0],
+          beat_words[lane_of(REG_DEPTH_BASE_LO)]
+        };
+        scene_address_bad_q <= |beat_words[lane_of(REG_SCENE_BASE_LO)][11:0];
+        address_bad_q <= |{beat_words[lane_of(
+            REG_RGBA_BASE_LO
+        )][11:0], beat_words[lane_of(
+            REG_DEPTH_BASE_LO
+        )][11:0]};
+      end
+      if (beat_q == beat_of(REG_IMG_TILES)) begin
+        desc_q.width_tiles  <= beat_words[lane_of(REG_IMG_TILES)][TILES_W-1:0];
+        desc_q.height_tiles <= beat_words[lane_of(REG_IMG_TILES)][2*TILES_W-1:TILES_W];
+        desc_q.cx           <= beat_words[lane_of(REG_PRINCIPAL)][15:0];
+        desc_q.cy           <= beat_words[lane_of(REG_PRINCIPAL)][31:16];
+        desc_q.inv_fx       <= beat_words[lane_of(REG_INV_FX)][FIX_W-1:0];
+        desc_q.inv_fy       <= beat_words[lane_of(REG_INV_FY)][FIX_W-1:0];
+      end
+      for (int p = 0; p < NUM_POSE; p++) begin
+        if (beat_q == beat_of(REG_POSE_BASE + APB_ADDR_W'(4 * p))) begin
+          if (p % 4 == 3) begin
+            desc_q.trans[p/4] <= beat_words[lane_of(REG_POSE_BASE+APB_ADDR_W'(4*p))][FIX_W-1:0];
+          end else begin
+            desc_q.rot[p/4][p%4] <= beat_words[lane_of(REG_POSE_BASE+APB_ADDR_W'(4*p))][FIX_W-1:0];
+          end
+        end
+      end
+      if (beat_q == beat_of(REG_DT)) begin
+        desc_q.dt <= beat_words[lane_of(REG_DT)][FIX_W-1:0];
+        desc_q.t_thresh <= beat_words[lane_of(REG_T_THRESH)][FIX_W-1:0];
+        desc_q.depth_scale <= beat_words[lane_of(REG_DEPTH_SCALE)][DEPTH_W-1:0];
+        desc_q.bg[0] <= beat_words[lane_of(REG_BG_RG)][15:0];
+        desc_q.bg[1] <= beat_words[lane_of(REG_BG_RG)][31:16];
+        desc_q.bg[2] <= beat_words[lane_of(REG_BG_B)][15:0];
+        desc_q.seg_table <= {
+          beat_words[lane_of(REG_SEG_TABLE1)], beat_words[lane_of(REG_SEG_TABLE0)]
+        };
+        desc_q.contact <= beat_words[lane_of(REG_CONTACT)][3:0];
+      end
+      for (int k = 0; k < 3; k++) begin
+        if (beat_q == beat_of(REG_HASH_K0 + APB_ADDR_W'(4 * k))) begin
+          desc_q.hash_k[k] <= beat_words[lane_of(REG_HASH_K0+APB_ADDR_W'(4*k))][HASH_W-1:0];
+        end
+      end
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        if (beat_q == beat_of(REG_LEVEL_BASE + APB_ADDR_W'(4 * l))) begin
+          desc_q.level[l].res   <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][RES_W-1:0];
+          desc_q.level[l].dense <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][16];
+        end
+      end
+    end
+  end
+
+  // checks, one cycle after the last beat
+  always_comb begin
+    origin_bad = 1'b0;
+    for (int i = 0; i < 3; i++) begin
+      if (($signed(
+              {desc_q.trans[i][FIX_W-1], desc_q.trans[i]}
+          ) < ORIGIN_MIN) || ($signed(
+              {desc_q.trans[i][FIX_W-1], desc_q.trans[i]}
+          ) >= ORIGIN_LIMIT)) begin
+        origin_bad = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_q   <= 1'b0;
+      tiles_q <= '0;
+    end else if (state_q == QueueCheck) begin
+      bad_q <= origin_bad || address_bad_q || (scene_load_q && scene_address_bad_q)
+          || (desc_q.width_tiles == '0) || (desc_q.height_tiles == '0);
+      tiles_q <= TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles);
+    end
+  end
+
+  // dispatch of the checked descriptor
+  assign ready = (state_q == QueueReady) && running && !bad_q;
+  assign load_start_o = ready && scene_load_q && engine_idle_i && !load_pending_i;
+  assign frame_start_o = ready && !scene_load_q && !frame_busy_i && scene_valid_i;
+
+  assign halt_read = beat_last && !drop_q && enable_q
+      && (read_error_q || (r_i.resp != AXI_RESP_OKAY));
+  assign halt_bad = (state_q == QueueReady) && running && bad_q;
+  assign halt_load = (state_q == QueueLoading) && loader_done_i && loader_error_i
+      && !drop_q && enable_q;
+  assign halt_no_scene = ready && !scene_load_q && !frame_busy_i && !scene_valid_i;
+  assign halt = halt_read || halt_bad || halt_load || halt_no_scene;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= QueueIdle;
+      drop_q        <= 1'b0;
+      queue_frame_q <= 1'b0;
+      scene_load_q  <= 1'b0;
+    end else begin
+      unique case (state_q)
+        QueueIdle: begin
+          drop_q <= 1'b0;
+          if (fetch_start) begin
+            state_q <= QueueAddr;
+          end
+        end
+        QueueAddr: begin
+          if (ar_ready_i) begin
+            state_q <= QueueData;
+          end
+        end
+        QueueData: begin
+          if (beat_last) begin
+            state_q <= (fetch_end && !halt_read) ? QueueCheck : QueueIdle;
+          end
+        end
+        QueueCheck: begin
+          state_q <= running ? QueueReady : QueueIdle;
+        end
+        QueueReady: begin
+          if (!running || bad_q || frame_start_o || halt_no_scene) begin
+            state_q <= QueueIdle;
+          end else if (load_start_o) begin
+            state_q <= QueueLoading;
+          end
+        end
+        QueueLoading: begin
+          if (loader_done_i) begin
+            state_q <= (loader_error_i || drop_q || !running) ? QueueIdle : QueueReady;
+          end
+        end
+        default: state_q <= QueueIdle;
+      endcase
+
+      // a fetch or load under way when the queue stops is dropped at its end
+      if ((state_q inside {QueueAddr, QueueData, QueueLoading}) && !running) begin
+        drop_q <= 1'b1;
+      end
+
+      if (load_start_o) begin
+        scene_load_q <= 1'b0;
+      end else if (beat_take && (beat_q == beat_of(REG_CTRL))) begin
+        scene_load_q <= beat_words[lane_of(REG_CTRL)][DESC_FLAG_SCENE_LOAD];
+      end
+
+      if (frame_start_o) begin
+        queue_frame_q <= 1'b1;
+      end else if (frame_done_i) begin
+        queue_frame_q <= 1'b0;
+      end
+    end
+  end
+
+  assign load_base_o  = scene_base_q;
+  assign cfg_o        = desc_q;
+  assign tiles_o      = tiles_q;
+
+  assign empty_o      = frame_done_i && queue_frame_q && (cons_next == prod_q);
+  assign read_error_o = halt_read;
+  assign bad_o        = halt_bad;
+  assign no_scene_o   = halt_no_scene;
+
+  `FTB_ASSERT_HS(ar_stable, ar_valid_o, ar_ready_i, ar_o)
+  `FTB_ASSERT(ar_only_in_addr, ar_valid_o |-> state_q == QueueAddr)
+  `FTB_ASSERT(beat_expected, r_valid_i |-> state_q == QueueData)
+  `FTB_ASSERT(last_on_eighth_beat, beat_take |-> r_i.last == (beat_q == BEAT_W'(DESC_BEATS - 1)))
+  `FTB_ASSERT(start_when_free, frame_start_o |-> !frame_busy_i && !queue_frame_q)
+  `FTB_ASSERT(load_when_idle, load_start_o |-> engine_idle_i && !frame_busy_i)
+  `FTB_ASSERT(
+      no_ring_write_while_running,
+      (base_lo_write_i || base_hi_write_i || size_write_i || cons_write_i) |-> !running && !frame_busy_i)
+  `FTB_ASSERT(halt_implies_enable, halted_q |-> enable_q)
+  `FTB_ASSERT(one_halt, $onehot0({halt_read, halt_bad, halt_load, halt_no_scene}))
+  `FTB_ASSERT_KNOWN(ar_valid_known, ar_valid_o)
+  `FTB_ASSERT_KNOWN(start_known, frame_start_o)
+  `FTB_COVER(prefetch_during_frame, fetch_start && frame_busy_i)
+  `FTB_COVER(fetch_dropped, beat_last && drop_q)
+
+endmodule
