@@ -188,15 +188,48 @@ Job unit
 ~~~~~~~~
 
 ``ftb_job`` decodes APB with one wait state: the access is decoded and read in
-the first access cycle and a write lands in the completing cycle. The shadow
-copies are presented as ``cfg`` from the cycle after a start is accepted,
-together with FRAME_BUSY and the one-cycle ``frame_start`` strobe. The frame
-ends one cycle after the last ``tile_done``. ``ftb_job_perf`` registers the
-event strobes before counting, so a read sees the counters one cycle late.
+the first access cycle and a write lands in the completing cycle. Whether a
+write to DQ_BASE, DQ_SIZE or DQ_CONS is refused is also decided in the first
+access cycle. A CTRL request is evaluated in the cycle after its write. The
+shadow copies are presented as ``cfg`` from the cycle after a start is
+accepted, together with FRAME_BUSY and the one-cycle ``frame_start`` strobe.
+The frame ends one cycle after the last ``tile_done``. The reset values of
+SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
+``ftb_job``.
+
+``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
+states idle, address, data, check, ready and loading. A fetch leaves idle when
+the queue runs and the next entry differs from DQ_PROD. The next entry is
+DQ_CONS, or the entry after it while a frame from the queue runs. The eight
+beats are placed field by field into a copy of the frame parameters as they
+arrive, and the check cycle after the last beat registers the malformed flag
+and the tile count. A malformed descriptor therefore halts the queue as soon
+as it has been fetched, even while the previous frame still runs. From ready
+the descriptor starts its scene load when the engine is idle and no load is
+pending, or starts its frame in the first cycle with FRAME_BUSY clear, and
+the queue returns to idle. The next fetch leaves idle in the following cycle.
+A fetch or load under way when the queue stops is marked and dropped at its
+end, and a halt is only recorded while ENABLE is set.
+
+Between two frames of a queue whose next descriptor has been fetched,
+FRAME_BUSY is low for exactly one cycle: the frame ends one cycle after its
+last ``tile_done`` and the next one is accepted in the cycle FRAME_BUSY
+reads clear.
+
+``ftb_job_perf`` registers the event strobes before counting, so a read sees
+the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
+every other counter runs from one frame start to the next.
+
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
 writes it as an ``occ_wr`` or ``feat_wr`` strobe. After an error response it
-stops issuing and drains the bursts already issued without writing them.
+stops issuing and drains the bursts already issued without writing them. It
+takes its base from SCENE_BASE or from the descriptor that started it. The
+occupied box is built in two stages behind each coarse beat: the first ORs
+the 16 x 16 plane into a row mask and a column mask, the second finds the
+lowest and highest set bits and widens a running box. The plane index gives
+z. ``occ_box`` is empty from reset and from the start of a load, and takes
+the running box at the end of a clean load.
 
 AXI memory unit
 ~~~~~~~~~~~~~~~

@@ -584,8 +584,8 @@ from DQ_PROD. It fetches the next descriptor while the previous frame runs
 and holds at most one fetched descriptor that has not started. A fetched
 descriptor is checked first. A malformed one is not started: the queue
 halts with ERR_DESC_BAD set. A descriptor that asks for a scene load waits
-until the engine is idle, then loads the scene exactly as a CTRL.SCENE_LOAD
-would, from its own address. A load that ends with an error halts the queue
+until the engine is idle and no load is pending, then loads the scene
+exactly as a CTRL.SCENE_LOAD would, from its own address. A load that ends with an error halts the queue
 after setting ERR_AXI_READ and SCENE_DONE. Otherwise the frame starts as
 soon as no frame is busy, and it is refused only when SCENE_VALID is clear,
 in which case the queue halts with ERR_NO_SCENE set. An accepted frame
@@ -595,9 +595,10 @@ done, DQ_CONS advances by one, wrapping from DQ_SIZE to 0, and QUEUE_EMPTY is
 set when the new DQ_CONS equals DQ_PROD.
 
 A fetch that receives a read response other than OKAY halts the queue with
-ERR_DESC_READ set, once the whole burst has arrived. In every halt DQ_CONS
-stays at the entry of the descriptor that caused it, QUEUE_HALTED is set and
-no later descriptor is started. A descriptor fetched ahead of it is dropped
+ERR_DESC_READ set, once the whole burst has arrived. A frame that is
+running when the queue halts runs to completion and advances DQ_CONS. In
+every halt DQ_CONS then stays at the entry of the descriptor that caused it,
+QUEUE_HALTED is set and no later descriptor is started. A descriptor fetched ahead of it is dropped
 and fetched again after the restart. Software restarts a halted queue by
 writing DQ_CTRL.ENABLE to 0, which clears QUEUE_HALTED, then correcting the
 descriptor in memory or writing DQ_CONS past it, and writing
@@ -606,7 +607,10 @@ DQ_CTRL.ENABLE to 1.
 Clearing DQ_CTRL.ENABLE stops further fetches and starts. A frame already
 started runs to completion and advances DQ_CONS, a scene load already
 started runs to its end, and a descriptor fetched but not started is
-dropped, as is a fetch still in flight when it returns. DQ_BASE, DQ_SIZE
+dropped, as is a fetch still in flight when it returns. A dropped fetch is
+not checked and its read errors are ignored. A load that was started from a
+descriptor and ends with an error after ENABLE was cleared sets
+ERR_AXI_READ and SCENE_DONE but does not halt the queue. DQ_BASE, DQ_SIZE
 and DQ_CONS can be written only while QUEUE_RUNNING and FRAME_BUSY are both
 clear. A write to them at another time completes with ``pslverr_o`` high and
 has no effect. DQ_PROD can be written at any time.
