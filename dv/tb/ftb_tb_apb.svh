@@ -8,6 +8,7 @@ class apb_driver;
   int unsigned transfers;
   int unsigned errors_seen;
   longint      done_cycle;
+  longint      setup_cycle;
 
   // access phase bookkeeping for the monitor
   int unsigned wait_states;
@@ -43,6 +44,7 @@ class apb_driver;
     vif.pwdata  = write ? wdata : 32'($urandom());
     vif.pstrb   = write ? strb : 4'h0;
     vif.pprot   = 3'($urandom());
+    setup_cycle = ctl.cycle;
     @(negedge vif.clk);
     vif.penable = 1'b1;
     forever begin

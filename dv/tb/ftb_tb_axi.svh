@@ -10,6 +10,7 @@ typedef struct {
   bit [3:0] id;
   bit [1:0] resp;
   longint   due;
+  bit [39:0] addr;
 } axi_bresp_t;
 
 typedef struct {
@@ -17,6 +18,27 @@ typedef struct {
   int        len;
   longint    cycle;
 } axi_write_log_t;
+
+typedef struct {
+  bit [3:0]  id;
+  bit [39:0] addr;
+  int        len;
+  longint    cycle;
+} axi_read_log_t;
+
+typedef struct {
+  bit [39:0] addr;
+  bit [1:0]  resp;
+  longint    cycle;
+} axi_b_log_t;
+
+// responses other than OKAY for every beat or burst in [lo, hi)
+typedef struct {
+  bit        write;
+  bit [39:0] lo;
+  bit [39:0] hi;
+  bit [1:0]  resp;
+} axi_err_range_t;
 
 class axi_mem;
 
@@ -43,6 +65,15 @@ class axi_mem;
   int unsigned b_since_arm;
   int unsigned rd_errors_sent;
   int unsigned wr_errors_sent;
+  bit [1:0]       rd_resp_at[int unsigned];
+  bit [1:0]       wr_resp_at[int unsigned];
+  axi_err_range_t err_ranges[$];
+
+  // read data of one ID held back, and write responses held for a timed release
+  int          r_hold_id = -1;
+  bit          b_hold;
+  int unsigned b_free;
+  longint      b_release_at = -1;
 
   // channel state
   axi_burst_t  rd_q[$];
@@ -68,6 +99,9 @@ class axi_mem;
   int unsigned ar_count, aw_count, r_beats, w_beats, b_count;
   int unsigned max_reads_out, max_writes_out;
   axi_write_log_t write_log[$];
+  axi_read_log_t  read_log[$];
+  axi_b_log_t     b_log[$];
+  longint         last_b_cycle = -1;
 
   function new(virtual ftb_axi_if vif, virtual ftb_ctl_if ctl);
     this.vif = vif;
@@ -85,6 +119,31 @@ class axi_mem;
     mem[addr[39:5]] = data;
   endfunction
 
+  // 64 little-endian words, one descriptor
+  function automatic void write_words(bit [39:0] addr, bit [31:0] words[64]);
+    for (int beat = 0; beat < 8; beat++) begin
+      bit [255:0] data;
+      for (int k = 0; k < 8; k++) data[32*k +: 32] = words[8*beat + k];
+      write_beat(addr + 40'(32 * beat), data);
+    end
+  endfunction
+
+  function automatic void add_err_range(bit write, bit [39:0] base, longint unsigned bytes, bit [1:0] resp);
+    axi_err_range_t range;
+    range.write = write;
+    range.lo    = base;
+    range.hi    = base + 40'(bytes);
+    range.resp  = resp;
+    err_ranges.push_back(range);
+  endfunction
+
+  function automatic bit [1:0] range_resp(bit write, bit [39:0] addr);
+    foreach (err_ranges[i])
+      if (err_ranges[i].write == write && addr >= err_ranges[i].lo && addr < err_ranges[i].hi)
+        return err_ranges[i].resp;
+    return 2'b00;
+  endfunction
+
   function automatic bit beat_present(bit [39:0] addr);
     return mem.exists(addr[39:5]);
   endfunction
@@ -100,6 +159,7 @@ class axi_mem;
   function automatic void clear_write_log();
     write_log.delete();
     beat_writes.delete();
+    b_log.delete();
   endfunction
 
   function automatic void set_timing(string profile);
@@ -130,6 +190,9 @@ class axi_mem;
   function automatic void arm_errors();
     rd_err_beat.delete();
     wr_err_resp.delete();
+    rd_resp_at.delete();
+    wr_resp_at.delete();
+    err_ranges.delete();
     rd_beats_since_arm = 0;
     b_since_arm = 0;
     rd_errors_sent = 0;
@@ -147,6 +210,9 @@ class axi_mem;
     w_wait = 0;
     r_drv = 0;
     b_drv = 0;
+    b_hold = 0;
+    b_free = 0;
+    b_release_at = -1;
   endfunction
 
   task automatic drive_idle();
@@ -174,12 +240,15 @@ class axi_mem;
     vif.wready  = chance(w_ready_pct);
 
     // read data, held until taken
-    if (!r_drv && rd_q.size() > 0 && rd_q[0].due <= cyc + 1 && chance(r_valid_pct)) begin
-      bit [1:0] resp = 2'b00;
+    if (!r_drv && rd_q.size() > 0 && rd_q[0].due <= cyc + 1 && int'(rd_q[0].id) != r_hold_id &&
+        chance(r_valid_pct)) begin
+      bit [39:0] addr = rd_q[0].addr + 40'(32 * rd_q[0].beat);
+      bit [1:0] resp = range_resp(1'b0, addr);
       if (rd_err_beat.exists(rd_beats_since_arm)) resp = 2'b10;
+      if (rd_resp_at.exists(rd_beats_since_arm)) resp = rd_resp_at[rd_beats_since_arm];
       vif.rvalid = 1'b1;
       vif.rid    = rd_q[0].id;
-      vif.rdata  = read_beat(rd_q[0].addr + 40'(32 * rd_q[0].beat));
+      vif.rdata  = read_beat(addr);
       vif.rresp  = resp;
       vif.rlast  = (rd_q[0].beat == rd_q[0].len);
       r_drv = 1'b1;
@@ -191,7 +260,9 @@ class axi_mem;
     end
 
     // write response, held until taken
-    if (!b_drv && b_q.size() > 0 && b_q[0].due <= cyc + 1 && chance(b_valid_pct)) begin
+    if (!b_drv && b_q.size() > 0 && b_q[0].due <= cyc + 1 &&
+        (b_hold ? (b_free > 0 ? chance(b_valid_pct) : ctl.cycle == b_release_at) : chance(b_valid_pct))) begin
+      if (b_hold && b_free > 0) b_free--;
       vif.bvalid = 1'b1;
       vif.bid    = b_q[0].id;
       vif.bresp  = b_q[0].resp;
@@ -263,10 +334,18 @@ class axi_mem;
       axi_burst_t burst;
       check_addr("AR", vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst,
                  vif.arlock, vif.arcache, vif.arprot);
-      if (vif.arid != AXI_ID_SCENE) tb_fail($sformatf("AR with ID %0d, only the scene loader reads", vif.arid));
-      if (vif.arlen != 8'd15 || vif.araddr[8:0] != 0)
-        tb_fail($sformatf("scene read %s len %0d, expected 16 beats at 512-byte alignment",
-                          hex40(vif.araddr), vif.arlen));
+      if (vif.arid == AXI_ID_SCENE) begin
+        if (vif.arlen != 8'd15 || vif.araddr[8:0] != 0)
+          tb_fail($sformatf("scene read %s len %0d, expected 16 beats at 512-byte alignment",
+                            hex40(vif.araddr), vif.arlen));
+      end else if (vif.arid == AXI_ID_DESC) begin
+        if (vif.arlen != 8'(DESC_BEATS - 1) || vif.araddr[7:0] != 0)
+          tb_fail($sformatf("descriptor read %s len %0d, expected %0d beats at 256-byte alignment",
+                            hex40(vif.araddr), vif.arlen, DESC_BEATS));
+      end else begin
+        tb_fail($sformatf("AR with ID %0d, only the descriptor reader and the scene loader read", vif.arid));
+      end
+      read_log.push_back('{vif.arid, vif.araddr, int'(vif.arlen), ctl.cycle});
       burst.id   = vif.arid;
       burst.addr = vif.araddr;
       burst.len  = vif.arlen;
@@ -322,7 +401,10 @@ class axi_mem;
       if (last_expected) begin
         axi_bresp_t resp;
         resp.id   = aw_q[0].id;
-        resp.resp = wr_err_resp.exists(b_since_arm) ? 2'b10 : 2'b00;
+        resp.resp = range_resp(1'b1, aw_q[0].addr);
+        if (wr_err_resp.exists(b_since_arm)) resp.resp = 2'b10;
+        if (wr_resp_at.exists(b_since_arm)) resp.resp = wr_resp_at[b_since_arm];
+        resp.addr = aw_q[0].addr;
         resp.due  = cyc + pick_range(b_lat_min, b_lat_max);
         b_since_arm++;
         b_q.push_back(resp);
@@ -333,6 +415,8 @@ class axi_mem;
     // write response
     if (b_hs && b_q.size() > 0) begin
       if (b_q[0].resp != 2'b00) wr_errors_sent++;
+      b_log.push_back('{b_q[0].addr, b_q[0].resp, ctl.cycle});
+      last_b_cycle = ctl.cycle;
       void'(b_q.pop_front());
       writes_out--;
       b_count++;

@@ -7,6 +7,8 @@ typedef struct {
 // coarse grid, fine grid and feature tables, 512 bytes a burst
 localparam int unsigned LOAD_BURSTS = (512 + 32 * 1024 + 1024 * 1024) / 512;
 
+typedef class ftb_queue_tests;
+
 class ftb_tests;
 
   ftb_env env;
@@ -54,7 +56,12 @@ class ftb_tests;
       "start_busy":      test_start_busy();
       "late_bresp":      test_late_bresp();
       "mlp_fixed256":    test_mlp_fixed256();
-      default: tb_fail($sformatf("unknown test %s", name));
+      default: begin
+        ftb_queue_tests queue = new(env);
+        bit known;
+        queue.dispatch(name, known);
+        if (!known) tb_fail($sformatf("unknown test %s", name));
+      end
     endcase
     env.cycles(10);
     env.finish();
