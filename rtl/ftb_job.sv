@@ -647,7 +647,7 @@ module ftb_job
   `FTB_ASSERT(load_and_frame_exclusive, !(loading && frame_busy_q))
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
   `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req_q, refuse_busy, refuse_no_scene,
-                                     refuse_origin, frame_accept}))
+                                     refuse_origin, register_accept}))
   `FTB_ASSERT(one_load_source, !(load_start && queue_load_start))
   `FTB_ASSERT(apb_stable_access, first_access |=> psel_i && penable_i && $stable
                                  ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
