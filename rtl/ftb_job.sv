@@ -129,6 +129,8 @@ module ftb_job
   logic pready_q;
   logic pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
+  logic [APB_ADDR_W-1:0] paddr_q;
+  logic pwrite_q;
   logic [WORD_W-1:0] word;
   logic addr_listed;
   logic addr_read_only;
@@ -220,7 +222,14 @@ module ftb_job
   assign access = psel_i && penable_i;
   assign first_access = access && !pready_q;
   assign complete = access && pready_q;
-  assign word = paddr_i[APB_ADDR_W-1:2];
+  assign word = paddr_q[APB_ADDR_W-1:2];
+
+  // address and direction from the setup cycle, so that the decode starts from flops;
+  // they load without reset to also catch a transfer held through reset
+  always_ff @(posedge clk_i) begin
+    paddr_q  <= paddr_i;
+    pwrite_q <= pwrite_i;
+  end
 
   always_comb begin
     addr_listed    = 1'b1;
@@ -310,8 +319,8 @@ module ftb_job
   end
 
   // the ring registers are locked while the queue runs or a frame is busy
-  assign access_error = !addr_listed || (paddr_i[1:0] != 2'b00) || (pwrite_i && addr_read_only)
-      || (pwrite_i && addr_ring && (queue_running || frame_busy_q));
+  assign access_error = !addr_listed || (paddr_q[1:0] != 2'b00) || (pwrite_q && addr_read_only)
+      || (pwrite_q && addr_ring && (queue_running || frame_busy_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -337,7 +346,7 @@ module ftb_job
   end
   assign write_bits = pwdata_i & strobe_mask;
   assign merged = (prdata_q & ~strobe_mask) | write_bits;
-  assign write_en = complete && pwrite_i && !pslverr_q;
+  assign write_en = complete && pwrite_q && !pslverr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -651,6 +660,7 @@ module ftb_job
   `FTB_ASSERT(one_load_source, !(load_start && queue_load_start))
   `FTB_ASSERT(apb_stable_access, first_access |=> psel_i && penable_i && $stable
                                  ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
+  `FTB_ASSERT(apb_setup_captured, first_access |-> (paddr_q == paddr_i) && (pwrite_q == pwrite_i))
   `FTB_ASSERT_KNOWN(pready_known, pready_o)
   `FTB_ASSERT_KNOWN(irq_known, irq_o)
   `FTB_COVER(frame_refused_busy, refuse_busy)
