@@ -579,30 +579,30 @@ asks for a scene load and bits 11:0 of its scene address are not zero.
 
 The queue runs while DQ_CTRL.ENABLE is set and QUEUE_HALTED is clear, which
 STATUS.QUEUE_RUNNING shows. A running queue fetches the descriptor at the
-next entry not yet fetched, as one 8-beat read, when that entry differs
-from DQ_PROD. It fetches the next descriptor while the previous frame runs
-and holds at most one fetched descriptor that has not started. A fetched
-descriptor is checked first. A malformed one is not started: the queue
-halts with ERR_DESC_BAD set. A descriptor that asks for a scene load waits
-until the engine is idle and no load is pending, then loads the scene
-exactly as a CTRL.SCENE_LOAD would, from its own address. A load that ends with an error halts the queue
-after setting ERR_AXI_READ and SCENE_DONE. Otherwise the frame starts as
-soon as no frame is busy, and it is refused only when SCENE_VALID is clear,
-in which case the queue halts with ERR_NO_SCENE set. An accepted frame
-latches the descriptor's parameters as its shadow copies and runs exactly as
-a frame started from registers, with the same FRAME_DONE. When the frame is
-done, DQ_CONS advances by one, wrapping from DQ_SIZE to 0, and QUEUE_EMPTY is
-set when the new DQ_CONS equals DQ_PROD.
+next entry not yet fetched, as one 8-beat read, when that entry differs from
+DQ_PROD. It fetches the next descriptor while the previous frame runs and
+holds at most one fetched descriptor that has not started. A fetched
+descriptor is checked first. A malformed one is not started: the queue halts
+with ERR_DESC_BAD set. A descriptor that asks for a scene load waits until
+the engine is idle and no load is pending, then loads the scene exactly as a
+CTRL.SCENE_LOAD would, from its own address. A load that ends with an error
+halts the queue after setting ERR_AXI_READ and SCENE_DONE. Otherwise the
+frame starts as soon as no frame is busy, and it is refused only when
+SCENE_VALID is clear, in which case the queue halts with ERR_NO_SCENE set.
+An accepted frame latches the descriptor's parameters as its shadow copies
+and runs exactly as a frame started from registers, with the same
+FRAME_DONE. When the frame is done, DQ_CONS advances by one, wrapping from
+DQ_SIZE to 0, and QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD.
 
 A fetch that receives a read response other than OKAY halts the queue with
-ERR_DESC_READ set, once the whole burst has arrived. A frame that is
-running when the queue halts runs to completion and advances DQ_CONS. In
-every halt DQ_CONS then stays at the entry of the descriptor that caused it,
-QUEUE_HALTED is set and no later descriptor is started. A descriptor fetched ahead of it is dropped
-and fetched again after the restart. Software restarts a halted queue by
-writing DQ_CTRL.ENABLE to 0, which clears QUEUE_HALTED, then correcting the
-descriptor in memory or writing DQ_CONS past it, and writing
-DQ_CTRL.ENABLE to 1.
+ERR_DESC_READ set, once the whole burst has arrived. A frame that is running
+when the queue halts runs to completion and advances DQ_CONS. In every halt
+DQ_CONS then stays at the entry of the descriptor that caused it,
+QUEUE_HALTED is set and no later descriptor is started. A descriptor fetched
+ahead of it is dropped and fetched again after the restart. Software
+restarts a halted queue by writing DQ_CTRL.ENABLE to 0, which clears
+QUEUE_HALTED, then correcting the descriptor in memory or writing DQ_CONS
+past it, and writing DQ_CTRL.ENABLE to 1.
 
 Clearing DQ_CTRL.ENABLE stops further fetches and starts. A frame already
 started runs to completion and advances DQ_CONS, a scene load already
