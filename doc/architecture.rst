@@ -187,10 +187,11 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state: the access is decoded and read in
-the first access cycle and a write lands in the completing cycle. Whether a
-write to DQ_BASE, DQ_SIZE or DQ_CONS is refused is also decided in the first
-access cycle. A CTRL request is evaluated in the cycle after its write. The
+``ftb_job`` decodes APB with one wait state. The address and direction are
+registered in every cycle, so the access is decoded from the values of the
+setup cycle and read in the first access cycle, and a write lands in the
+completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
+is also decided in the first access cycle. A CTRL request is evaluated in the cycle after its write. The
 shadow copies are presented as ``cfg`` from the cycle after a start is
 accepted, together with FRAME_BUSY and the one-cycle ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
