@@ -46,7 +46,8 @@ test: test-unit test-model test-top test-verilator
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
-	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner job_loader
+	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner job_loader \
+	job_perf
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
@@ -88,6 +89,9 @@ unit-binner:
 
 unit-job_loader:
 	$(call sim_run,-f dv/unit/job/files.f,tb_job_loader,1,$(call sim_random_start,ftb_job_loader))
+
+unit-job_perf:
+	$(call sim_run,-f dv/unit/job/files_perf.f,tb_job_perf,1,$(call sim_random_start,ftb_job_perf))
 
 unit-marcher-%:
 	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
