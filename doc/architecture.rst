@@ -191,9 +191,12 @@ Job unit
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
-is also decided in the first access cycle. A CTRL request is evaluated in the cycle after its write. The
-shadow copies are presented as ``cfg`` from the cycle after a start is
-accepted, together with FRAME_BUSY and the one-cycle ``frame_start`` strobe.
+is also decided in the first access cycle, and so is the range check of
+DQ_PROD, DQ_CONS and DQ_SIZE, which compares byte 0 of ``pwdata`` with the
+other indices when its strobe is set. A CTRL request is evaluated in the
+cycle after its write. The shadow copies are presented as ``cfg`` from the
+cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
+``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
 ``ftb_job``.
@@ -201,16 +204,20 @@ SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
 the queue runs and the next entry differs from DQ_PROD. The next entry is
-DQ_CONS, or the entry after it while a frame from the queue runs. The eight
-beats are placed field by field into a copy of the frame parameters as they
-arrive, and the check cycle after the last beat registers the malformed flag
-and the tile count. A malformed descriptor therefore halts the queue as soon
-as it has been fetched, even while the previous frame still runs. From ready
-the descriptor starts its scene load when the engine is idle and no load is
-pending, or starts its frame in the first cycle with FRAME_BUSY clear, and
-the queue returns to idle. The next fetch leaves idle in the following cycle.
-A fetch or load under way when the queue stops is marked and dropped at its
-end, and a halt is only recorded while ENABLE is set.
+DQ_CONS, or the entry after it while a frame from the queue runs. A flag
+set when the queue starts a frame and cleared at frame done marks that
+case, and only that frame's done advances DQ_CONS. The eight beats are placed field by field into a copy of the frame parameters as
+they arrive, and the check cycle after the last beat registers the malformed
+flag and the tile count. A read error or a malformed flag is kept in ready
+and halts the queue only once that flag is clear, so a faulty descriptor
+fetched during a frame waits for the frame's done and the advance of
+DQ_CONS. From ready the descriptor starts its scene load when the engine is
+idle and no load is pending, or starts its frame in the first cycle with
+FRAME_BUSY, the loader's busy flag and LOAD_PENDING all clear, and the queue
+returns to idle. STATUS.LOAD_PENDING reads the register request ORed with a
+descriptor waiting in ready for its load. The next fetch leaves idle in the
+following cycle. A fetch or load under way when the queue stops is marked
+and dropped at its end, and a halt is only recorded while ENABLE is set.
 
 Between two frames of a queue whose next descriptor has been fetched,
 FRAME_BUSY is low for exactly one cycle: the frame ends one cycle after its

@@ -476,10 +476,10 @@ IRQ_STATUS AND IRQ_ENABLE is set.
      - the descriptor queue completed the frame of its last descriptor, see Descriptor queue
    * - 10
      - ERR_DESC_READ
-     - a descriptor fetch received a read response other than OKAY
+     - a descriptor whose fetch had a read response other than OKAY was due to start, see Descriptor queue
    * - 11
      - ERR_DESC_BAD
-     - a fetched descriptor was malformed
+     - a malformed descriptor was due to start, see Descriptor queue
    * - 12
      - ERR_QUEUE_BUSY
      - a frame start or scene load was written to CTRL while DQ_CTRL.ENABLE was set
@@ -535,17 +535,23 @@ The descriptor ring holds DQ_SIZE + 1 descriptors of 256 bytes at the
 256-byte aligned address DQ_BASE, entry i at ``DQ_BASE + 256 i``. Software
 fills the entry at DQ_PROD and then advances DQ_PROD by one, wrapping from
 DQ_SIZE to 0. The ring is empty when DQ_CONS equals DQ_PROD, so it holds
-at most DQ_SIZE descriptors at once.
+at most DQ_SIZE descriptors at once. DQ_PROD and DQ_CONS never exceed
+DQ_SIZE. A write that would leave DQ_PROD or DQ_CONS above DQ_SIZE, or
+DQ_SIZE below DQ_PROD or DQ_CONS, completes with ``pslverr_o`` high and has
+no effect. The value checked is the one the write would leave in the
+register after its byte strobes.
 
 A descriptor is an image of the register window from 0x000 to 0x0FF: its
 32-bit little-endian word w, at byte ``4 w``, stands for the register at
 offset ``4 w``. The words of the shadowed registers (marked S) give the
 frame's parameters, with the same fields, masks and meaning as the
-registers. Word 1, at the offset of CTRL, holds the descriptor flags, of
-which bit 1 SCENE_LOAD asks for a scene load from the address in words 8
-and 9 (the offsets of SCENE_BASE_LO and SCENE_BASE_HI) before the frame.
-Every other word and bit is ignored. A descriptor changes no register that
-software can read, so the registers keep the values software wrote.
+registers, except for the low address words. Words 8, 10 and 12 are taken
+whole as address bits 31:0, and their bits 11:0 are checked rather than
+masked (see below). Word 1, at the offset of CTRL, holds the descriptor
+flags, of which bit 1 SCENE_LOAD asks for a scene load from the address in
+words 8 and 9 (the offsets of SCENE_BASE_LO and SCENE_BASE_HI) before the
+frame. Every other word and bit is ignored. A descriptor changes no register
+that software can read, so the registers keep the values software wrote.
 
 .. list-table::
    :header-rows: 1
@@ -579,41 +585,60 @@ asks for a scene load and bits 11:0 of its scene address are not zero.
 
 The queue runs while DQ_CTRL.ENABLE is set and QUEUE_HALTED is clear, which
 STATUS.QUEUE_RUNNING shows. A running queue fetches the descriptor at the
-next entry not yet fetched, as one 8-beat read, when that entry differs from
-DQ_PROD. It fetches the next descriptor while the previous frame runs and
-holds at most one fetched descriptor that has not started. A fetched
-descriptor is checked first. A malformed one is not started: the queue halts
-with ERR_DESC_BAD set. A descriptor that asks for a scene load waits until
-the engine is idle and no load is pending, then loads the scene exactly as a
-CTRL.SCENE_LOAD would, from its own address. A load that ends with an error
-halts the queue after setting ERR_AXI_READ and SCENE_DONE. Otherwise the
-frame starts as soon as no frame is busy, and it is refused only when
-SCENE_VALID is clear, in which case the queue halts with ERR_NO_SCENE set.
-An accepted frame latches the descriptor's parameters as its shadow copies
-and runs exactly as a frame started from registers, with the same
-FRAME_DONE. When the frame is done, DQ_CONS advances by one, wrapping from
-DQ_SIZE to 0, and QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD.
+next entry, as one 8-beat read, when that entry differs from DQ_PROD. The
+next entry is DQ_CONS while no frame started from the queue is busy, and
+the entry after DQ_CONS, wrapping from DQ_SIZE to 0, while one is. The queue
+keeps no other fetch position, so the same rule applies after ENABLE is
+cleared and set again, after a write to DQ_CONS and after a restart from a
+halt, and no entry is skipped or run twice. The queue fetches the next
+descriptor while the previous frame runs and holds at most one fetched
+descriptor that has not started.
 
-A fetch that receives a read response other than OKAY halts the queue with
-ERR_DESC_READ set, once the whole burst has arrived. A frame that is running
-when the queue halts runs to completion and advances DQ_CONS. In every halt
-DQ_CONS then stays at the entry of the descriptor that caused it,
-QUEUE_HALTED is set and no later descriptor is started. A descriptor fetched
-ahead of it is dropped and fetched again after the restart. Software
+A descriptor that asks for a scene load waits until the engine is idle and
+no load is pending, then loads the scene exactly as a CTRL.SCENE_LOAD would,
+from its own address. STATUS.LOAD_PENDING is set while it waits, and
+SCENE_VALID clears when its load starts. A load that ends with an error
+halts the queue after setting ERR_AXI_READ and SCENE_DONE. Otherwise the
+frame starts as soon as no frame is busy and no scene load is pending or
+running, including one requested through CTRL before ENABLE was set. It is
+refused only when SCENE_VALID is clear at that point, in which case the
+queue halts with ERR_NO_SCENE set. An accepted frame latches the
+descriptor's parameters as its shadow copies and runs exactly as a frame
+started from registers, with the same FRAME_DONE. When the frame is done,
+DQ_CONS advances by one, wrapping from DQ_SIZE to 0, and QUEUE_EMPTY is set
+when the new DQ_CONS equals DQ_PROD. Only frames started from descriptors
+advance DQ_CONS. A frame started from registers before ENABLE was set runs
+to completion and leaves DQ_CONS unchanged, and the queue starts no frame
+before it is done.
+
+Neither the scene load nor the frame of a descriptor is started when it is
+malformed or when any beat of its fetch received a read response other than
+OKAY. The fault is held with the descriptor until no frame started from the
+queue is busy, so that DQ_CONS is at its entry, and the queue then halts
+with ERR_DESC_READ or ERR_DESC_BAD set. A descriptor with both faults sets
+ERR_DESC_READ only. A fault therefore never halts the queue while the frame
+of an earlier entry runs.
+
+In every halt DQ_CONS stays at the entry of the descriptor that caused it,
+QUEUE_HALTED is set and no later descriptor is fetched or started. A frame
+started from registers that is still running runs to completion. Software
 restarts a halted queue by writing DQ_CTRL.ENABLE to 0, which clears
 QUEUE_HALTED, then correcting the descriptor in memory or writing DQ_CONS
 past it, and writing DQ_CTRL.ENABLE to 1.
 
 Clearing DQ_CTRL.ENABLE stops further fetches and starts. A frame already
-started runs to completion and advances DQ_CONS, a scene load already
-started runs to its end, and a descriptor fetched but not started is
-dropped, as is a fetch still in flight when it returns. A dropped fetch is
-not checked and its read errors are ignored. A load that was started from a
-descriptor and ends with an error after ENABLE was cleared sets
-ERR_AXI_READ and SCENE_DONE but does not halt the queue. DQ_BASE, DQ_SIZE
-and DQ_CONS can be written only while QUEUE_RUNNING and FRAME_BUSY are both
-clear. A write to them at another time completes with ``pslverr_o`` high and
-has no effect. DQ_PROD can be written at any time.
+started runs to completion and advances DQ_CONS. A scene load already
+started from a descriptor runs to its end, but the descriptor's frame is
+dropped and DQ_CONS stays at its entry, so once ENABLE is set again the
+descriptor is fetched again and its scene load runs again. A descriptor
+fetched but not started is dropped together with any fault it holds, as is
+a fetch still in flight when it returns. A dropped fetch is not checked and
+its read errors are ignored. A load that was started from a descriptor and
+ends with an error after ENABLE was cleared sets ERR_AXI_READ and
+SCENE_DONE but does not halt the queue. DQ_BASE, DQ_SIZE and DQ_CONS can be
+written only while QUEUE_RUNNING and FRAME_BUSY are both clear. A write to
+them at another time completes with ``pslverr_o`` high and has no effect.
+DQ_PROD can be written at any time, within DQ_SIZE.
 
 
 Scene image
@@ -1010,14 +1035,16 @@ Errors
    * - CTRL.FRAME_START or CTRL.SCENE_LOAD while DQ_CTRL.ENABLE is set
      - refused, ERR_QUEUE_BUSY
    * - read response other than OKAY during a descriptor fetch
-     - queue halts, ERR_DESC_READ
+     - not started, queue halts once no frame from the queue is busy, ERR_DESC_READ
    * - malformed descriptor
-     - not started, queue halts, ERR_DESC_BAD
+     - not started, queue halts once no frame from the queue is busy, ERR_DESC_BAD
    * - read response other than OKAY during a scene load from a descriptor
      - load ends as above, queue halts
    * - frame from a descriptor without a valid scene
      - not started, queue halts, ERR_NO_SCENE
    * - write to DQ_BASE, DQ_SIZE or DQ_CONS while the queue runs or a frame is busy
+     - PSLVERR, no effect
+   * - write leaving DQ_PROD or DQ_CONS above DQ_SIZE
      - PSLVERR, no effect
    * - RGB NaN or outside [0, 1]
      - NaN as 0, otherwise clamped
@@ -1065,8 +1092,11 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write
    * - register write to DQ_CTRL during a descriptor fetch
-     - clearing ENABLE lets the fetch complete and drops the descriptor;
+     - clearing ENABLE lets the fetch complete and drops the descriptor, and
        setting it while already set has no effect
+   * - ENABLE cleared by a write that completes in the cycle a descriptor's
+       frame or scene load starts
+     - the start takes effect, as if ENABLE had been cleared after it
    * - reset during a descriptor fetch or a queued frame
      - everything is cleared as for any reset, including the queue registers
    * - admission and free in one lane in one cycle

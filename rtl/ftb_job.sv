@@ -135,6 +135,7 @@ module ftb_job
   logic addr_listed;
   logic addr_read_only;
   logic addr_ring;
+  logic index_error;
   logic access_error;
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] strobe_mask;
@@ -205,6 +206,7 @@ module ftb_job
   logic [DQ_INDEX_W-1:0] queue_size;
   logic [DQ_INDEX_W-1:0] queue_prod;
   logic [DQ_INDEX_W-1:0] queue_cons;
+  logic queue_load_wait;
   logic queue_load_start;
   logic [AXI_ADDR_W-1:0] queue_load_base;
   logic queue_frame_start;
@@ -271,7 +273,7 @@ module ftb_job
           read_word[STATUS_SCENE_LOADING] = loading;
           read_word[STATUS_SCENE_VALID]   = scene_valid_q;
           read_word[STATUS_ENGINE_IDLE]   = engine_idle;
-          read_word[STATUS_LOAD_PENDING]  = load_pending_q;
+          read_word[STATUS_LOAD_PENDING]  = load_pending_q || queue_load_wait;
           read_word[STATUS_QUEUE_RUNNING] = queue_running;
           read_word[STATUS_QUEUE_HALTED]  = queue_halted;
         end
@@ -318,9 +320,14 @@ module ftb_job
     end
   end
 
+  // ring indices stay within DQ_SIZE, checked on the write data of the first access cycle
+  assign index_error = pstrb_i[0] && ((((word == W_DQ_PROD) || (word == W_DQ_CONS))
+      && (pwdata_i[DQ_INDEX_W-1:0] > queue_size)) || ((word == W_DQ_SIZE)
+      && ((pwdata_i[DQ_INDEX_W-1:0] < queue_prod) || (pwdata_i[DQ_INDEX_W-1:0] < queue_cons))));
+
   // the ring registers are locked while the queue runs or a frame is busy
   assign access_error = !addr_listed || (paddr_q[1:0] != 2'b00) || (pwrite_q && addr_read_only)
-      || (pwrite_q && addr_ring && (queue_running || frame_busy_q));
+      || (pwrite_q && addr_ring && (queue_running || frame_busy_q)) || (pwrite_q && index_error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -625,10 +632,12 @@ module ftb_job
       .frame_busy_i   (frame_busy_q),
       .frame_done_i   (frame_done),
       .engine_idle_i  (engine_idle),
+      .loading_i      (loading),
       .load_pending_i (load_pending_q),
       .scene_valid_i  (scene_valid_q),
       .loader_done_i  (loader_done),
       .loader_error_i (loader_error),
+      .load_wait_o    (queue_load_wait),
       .load_start_o   (queue_load_start),
       .load_base_o    (queue_load_base),
       .frame_start_o  (queue_frame_start),

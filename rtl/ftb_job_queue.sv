@@ -27,12 +27,14 @@ module ftb_job_queue
     input logic frame_busy_i,
     input logic frame_done_i,
     input logic engine_idle_i,
+    input logic loading_i,
     input logic load_pending_i,
     input logic scene_valid_i,
     input logic loader_done_i,
     input logic loader_error_i,
 
     // scene load and frame start from a descriptor
+    output logic                        load_wait_o,
     output logic                        load_start_o,
     output logic       [AXI_ADDR_W-1:0] load_base_o,
     output logic                        frame_start_o,
@@ -121,6 +123,8 @@ module ftb_job_queue
   logic bad_q;
   logic [TILE_COUNT_W-1:0] tiles_q;
   logic ready;
+  logic fault;
+  logic scene_settled;
 
   assign running = enable_q && !halted_q;
 
@@ -316,16 +320,20 @@ module ftb_job_queue
   end
 
   // dispatch of the checked descriptor
-  assign ready = (state_q == QueueReady) && running && !bad_q;
-  assign load_start_o = ready && scene_load_q && engine_idle_i && !load_pending_i;
-  assign frame_start_o = ready && !scene_load_q && !frame_busy_i && scene_valid_i;
+  assign fault = read_error_q || bad_q;
+  assign ready = (state_q == QueueReady) && running && !fault;
+  assign load_wait_o = ready && scene_load_q;
+  assign load_start_o = load_wait_o && engine_idle_i && !load_pending_i;
+  assign scene_settled = !frame_busy_i && !loading_i && !load_pending_i;
+  assign frame_start_o = ready && !scene_load_q && scene_settled && scene_valid_i;
 
-  assign halt_read = beat_last && !drop_q && enable_q
-      && (read_error_q || (r_i.resp != AXI_RESP_OKAY));
-  assign halt_bad = (state_q == QueueReady) && running && bad_q;
+  // a faulty descriptor halts the queue only once the frame ahead of it is done,
+  // so that DQ_CONS and the interrupt name the faulty entry
+  assign halt_read = (state_q == QueueReady) && running && read_error_q && !queue_frame_q;
+  assign halt_bad = (state_q == QueueReady) && running && bad_q && !read_error_q && !queue_frame_q;
   assign halt_load = (state_q == QueueLoading) && loader_done_i && loader_error_i
       && !drop_q && enable_q;
-  assign halt_no_scene = ready && !scene_load_q && !frame_busy_i && !scene_valid_i;
+  assign halt_no_scene = ready && !scene_load_q && scene_settled && !scene_valid_i;
   assign halt = halt_read || halt_bad || halt_load || halt_no_scene;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,14 +357,14 @@ module ftb_job_queue
         end
         QueueData: begin
           if (beat_last) begin
-            state_q <= (fetch_end && !halt_read) ? QueueCheck : QueueIdle;
+            state_q <= fetch_end ? QueueCheck : QueueIdle;
           end
         end
         QueueCheck: begin
           state_q <= running ? QueueReady : QueueIdle;
         end
         QueueReady: begin
-          if (!running || bad_q || frame_start_o || halt_no_scene) begin
+          if (!running || halt_read || halt_bad || frame_start_o || halt_no_scene) begin
             state_q <= QueueIdle;
           end else if (load_start_o) begin
             state_q <= QueueLoading;
@@ -408,10 +416,17 @@ module ftb_job_queue
       no_ring_write_while_running,
       (base_lo_write_i || base_hi_write_i || size_write_i || cons_write_i) |-> !running && !frame_busy_i)
   `FTB_ASSERT(halt_implies_enable, halted_q |-> enable_q)
+  `FTB_ASSERT(indices_in_ring, (prod_q <= size_q) && (cons_q <= size_q))
+  `FTB_ASSERT(halt_between_frames, halt |-> !queue_frame_q)
+  `FTB_ASSERT(cons_only_on_queue_done,
+              !cons_write_i && !(frame_done_i && queue_frame_q) |=> $stable(cons_q))
+  `FTB_ASSERT(frame_after_loads, frame_start_o |-> !loading_i && !load_pending_i)
   `FTB_ASSERT(one_halt, $onehot0({halt_read, halt_bad, halt_load, halt_no_scene}))
   `FTB_ASSERT_KNOWN(ar_valid_known, ar_valid_o)
   `FTB_ASSERT_KNOWN(start_known, frame_start_o)
   `FTB_COVER(prefetch_during_frame, fetch_start && frame_busy_i)
   `FTB_COVER(fetch_dropped, beat_last && drop_q)
+  `FTB_COVER(fault_held_behind_frame, (state_q == QueueReady) && fault && queue_frame_q)
+  `FTB_COVER(frame_behind_register_load, ready && !scene_load_q && (loading_i || load_pending_i))
 
 endmodule
