@@ -1,0 +1,517 @@
+`timescale 1ns / 1ps
+
+module tb_job_queue;
+  import ftb_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  localparam logic [31:0] RingBase = 32'h0000_4000;
+  localparam int unsigned RingSize = 3;
+  localparam int unsigned Timeout = 200_000;
+
+  // apb
+  logic psel, penable, pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic pready, pslverr;
+
+  // engine stand-in
+  frame_cfg_t cfg;
+  logic frame_start;
+  logic tile_done;
+  logic slots_idle;
+  logic hold_frame;
+  logic hold_on_start;
+  int unsigned tiles_left;
+
+  // descriptor and scene reads
+  logic desc_ar_valid, desc_ar_ready, desc_r_valid, desc_r_ready;
+  axi_addr_t desc_ar;
+  axi_rdata_t desc_r;
+  logic scene_ar_valid, scene_ar_ready, scene_r_valid, scene_r_ready;
+  axi_addr_t scene_ar;
+  axi_rdata_t scene_r;
+  logic occ_wr_valid, feat_wr_valid;
+  occ_wr_t occ_wr;
+  feat_wr_t feat_wr;
+  occ_box_t occ_box;
+  logic irq;
+
+  ftb_job u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .psel_i             (psel),
+      .penable_i          (penable),
+      .pwrite_i           (pwrite),
+      .paddr_i            (paddr),
+      .pwdata_i           (pwdata),
+      .pstrb_i            (pstrb),
+      .pprot_i            (3'b000),
+      .pready_o           (pready),
+      .prdata_o           (prdata),
+      .pslverr_o          (pslverr),
+      .cfg_o              (cfg),
+      .frame_start_o      (frame_start),
+      .tile_done_i        (tile_done),
+      .pixel_write_error_i(1'b0),
+      .mlp_tag_error_i    (1'b0),
+      .slots_idle_i       (slots_idle),
+      .marcher_idle_i     (1'b1),
+      .tagmgr_idle_i      (1'b1),
+      .perf_event_i       ('0),
+      .desc_ar_valid_o    (desc_ar_valid),
+      .desc_ar_ready_i    (desc_ar_ready),
+      .desc_ar_o          (desc_ar),
+      .desc_r_valid_i     (desc_r_valid),
+      .desc_r_ready_o     (desc_r_ready),
+      .desc_r_i           (desc_r),
+      .scene_ar_valid_o   (scene_ar_valid),
+      .scene_ar_ready_i   (scene_ar_ready),
+      .scene_ar_o         (scene_ar),
+      .scene_r_valid_i    (scene_r_valid),
+      .scene_r_ready_o    (scene_r_ready),
+      .scene_r_i          (scene_r),
+      .occ_wr_valid_o     (occ_wr_valid),
+      .occ_wr_o           (occ_wr),
+      .feat_wr_valid_o    (feat_wr_valid),
+      .feat_wr_o          (feat_wr),
+      .occ_box_o          (occ_box),
+      .irq_o              (irq)
+  );
+
+  int unsigned failures = 0;
+
+  function automatic void fail(string what);
+    failures++;
+    if (failures < 30) $error("%0t: %s", $time, what);
+  endfunction
+
+  // descriptor ring in memory, one read error flag per entry
+  logic [RingSize:0][DESC_WORDS-1:0][31:0] ring;
+  logic [RingSize:0] ring_error;
+  axi_addr_t desc_pending[$];
+  int unsigned desc_beat = 0;
+  int unsigned fetched[$];
+
+  function automatic int unsigned entry_of(logic [AXI_ADDR_W-1:0] addr);
+    return int'((addr - AXI_ADDR_W'(RingBase)) / DESC_BYTES);
+  endfunction
+
+  always @(negedge clk) begin
+    desc_ar_ready = ($urandom % 3) != 0;
+    desc_r_valid  = 1'b0;
+    desc_r        = '0;
+    if (desc_pending.size() > 0 && ($urandom % 4) != 0) begin
+      automatic int unsigned entry = entry_of(desc_pending[0].addr);
+      desc_r_valid = 1'b1;
+      for (int w = 0; w < 8; w++) desc_r.data[32*w+:32] = ring[entry][8*desc_beat+w];
+      desc_r.resp = ring_error[entry] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      desc_r.last = desc_beat == DESC_BEATS - 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && desc_ar_valid && desc_ar_ready) begin
+      desc_pending.push_back(desc_ar);
+      fetched.push_back(entry_of(desc_ar.addr));
+    end
+    if (rst_n && desc_r_valid && desc_r_ready) begin
+      if (desc_r.last) begin
+        void'(desc_pending.pop_front());
+        desc_beat <= 0;
+      end else begin
+        desc_beat <= desc_beat + 1;
+      end
+    end
+  end
+
+  // scene reads return zeros, with an error at one beat when asked
+  axi_addr_t scene_pending[$];
+  int unsigned scene_beat = 0;
+  int unsigned scene_beats = 0;
+  int unsigned scene_error_beat = '1;
+
+  always @(negedge clk) begin
+    scene_ar_ready = scene_pending.size() < AXI_MAX_READS;
+    scene_r_valid  = 1'b0;
+    scene_r        = '0;
+    if (scene_pending.size() > 0) begin
+      scene_r_valid = 1'b1;
+      scene_r.resp  = (scene_beats == scene_error_beat) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      scene_r.last  = scene_beat == 32'(scene_pending[0].len);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && scene_ar_valid && scene_ar_ready) scene_pending.push_back(scene_ar);
+    if (rst_n && scene_r_valid && scene_r_ready) begin
+      scene_beats <= scene_beats + 1;
+      if (scene_r.last) begin
+        void'(scene_pending.pop_front());
+        scene_beat <= 0;
+      end else begin
+        scene_beat <= scene_beat + 1;
+      end
+    end
+  end
+
+  // tiles complete while the frame is not held; every start is logged by its color base
+  logic [AXI_ADDR_W-1:0] started[$];
+
+  always @(posedge clk) if (frame_start && hold_on_start) hold_frame = 1'b1;
+
+  always @(negedge clk) tile_done = (tiles_left > 0) && !hold_frame && ($urandom % 2);
+
+  always @(posedge clk) begin
+    if (frame_start) begin
+      tiles_left <= int'(cfg.width_tiles) * int'(cfg.height_tiles);
+      started.push_back(cfg.rgba_base);
+    end else if (tile_done) begin
+      tiles_left <= tiles_left - 1;
+    end
+  end
+
+  // apb transfers
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strb : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!pready);
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write(logic [11:0] addr, logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+    if (err) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+  endtask
+
+  task automatic write_refused(logic [11:0] addr, logic [31:0] data, string what);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, 4'hF, rdata, err);
+    if (!err) fail($sformatf("%s: write of 0x%08h to 0x%03h accepted", what, data, addr));
+  endtask
+
+  task automatic read(logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    if (err) fail($sformatf("read of 0x%03h refused", addr));
+  endtask
+
+  task automatic expect_reg(logic [11:0] addr, logic [31:0] want, logic [31:0] mask, string what);
+    logic [31:0] data;
+    read(addr, data);
+    if ((data & mask) != (want & mask))
+      fail($sformatf("%s: 0x%03h read 0x%08h, expected 0x%08h under 0x%08h", what, addr, data, want,
+                     mask));
+  endtask
+
+  function automatic logic [31:0] bit_of(int unsigned position);
+    return 32'(1) << position;
+  endfunction
+
+  task automatic wait_reg(logic [11:0] addr, logic [31:0] mask, logic [31:0] want, string what);
+    logic [31:0] data;
+    int unsigned polls = 0;
+    do begin
+      read(addr, data);
+      polls++;
+    end while (((data & mask) != want) && polls < Timeout / 8);
+    if ((data & mask) != want) fail($sformatf("%s: 0x%03h stuck at 0x%08h", what, addr, data));
+  endtask
+
+  task automatic clear_irq();
+    write(REG_IRQ_STATUS, '1);
+  endtask
+
+  function automatic logic [AXI_ADDR_W-1:0] color_of(int unsigned entry);
+    return AXI_ADDR_W'(32'h2000_0000 + (entry << 20));
+  endfunction
+
+  // a well-formed descriptor of two tiles, told apart by its color base
+  task automatic fill(int unsigned entry, bit scene_load, bit malformed, bit read_error);
+    ring[entry] = '0;
+    ring[entry][REG_CTRL/4] = 32'(scene_load) << DESC_FLAG_SCENE_LOAD;
+    ring[entry][REG_SCENE_BASE_LO/4] = 32'h0800_0000;
+    ring[entry][REG_RGBA_BASE_LO/4] = 32'(color_of(entry));
+    ring[entry][REG_DEPTH_BASE_LO/4] = 32'h3000_0000;
+    ring[entry][REG_IMG_TILES/4] = malformed ? 32'h0000_0200 : 32'h0000_0201;
+    for (int i = 0; i < 3; i++) ring[entry][REG_POSE_BASE/4+5*i] = 32'h0040_0000;
+    ring[entry][REG_DT/4] = 32'h0000_0800;
+    ring_error[entry] = read_error;
+  endtask
+
+  task automatic expect_fetched(int unsigned entries[$], string what);
+    if (fetched != entries) fail($sformatf("fetches %p, expected %s", fetched, what));
+  endtask
+
+  task automatic expect_started(logic [AXI_ADDR_W-1:0] want[$], string what);
+    if (started != want) fail($sformatf("%s: frames started %p, expected %p", what, started, want));
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_started(int unsigned count, string what);
+    int unsigned waited = 0;
+    while (started.size() < count && waited < Timeout) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (started.size() < count) fail($sformatf("%s: %0d frames started", what, started.size()));
+  endtask
+
+  localparam logic [31:0] StatusBusy = bit_of(STATUS_FRAME_BUSY);
+  localparam logic [31:0] StatusLoading = bit_of(STATUS_SCENE_LOADING);
+  localparam logic [31:0] StatusValid = bit_of(STATUS_SCENE_VALID);
+  localparam logic [31:0] StatusPending = bit_of(STATUS_LOAD_PENDING);
+  localparam logic [31:0] StatusRunning = bit_of(STATUS_QUEUE_RUNNING);
+  localparam logic [31:0] StatusHalted = bit_of(STATUS_QUEUE_HALTED);
+
+  // indices above DQ_SIZE are refused and change nothing
+  task automatic ring_indices();
+    logic [31:0] rdata;
+    bit err;
+    write(REG_DQ_SIZE, RingSize);
+    write_refused(REG_DQ_PROD, RingSize + 1, "DQ_PROD above DQ_SIZE");
+    write_refused(REG_DQ_CONS, 32'h0000_00FF, "DQ_CONS above DQ_SIZE");
+    expect_reg(REG_DQ_PROD, 0, '1, "DQ_PROD after a refused write");
+    expect_reg(REG_DQ_CONS, 0, '1, "DQ_CONS after a refused write");
+    write(REG_DQ_PROD, RingSize);
+    write(REG_DQ_CONS, 1);
+    write_refused(REG_DQ_SIZE, RingSize - 1, "DQ_SIZE below DQ_PROD");
+    write(REG_DQ_PROD, 0);
+    write_refused(REG_DQ_SIZE, 0, "DQ_SIZE below DQ_CONS");
+    expect_reg(REG_DQ_SIZE, RingSize, '1, "DQ_SIZE after a refused write");
+    write(REG_DQ_SIZE, 1);
+    apb(1'b1, REG_DQ_PROD, 32'h0000_00FF, 4'hE, rdata, err);
+    if (err) fail("DQ_PROD write without byte 0 refused");
+    write(REG_DQ_SIZE, RingSize);
+    write(REG_DQ_CONS, 0);
+    expect_reg(REG_DQ_PROD, 0, '1, "DQ_PROD after the ring checks");
+  endtask
+
+  task automatic register_load();
+    write(REG_CTRL, bit_of(CTRL_SCENE_LOAD));
+    wait_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE), bit_of(IRQ_SCENE_DONE), "register load");
+    clear_irq();
+  endtask
+
+  logic [AXI_ADDR_W-1:0] want[$];
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    slots_idle = 1'b1;
+    hold_frame = 1'b0;
+    hold_on_start = 1'b0;
+    tiles_left = 0;
+    ring = '0;
+    ring_error = '0;
+    idle(4);
+    rst_n = 1'b1;
+    idle(4);
+
+    ring_indices();
+    write(REG_DQ_BASE_LO, RingBase);
+    register_load();
+
+    // a register frame ahead of the queue leaves DQ_CONS alone
+    hold_on_start = 1'b1;
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    fill(0, 1'b0, 1'b0, 1'b0);
+    write(REG_DQ_PROD, 1);
+    write(REG_DQ_CTRL, 1);
+    idle(200);
+    want = '{'0};
+    expect_started(want, "queue during a register frame");
+    hold_frame = 1'b0;
+    wait_started(2, "queue after the register frame");
+    want.push_back(color_of(0));
+    expect_started(want, "queue after the register frame");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), '1, "register frame done");
+    expect_reg(REG_DQ_CONS, 0, '1, "DQ_CONS after the register frame");
+    clear_irq();
+    hold_frame = 1'b0;
+    wait_reg(REG_DQ_CONS, '1, 1, "DQ_CONS after the queue frame");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE) | bit_of(IRQ_QUEUE_EMPTY), '1,
+               "queue frame done");
+    clear_irq();
+
+    // a malformed descriptor fetched during a frame halts only after that frame
+    fill(1, 1'b0, 1'b0, 1'b0);
+    fill(2, 1'b0, 1'b1, 1'b0);
+    fetched.delete();
+    write(REG_DQ_PROD, 3);
+    idle(300);
+    expect_fetched('{1, 2}, "entries 1 and 2");
+    expect_reg(REG_STATUS, StatusBusy | StatusRunning, StatusBusy | StatusRunning | StatusHalted,
+               "malformed descriptor held behind a frame");
+    expect_reg(REG_IRQ_STATUS, 0, '1, "malformed descriptor held behind a frame");
+    hold_frame = 1'b0;
+    wait_reg(REG_STATUS, StatusHalted, StatusHalted, "halt after the frame");
+    expect_reg(REG_DQ_CONS, 2, '1, "DQ_CONS at the malformed entry");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE) | bit_of(IRQ_ERR_DESC_BAD), '1,
+               "malformed descriptor halt");
+    want.push_back(color_of(1));
+    expect_started(want, "malformed descriptor");
+    clear_irq();
+
+    // after the restart the fetch resumes at DQ_CONS, and a read error waits like a malformed entry
+    write(REG_DQ_CTRL, 0);
+    fill(2, 1'b0, 1'b0, 1'b0);
+    fill(3, 1'b0, 1'b0, 1'b1);
+    fetched.delete();
+    write(REG_DQ_PROD, 0);
+    write(REG_DQ_CTRL, 1);
+    idle(300);
+    expect_fetched('{2, 3}, "entries 2 and 3");
+    expect_reg(REG_IRQ_STATUS, 0, '1, "failed fetch held behind a frame");
+    expect_reg(REG_STATUS, 0, StatusHalted, "failed fetch held behind a frame");
+    hold_frame = 1'b0;
+    wait_reg(REG_STATUS, StatusHalted, StatusHalted, "halt after the frame");
+    expect_reg(REG_DQ_CONS, 3, '1, "DQ_CONS at the failed entry");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE) | bit_of(IRQ_ERR_DESC_READ), '1,
+               "failed fetch halt");
+    want.push_back(color_of(2));
+    expect_started(want, "failed fetch");
+    clear_irq();
+
+    // ENABLE cleared and set again during a queue frame fetches the entry after DQ_CONS
+    write(REG_DQ_CTRL, 0);
+    fill(3, 1'b0, 1'b0, 1'b0);
+    fill(0, 1'b0, 1'b0, 1'b0);
+    fetched.delete();
+    write(REG_DQ_PROD, 1);
+    write(REG_DQ_CTRL, 1);
+    idle(300);
+    write(REG_DQ_CTRL, 0);
+    idle(50);
+    write(REG_DQ_CTRL, 1);
+    idle(300);
+    expect_fetched('{3, 0, 0}, "entries 3, 0 and 0");
+    want.push_back(color_of(3));
+    want.push_back(color_of(0));
+    hold_frame = 1'b0;
+    wait_started(want.size(), "frames after re-enable");
+    hold_frame = 1'b0;
+    wait_reg(REG_DQ_CONS, '1, 1, "frames after re-enable");
+    expect_started(want, "re-enable in a frame");
+    clear_irq();
+    hold_on_start = 1'b0;
+
+    // a descriptor frame waits for a register load running ahead of it
+    write(REG_DQ_CTRL, 0);
+    write(REG_CTRL, bit_of(CTRL_SCENE_LOAD));
+    fill(1, 1'b0, 1'b0, 1'b0);
+    write(REG_DQ_PROD, 2);
+    write(REG_DQ_CTRL, 1);
+    expect_reg(REG_STATUS, StatusLoading, StatusLoading, "register load under way");
+    wait_reg(REG_DQ_CONS, '1, 2, "frame after a register load");
+    expect_reg(REG_IRQ_STATUS, 0, bit_of(IRQ_ERR_NO_SCENE), "frame after a register load");
+    want.push_back(color_of(1));
+    expect_started(want, "frame after a register load");
+    clear_irq();
+
+    // and for a register load still pending
+    write(REG_DQ_CTRL, 0);
+    slots_idle = 1'b0;
+    write(REG_CTRL, bit_of(CTRL_SCENE_LOAD));
+    fill(2, 1'b0, 1'b0, 1'b0);
+    write(REG_DQ_PROD, 3);
+    write(REG_DQ_CTRL, 1);
+    idle(300);
+    expect_reg(REG_STATUS, StatusPending, StatusPending | StatusLoading | StatusHalted,
+               "register load pending");
+    expect_started(want, "frame behind a pending load");
+    slots_idle = 1'b1;
+    wait_reg(REG_DQ_CONS, '1, 3, "frame after a pending load");
+    expect_reg(REG_IRQ_STATUS, 0, bit_of(IRQ_ERR_NO_SCENE), "frame after a pending load");
+    want.push_back(color_of(2));
+    expect_started(want, "frame after a pending load");
+    clear_irq();
+
+    // a register load that fails leaves no scene for the waiting frame
+    write(REG_DQ_CTRL, 0);
+    scene_beats = 0;
+    scene_error_beat = 20_000;
+    write(REG_CTRL, bit_of(CTRL_SCENE_LOAD));
+    fill(3, 1'b0, 1'b0, 1'b0);
+    write(REG_DQ_PROD, 0);
+    write(REG_DQ_CTRL, 1);
+    wait_reg(REG_STATUS, StatusHalted, StatusHalted, "halt after a failed register load");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE) | bit_of(IRQ_ERR_AXI_READ) |
+               bit_of(IRQ_ERR_NO_SCENE), '1, "failed register load");
+    expect_reg(REG_DQ_CONS, 3, '1, "DQ_CONS after a refused frame");
+    expect_started(want, "frame without a scene");
+    scene_error_beat = '1;
+    write(REG_DQ_CTRL, 0);
+    clear_irq();
+    register_load();
+
+    // a descriptor load waiting for the engine shows as LOAD_PENDING
+    slots_idle = 1'b0;
+    fill(3, 1'b1, 1'b0, 1'b0);
+    write(REG_DQ_CTRL, 1);
+    idle(300);
+    expect_reg(REG_STATUS, StatusPending | StatusValid,
+               StatusPending | StatusValid | StatusLoading | StatusHalted,
+               "descriptor load waiting");
+    slots_idle = 1'b1;
+    wait_reg(REG_DQ_CONS, '1, 0, "frame after a descriptor load");
+    expect_reg(REG_STATUS, StatusValid, StatusPending | StatusValid, "after a descriptor load");
+    want.push_back(color_of(3));
+    expect_started(want, "frame after a descriptor load");
+    clear_irq();
+
+    // ENABLE cleared during a descriptor load drops its frame, and the load runs again
+    fill(0, 1'b1, 1'b0, 1'b0);
+    fetched.delete();
+    write(REG_DQ_PROD, 1);
+    wait_reg(REG_STATUS, StatusLoading, StatusLoading, "descriptor load");
+    write(REG_DQ_CTRL, 0);
+    wait_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE), bit_of(IRQ_SCENE_DONE), "dropped load");
+    idle(200);
+    expect_reg(REG_DQ_CONS, 0, '1, "DQ_CONS after a dropped load");
+    expect_started(want, "frame of a dropped load");
+    clear_irq();
+    write(REG_DQ_CTRL, 1);
+    wait_reg(REG_DQ_CONS, '1, 1, "frame after the load ran again");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE), bit_of(IRQ_SCENE_DONE), "load ran again");
+    expect_fetched('{0, 0}, "entry 0 twice");
+    want.push_back(color_of(0));
+    expect_started(want, "frame after the load ran again");
+
+    if (failures == 0) $display("PASS tb_job_queue");
+    else $error("FAIL tb_job_queue: %0d failures", failures);
+    $finish;
+  end
+
+  initial begin
+    #(2 * 50_000_000);
+    $error("FAIL tb_job_queue: watchdog");
+    $finish;
+  end
+
+endmodule
