@@ -29,10 +29,10 @@ module tb_job_queue;
 
   // descriptor and scene reads
   logic desc_ar_valid, desc_ar_ready, desc_r_valid, desc_r_ready;
-  axi_addr_t desc_ar;
+  axi_addr_t  desc_ar;
   axi_rdata_t desc_r;
   logic scene_ar_valid, scene_ar_ready, scene_r_valid, scene_r_ready;
-  axi_addr_t scene_ar;
+  axi_addr_t  scene_ar;
   axi_rdata_t scene_r;
   logic occ_wr_valid, feat_wr_valid;
   occ_wr_t occ_wr;
@@ -158,19 +158,28 @@ module tb_job_queue;
     end
   end
 
-  // tiles complete while the frame is not held; every start is logged by its color base
+  // tiles complete while the frame is not held; every start is logged by its color base and cycle
   logic [AXI_ADDR_W-1:0] started[$];
+  int unsigned start_cycles[$];
+  int unsigned cycle = 0;
+  int unsigned last_tile_cycle;
+  int unsigned complete_cycle;
+  logic steady;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) if (frame_start && hold_on_start) hold_frame = 1'b1;
 
-  always @(negedge clk) tile_done = (tiles_left > 0) && !hold_frame && ($urandom % 2);
+  always @(negedge clk) tile_done = (tiles_left > 0) && !hold_frame && (steady || ($urandom % 2));
 
   always @(posedge clk) begin
     if (frame_start) begin
       tiles_left <= int'(cfg.width_tiles) * int'(cfg.height_tiles);
       started.push_back(cfg.rgba_base);
+      start_cycles.push_back(cycle);
     end else if (tile_done) begin
       tiles_left <= tiles_left - 1;
+      if (tiles_left == 1) last_tile_cycle = cycle;
     end
   end
 
@@ -187,8 +196,9 @@ module tb_job_queue;
     @(negedge clk);
     penable = 1'b1;
     do @(negedge clk); while (!pready);
+    complete_cycle = cycle;
     rdata = prdata;
-    err   = pslverr;
+    err = pslverr;
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
@@ -218,8 +228,8 @@ module tb_job_queue;
     logic [31:0] data;
     read(addr, data);
     if ((data & mask) != (want & mask))
-      fail($sformatf("%s: 0x%03h read 0x%08h, expected 0x%08h under 0x%08h", what, addr, data, want,
-                     mask));
+      fail($sformatf(
+           "%s: 0x%03h read 0x%08h, expected 0x%08h under 0x%08h", what, addr, data, want, mask));
   endtask
 
   function automatic logic [31:0] bit_of(int unsigned position);
@@ -314,6 +324,80 @@ module tb_job_queue;
     clear_irq();
   endtask
 
+  // ENABLE cleared by a write completing around the start of the next queue frame. The start
+  // latency is measured in a first pass without the write.
+  task automatic enable_cleared_at_start();
+    int unsigned latency = 0;
+    int unsigned accept;
+    bit seen_started = 1'b0;
+    bit seen_dropped = 1'b0;
+    bit seen_same_cycle = 1'b0;
+    bit started_b;
+    steady = 1'b1;
+    hold_on_start = 1'b1;
+    for (int offset = -1; offset < 8; offset++) begin
+      write(REG_DQ_CTRL, 0);
+      hold_frame = 1'b0;
+      wait_reg(REG_STATUS, StatusBusy, 0, "frames before the next pass");
+      write(REG_DQ_CONS, 0);
+      write(REG_DQ_PROD, 0);
+      fill(0, 1'b0, 1'b0, 1'b0);
+      fill(1, 1'b0, 1'b0, 1'b0);
+      ring[1][REG_RGBA_BASE_LO/4] = 32'h2400_0000;
+      started.delete();
+      start_cycles.delete();
+      write(REG_DQ_PROD, 2);
+      write(REG_DQ_CTRL, 1);
+      idle(300);
+      if (started.size() != 1)
+        fail($sformatf("pass %0d: %0d frames started", offset, started.size()));
+      if (offset < 0) begin
+        hold_frame = 1'b0;
+        wait_started(2, "pass without a write");
+        latency = start_cycles[1] - last_tile_cycle;
+        hold_frame = 1'b0;
+        wait_reg(REG_DQ_CONS, '1, 2, "pass without a write");
+      end else begin
+        fork
+          begin
+            idle(offset);
+            write(REG_DQ_CTRL, 0);
+          end
+          hold_frame = 1'b0;
+        join
+        idle(50);
+        started_b = started.size() > 1;
+        accept = last_tile_cycle + latency - 1;
+        $display("pass %0d: write completed in cycle %0d, start due in %0d, started %0b", offset,
+                 complete_cycle, accept, started_b);
+        if (started_b != (accept <= complete_cycle))
+          fail($sformatf(
+               "pass %0d: write completed in cycle %0d, start due in %0d, started %0b",
+               offset,
+               complete_cycle - last_tile_cycle,
+               accept - last_tile_cycle,
+               started_b
+               ));
+        if (started_b && start_cycles[1] != last_tile_cycle + latency)
+          fail($sformatf("pass %0d: start moved by the write", offset));
+        seen_started |= started_b;
+        seen_dropped |= !started_b;
+        seen_same_cycle |= accept == complete_cycle;
+      end
+      if (offset >= 0) begin
+        hold_frame = 1'b0;
+        idle(50);
+        expect_reg(REG_DQ_CONS, started_b ? 2 : 1, '1, $sformatf("pass %0d DQ_CONS", offset));
+      end
+    end
+    if (!seen_started || !seen_dropped || !seen_same_cycle)
+      fail("the passes did not reach both sides of the start and the start cycle itself");
+    write(REG_DQ_CTRL, 0);
+    clear_irq();
+    steady = 1'b0;
+    hold_on_start = 1'b0;
+  endtask
+
   logic [AXI_ADDR_W-1:0] want[$];
 
   initial begin
@@ -326,6 +410,7 @@ module tb_job_queue;
     slots_idle = 1'b1;
     hold_frame = 1'b0;
     hold_on_start = 1'b0;
+    steady = 1'b0;
     tiles_left = 0;
     ring = '0;
     ring_error = '0;
@@ -461,8 +546,8 @@ module tb_job_queue;
     write(REG_DQ_PROD, 0);
     write(REG_DQ_CTRL, 1);
     wait_reg(REG_STATUS, StatusHalted, StatusHalted, "halt after a failed register load");
-    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE) | bit_of(IRQ_ERR_AXI_READ) |
-               bit_of(IRQ_ERR_NO_SCENE), '1, "failed register load");
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_SCENE_DONE) | bit_of(IRQ_ERR_AXI_READ) | bit_of(
+               IRQ_ERR_NO_SCENE), '1, "failed register load");
     expect_reg(REG_DQ_CONS, 3, '1, "DQ_CONS after a refused frame");
     expect_started(want, "frame without a scene");
     scene_error_beat = '1;
@@ -502,6 +587,8 @@ module tb_job_queue;
     expect_fetched('{0, 0}, "entry 0 twice");
     want.push_back(color_of(0));
     expect_started(want, "frame after the load ran again");
+
+    enable_cleared_at_start();
 
     if (failures == 0) $display("PASS tb_job_queue");
     else $error("FAIL tb_job_queue: %0d failures", failures);
