@@ -14,3 +14,6 @@ sim_random_start = --two-state-module $(1)
 elab_run = $(SYNTH_BIN) lint --top $(1) --rules chip --no-latches --check-all \
 	--ours rtl/macros/fakeram7_2048x39.sv --ours rtl/macros/fakeram7_256x256.sv \
 	--ours rtl/macros/fakeregfile_128x64.sv -D FTB_ASAP7_MACROS -D FTB_NO_ASSERT $(2)
+
+# synthesis at the slow corner with the macro build: $(call synth_run,out_dir,threads,top)
+synth_run = $(SYNTH_BIN) tools/synth.tcl $(1) $(2) $(3)
