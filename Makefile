@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator elab clean
+	test-top test-verilator elab synth clean
 
 # one step after another, each running its own parts in parallel
 ci:
@@ -150,6 +150,17 @@ top-small: top-frame_small
 
 elab:
 	$(call elab_run,ftb_top,-f $(RTL_F))
+
+# synthesis of the macro build at the slow corner, outside the per-landing CI
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_THREADS ?= 4
+SYNTH_TOP     ?= ftb_top
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_TOP)) > $(SYNTH_DIR)/synth.log 2>&1 \
+		|| { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
+	cat $(SYNTH_DIR)/report.txt
 
 clean:
 	rm -rf $(BUILD)
