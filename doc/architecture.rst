@@ -216,13 +216,28 @@ check.
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 39 stages (camera 7, normalize 16,
-reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
-lane a cycle. Work is issued against 64 credits of a RAM-backed output buffer,
-so no stage stalls. The next tile's context is requested while the current
-tile issues, through a two-entry tile queue. The origin is added to the rays
-as they leave the buffer. The slab test uses ``tb = ta + 2^19 inv``, which is
-the specified product with one multiply.
+``ftb_raygen`` runs four lane pipelines of 37 stages (camera 6, normalize 16,
+reciprocal 10, slab 4, hit test 1) behind an issue register, one pixel per
+lane a cycle. Terms shared by a row (the y products and the z term) are
+computed once in ``ftb_raygen_row`` and added in each lane's last camera
+stage. The frame constants of the slab test (``box_lo - o``, the box extent
+``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
+flag) are computed once from ``cfg`` and ``occ_box_i`` and copied into each
+lane. The slab test uses ``ta = (box_lo - o) inv`` and ``tb = ta + 2^15
+(bhi + 1 - blo) inv``, which equal the specified products.
+
+Work is issued against 64 credits of the output buffer, so no stage stalls.
+The buffer is split into three one-read one-write arrays of 64 entries,
+each written in the cycle its fields are final: the directions after the
+normalization, the reciprocals and parallel flags after the reciprocal
+stage, and the hit flag, t_near, t_far and the bundle tag after the hit
+test. Only the entries of complete bundles are read, and an entry is never
+rewritten before it has been read because issue stays within the credits.
+The buffer's read data is the output, and a new entry is read only when the
+output is empty or taken. At the output the origin is attached to every
+hit, and the geometry of a missing ray reads as zero.
+The next tile's context is requested while the current tile issues,
+through a two-entry tile queue.
 
 Ray table
 ~~~~~~~~~

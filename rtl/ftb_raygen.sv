@@ -9,6 +9,7 @@ module ftb_raygen
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  occ_box_t                   occ_box_i,
     input  logic                       frame_start_i,
     input  logic                       ctx_grant_valid_i,
     output logic                       ctx_grant_ready_o,
@@ -135,23 +136,37 @@ module ftb_raygen
     end
   end
 
-  // frame constants of the slab test
-  logic [2:0][ORG_W-1:0] neg_org_q;
-  logic [2:0]            org_inside_q;
+  // frame constants of the slab test, box_lo = 2^15 blo and box_hi = 2^15 (bhi + 1)
+  localparam int unsigned CellShift = 15;
+  localparam int unsigned BoundW = BOX_W + CellShift + 2;
+
+  logic [2:0][   ORG_W-1:0] lo_org_q;
+  logic [2:0][EXTENT_W-1:0] extent_q;
+  logic [2:0]               org_inside_q;
+  logic                     box_empty_q;
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      neg_org_q[i]    <= ORG_W'(-$signed(ORG_W'($signed(cfg_i.trans[i]))));
-      // an unsigned compare, so a negative origin is outside as well
-      org_inside_q[i] <= cfg_i.trans[i] < ONE_Q5_19;
+      logic signed [BoundW-1:0] box_lo;
+      logic signed [BoundW-1:0] box_hi;
+      logic signed [ ORG_W-1:0] org;
+      box_lo = BoundW'({occ_box_i.lo[i], CellShift'(0)});
+      box_hi = BoundW'({EXTENT_W'(occ_box_i.hi[i]) + 1'b1, CellShift'(0)});
+      org = ORG_W'($signed(cfg_i.trans[i]));
+      lo_org_q[i] <= ORG_W'(ORG_W'(box_lo) - org);
+      extent_q[i] <= EXTENT_W'(occ_box_i.hi[i]) + 1'b1 - EXTENT_W'(occ_box_i.lo[i]);
+      org_inside_q[i] <= (org >= ORG_W'(box_lo)) && (org < ORG_W'(box_hi));
     end
+    box_empty_q <= occ_box_i.empty;
   end
 
   // shared row terms and the lanes
-  logic      [          2:0][TERM_W-1:0]            row_term;
-  logic      [          2:0][ FIX_W-1:0]            rot_col_x;
-  logic      [          2:0][       1:0][FIX_W-1:0] rot_col_yz;
-  lane_ray_t [NUM_LANES-1:0]                        lane_ray;
+  logic        [          2:0][TERM_W-1:0]            row_term;
+  logic        [          2:0][ FIX_W-1:0]            rot_col_x;
+  logic        [          2:0][       1:0][FIX_W-1:0] rot_col_yz;
+  logic        [NUM_LANES-1:0][       2:0][FIX_W-1:0] lane_dir;
+  lane_inv_t   [NUM_LANES-1:0]                        lane_inv;
+  lane_range_t [NUM_LANES-1:0]                        lane_range;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -178,17 +193,23 @@ module ftb_raygen
         .inv_fx_i    (cfg_i.inv_fx),
         .rot_col_i   (rot_col_x),
         .row_term_i  (row_term),
-        .neg_org_i   (neg_org_q),
+        .lo_org_i    (lo_org_q),
+        .extent_i    (extent_q),
         .org_inside_i(org_inside_q),
-        .ray_o       (lane_ray[k])
+        .box_empty_i (box_empty_q),
+        .dir_o       (lane_dir[k]),
+        .inv_o       (lane_inv[k]),
+        .range_o     (lane_range[k])
     );
   end
 
   // bundle tags alongside the lanes
-  logic    [RAY_LATENCY-1:0] stage_valid_q;
-  logic    [      MetaW-1:0] done_meta;
-  logic                      done_valid;
-  bundle_t                   done_bundle;
+  logic          [RAY_LATENCY-1:0] stage_valid_q;
+  logic          [      MetaW-1:0] done_meta;
+  logic                            dir_valid;
+  logic                            inv_valid;
+  logic                            done_valid;
+  bundle_range_t                   done_bundle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,32 +228,115 @@ module ftb_raygen
       .out_o(done_meta)
   );
 
+  assign dir_valid         = stage_valid_q[DIR_LATENCY-1];
+  assign inv_valid         = stage_valid_q[INV_LATENCY-1];
   assign done_valid        = stage_valid_q[RAY_LATENCY-1];
   assign done_bundle.ctx   = done_meta[MetaW-1:BundleW];
   assign done_bundle.row   = done_meta[BundleW-1:2];
   assign done_bundle.group = done_meta[1:0];
-  assign done_bundle.lane  = lane_ray;
+  assign done_bundle.lane  = lane_range;
 
-  // output buffer, never full because issue is bounded by the credits
-  logic                  buffer_ready;
-  logic    [CreditW-1:0] buffer_count;
-  bundle_t               out_bundle;
+  // output buffer in three arrays, each written at the stage where its fields are final, so the
+  // direction and reciprocals are not carried to the end of the pipeline; an entry is never
+  // rewritten before it is read, since issue stays within the credits
+  localparam int unsigned PtrW = $clog2(BufferDepth);
+  localparam int unsigned DirW = NUM_LANES * 3 * FIX_W;
+  localparam int unsigned InvW = NUM_LANES * $bits(lane_inv_t);
+  localparam int unsigned RangeW = $bits(bundle_range_t);
 
-  ftb_fifo #(
-      .Width($bits(bundle_t)),
-      .Depth(BufferDepth)
-  ) u_buffer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (done_valid),
-      .in_ready_o (buffer_ready),
-      .in_i       (done_bundle),
-      .out_valid_o(ray_valid_o),
-      .out_ready_i(ray_ready_i),
-      .out_o      (out_bundle),
-      .count_o    (buffer_count)
+  logic          [     PtrW-1:0]                 dir_ptr_q;
+  logic          [     PtrW-1:0]                 inv_ptr_q;
+  logic          [     PtrW-1:0]                 done_ptr_q;
+  logic          [     PtrW-1:0]                 read_ptr_q;
+  logic          [  CreditW-1:0]                 stored_q;
+  logic                                          out_valid_q;
+  logic                                          buffer_read;
+  logic          [     DirW-1:0]                 out_dir;
+  logic          [     InvW-1:0]                 out_inv;
+  logic          [   RangeW-1:0]                 out_range;
+  bundle_range_t                                 out_bundle;
+  lane_inv_t     [NUM_LANES-1:0]                 out_lane_inv;
+  logic          [NUM_LANES-1:0][2:0][FIX_W-1:0] out_lane_dir;
+
+  // the arrays hold their read data, so the read data is the output and a read is made only
+  // when the output is empty or taken
+  assign buffer_read = (stored_q != '0) && (!out_valid_q || ray_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_ptr_q   <= '0;
+      inv_ptr_q   <= '0;
+      done_ptr_q  <= '0;
+      read_ptr_q  <= '0;
+      stored_q    <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (dir_valid) begin
+        dir_ptr_q <= dir_ptr_q + 1'b1;
+      end
+      if (inv_valid) begin
+        inv_ptr_q <= inv_ptr_q + 1'b1;
+      end
+      if (done_valid) begin
+        done_ptr_q <= done_ptr_q + 1'b1;
+      end
+      if (buffer_read) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      stored_q <= stored_q + CreditW'(done_valid) - CreditW'(buffer_read);
+      if (buffer_read) begin
+        out_valid_q <= 1'b1;
+      end else if (ray_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  ftb_ram_1r1w #(
+      .Depth(BufferDepth),
+      .Width(DirW)
+  ) u_dir_buffer (
+      .clk_i  (clk_i),
+      .re_i   (buffer_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(out_dir),
+      .we_i   (dir_valid),
+      .waddr_i(dir_ptr_q),
+      .wdata_i(lane_dir)
   );
 
+  ftb_ram_1r1w #(
+      .Depth(BufferDepth),
+      .Width(InvW)
+  ) u_inv_buffer (
+      .clk_i  (clk_i),
+      .re_i   (buffer_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(out_inv),
+      .we_i   (inv_valid),
+      .waddr_i(inv_ptr_q),
+      .wdata_i(lane_inv)
+  );
+
+  ftb_ram_1r1w #(
+      .Depth(BufferDepth),
+      .Width(RangeW)
+  ) u_range_buffer (
+      .clk_i  (clk_i),
+      .re_i   (buffer_read),
+      .raddr_i(read_ptr_q),
+      .rdata_o(out_range),
+      .we_i   (done_valid),
+      .waddr_i(done_ptr_q),
+      .wdata_i(done_bundle)
+  );
+
+  assign ray_valid_o  = out_valid_q;
+  assign out_bundle   = out_range;
+  assign out_lane_inv = out_inv;
+  assign out_lane_dir = out_dir;
+
+  // the geometry of a miss reads as zeros
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
       ray_o[k].ctx           = out_bundle.ctx;
@@ -240,9 +344,9 @@ module ftb_raygen
       ray_o[k].hit           = out_bundle.lane[k].hit;
       ray_o[k].t_near        = out_bundle.lane[k].t_near;
       ray_o[k].geom.org      = out_bundle.lane[k].hit ? cfg_i.trans : '0;
-      ray_o[k].geom.dir      = out_bundle.lane[k].dir;
-      ray_o[k].geom.inv      = out_bundle.lane[k].inv;
-      ray_o[k].geom.parallel = out_bundle.lane[k].parallel;
+      ray_o[k].geom.dir      = out_bundle.lane[k].hit ? out_lane_dir[k] : '0;
+      ray_o[k].geom.inv      = out_bundle.lane[k].hit ? out_lane_inv[k].inv : '0;
+      ray_o[k].geom.parallel = out_bundle.lane[k].hit ? out_lane_inv[k].parallel : '0;
       ray_o[k].geom.t_far    = out_bundle.lane[k].t_far;
     end
   end
@@ -283,8 +387,10 @@ module ftb_raygen
   // the lanes read their own copies of the frame constants, which settle two cycles after the start
   `FTB_ASSERT(constants_settled, frame_start_i |=> !issue_valid_q [* 2])
   `FTB_ASSERT(credits_bound, credits_q <= CreditW'(BufferDepth))
-  `FTB_ASSERT(buffer_has_room, done_valid |-> buffer_ready)
-  `FTB_ASSERT(buffer_within_credits, buffer_count <= credits_q)
+  `FTB_ASSERT(buffer_within_credits, CreditW'(stored_q + CreditW'(out_valid_q)) <= credits_q)
+  `FTB_ASSERT(
+      buffer_parts_in_order,
+      (dir_ptr_q - inv_ptr_q) <= PtrW'(INV_LATENCY - DIR_LATENCY) && (inv_ptr_q - done_ptr_q) <= PtrW'(RAY_LATENCY - INV_LATENCY))
   `FTB_ASSERT_KNOWN(ctx_grant_ready_known, ctx_grant_ready_o)
   `FTB_ASSERT_KNOWN(tile_open_valid_known, tile_open_valid_o)
   `FTB_ASSERT_KNOWN(ray_valid_known, ray_valid_o)

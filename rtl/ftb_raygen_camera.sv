@@ -25,8 +25,6 @@ module ftb_raygen_camera
   logic signed [RotProdW-1:0]            rx_low_q  [3];
   logic signed [RotProdW-1:0]            rx_high_q [3];
   logic signed [  TERM_W-1:0]            x_term_q  [3];
-  logic signed [  TERM_W-1:0]            x_late_q  [3];
-  logic signed [  TERM_W-1:0]            row_late_q[3];
   logic signed [    DW_W-1:0]            dw_q      [3];
 
   // a copy of the frame constants for each lane keeps the multiplier fanout local
@@ -67,18 +65,10 @@ module ftb_raygen_camera
     end
   end
 
-  // the shared row term reaches every lane, so it is registered here before the add
+  // dw = (x term + row term) >> 22, the row term coming from the shared row registers
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      x_late_q[i]   <= x_term_q[i];
-      row_late_q[i] <= row_term_i[i];
-    end
-  end
-
-  // dw = (x term + row term) >> 22
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < 3; i++) begin
-      dw_q[i] <= DW_W'((x_late_q[i] + row_late_q[i]) >>> 22);
+      dw_q[i] <= DW_W'((x_term_q[i] + $signed(row_term_i[i])) >>> 22);
     end
   end
 

@@ -2,30 +2,31 @@ module ftb_raygen_lane
   import ftb_pkg::*;
   import ftb_raygen_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic      [PIXEL_W-1:0]             pixel_x_i,
-    input  logic      [       15:0]             cx_i,
-    input  logic      [  FIX_W-1:0]             inv_fx_i,
-    input  logic      [        2:0][ FIX_W-1:0] rot_col_i,
-    input  logic      [        2:0][TERM_W-1:0] row_term_i,
-    input  logic      [        2:0][ ORG_W-1:0] neg_org_i,
-    input  logic      [        2:0]             org_inside_i,
-    output lane_ray_t                           ray_o
+    input  logic                                    clk_i,
+    input  logic        [PIXEL_W-1:0]               pixel_x_i,
+    input  logic        [       15:0]               cx_i,
+    input  logic        [  FIX_W-1:0]               inv_fx_i,
+    input  logic        [        2:0][   FIX_W-1:0] rot_col_i,
+    input  logic        [        2:0][  TERM_W-1:0] row_term_i,
+    input  logic        [        2:0][   ORG_W-1:0] lo_org_i,
+    input  logic        [        2:0][EXTENT_W-1:0] extent_i,
+    input  logic        [        2:0]               org_inside_i,
+    input  logic                                    box_empty_i,
+    output logic        [        2:0][   FIX_W-1:0] dir_o,
+    output lane_inv_t                               inv_o,
+    output lane_range_t                             range_o
 );
 
-  logic      [          2:0][ DW_W-1:0] dw;
-  logic      [          2:0][FIX_W-1:0] dir;
-  logic                                 zero;
-  logic                                 slab_miss;
-  logic      [          2:0][INV_W-1:0] inv;
-  logic      [          2:0]            parallel;
-  logic      [T_RANGE_W-1:0]            t_near;
-  logic      [    FIX_W-1:0]            t_far;
-  logic                                 empty;
-  logic      [          2:0][FIX_W-1:0] late_dir;
-  logic      [          2:0][INV_W-1:0] late_inv;
-  logic      [          2:0]            late_parallel;
-  lane_ray_t                            ray_q;
+  logic        [          2:0][ DW_W-1:0] dw;
+  logic        [          2:0][FIX_W-1:0] dir;
+  logic                                   zero;
+  logic                                   slab_miss;
+  logic        [          2:0][INV_W-1:0] inv;
+  logic        [          2:0]            parallel;
+  logic        [T_RANGE_W-1:0]            t_near;
+  logic        [    FIX_W-1:0]            t_far;
+  logic                                   empty;
+  lane_range_t                            range_q;
 
   ftb_raygen_camera u_camera (
       .clk_i     (clk_i),
@@ -67,44 +68,30 @@ module ftb_raygen_lane
       .inv_i       (inv),
       .parallel_i  (parallel),
       .miss_i      (slab_miss),
-      .neg_org_i   (neg_org_i),
+      .lo_org_i    (lo_org_i),
+      .extent_i    (extent_i),
       .org_inside_i(org_inside_i),
+      .box_empty_i (box_empty_i),
       .t_near_o    (t_near),
       .t_far_o     (t_far),
       .empty_o     (empty)
   );
 
-  ftb_raygen_delay #(
-      .Width(3 * FIX_W),
-      .Depth(RECIP_LATENCY + SLAB_LATENCY)
-  ) u_dir_delay (
-      .clk_i(clk_i),
-      .in_i (dir),
-      .out_o(late_dir)
-  );
-
-  ftb_raygen_delay #(
-      .Width(3 * INV_W + 3),
-      .Depth(SLAB_LATENCY)
-  ) u_inv_delay (
-      .clk_i(clk_i),
-      .in_i ({inv, parallel}),
-      .out_o({late_inv, late_parallel})
-  );
+  // direction and reciprocals go to the output buffer as soon as they are known
+  assign dir_o          = dir;
+  assign inv_o.inv      = inv;
+  assign inv_o.parallel = parallel;
 
   // hit test, a miss carries zeros
   always_ff @(posedge clk_i) begin
-    ray_q <= '0;
+    range_q <= '0;
     if (!empty && (t_near <= T_RANGE_W'(t_far))) begin
-      ray_q.hit      <= 1'b1;
-      ray_q.t_near   <= FIX_W'(t_near);
-      ray_q.dir      <= late_dir;
-      ray_q.inv      <= late_inv;
-      ray_q.parallel <= late_parallel;
-      ray_q.t_far    <= t_far;
+      range_q.hit    <= 1'b1;
+      range_q.t_near <= FIX_W'(t_near);
+      range_q.t_far  <= t_far;
     end
   end
 
-  assign ray_o = ray_q;
+  assign range_o = range_q;
 
 endmodule

@@ -16,32 +16,39 @@ package ftb_raygen_pkg;
   parameter int unsigned ORG_W = FIX_W + 1;
   parameter int unsigned SLAB_W = 56;
   parameter int unsigned T_RANGE_W = FIX_W + 1;
+  parameter int unsigned EXTENT_W = BOX_W + 1;
 
   // issue register to slab result
-  parameter int unsigned CAMERA_LATENCY = 7;
+  parameter int unsigned CAMERA_LATENCY = 6;
   parameter int unsigned NORM_LATENCY = 16;
   parameter int unsigned RECIP_LATENCY = 10;
-  parameter int unsigned SLAB_LATENCY = 5;
+  parameter int unsigned SLAB_LATENCY = 4;
   parameter int unsigned HIT_LATENCY = 1;
   parameter int unsigned RAY_LATENCY = CAMERA_LATENCY + NORM_LATENCY + RECIP_LATENCY
       + SLAB_LATENCY + HIT_LATENCY;
 
-  // one lane's result, as held in the output buffer
+  // stage counts from the issue register to each write of the output buffer
+  parameter int unsigned DIR_LATENCY = CAMERA_LATENCY + NORM_LATENCY;
+  parameter int unsigned INV_LATENCY = DIR_LATENCY + RECIP_LATENCY;
+
+  // output buffer words, written as each part of the ray is known
   typedef struct packed {
-    logic                  hit;
-    logic [FIX_W-1:0]      t_near;
-    logic [2:0][FIX_W-1:0] dir;
     logic [2:0][INV_W-1:0] inv;
     logic [2:0]            parallel;
-    logic [FIX_W-1:0]      t_far;
-  } lane_ray_t;
+  } lane_inv_t;
 
   typedef struct packed {
-    logic [CTX_W-1:0]          ctx;
-    logic [3:0]                row;
-    logic [1:0]                group;
-    lane_ray_t [NUM_LANES-1:0] lane;
-  } bundle_t;
+    logic             hit;
+    logic [FIX_W-1:0] t_near;
+    logic [FIX_W-1:0] t_far;
+  } lane_range_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]            ctx;
+    logic [3:0]                  row;
+    logic [1:0]                  group;
+    lane_range_t [NUM_LANES-1:0] lane;
+  } bundle_range_t;
 
   function automatic logic [FIX_W-1:0] sat_s24(input logic signed [63:0] value);
     if (value > 64'sd8388607) begin

@@ -2,85 +2,82 @@ module ftb_raygen_slab
   import ftb_pkg::*;
   import ftb_raygen_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic [          2:0][INV_W-1:0] inv_i,
-    input  logic [          2:0]            parallel_i,
-    input  logic                            miss_i,
-    input  logic [          2:0][ORG_W-1:0] neg_org_i,
-    input  logic [          2:0]            org_inside_i,
-    output logic [T_RANGE_W-1:0]            t_near_o,
-    output logic [    FIX_W-1:0]            t_far_o,
-    output logic                            empty_o
+    input  logic                               clk_i,
+    input  logic [          2:0][   INV_W-1:0] inv_i,
+    input  logic [          2:0]               parallel_i,
+    input  logic                               miss_i,
+    input  logic [          2:0][   ORG_W-1:0] lo_org_i,
+    input  logic [          2:0][EXTENT_W-1:0] extent_i,
+    input  logic [          2:0]               org_inside_i,
+    input  logic                               box_empty_i,
+    output logic [T_RANGE_W-1:0]               t_near_o,
+    output logic [    FIX_W-1:0]               t_far_o,
+    output logic                               empty_o
 );
 
   localparam int unsigned OrgSplit = 13;
   localparam int unsigned ProdW = INV_W + OrgSplit + 1;
-  localparam int unsigned BoxShift = 19;
+  localparam int unsigned ExtentProdW = INV_W + EXTENT_W + 1;
+  localparam int unsigned CellShift = 15;
   localparam int unsigned FracW = 16;
   localparam int unsigned RawW = SLAB_W - FracW;
   localparam logic [T_RANGE_W-1:0] NearMax = T_RANGE_W'(1 << FIX_W);
   localparam logic [FIX_W-1:0] FarMax = '1;
 
-  logic        [          2:0][ORG_W-1:0] neg_org_q;
-  logic        [          2:0]            org_inside_q;
-  logic signed [    ProdW-1:0]            ta_low_q        [3];
-  logic signed [    ProdW-1:0]            ta_high_q       [3];
-  logic        [          2:0][INV_W-1:0] prod_inv_q;
-  logic        [          2:0]            prod_parallel_q;
-  logic                                   prod_miss_q;
-  logic signed [   SLAB_W-1:0]            ta_q            [3];
-  logic        [          2:0][INV_W-1:0] sum_inv_q;
-  logic        [          2:0]            sum_parallel_q;
-  logic                                   sum_miss_q;
-  logic signed [   SLAB_W-1:0]            near_ta_q       [3];
-  logic signed [   SLAB_W-1:0]            near_tb_q       [3];
-  logic        [          2:0]            near_neg_q;
-  logic        [          2:0]            near_parallel_q;
-  logic                                   near_miss_q;
-  logic        [T_RANGE_W-1:0]            lo_q            [3];
-  logic        [    FIX_W-1:0]            hi_q            [3];
-  logic        [          2:0]            hi_neg_q;
-  logic        [          2:0]            outside_q;
-  logic                                   axis_miss_q;
-  logic        [T_RANGE_W-1:0]            t_near_q;
-  logic        [    FIX_W-1:0]            t_far_q;
-  logic                                   empty_q;
+  logic        [            2:0][   ORG_W-1:0] lo_org_q;
+  logic        [            2:0][EXTENT_W-1:0] extent_q;
+  logic        [            2:0]               org_inside_q;
+  logic                                        box_empty_q;
+  logic signed [      ProdW-1:0]               ta_low_q        [3];
+  logic signed [      ProdW-1:0]               ta_high_q       [3];
+  logic signed [ExtentProdW-1:0]               extent_inv_q    [3];
+  logic        [            2:0]               prod_neg_q;
+  logic        [            2:0]               prod_parallel_q;
+  logic                                        prod_miss_q;
+  logic signed [     SLAB_W-1:0]               near_ta_q       [3];
+  logic signed [     SLAB_W-1:0]               near_tb_q       [3];
+  logic        [            2:0]               near_neg_q;
+  logic        [            2:0]               near_parallel_q;
+  logic                                        near_miss_q;
+  logic        [  T_RANGE_W-1:0]               lo_q            [3];
+  logic        [      FIX_W-1:0]               hi_q            [3];
+  logic        [            2:0]               hi_neg_q;
+  logic        [            2:0]               outside_q;
+  logic                                        axis_miss_q;
+  logic        [  T_RANGE_W-1:0]               t_near_q;
+  logic        [      FIX_W-1:0]               t_far_q;
+  logic                                        empty_q;
 
   // local copy of the frame constants
   always_ff @(posedge clk_i) begin
-    neg_org_q    <= neg_org_i;
+    lo_org_q     <= lo_org_i;
+    extent_q     <= extent_i;
     org_inside_q <= org_inside_i;
+    box_empty_q  <= box_empty_i;
   end
 
-  // ta = -o inv in two halves
+  // ta = (box_lo - o) inv in two halves, and the box extent times inv
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ta_low_q[i]  <= $signed(inv_i[i]) * $signed({1'b0, neg_org_q[i][OrgSplit-1:0]});
-      ta_high_q[i] <= $signed(inv_i[i]) * $signed(neg_org_q[i][ORG_W-1:OrgSplit]);
+      ta_low_q[i]     <= $signed(inv_i[i]) * $signed({1'b0, lo_org_q[i][OrgSplit-1:0]});
+      ta_high_q[i]    <= $signed(inv_i[i]) * $signed(lo_org_q[i][ORG_W-1:OrgSplit]);
+      extent_inv_q[i] <= $signed(inv_i[i]) * $signed({1'b0, extent_q[i]});
+      prod_neg_q[i]   <= inv_i[i][INV_W-1];
     end
-    prod_inv_q      <= inv_i;
     prod_parallel_q <= parallel_i;
-    prod_miss_q     <= miss_i;
+    prod_miss_q     <= miss_i || box_empty_q;
   end
 
+  // tb = (box_hi - o) inv = ta + 2^15 (bhi + 1 - blo) inv
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ta_q[i] <= SLAB_W'(ta_low_q[i]) + (SLAB_W'(ta_high_q[i]) <<< OrgSplit);
+      near_ta_q[i] <= SLAB_W'(ta_low_q[i]) + (SLAB_W'(ta_high_q[i]) <<< OrgSplit);
+      near_tb_q[i] <= SLAB_W'(ta_low_q[i]) + (SLAB_W'(ta_high_q[i]) <<< OrgSplit)
+          + (SLAB_W'(extent_inv_q[i]) <<< CellShift);
     end
-    sum_inv_q      <= prod_inv_q;
-    sum_parallel_q <= prod_parallel_q;
-    sum_miss_q     <= prod_miss_q;
-  end
-
-  // tb = (2^19 - o) inv = ta + 2^19 inv
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < 3; i++) begin
-      near_ta_q[i]  <= ta_q[i];
-      near_tb_q[i]  <= ta_q[i] + (SLAB_W'($signed(sum_inv_q[i])) <<< BoxShift);
-      near_neg_q[i] <= sum_inv_q[i][INV_W-1];
-    end
-    near_parallel_q <= sum_parallel_q;
-    near_miss_q     <= sum_miss_q;
+    near_neg_q      <= prod_neg_q;
+    near_parallel_q <= prod_parallel_q;
+    near_miss_q     <= prod_miss_q;
   end
 
   // per axis range, lo rounded up and clamped to [0, 2^24], hi rounded down

@@ -319,10 +319,16 @@ module ftb_top
       .m_axi_rready_o  (m_axi_rready_o)
   );
 
+  // occupied box of the whole grid until the scene loader drives it
+  occ_box_t occ_box;
+
+  assign occ_box = '{empty: 1'b0, lo: '0, hi: '1};
+
   ftb_raygen u_raygen (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .cfg_i            (cfg),
+      .occ_box_i        (occ_box),
       .frame_start_i    (frame_start),
       .ctx_grant_valid_i(ctx_grant_valid),
       .ctx_grant_ready_o(ctx_grant_ready),

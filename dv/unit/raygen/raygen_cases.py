@@ -3,8 +3,10 @@
 
 The frames file holds one line of hexadecimal words per frame: W, H, CX, CY,
 INV_FX, INV_FY, the nine rotation entries, the three translations, the ready
-and grant percentages of the testbench and the full-rate flag. The rays file
-holds the rays in emission order as packed ray_t words with a zero context.
+and grant percentages of the testbench, the full-rate flag, and the occupied
+box as the empty flag, the three low and the three high coarse bounds. The
+rays file holds the rays in emission order as packed ray_t words with a zero
+context.
 """
 
 import argparse
@@ -103,10 +105,33 @@ def look_at(origin, target, roll):
 
 
 def frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans, ready=100, grant=100,
-          full_rate=0):
+          full_rate=0, box=None):
     return {"w": width, "h": height, "cx": cx, "cy": cy, "inv_fx": inv_fx,
             "inv_fy": inv_fy, "rot": rot, "trans": trans, "ready": ready,
-            "grant": grant, "full_rate": full_rate}
+            "grant": grant, "full_rate": full_rate,
+            "box": dict(box or model.WHOLE_GRID)}
+
+
+def box(lo, hi):
+    return {"empty": 0, "lo": list(lo), "hi": list(hi)}
+
+
+def random_box(rng):
+    lo = [rng.randint(0, 15) for _ in range(3)]
+    return box(lo, [rng.randint(b, 15) for b in lo])
+
+
+def box_frame(rng, width, height, occupied, inside=False):
+    centre = [(lo + hi + 1) / 32 for lo, hi in zip(occupied["lo"], occupied["hi"])]
+    f = viewing_frame(rng, width, height, inside, look=centre)
+    f["box"] = occupied
+    return f
+
+
+def empty_box(rng):
+    # the bounds of an empty box carry no meaning
+    return {"empty": 1, "lo": [rng.randint(0, 15) for _ in range(3)],
+            "hi": [rng.randint(0, 15) for _ in range(3)]}
 
 
 def fixed_rot(mat):
@@ -114,7 +139,7 @@ def fixed_rot(mat):
     return [[fix(mat[i][j], ONE_ROT, lo, hi) for j in range(3)] for i in range(3)]
 
 
-def viewing_frame(rng, width, height, inside=False):
+def viewing_frame(rng, width, height, inside=False, look=None):
     if inside:
         origin = [rng.uniform(0.05, 0.95) for _ in range(3)]
     else:
@@ -124,11 +149,16 @@ def viewing_frame(rng, width, height, inside=False):
         origin = [0.5 + dist * d / dn for d in direction]
         origin = [min(max(o, -7.99), 8.99) for o in origin]
     target = [0.5 + rng.uniform(-0.3, 0.3) for _ in range(3)]
+    if look is not None:
+        target = look
     rot = fixed_rot(look_at(origin, target, rng.uniform(-math.pi, math.pi)))
     trans = [fix(o, ONE_ORG, -(1 << 22), 9 * ONE_ORG - 1) for o in origin]
     pixels_x = 16 * width
     pixels_y = 16 * height
     fov = rng.uniform(0.3, 1.6)
+    if look is not None:
+        dist = math.sqrt(sum((t - o) ** 2 for t, o in zip(target, origin)))
+        fov = min(1.6, rng.uniform(0.1, 0.4) / max(dist, 0.1))
     inv_f = fov / max(pixels_x, pixels_y)
     inv_fx = clamp_int(int(inv_f * 2 ** 28), 1, MASK24)
     inv_fy = clamp_int(int(inv_f * rng.uniform(0.8, 1.25) * 2 ** 28), 1, MASK24)
@@ -196,6 +226,31 @@ def frames(rng):
     wide = viewing_frame(rng, 12, 1)
     wide["ready"] = 80
     out.append(wide)
+    # the frames above keep the whole grid, which is the unit box
+    # boxes smaller than the grid, seen from outside and from inside
+    for n in range(4):
+        f = box_frame(rng, rng.randint(1, 2), rng.randint(1, 2), random_box(rng), inside=n == 3)
+        f["ready"] = rng.choice((100, 70))
+        out.append(f)
+    out.append(box_frame(rng, 2, 1, box([7, 7, 7], [8, 8, 8])))
+    out.append(box_frame(rng, 1, 1, box([3, 12, 0], [3, 12, 0])))
+    # parallel axes with the origin on both sides of a box face: x at 2^15 blo
+    # and y just below 2^15 (bhi + 1), column 7 parallel in x and every ray in y
+    for lo, hi in (([5, 2, 0], [9, 6, 15]), ([6, 2, 0], [9, 5, 15]), ([4, 3, 0], [15, 6, 15])):
+        eye = [5 * model.CELL, 7 * model.CELL - 1, -rng.randint(1, 4 * ONE_ORG)]
+        out.append(frame(1, 1, 16 * 7 + 8, 16 * 9 + 8, 1 << 16, 1 << 14, ident, eye,
+                         box=box(lo, hi)))
+    # an empty box: every ray misses, also from inside the grid
+    f = viewing_frame(rng, 1, 1)
+    f["box"] = empty_box(rng)
+    out.append(f)
+    f = viewing_frame(rng, 1, 1, inside=True)
+    f["box"] = empty_box(rng)
+    out.append(f)
+    # random registers under a random box
+    f = random_frame(rng, 1, 1, True)
+    f["box"] = random_box(rng)
+    out.append(f)
     return out
 
 
@@ -215,6 +270,7 @@ def frame_words(f):
     words += [f["rot"][i][j] & MASK24 for i in range(3) for j in range(3)]
     words += [t & MASK24 for t in f["trans"]]
     words += [f["ready"], f["grant"], f["full_rate"]]
+    words += [f["box"]["empty"]] + f["box"]["lo"] + f["box"]["hi"]
     return words
 
 

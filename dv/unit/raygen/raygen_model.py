@@ -1,10 +1,12 @@
-"""Integer model of the camera, the normalization and the slab test."""
+"""Integer model of the camera, the normalization and the slab test against the occupied box."""
 
 import math
 
 FIX_W = 24
 INV_W = 30
 TILE_DIM = 16
+CELL = 1 << 15
+WHOLE_GRID = {"empty": 0, "lo": [0, 0, 0], "hi": [15, 15, 15]}
 
 
 def _rsqrt_seed_entry(i):
@@ -93,22 +95,25 @@ def ray(cfg, px, py):
     y, j = rsqrt(n2)
     d = [sat_s24(shift(w * y, 6 - j)) for w in dw]
 
+    box = cfg.get("box", WHOLE_GRID)
+    box_lo = [CELL * b for b in box["lo"]]
+    box_hi = [CELL * (b + 1) for b in box["hi"]]
     inv = [0, 0, 0]
     parallel = [0, 0, 0]
     lo = [0, 0, 0]
     hi = [0, 0, 0]
-    missed = False
+    missed = bool(box["empty"])
     for i in range(3):
         if abs(d[i]) < (1 << 10):
             parallel[i] = 1
             lo[i] = -math.inf
             hi[i] = math.inf
-            if not 0 <= org[i] < (1 << 19):
+            if not box_lo[i] <= org[i] < box_hi[i]:
                 missed = True
             continue
         inv[i] = recip(d[i])
-        ta = (0 - org[i]) * inv[i]
-        tb = ((1 << 19) - org[i]) * inv[i]
+        ta = (box_lo[i] - org[i]) * inv[i]
+        tb = (box_hi[i] - org[i]) * inv[i]
         lo[i] = -((-min(ta, tb)) >> 16)
         hi[i] = max(ta, tb) >> 16
     t_near = max(0, lo[0], lo[1], lo[2])

@@ -1,7 +1,7 @@
 module tb_raygen;
   import ftb_pkg::*;
 
-  localparam int unsigned FrameWords = 21;
+  localparam int unsigned FrameWords = 28;
   localparam int unsigned MaxRays = 1 << 17;
   localparam int unsigned MaxTiles = 1 << 12;
   localparam int unsigned FrameCycleLimit = 400_000;
@@ -14,6 +14,7 @@ module tb_raygen;
   always #1 clk_i = ~clk_i;
 
   frame_cfg_t                 cfg;
+  occ_box_t                   occ_box;
   logic                       frame_start;
   logic                       grant_valid;
   logic                       grant_ready;
@@ -28,6 +29,7 @@ module tb_raygen;
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg),
+      .occ_box_i        (occ_box),
       .frame_start_i    (frame_start),
       .ctx_grant_valid_i(grant_valid),
       .ctx_grant_ready_o(grant_ready),
@@ -183,6 +185,7 @@ module tb_raygen;
     end
 
     cfg = '0;
+    occ_box = '0;
     frame_start = 1'b0;
     rst_ni = 1'b0;
     repeat (4) @(negedge clk_i);
@@ -222,6 +225,11 @@ module tb_raygen;
       cfg.dt = FIX_W'($urandom);
       cfg.seg_table = $urandom;
       cfg.rgba_base = {$urandom, $urandom};
+      occ_box.empty = words[21] != 0;
+      for (int i = 0; i < 3; i++) begin
+        occ_box.lo[i] = BOX_W'(words[22+i]);
+        occ_box.hi[i] = BOX_W'(words[25+i]);
+      end
       ready_pct = words[18];
       grant_pct = words[19];
       full_rate = words[20] != 0;
