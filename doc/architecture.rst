@@ -275,10 +275,32 @@ Encoder and feature store
 ``ftb_encoder`` checks the dead flag in its input stage and sends a squash
 strobe one cycle after the handshake for a dead sample. A live sample takes a
 credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer: the resolution multiply, the
-index products, the feature read (two cycles), three FP16 multiply stages and
-three FP16 add stages. ``ftb_feature_store`` holds 128 banks of 2,048 x 32
-bits, each a single-port RAM with an output register.
+instances, which take 10 stages to the buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - level engine
+   * - 1
+     - input register of the encoder
+   * - 2
+     - resolution multiply
+   * - 3
+     - vertex halves and fractions
+   * - 4
+     - index products and bank addresses, interpolation weights
+   * - 5, 6
+     - feature read, pair weights then corner weights (FP16 multiplies)
+   * - 7
+     - corner products (FP16 multiplies)
+   * - 8, 9, 10
+     - FP16 sum tree, the last sum registered as the engine output
+
+Only the low 11 bits of each index product reach a bank address, so the
+products and the address exclusive-or share stage 4. The read enable of the
+feature store is stage 4. ``ftb_feature_store`` holds 128 banks of 2,048 x
+32 bits, each a single-port RAM with an output register.
 
 Tag manager
 ~~~~~~~~~~~

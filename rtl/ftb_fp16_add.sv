@@ -41,10 +41,16 @@ module ftb_fp16_add
   logic [ExpW-1:0] exp_diff;
   logic subtract;
 
+  // both exponent differences are formed beside the compare, so only a select follows it
+  logic [ExpW-1:0] diff_ab;
+  logic [ExpW-1:0] diff_ba;
+
   assign swap = b_i[14:0] > a_i[14:0];
   assign greater = swap ? b_i : a_i;
   assign lesser = swap ? a_i[14:0] : b_i[14:0];
-  assign exp_diff = greater[14:10] - lesser[14:10];
+  assign diff_ab = a_exp - b_exp;
+  assign diff_ba = b_exp - a_exp;
+  assign exp_diff = swap ? diff_ba : diff_ab;
   assign subtract = a_i[15] ^ b_i[15];
 
   // align with guard, round and sticky bits

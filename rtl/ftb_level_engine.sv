@@ -32,14 +32,14 @@ module ftb_level_engine
   localparam int unsigned StScaled = 2;
   localparam int unsigned StHalf = 3;
   localparam int unsigned StWeight = 4;
-  localparam int unsigned StPartial = 4;
-  localparam int unsigned StAddr = 5;
+  localparam int unsigned StAddr = 4;
   localparam int unsigned StPair = 5;
   localparam int unsigned StCornerWeight = 6;
-  localparam int unsigned StData = 7;
-  localparam int unsigned StProduct = 8;
-  localparam int unsigned StSumPair = 9;
-  localparam int unsigned StSumQuad = 10;
+  localparam int unsigned StData = 6;
+  localparam int unsigned StProduct = 7;
+  localparam int unsigned StSumPair = 8;
+  localparam int unsigned StSumQuad = 9;
+  localparam int unsigned StFeature = 10;
 
   // level constants trail cfg_i by a cycle, which is safe because cfg_i only changes between frames
   logic [RES_W-1:0] scale_q;
@@ -120,37 +120,33 @@ module ftb_level_engine
     end
   end
 
-  // corner index multiplies
-  logic [NumAxes-1:0][1:0][HASH_W-1:0] hashed_q;
-  logic [1:0][SideW-1:0] dense_x_q;
-  logic [1:0][PlaneW-1:0] dense_y_q;
-  logic [1:0][BANK_ADDR_W-1:0] dense_z_q;
+  // corner index products and bank addresses in one stage, since only the low BANK_ADDR_W bits
+  // of each product reach the address; bank bit i selects the vertex parity on axis i
+  logic [NumAxes-1:0][1:0][BANK_ADDR_W-1:0] hashed;
+  logic [1:0][SideW-1:0] dense_x;
+  logic [1:0][PlaneW-1:0] dense_y;
+  logic [1:0][BANK_ADDR_W-1:0] dense_z;
+  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_q;
 
-  always_ff @(posedge clk_i) begin
-    if (stage_valid_i[StPartial-1]) begin
-      for (int p = 0; p < 2; p++) begin
-        for (int axis = 0; axis < NumAxes; axis++) begin
-          hashed_q[axis][p] <= HASH_W'(half_q[axis][p] * hash_k_i[axis]);
-        end
-        dense_x_q[p] <= SideW'(half_q[0][p]);
-        dense_y_q[p] <= PlaneW'(side_q) * PlaneW'(SideW'(half_q[1][p]));
-        dense_z_q[p] <= BANK_ADDR_W'(plane_q) * BANK_ADDR_W'(SideW'(half_q[2][p]));
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        hashed[axis][p] = BANK_ADDR_W'(half_q[axis][p] * hash_k_i[axis]);
       end
+      dense_x[p] = SideW'(half_q[0][p]);
+      dense_y[p] = PlaneW'(side_q) * PlaneW'(SideW'(half_q[1][p]));
+      dense_z[p] = BANK_ADDR_W'(plane_q) * BANK_ADDR_W'(SideW'(half_q[2][p]));
     end
   end
-
-  // bank addresses, bank bit i selects the vertex parity on axis i
-  logic [NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StAddr-1]) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         if (dense_q) begin
-          rd_addr_q[bank] <= BANK_ADDR_W'(dense_x_q[bank&1])
-              + BANK_ADDR_W'(dense_y_q[(bank>>1)&1]) + dense_z_q[(bank>>2)&1];
+          rd_addr_q[bank] <= BANK_ADDR_W'(dense_x[bank&1]) + BANK_ADDR_W'(dense_y[(bank>>1)&1])
+              + dense_z[(bank>>2)&1];
         end else begin
-          rd_addr_q[bank] <= hashed_q[0][bank&1] ^ hashed_q[1][(bank>>1)&1]
-              ^ hashed_q[2][(bank>>2)&1];
+          rd_addr_q[bank] <= hashed[0][bank&1] ^ hashed[1][(bank>>1)&1] ^ hashed[2][(bank>>2)&1];
         end
       end
     end
@@ -191,7 +187,7 @@ module ftb_level_engine
   logic [3:0][FP16_W-1:0] pair_weight_q;
   logic [1:0][FP16_W-1:0] z_weight_q;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight;
-  logic [StData:StCornerWeight][NumCorners-1:0][FP16_W-1:0] corner_weight_q;
+  logic [NumCorners-1:0][FP16_W-1:0] corner_weight_q;
 
   for (genvar pair = 0; pair < 4; pair++) begin : g_pair
     ftb_fp16_mul u_mul (
@@ -218,10 +214,7 @@ module ftb_level_engine
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StCornerWeight-1]) begin
-      corner_weight_q[StCornerWeight] <= corner_weight;
-    end
-    if (stage_valid_i[StData-1]) begin
-      corner_weight_q[StData] <= corner_weight_q[StCornerWeight];
+      corner_weight_q <= corner_weight;
     end
   end
 
@@ -236,7 +229,7 @@ module ftb_level_engine
 
     for (genvar feature = 0; feature < 2; feature++) begin : g_feature
       ftb_fp16_mul u_mul (
-          .a_i(corner_weight_q[StData][corner]),
+          .a_i(corner_weight_q[corner]),
           .b_i(entry[feature*FP16_W+:FP16_W]),
           .y_o(product[corner][feature])
       );
@@ -249,11 +242,13 @@ module ftb_level_engine
     end
   end
 
-  // sum tree ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7))
+  // sum tree ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7)), the last add registered
   logic [3:0][1:0][FP16_W-1:0] sum_pair;
   logic [3:0][1:0][FP16_W-1:0] sum_pair_q;
   logic [1:0][1:0][FP16_W-1:0] sum_quad;
   logic [1:0][1:0][FP16_W-1:0] sum_quad_q;
+  logic [1:0][FP16_W-1:0] total;
+  logic [1:0][FP16_W-1:0] total_q;
 
   for (genvar feature = 0; feature < 2; feature++) begin : g_tree
     for (genvar pair = 0; pair < 4; pair++) begin : g_pair_add
@@ -275,7 +270,7 @@ module ftb_level_engine
     ftb_fp16_add u_add (
         .a_i(sum_quad_q[0][feature]),
         .b_i(sum_quad_q[1][feature]),
-        .y_o(feat_o[feature])
+        .y_o(total[feature])
     );
   end
 
@@ -286,7 +281,12 @@ module ftb_level_engine
     if (stage_valid_i[StSumQuad-1]) begin
       sum_quad_q <= sum_quad;
     end
+    if (stage_valid_i[StFeature-1]) begin
+      total_q <= total;
+    end
   end
+
+  assign feat_o = total_q;
 
   `FTB_ASSERT(dense_in_range, stage_valid_i[StHalf] && dense_q |-> dense_fits)
   `FTB_ASSERT(known_feat, stage_valid_i[NumStages] |-> !$isunknown(feat_o))
