@@ -22,7 +22,7 @@ module ftb_encoder
 );
 
   localparam int unsigned NumStages = 10;
-  localparam int unsigned StRead = 5;
+  localparam int unsigned StRead = 4;
   localparam int unsigned BufDepth = 16;
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
   localparam int unsigned EncW = $bits(enc_out_t);
