@@ -37,7 +37,7 @@ module ftb_fp16_add
   // order by magnitude
   logic swap;
   logic [FP16_W-1:0] greater;
-  logic [14:0] lesser;
+  logic [ManW-1:0] lesser;
   logic [ExpW-1:0] exp_diff;
   logic subtract;
 
@@ -47,7 +47,7 @@ module ftb_fp16_add
 
   assign swap = b_i[14:0] > a_i[14:0];
   assign greater = swap ? b_i : a_i;
-  assign lesser = swap ? a_i[14:0] : b_i[14:0];
+  assign lesser = swap ? a_i[ManW-1:0] : b_i[ManW-1:0];
   assign diff_ab = a_exp - b_exp;
   assign diff_ba = b_exp - a_exp;
   assign exp_diff = swap ? diff_ba : diff_ab;
@@ -60,7 +60,7 @@ module ftb_fp16_add
   logic [ExtW-1:0] lesser_ext;
 
   assign shift = (exp_diff > ExpW'(ExtW)) ? LzW'(ExtW) : LzW'(exp_diff);
-  assign lesser_wide = {1'b1, lesser[ManW-1:0], ExtraW'(0), ExtW'(0)} >> shift;
+  assign lesser_wide = {1'b1, lesser, ExtraW'(0), ExtW'(0)} >> shift;
   assign greater_ext = {1'b1, greater[ManW-1:0], ExtraW'(0)};
   assign lesser_ext = {lesser_wide[2*ExtW-1:ExtW+1], lesser_wide[ExtW] | (|lesser_wide[ExtW-1:0])};
 
