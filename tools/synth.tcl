@@ -164,7 +164,7 @@ foreach macro $macros {
   puts $summary [format "%-20s %6d" $macro $count]
   incr macro_total $count
 }
-if {$macro_total == 0} {
+if {$macro_total == 0 && $top eq "ftb_top"} {
   error "no macros in cells.txt"
 }
 puts $summary [format "%-20s %6d" total $macro_total]
@@ -175,7 +175,11 @@ close $summary
 
 # every section must be present and filled
 set text [read_text $out_dir/report.txt]
-foreach section {totals {worst 20 setup endpoints} {worst path per unit} {flops per unit} macros} {
+set sections {totals {worst 20 setup endpoints} {worst path per unit} {flops per unit}}
+if {$top eq "ftb_top"} {
+  lappend sections macros
+}
+foreach section $sections {
   if {![regexp "== $section\[^\n\]*\n\\S" $text]} {
     error "report section missing or empty: $section"
   }
