@@ -43,7 +43,7 @@ module ftb_fp16_mul
   logic sticky;
   logic round_up;
   logic [SigW:0] rounded;
-  logic signed [SumW-1:0] exp_sum;
+  logic [ExpW-1:0] exp_sum;
 
   assign product = {1'b1, a_i[ManW-1:0]} * {1'b1, b_i[ManW-1:0]};
   assign high = product[ProdW-1];
@@ -61,16 +61,32 @@ module ftb_fp16_mul
   end
 
   assign round_up = guard && (sticky || keep[0]);
-  assign rounded = {1'b0, keep} + (SigW + 1)'(round_up);
-  assign exp_sum = $signed(
-      {2'b00, a_exp}
-  ) + $signed(
-      {2'b00, b_exp}
-  ) - Bias + $signed(
-      SumW'(high)
-  ) + $signed(
-      SumW'(rounded[SigW])
-  );
+  assign rounded  = {1'b0, keep} + (SigW + 1)'(round_up);
+
+  // the exponent and its range checks are formed for each carry beside the product, so only a
+  // select waits for the rounding
+  logic signed [SumW-1:0] exp_base;
+  logic [3:0][SumW-1:0] exp_choice;
+  logic [3:0] under_choice;
+  logic [3:0] over_choice;
+  logic [1:0] carry;
+  logic under;
+  logic over;
+
+  assign exp_base = $signed({2'b00, a_exp}) + $signed({2'b00, b_exp}) - Bias;
+
+  always_comb begin
+    for (int step = 0; step < 4; step++) begin
+      exp_choice[step]   = exp_base + SumW'(step);
+      under_choice[step] = $signed(exp_choice[step]) <= 0;
+      over_choice[step]  = $signed(exp_choice[step]) >= $signed(SumW'(ExpMax));
+    end
+  end
+
+  assign carry   = 2'(high) + 2'(rounded[SigW]);
+  assign exp_sum = exp_choice[carry][ExpW-1:0];
+  assign under   = under_choice[carry];
+  assign over    = over_choice[carry];
 
   // specials, then flush and overflow
   always_comb begin
@@ -80,9 +96,9 @@ module ftb_fp16_mul
       y_o = {sign, ExpMax, ManW'(0)};
     end else if (a_zero || b_zero) begin
       y_o = {sign, 15'd0};
-    end else if (exp_sum <= 0) begin
+    end else if (under) begin
       y_o = {sign, 15'd0};
-    end else if (exp_sum >= $signed(SumW'(ExpMax))) begin
+    end else if (over) begin
       y_o = {sign, ExpMax, ManW'(0)};
     end else begin
       y_o = {sign, exp_sum[ExpW-1:0], rounded[ManW-1:0]};
