@@ -299,7 +299,11 @@ instances, which take 10 stages to the buffer.
 
 Only the low 11 bits of each index product reach a bank address, so the
 products and the address exclusive-or share stage 4. The read enable of the
-feature store is stage 4. ``ftb_feature_store`` holds 128 banks of 2,048 x
+feature store is stage 4. The interpolation weights are stored in bank order
+(bank b takes the weight of corner b xor parity), so each bank's read data
+goes to its multipliers without a select. The sum tree then adds the same
+operands as in corner order with siblings swapped, which gives the same
+result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
 32 bits, each a single-port RAM with an output register.
 
 Tag manager

@@ -26,7 +26,6 @@ module ftb_level_engine
   localparam int unsigned SideW = 4;
   localparam int unsigned PlaneW = 2 * SideW;
   localparam int unsigned ProductW = FIX_W + RES_W;
-  localparam int unsigned BankSelW = $clog2(NUM_BANKS);
 
   // stage numbers, a register of stage n holds the sample in cycle n after the input handshake
   localparam int unsigned StScaled = 2;
@@ -81,7 +80,7 @@ module ftb_level_engine
   logic [NumAxes-1:0][CellW-1:0] cell_index;
   logic [NumAxes-1:0][1:0][HalfW-1:0] half_q;
   logic [NumAxes-1:0][FracW-1:0] frac_q;
-  logic [StData:StHalf][NumAxes-1:0] parity_q;
+  logic [NumAxes-1:0] parity_q;
 
   always_comb begin
     for (int axis = 0; axis < NumAxes; axis++) begin
@@ -96,15 +95,7 @@ module ftb_level_engine
         half_q[axis][0] <= HalfW'(((CellW + 1)'(cell_index[axis]) + (CellW + 1)'(1)) >> 1);
         half_q[axis][1] <= HalfW'(cell_index[axis] >> 1);
         frac_q[axis]    <= scaled_q[axis][FracW-1:0];
-        parity_q[StHalf][axis] <= cell_index[axis][0];
-      end
-    end
-  end
-
-  for (genvar stage = StHalf + 1; stage <= StData; stage++) begin : g_parity
-    always_ff @(posedge clk_i) begin
-      if (stage_valid_i[stage-1]) begin
-        parity_q[stage] <= parity_q[stage-1];
+        parity_q[axis] <= cell_index[axis][0];
       end
     end
   end
@@ -176,9 +167,15 @@ module ftb_level_engine
     );
   end
 
+  // weights are stored in bank order, so bank b meets the weight of corner b xor parity and the
+  // read data needs no select; the sum tree then adds the same pairs, swapped, as in corner order
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StWeight-1]) begin
-      weight_q <= weight;
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        for (int vertex = 0; vertex < 2; vertex++) begin
+          weight_q[axis][vertex] <= weight[axis][vertex^int'(parity_q[axis])];
+        end
+      end
     end
   end
 
@@ -218,20 +215,20 @@ module ftb_level_engine
     end
   end
 
-  // products, corner c sits in bank c xor parity
+  // products in bank order
   logic [NumCorners-1:0][1:0][FP16_W-1:0] product;
   logic [NumCorners-1:0][1:0][FP16_W-1:0] product_q;
 
-  for (genvar corner = 0; corner < NumCorners; corner++) begin : g_product
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_product
     logic [2*FP16_W-1:0] entry;
 
-    assign entry = rd_data_i[BankSelW'(corner)^parity_q[StData]];
+    assign entry = rd_data_i[bank];
 
     for (genvar feature = 0; feature < 2; feature++) begin : g_feature
       ftb_fp16_mul u_mul (
-          .a_i(corner_weight_q[corner]),
+          .a_i(corner_weight_q[bank]),
           .b_i(entry[feature*FP16_W+:FP16_W]),
-          .y_o(product[corner][feature])
+          .y_o(product[bank][feature])
       );
     end
   end
