@@ -128,15 +128,19 @@ top_args = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),+$(firstword $(s
 top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	$(call sim_run,-f $(RTL_F) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$* $(call top_args,$*),tb_top,$(call top_seed,$*),$(call sim_random_start,ftb_top))
 
-# the same testbench built by Verilator, as used for coverage, with one short test run
-VL_DIR := $(BUILD)/verilator
+# the same testbench built by Verilator, as used for coverage, with one short test run; the
+# model is compiled without optimization because the build, not the short run, dominates CI
+VL_DIR  := $(BUILD)/verilator
+VL_OPT  ?= -O0
+VL_JOBS ?= 4
 
 test-verilator:
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
 	verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
 		--top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb \
-		-j $$(nproc) > $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
+		-j $(VL_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+		> $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
 	$(VL_DIR)/vtb +TEST=reg_access +verilator+seed+101 +verilator+rand+reset+2 > $(VL_DIR)/reg_access.log 2>&1 \
 		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
 	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
