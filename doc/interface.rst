@@ -427,9 +427,9 @@ drained after FRAME_DONE, so once the engine is idle PERF_EMITTED equals
 PERF_COMPOSITED plus PERF_SQUASHED. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
 
-PERF_RAYS and PERF_COMPOSITED depend only on the registers and the scene.
-The other event counters also depend on MLP latency, AXI timing and the
-segment policy.
+PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
+and the scene. The other event counters also depend on MLP latency, AXI
+timing and the segment policy.
 
 Interrupts
 ~~~~~~~~~~

@@ -7,7 +7,27 @@ TOLERANCE = 2.0 ** -8
 TARGET = 0.99
 
 
-def generate_rays(config):
+def occupancy(image):
+    """64^3 occupancy indexed [x, y, z] and the occupied coarse box, or None"""
+    coarse = np.zeros((16, 16, 16), dtype=bool)
+    fine = np.zeros((64, 64, 64), dtype=bool)
+    words = np.frombuffer(image, dtype="<u8", count=4096, offset=0x1000)
+    for c in np.nonzero(np.unpackbits(np.frombuffer(image, dtype=np.uint8, count=512),
+                                      bitorder="little"))[0]:
+        cx, cy, cz = c % 16, (c // 16) % 16, c // 256
+        coarse[cx, cy, cz] = True
+        word = int(words[c])
+        for bit in range(64):
+            if word >> bit & 1:
+                fine[4 * cx + bit % 4, 4 * cy + (bit // 4) % 4, 4 * cz + bit // 16] = True
+    if not coarse.any():
+        return fine, None
+    cells = np.nonzero(coarse)
+    box = ([int(axis.min()) for axis in cells], [int(axis.max()) for axis in cells])
+    return fine, box
+
+
+def generate_rays(config, box):
     rows, cols = 16 * config.height, 16 * config.width
     py, px = np.meshgrid(np.arange(rows, dtype=np.float64),
                          np.arange(cols, dtype=np.float64), indexing="ij")
@@ -22,15 +42,18 @@ def generate_rays(config):
 
     t_near = np.zeros(len(xc))
     t_far = np.full(len(xc), (2.0 ** 24 - 1) * 2.0 ** -19)
-    miss = norm == 0
+    miss = (norm == 0) | (box is None)
+    if box is None:
+        box = ([0] * 3, [15] * 3)
     with np.errstate(divide="ignore", invalid="ignore"):
         for i in range(3):
             d = direction[i]
+            low, high = box[0][i] / 16.0, (box[1][i] + 1) / 16.0
             parallel = d == 0
-            if not 0.0 <= origin[i] < 1.0:
+            if not low <= origin[i] < high:
                 miss = miss | parallel
-            ta = (0.0 - origin[i]) / d
-            tb = (1.0 - origin[i]) / d
+            ta = (low - origin[i]) / d
+            tb = (high - origin[i]) / d
             t_near = np.where(parallel, t_near, np.maximum(t_near, np.minimum(ta, tb)))
             t_far = np.where(parallel, t_far, np.minimum(t_far, np.maximum(ta, tb)))
     hit = ~miss & (t_near <= t_far)
@@ -69,16 +92,22 @@ def encode(config, scene, pos):
 
 def render(config, scene, chunk=1 << 16):
     """float64 RGBA in [0, 1] and depth per pixel, in raster order"""
-    hit, t_near, t_far, direction, origin = generate_rays(config)
+    fine, box = occupancy(scene.image)
+    hit, t_near, t_far, direction, origin = generate_rays(config, box)
     dt = config.dt * 2.0 ** -19
     hit_index = np.nonzero(hit)[0]
-    count = np.floor((t_far[hit_index] - t_near[hit_index]) / dt).astype(np.int64) + 1
-    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
-    owner = np.repeat(np.arange(len(hit_index)), count)
-    k = np.arange(int(count.sum())) - offset[owner]
+    points = np.floor((t_far[hit_index] - t_near[hit_index]) / dt).astype(np.int64) + 1
+    first = np.concatenate([[0], np.cumsum(points)[:-1]]).astype(np.int64)
+    owner = np.repeat(np.arange(len(hit_index)), points)
+    k = np.arange(int(points.sum())) - first[owner]
     t = t_near[hit_index][owner] + k * dt
     pos = origin[:, None] + t[None, :] * direction[:, hit_index][:, owner]
     pos = np.clip(pos, 0.0, 1.0 - 2.0 ** -24)
+    cell = np.minimum((pos * 64).astype(np.int64), 63)
+    keep = np.nonzero(fine[cell[0], cell[1], cell[2]])[0]
+    owner, t, pos = owner[keep], t[keep], pos[:, keep]
+    count = np.bincount(owner, minlength=len(hit_index))
+    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
 
     result = np.empty((len(t), 4))
     for start in range(0, len(t), chunk):
@@ -92,16 +121,24 @@ def render(config, scene, chunk=1 << 16):
     colors = np.clip(np.nan_to_num(result[:, 1:4], nan=0.0, posinf=1.0, neginf=0.0), 0.0, 1.0)
 
     rays = len(hit_index)
+    threshold = config.t_thresh * 2.0 ** -23
     trans = np.ones(rays)
     color = np.zeros((rays, 3))
     depth = np.zeros(rays)
-    for step in range(int(count.max()) if rays else 0):
-        live = np.nonzero(count > step)[0]
+    live = np.arange(rays)
+    ended = np.zeros(rays, dtype=bool)
+    step = 0
+    while True:
+        live = live[(count[live] > step) & ~ended[live]]
+        if not len(live):
+            break
         index = offset[live] + step
         w = trans[live] * alpha[index]
         trans[live] = trans[live] * (1.0 - alpha[index])
         color[live] += w[:, None] * colors[index]
         depth[live] += w * t[index]
+        ended[live] = trans[live] < threshold
+        step += 1
 
     pixels = len(hit)
     out = np.zeros((pixels, 4))

@@ -50,9 +50,9 @@ LEVEL_RESET = [16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 
 REGISTERS = {
     0x000: ("ID", RO, 0x46544201, 0xFFFFFFFF, False),
     0x004: ("CTRL", WO, 0, 0x3, False),
-    0x008: ("STATUS", RO, 0x8, 0x1F, False),
-    0x00C: ("IRQ_STATUS", W1C, 0, 0x1FF, False),
-    0x010: ("IRQ_ENABLE", RW, 0, 0x1FF, False),
+    0x008: ("STATUS", RO, 0x8, 0x7F, False),
+    0x00C: ("IRQ_STATUS", W1C, 0, 0x1FFF, False),
+    0x010: ("IRQ_ENABLE", RW, 0, 0x1FFF, False),
     0x020: ("SCENE_BASE_LO", RW, 0, 0xFFFFF000, False),
     0x024: ("SCENE_BASE_HI", RW, 0, 0xFF, False),
     0x028: ("RGBA_BASE_LO", RW, 0, 0xFFFFF000, True),
@@ -64,24 +64,28 @@ REGISTERS = {
     0x048: ("INV_FX", RW, 0, 0xFFFFFF, True),
     0x04C: ("INV_FY", RW, 0, 0xFFFFFF, True),
     0x080: ("DT", RW, 0x000800, 0xFFFFFF, True),
-    0x084: ("SEG_TABLE", RW, 0x88888884, 0xFFFFFFFF, True),
+    0x084: ("SEG_TABLE0", RW, 0x44228842, 0xFFFFFFFF, True),
     0x088: ("T_THRESH", RW, 0x000347, 0xFFFFFF, True),
     0x08C: ("DEPTH_SCALE", RW, 0x0800, 0xFFFF, True),
     0x090: ("BG_RG", RW, 0, 0xFFFFFFFF, True),
     0x094: ("BG_B", RW, 0, 0xFFFF, True),
+    0x098: ("SEG_TABLE1", RW, 0x11112222, 0xFFFFFFFF, True),
+    0x09C: ("CONTACT", RW, 0x2, 0xF, True),
     0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
     0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
     0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
-    0x100: ("PERF_CYCLES", RO, 0, 0xFFFFFFFF, False),
-    0x104: ("PERF_RAYS", RO, 0, 0xFFFFFFFF, False),
-    0x108: ("PERF_EMITTED", RO, 0, 0xFFFFFFFF, False),
-    0x10C: ("PERF_ISSUED", RO, 0, 0xFFFFFFFF, False),
-    0x110: ("PERF_COMPOSITED", RO, 0, 0xFFFFFFFF, False),
-    0x114: ("PERF_SQUASHED", RO, 0, 0xFFFFFFFF, False),
-    0x118: ("PERF_ENC_ISSUE", RO, 0, 0xFFFFFFFF, False),
-    0x11C: ("PERF_ENC_WINDOW", RO, 0, 0xFFFFFFFF, False),
-    0x120: ("PERF_MLP_STALL", RO, 0, 0xFFFFFFFF, False),
+    0x180: ("DQ_CTRL", RW, 0, 0x1, False),
+    0x184: ("DQ_BASE_LO", RW, 0, 0xFFFFFF00, False),
+    0x188: ("DQ_BASE_HI", RW, 0, 0xFF, False),
+    0x18C: ("DQ_SIZE", RW, 0, 0xFF, False),
+    0x190: ("DQ_PROD", RW, 0, 0xFF, False),
+    0x194: ("DQ_CONS", RW, 0, 0xFF, False),
 }
+PERF_NAMES = ["CYCLES", "RAYS", "EMITTED", "ISSUED", "COMPOSITED", "SQUASHED", "ENC_ISSUE",
+              "ENC_WINDOW", "MLP_STALL", "SEGMENTS", "SLOT_CYCLES", "SLOTS_PEAK", "BINS_FULL",
+              "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST"]
+for _i, _name in enumerate(PERF_NAMES):
+    REGISTERS[0x100 + 4 * _i] = (f"PERF_{_name}", RO, 0, 0xFFFFFFFF, False)
 for _i in range(12):
     _row, _col = divmod(_i, 4)
     REGISTERS[0x050 + 4 * _i] = (f"POSE{_i}", RW, 0x400000 if _col == _row else 0,
@@ -90,16 +94,20 @@ for _l in range(16):
     REGISTERS[0x0C0 + 4 * _l] = (f"LEVEL{_l}", RW,
                                  LEVEL_RESET[_l] | ((1 << 16) if _l < 2 else 0),
                                  0x10FFF, True)
-
 OFFSETS = {name: offset for offset, (name, *_rest) in REGISTERS.items()}
 
 IRQ_FRAME_DONE = 1 << 0
 IRQ_SCENE_DONE = 1 << 1
 IRQ_ERR_NO_SCENE = 1 << 5
 IRQ_ERR_ORIGIN = 1 << 6
+IRQ_ERR_QUEUE_BUSY = 1 << 12
+
+# written only while QUEUE_RUNNING and FRAME_BUSY are clear
+QUEUE_LOCKED = (0x184, 0x188, 0x18C, 0x194)
 
 SCENE_BYTES = 0x110000
 FEAT_OFFSET = 0x10000
+FINE_OFFSET = 0x1000
 
 
 def signed(value, width):
@@ -117,6 +125,11 @@ class Registers:
     def __init__(self):
         self.values = {offset: spec[2] for offset, spec in REGISTERS.items()}
         self.scene_valid = False
+        self.frame_busy = False
+        self.queue_halted = False
+
+    def queue_running(self):
+        return bool(self.values[0x180] & 1) and not self.queue_halted
 
     def write(self, offset, data, strobe=0xF):
         """returns pslverr"""
@@ -126,12 +139,16 @@ class Registers:
         _name, access, _reset, mask, _shadowed = spec
         if access == RO:
             return True
+        if offset in QUEUE_LOCKED and (self.queue_running() or self.frame_busy):
+            return True
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         data &= byte_mask & mask
         if access == W1C:
             self.values[offset] &= ~data
         elif access == RW:
             self.values[offset] = (self.values[offset] & ~(byte_mask & mask)) | data
+        if offset == 0x180 and not self.values[0x180] & 1:
+            self.queue_halted = False
         return False
 
     def read(self, offset):
@@ -144,12 +161,18 @@ class Registers:
         return self.values[offset], False
 
     def load_scene(self):
+        if self.values[0x180] & 1:
+            self.values[0x00C] |= IRQ_ERR_QUEUE_BUSY
+            return None
         self.scene_valid = True
         self.values[0x00C] |= IRQ_SCENE_DONE
         return (self.values[0x024] << 32) | self.values[0x020]
 
     def start_frame(self):
         """the shadow copy of an accepted frame start, or None when refused"""
+        if self.values[0x180] & 1:
+            self.values[0x00C] |= IRQ_ERR_QUEUE_BUSY
+            return None
         if not self.scene_valid:
             self.values[0x00C] |= IRQ_ERR_NO_SCENE
             return None
@@ -175,7 +198,9 @@ class FrameConfig:
         self.rot = [[pose[4 * i + j] for j in range(3)] for i in range(3)]
         self.trans = [pose[4 * i + 3] for i in range(3)]
         self.dt = v[0x080] or 1
-        self.seg_table = [(v[0x084] >> (4 * k)) & 0xF for k in range(8)]
+        table = v[0x084] | (v[0x098] << 32)
+        self.seg_table = [(table >> (4 * k)) & 0xF for k in range(16)]
+        self.contact = v[0x09C] & 0xF
         self.t_thresh = v[0x088]
         self.depth_scale = v[0x08C]
         self.bg = [v[0x090] & 0xFFFF, v[0x090] >> 16, v[0x094] & 0xFFFF]
@@ -316,6 +341,36 @@ class Scene:
         self.flat0 = self.feat0.reshape(16, 8 * 2048)
         self.flat1 = self.feat1.reshape(16, 8 * 2048)
 
+        coarse = np.unpackbits(np.frombuffer(image, dtype=np.uint8, count=512),
+                               bitorder="little").astype(bool)
+        fine = np.unpackbits(np.frombuffer(image, dtype=np.uint8, count=4096 * 8,
+                                           offset=FINE_OFFSET).reshape(4096, 8),
+                             axis=1, bitorder="little").astype(bool)
+        self.coarse = coarse
+        # coarse index c = cx + 16 cy + 256 cz, fine bit fx + 4 fy + 16 fz
+        cells = (fine & coarse[:, None]).reshape(16, 16, 16, 4, 4, 4)
+        self.occupied = np.ascontiguousarray(cells.transpose(0, 3, 1, 4, 2, 5)).reshape(64, 64, 64)
+        self.box = occupied_box(coarse)
+
+    def occupied_at(self, pos):
+        """occupancy of (3, N) positions"""
+        g = pos >> 18
+        return self.occupied[g[2], g[1], g[0]]
+
+
+def occupied_box(coarse):
+    """(lo, hi) inclusive coarse bounds per axis, or None for an empty grid"""
+    if not coarse.any():
+        return None
+    set_cells = coarse.reshape(16, 16, 16)
+    lo, hi = [], []
+    for axis in (2, 1, 0):
+        other = tuple(a for a in range(3) if a != axis)
+        used = np.nonzero(set_cells.any(axis=other))[0]
+        lo.append(int(used[0]))
+        hi.append(int(used[-1]))
+    return lo, hi
+
 
 class Frame:
     """the result of one frame"""
@@ -337,7 +392,7 @@ class Frame:
         return np.ascontiguousarray(tiles).astype("<u2").tobytes()
 
 
-def generate_rays(config):
+def generate_rays(config, box):
     """geometry of every pixel in raster order, as int64 arrays"""
     rows, cols = 16 * config.height, 16 * config.width
     py, px = np.meshgrid(np.arange(rows, dtype=np.int64),
@@ -351,24 +406,27 @@ def generate_rays(config):
     rot = config.rot
     dw = [(rot[i][0] * xc + rot[i][1] * yc + rot[i][2] * zc) >> 22 for i in range(3)]
     n2 = dw[0] * dw[0] + dw[1] * dw[1] + dw[2] * dw[2]
-    miss = n2 == 0
-    y, j = vrsqrt(np.where(miss, 1, n2))
+    miss = (n2 == 0) | (box is None)
+    y, j = vrsqrt(np.where(n2 == 0, 1, n2))
     direction = [_sat(fp16.vshift(dw[i] * y, 6 - j)) for i in range(3)]
 
+    lo_cell, hi_cell = box if box is not None else ([0] * 3, [15] * 3)
     t_near = np.zeros_like(n2)
     t_far = np.full_like(n2, T_MAX)
     inverse = []
     for i in range(3):
         d = direction[i]
         o = config.trans[i]
+        box_lo = lo_cell[i] << 15
+        box_hi = (hi_cell[i] + 1) << 15
         parallel = np.abs(d) < (1 << 10)
         inv = vrecip(np.where(parallel, 1 << 22, d))
         inv = np.where(parallel, 0, inv)
         inverse.append(inv)
-        if not 0 <= o < (1 << 19):
+        if not box_lo <= o < box_hi:
             miss = miss | parallel
-        ta = (0 - o) * inv
-        tb = ((1 << 19) - o) * inv
+        ta = (box_lo - o) * inv
+        tb = (box_hi - o) * inv
         lo = -((-np.minimum(ta, tb)) >> 16)
         hi = np.maximum(ta, tb) >> 16
         t_near = np.where(parallel, t_near, np.maximum(t_near, lo))
@@ -380,22 +438,49 @@ def generate_rays(config):
     }
 
 
-def march(config, rays):
-    """samples of every hit ray in ray and index order"""
+def positions(config, direction, t):
+    origin = np.array(config.trans, dtype=np.int64)[:, None]
+    return np.clip((origin << 5) + ((t[None, :] * direction) >> 17), 0, (1 << 24) - 1)
+
+
+def march(config, scene, rays, chunk=1 << 22):
+    """occupied grid points of every hit ray, in ray and index order"""
     hit_index = np.nonzero(rays["hit"])[0]
     t_near = rays["t_near"][hit_index]
     t_far = rays["t_far"][hit_index]
-    count = (t_far - t_near) // config.dt + 1
+    points = (t_far - t_near) // config.dt + 1
+    pieces = []
+    start = 0
+    while start < len(hit_index):
+        stop = start + 1
+        total = int(points[start])
+        while stop < len(hit_index) and total + int(points[stop]) <= chunk:
+            total += int(points[stop])
+            stop += 1
+        count = points[start:stop]
+        first = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
+        owner = np.repeat(np.arange(start, stop), count)
+        k = np.arange(total, dtype=np.int64) - first[owner - start]
+        t = t_near[owner] + k * config.dt
+        pos = positions(config, rays["dir"][:, hit_index[owner]], t)
+        occupied = scene.occupied_at(pos)
+        before = np.concatenate([[False], occupied[:-1]])
+        contact = (k == 0) | ~before
+        keep = np.nonzero(occupied)[0]
+        pieces.append((owner[keep], k[keep], t[keep], pos[:, keep], contact[keep],
+                       k[keep] == points[owner[keep]] - 1))
+        start = stop
+    if pieces:
+        owner, k, t, pos, contact, last = (np.concatenate([p[i] for p in pieces], axis=-1)
+                                           for i in range(6))
+    else:
+        owner = k = t = np.zeros(0, dtype=np.int64)
+        pos = np.zeros((3, 0), dtype=np.int64)
+        contact = last = np.zeros(0, dtype=bool)
+    count = np.bincount(owner, minlength=len(hit_index)).astype(np.int64)
     offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
-    total = int(count.sum())
-    owner = np.repeat(np.arange(len(hit_index)), count)
-    k = np.arange(total, dtype=np.int64) - offset[owner]
-    t = t_near[owner] + k * config.dt
-    direction = rays["dir"][:, hit_index][:, owner]
-    origin = np.array(config.trans, dtype=np.int64)[:, None]
-    pos = np.clip((origin << 5) + ((t[None, :] * direction) >> 17), 0, (1 << 24) - 1)
-    return {"hit_index": hit_index, "count": count, "offset": offset,
-            "owner": owner, "t": t, "pos": pos}
+    return {"hit_index": hit_index, "points": points, "count": count, "offset": offset,
+            "owner": owner, "k": k, "t": t, "pos": pos, "contact": contact, "last": last}
 
 
 def encode(config, scene, pos):
@@ -435,8 +520,8 @@ def encode(config, scene, pos):
     return out
 
 
-def shade(config, scene, samples, chunk=1 << 15):
-    pos = samples["pos"]
+def shade(config, scene, pos, chunk=1 << 15):
+    """features and MLP results of (3, N) positions"""
     n = pos.shape[1]
     result = np.empty((n, 4), dtype=np.int64)
     features = np.empty((n, 32), dtype=np.int64)
@@ -447,48 +532,105 @@ def shade(config, scene, samples, chunk=1 << 15):
     return features, result
 
 
-def composite(config, samples, result):
-    """accumulators of every hit ray and the transmittance after each sample"""
+def composite(config, scene, samples, window=16, shader=None):
+    """accumulators of every hit ray, composited in index order up to termination
+
+    Samples are shaded a window of indices at a time and only while their ray
+    is live, so the samples behind a termination are never shaded (their
+    result rows hold -1). shader, when given, maps sample indices to features
+    and results in place of the encoder and the MLP.
+    """
+    if shader is None:
+        def shader(index):
+            return shade(config, scene, samples["pos"][:, index])
     count, offset = samples["count"], samples["offset"]
     rays = len(count)
+    total = len(samples["t"])
     a_table = _transmittance_table(config.dt)
-    factor = a_table[result[:, 0]]
-    colors = COLOR_Q23[result[:, 1:4]]
     t = samples["t"]
     trans = np.full(rays, ONE, dtype=np.int64)
     color = np.zeros((rays, 3), dtype=np.int64)
     depth = np.zeros(rays, dtype=np.int64)
-    trans_after = np.empty(len(t), dtype=np.int64)
-    longest = int(count.max()) if rays else 0
-    for k in range(longest):
-        live = np.nonzero(count > k)[0]
-        index = offset[live] + k
-        a = factor[index]
-        w = (trans[live] * (ONE - a)) >> 23
-        trans[live] = (trans[live] * a) >> 23
-        color[live] += (w[:, None] * colors[index]) >> 23
-        depth[live] += (w * t[index]) >> 23
-        trans_after[index] = trans[live]
-    return trans, color, depth, trans_after
+    trans_after = np.full(total, -1, dtype=np.int64)
+    result = np.full((total, 4), -1, dtype=np.int64)
+    features = np.zeros((total, 32), dtype=np.int64)
+    used = np.zeros(rays, dtype=np.int64)
+    terminated = np.zeros(rays, dtype=bool)
+    live = np.nonzero(count > 0)[0]
+    base = 0
+    while len(live):
+        # shade the next window of every live ray
+        span = np.minimum(count[live] - base, window)
+        owner = np.repeat(live, span)
+        first = np.concatenate([[0], np.cumsum(span)[:-1]])
+        index = offset[owner] + base + np.arange(len(owner)) - np.repeat(first, span)
+        features[index], result[index] = shader(index)
+        for k in range(base, base + window):
+            live = live[(count[live] > k) & ~terminated[live]]
+            if not len(live):
+                break
+            index = offset[live] + k
+            a = a_table[result[index, 0]]
+            w = (trans[live] * (ONE - a)) >> 23
+            trans[live] = (trans[live] * a) >> 23
+            color[live] += (w[:, None] * COLOR_Q23[result[index, 1:4]]) >> 23
+            depth[live] += (w * t[index]) >> 23
+            trans_after[index] = trans[live]
+            used[live] = k + 1
+            terminated[live] = trans[live] < config.t_thresh
+        base += window
+        live = live[(count[live] > base) & ~terminated[live]]
+    return {"trans": trans, "color": color, "depth": depth, "trans_after": trans_after,
+            "used": used, "terminated": terminated, "features": features, "result": result}
 
 
-def segments(config, samples, trans_after):
-    """lengths n of every segment of every hit ray, as a histogram"""
+def segments(config, samples, acc):
+    """segment lengths n of every hit ray as a histogram, and where rays terminate
+
+    The run is the idealized one: every segment is requested after the
+    previous one is composited in full and a termination stops the marcher at
+    once, so no sample is ever squashed. In the block the band of a segment
+    can see an older transmittance and the segment holding the termination can
+    run on, so the histogram and the segment count depend on timing.
+    """
     count, offset = samples["count"], samples["offset"]
+    contact, last = samples["contact"], samples["last"]
+    limit = np.where(acc["terminated"], acc["used"], count)
+    table = np.array([config.segment_length(k) for k in range(16)], dtype=np.int64)
     consumed = np.zeros_like(count)
-    length = np.full_like(count, config.segment_length(0))
+    band = np.zeros_like(count)
+    since = np.full_like(count, 3)
     live = np.arange(len(count))
     histogram = np.zeros(9, dtype=np.int64)
-    table = np.array([config.segment_length(k) for k in range(8)], dtype=np.int64)
+    where = {"term_first": 0, "term_middle": 0, "term_last": 0}
     while len(live):
-        n = np.minimum(length[live], count[live] - consumed[live])
+        length = table[4 * band[live] + since[live]]
+        n = np.minimum(length, count[live] - consumed[live])
+        seen = np.zeros(len(live), dtype=bool)
+        for j in range(8):
+            inside = (j < n) & ~seen
+            at = np.minimum(offset[live] + consumed[live] + j, max(len(contact) - 1, 0))
+            hit = inside & contact[at] if len(contact) else inside & False
+            if config.contact:
+                n = np.where(hit, np.minimum(n, j + config.contact), n)
+            seen |= hit
+        stop = acc["terminated"][live] & (limit[live] - consumed[live] <= n)
+        position = limit[live][stop] - 1 - consumed[live][stop]
+        where["term_last"] += int(np.count_nonzero(position == n[stop] - 1))
+        where["term_first"] += int(np.count_nonzero((position == 0) & (n[stop] > 1)))
+        where["term_middle"] += int(np.count_nonzero((position > 0) & (position < n[stop] - 1)))
+        n = np.minimum(n, limit[live] - consumed[live])
         histogram += np.bincount(n, minlength=9)
         consumed[live] += n
-        live = live[consumed[live] < count[live]]
-        trans = trans_after[offset[live] + consumed[live] - 1]
-        band = ((trans < 0x600000).astype(np.int64) + (trans < 0x400000) + (trans < 0x200000))
-        length[live] = table[2 * band + 1]
-    return histogram
+        after = np.maximum(offset[live] + consumed[live] - 1, 0)
+        ended = (n == 0) | (consumed[live] == limit[live]) & acc["terminated"][live]
+        if len(last):
+            ended |= (consumed[live] == count[live]) & last[after]
+        trans = acc["trans_after"][after] if len(last) else np.zeros(len(live), dtype=np.int64)
+        band[live] = (trans < 0x600000).astype(np.int64) + (trans < 0x400000) + (trans < 0x200000)
+        since[live] = np.where(seen, 0, np.minimum(since[live] + 1, 3))
+        live = live[~ended]
+    return histogram, where
 
 
 def finalize(config, trans, color, depth):
@@ -504,37 +646,40 @@ def finalize(config, trans, color, depth):
 
 
 def render(config, scene, keep=False):
-    rays = generate_rays(config)
-    samples = march(config, rays)
-    features, result = shade(config, scene, samples)
-    trans, color, depth, trans_after = composite(config, samples, result)
-    histogram = segments(config, samples, trans_after)
+    rays = generate_rays(config, scene.box)
+    samples = march(config, scene, rays)
+    acc = composite(config, scene, samples)
+    histogram, where = segments(config, samples, acc)
 
     pixels = len(rays["hit"])
     all_trans = np.full(pixels, ONE, dtype=np.int64)
     all_color = np.zeros((pixels, 3), dtype=np.int64)
     all_depth = np.zeros(pixels, dtype=np.int64)
     hit_index = samples["hit_index"]
-    all_trans[hit_index] = trans
-    all_color[hit_index] = color
-    all_depth[hit_index] = depth
+    all_trans[hit_index] = acc["trans"]
+    all_color[hit_index] = acc["color"]
+    all_depth[hit_index] = acc["depth"]
     rgba, out_depth = finalize(config, all_trans, all_color, all_depth)
 
-    emitted = int(samples["count"].sum())
+    composited = int(acc["used"].sum())
     counts = {
         "rays": pixels,
         "hits": int(len(hit_index)),
         "misses": pixels - int(len(hit_index)),
-        "emitted": emitted,
-        "issued": emitted,
-        "composited": emitted,
+        "composited": composited,
+        "terminated": int(acc["terminated"].sum()),
+        "occupied": int(samples["count"].sum()),
+        "grid_points": int(samples["points"].sum()),
+        "emitted": composited,
         "squashed": 0,
         "segments": int(histogram.sum()),
         "segment_samples": {str(n): int(histogram[n]) for n in range(9) if histogram[n]},
+        **where,
     }
     frame = Frame(config, rgba, out_depth, counts)
     if keep:
         frame.rays, frame.samples = rays, samples
-        frame.features, frame.result = features, result
+        frame.features, frame.result = acc["features"], acc["result"]
+        frame.acc = acc
         frame.trans, frame.color_acc, frame.depth_acc = all_trans, all_color, all_depth
     return frame

@@ -11,6 +11,9 @@ import ftb_model  # noqa: E402
 import scene  # noqa: E402
 
 
+COUNT_FILE_KEYS = ("rays", "composited", "terminated", "occupied", "segments")
+
+
 def beats(data):
     """hex lines of 32-byte beats, bit 255 first"""
     lines = []
@@ -65,7 +68,7 @@ def write_case(name, out, seed=scene.SEED):
 
     counts = frame.counts
     with open(os.path.join(out, "counts.txt"), "w") as handle:
-        for key in ("rays", "emitted", "issued", "composited", "squashed"):
+        for key in COUNT_FILE_KEYS:
             handle.write(f"{key} {counts[key]:x}\n")
     summary = dict(case=name, seed=seed, tiles=[config.width, config.height],
                    model_seconds=round(elapsed, 2), **counts)

@@ -93,21 +93,28 @@ def entry_of(vertices, res, dense, hash_k):
     return bank, index
 
 
-def feature_tables(field, levels, hash_k, rng, control=None):
-    """(16, 2048, 8) feature 0 and feature 1 values in float64"""
+def feature_tables(field, levels, hash_k, rng, control=None, opacity=1.0, sigma=None):
+    """(16, 2048, 8) feature 0 and feature 1 values in float64
+
+    opacity scales the level 0 density; a given sigma replaces every density
+    feature by a constant that the MLP turns into that sigma.
+    """
     feat0 = np.zeros((16, 2048, 8))
     feat1 = np.zeros((16, 2048, 8))
     for level, (res, dense) in enumerate(levels):
         vertices = level_vertices(res, rng)
         density, a, b = field.evaluate(vertices / float(res))
         if level == 0:
-            values = (density, a)
+            values = (opacity * density, a)
         elif level == 1:
             values = (density, b)
         elif level == 15:
             values = (0.1 * density, np.zeros_like(density))
         else:
             values = (density, 0.5 * a)
+        if sigma is not None:
+            flat = np.full(len(vertices), (sigma + 2.0) / 16.0 if level == 0 else 0.0)
+            values = (flat, values[1])
         if level == 15 and control is not None:
             values = control(vertices)
         bank, index = entry_of(vertices, res, dense, hash_k)
@@ -119,14 +126,16 @@ def feature_tables(field, levels, hash_k, rng, control=None):
     return feat0, feat1
 
 
-def scene_image(field, levels, hash_k, rng, control=None, empty=False):
+def scene_image(field, levels, hash_k, rng, control=None, empty=False, occupied=None,
+                **features):
+    """occupied, when given, is the field whose support is marked in the grids"""
     image = bytearray(SCENE_BYTES)
     if empty:
         return bytes(image)
-    coarse, fine = occupancy(field)
+    coarse, fine = occupancy(occupied or field)
     image[0:len(coarse)] = coarse
     image[0x1000:0x1000 + len(fine)] = fine
-    feat0, feat1 = feature_tables(field, levels, hash_k, rng, control)
+    feat0, feat1 = feature_tables(field, levels, hash_k, rng, control, **features)
     words = fp16.vfrom_float(feat0) | (fp16.vfrom_float(feat1) << 16)
     image[FEAT_OFFSET:] = words.astype("<u4").tobytes()
     return bytes(image)
@@ -206,25 +215,30 @@ CENTER = (0.5, 0.5, 0.5)
 def control_regions(vertices):
     """level 15 control features by vertex, for the special values case"""
     x, y = vertices[:, 0], vertices[:, 1]
-    sigma_control = np.select([x == 0, x == 1, x == 2], [2000.0, -2000.0, -700.0], 0.0)
-    color_control = np.select([y == 0, y == 1], [2000.0, -2000.0], 0.0)
+    sigma_control = np.select([x <= 1, x <= 3], [2000.0, -2000.0], -700.0)
+    color_control = np.select([y <= 1, y == 2], [2000.0, -2000.0], 0.0)
     return sigma_control, color_control
+
+
+CONTENT_OPACITY = 3.0
 
 
 def content_registers(width, height):
     regs = base_registers()
     regs += camera_registers(width, height, FRONT_EYE, CENTER, 0.42)
-    regs += [("DT", 0x4000), ("SEG_TABLE", 0x88888884), ("DEPTH_SCALE", 0x1000)]
+    regs += [("DT", 0x4000), ("DEPTH_SCALE", 0x1000)]
     regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
     regs += [(f"HASH_K{i}", k) for i, k in enumerate(HASH_RESET)]
     return regs + level_registers(reset_levels())
 
 
-def case_content(rng, width=16, height=16):
-    regs = content_registers(width, height)
+def content_image(rng):
     levels = effective_levels(reset_levels())
-    image = scene_image(blob_field(rng), levels, HASH_RESET, rng)
-    return image, regs
+    return scene_image(blob_field(rng), levels, HASH_RESET, rng, opacity=CONTENT_OPACITY)
+
+
+def case_content(rng, width=16, height=16):
+    return content_image(rng), content_registers(width, height)
 
 
 def case_small(rng):
@@ -232,19 +246,38 @@ def case_small(rng):
 
 
 def case_empty(rng):
-    regs = content_registers(2, 2) + bg_registers(0x2000, 0x4000, 0x6000)
+    regs = content_registers(16, 16) + bg_registers(0x2000, 0x4000, 0x6000)
     return scene_image(None, None, None, rng, empty=True), regs
+
+
+def sparse_field(rng):
+    blobs = []
+    for center in ((0.3, 0.62, 0.55), (0.66, 0.35, 0.4), (0.58, 0.7, 0.72)):
+        blobs.append((center, rng.uniform(0.05, 0.08), rng.uniform(-1, 1), rng.uniform(-1, 1)))
+    return Field(blobs)
+
+
+def case_sparse(rng):
+    regs = content_registers(4, 4)
+    image = scene_image(sparse_field(rng), effective_levels(reset_levels()), HASH_RESET, rng,
+                        opacity=CONTENT_OPACITY)
+    return image, regs
+
+
+# a ball inside brick (1, 1, 1), which spans [0.25, 0.5) on every axis
+BRICK_CENTER = (0.375, 0.375, 0.375)
 
 
 def case_onebrick(rng):
     levels = reset_levels()
     regs = base_registers()
-    eye = np.array([0.02, 0.02, 0.02]) + 1.5 * np.array([-0.6, 0.64, 0.48])
-    regs += camera_registers(2, 2, tuple(eye), (0.02, 0.02, 0.02), 0.006)
-    regs += [("DT", 0x0400), ("DEPTH_SCALE", 0x2000)]
+    eye = np.array(BRICK_CENTER) + 0.6 * np.array([-0.6, 0.64, 0.48])
+    regs += camera_registers(2, 2, tuple(eye), BRICK_CENTER, 0.2)
+    regs += [("DT", 0x1000), ("DEPTH_SCALE", 0x2000)]
     regs += bg_registers(0x1000, 0x1000, 0x1000)
     regs += level_registers(levels)
-    image = scene_image(corner_field(), effective_levels(levels), HASH_RESET, rng)
+    field = Field([(BRICK_CENTER, 0.1, 0.8, -0.6)])
+    image = scene_image(field, effective_levels(levels), HASH_RESET, rng, opacity=0.3)
     return image, regs
 
 
@@ -279,13 +312,74 @@ def case_segments(rng):
     hash_k = (0x00000EC3, 0x12345679, 0xFFFFF801)
     regs = base_registers()
     regs += camera_registers(3, 2, FRONT_EYE, CENTER, 0.45)
-    regs += [("DT", 0x1000), ("SEG_TABLE", 0x0F1F5F23), ("DEPTH_SCALE", 0xA000),
-             ("T_THRESH", 0x010000)]
+    regs += [("DT", 0x1000), ("SEG_TABLE0", 0x0F1F5F23), ("SEG_TABLE1", 0x9A0B3C71),
+             ("CONTACT", 0xF), ("DEPTH_SCALE", 0xA000), ("T_THRESH", 0x010000)]
     regs += bg_registers(0xFFFF, 0x8001, 0x7FFF)
     regs += [(f"HASH_K{i}", k) for i, k in enumerate(hash_k)]
     regs += level_registers(levels)
     image = scene_image(blob_field(rng), effective_levels(levels), hash_k, rng)
     return image, regs
+
+
+# A ball of constant sigma, so every ray that enters it composites the same
+# transmittance sequence. At DT 0x2000 a sigma of ln 2 / DT halves T at each
+# sample, and T after sample k is 2^-(k+1).
+TERM_DT = 0x2000
+HALVING_SIGMA = np.log(2.0) * (1 << 19) / TERM_DT
+
+
+def constant_ball(rng, sigma=HALVING_SIGMA, control=None):
+    levels = reset_levels()
+    if control is not None:
+        levels[15] = 4 | DENSE
+    regs = base_registers()
+    regs += camera_registers(2, 2, FRONT_EYE, CENTER, 0.3)
+    regs += [("DT", TERM_DT), ("DEPTH_SCALE", 0x1000)]
+    regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
+    regs += level_registers(levels)
+    ball = Field([(CENTER, 0.3, 0.6, -0.4), ((0.45, 0.55, 0.5), 0.12, -0.7, 0.9)])
+    image = scene_image(ball, effective_levels(levels), HASH_RESET, rng, control=control,
+                        sigma=sigma)
+    return image, regs
+
+
+def case_term_first(rng):
+    # segments of four, T falls below the threshold at sample 4
+    image, regs = constant_ball(rng)
+    return image, regs + [("SEG_TABLE0", 0x44444444), ("SEG_TABLE1", 0x44444444),
+                          ("CONTACT", 0), ("T_THRESH", 0x060000)]
+
+
+def case_term_middle(rng):
+    image, regs = constant_ball(rng)
+    return image, regs + [("SEG_TABLE0", 0x88888888), ("SEG_TABLE1", 0x88888888),
+                          ("CONTACT", 0), ("T_THRESH", 0x060000)]
+
+
+def case_term_last(rng):
+    # the first segment closes four samples after its contact sample, T falls below
+    # the threshold at sample 3
+    image, regs = constant_ball(rng)
+    return image, regs + [("SEG_TABLE0", 0x88888888), ("SEG_TABLE1", 0x88888888),
+                          ("CONTACT", 4), ("T_THRESH", 0x0C0000)]
+
+
+def infinite_control(vertices):
+    return np.full(len(vertices), 2000.0), np.zeros(len(vertices))
+
+
+def nan_control(vertices):
+    # vertices 0 and 1 spoil every cell below x = 0.5
+    x = vertices[:, 0]
+    return np.where(x <= 1, np.nan, 0.0), np.zeros(len(vertices))
+
+
+def case_term_inf(rng):
+    return constant_ball(rng, control=infinite_control)
+
+
+def case_term_nan(rng):
+    return constant_ball(rng, control=nan_control)
 
 
 CASES = {
@@ -296,6 +390,12 @@ CASES = {
     "miss": case_miss,
     "specials": case_specials,
     "segments": case_segments,
+    "sparse": case_sparse,
+    "term_first": case_term_first,
+    "term_middle": case_term_middle,
+    "term_last": case_term_last,
+    "term_inf": case_term_inf,
+    "term_nan": case_term_nan,
 }
 
 

@@ -172,9 +172,11 @@ class CompositeTest(unittest.TestCase):
     def composite_one(self, sigma, red):
         samples = {"count": np.array([1]), "offset": np.array([0]),
                    "t": np.array([0x80000])}
-        config = type("Config", (), {"dt": 0x4000})()
+        config = type("Config", (), {"dt": 0x4000, "t_thresh": 0})()
         result = np.array([[sigma, red, h(0.25), h(2.0)]])
-        return ftb_model.composite(config, samples, result)
+        acc = ftb_model.composite(config, None, samples,
+                                  shader=lambda index: (np.zeros((len(index), 32)), result[index]))
+        return acc["trans"], acc["color"], acc["depth"], acc["trans_after"]
 
     def test_infinite_sigma_is_opaque(self):
         trans, color, depth, _ = self.composite_one(fp16.POS_INF, h(0.5))
@@ -218,45 +220,294 @@ def camera(eye, forward_z=1):
     return writes
 
 
+def grid_image(coarse_cells=(), fine_cells=()):
+    """scene image with whole coarse cells and single fine cells (global 0..63) set"""
+    image = bytearray(ftb_model.SCENE_BYTES)
+    for cx, cy, cz in coarse_cells:
+        c = cx + 16 * cy + 256 * cz
+        image[c // 8] |= 1 << (c % 8)
+        image[ftb_model.FINE_OFFSET + 8 * c:ftb_model.FINE_OFFSET + 8 * c + 8] = b"\xff" * 8
+    for gx, gy, gz in fine_cells:
+        c = gx // 4 + 16 * (gy // 4) + 256 * (gz // 4)
+        bit = gx % 4 + 4 * (gy % 4) + 16 * (gz % 4)
+        image[c // 8] |= 1 << (c % 8)
+        image[ftb_model.FINE_OFFSET + 8 * c + bit // 8] |= 1 << (bit % 8)
+    return bytes(image)
+
+
+FULL = [(x, y, z) for x in range(16) for y in range(16) for z in range(16)]
+
+
+def occupied_scalar(image, pos):
+    """occupancy of one position read straight from the image bytes"""
+    c = (pos[0] >> 20) + 16 * (pos[1] >> 20) + 256 * (pos[2] >> 20)
+    f = ((pos[0] >> 18) & 3) + 4 * ((pos[1] >> 18) & 3) + 16 * ((pos[2] >> 18) & 3)
+    word = int.from_bytes(image[ftb_model.FINE_OFFSET + 8 * c:ftb_model.FINE_OFFSET + 8 * c + 8],
+                          "little")
+    return bool(image[c // 8] >> (c % 8) & 1) and bool(word >> f & 1)
+
+
+def march_scalar(config, image, rays, ray):
+    """(k, contact) of the samples of one hit ray, grid point by grid point"""
+    out = []
+    previous = False
+    t_near, t_far = int(rays["t_near"][ray]), int(rays["t_far"][ray])
+    k = 0
+    while t_near + k * config.dt <= t_far:
+        t = t_near + k * config.dt
+        pos = [min(max((config.trans[i] << 5) + ((t * int(rays["dir"][i][ray])) >> 17), 0),
+                   (1 << 24) - 1) for i in range(3)]
+        occupied = occupied_scalar(image, pos)
+        if occupied:
+            out.append((k, k == 0 or not previous))
+        previous = occupied
+        k += 1
+    return out
+
+
+def scalar_slab(config, box, rays, ray):
+    """(hit, t_near, t_far) of one ray by the slab pseudo-code"""
+    lo_cell, hi_cell = box
+    t_near, t_far, hit = 0, ftb_model.T_MAX, True
+    for i in range(3):
+        d, o = int(rays["dir"][i][ray]), config.trans[i]
+        box_lo, box_hi = lo_cell[i] << 15, (hi_cell[i] + 1) << 15
+        if abs(d) < (1 << 10):
+            hit = hit and box_lo <= o < box_hi
+            continue
+        inv = ftb_model.recip(d)
+        ta, tb = (box_lo - o) * inv, (box_hi - o) * inv
+        t_near = max(t_near, -((-min(ta, tb)) >> 16))
+        t_far = min(t_far, max(ta, tb) >> 16)
+    return hit and t_near <= t_far, t_near, t_far
+
+
 class FrameTest(unittest.TestCase):
     def test_miss_gives_background(self):
         writes = camera((0.5, 0.5, -1.0), -1) + [("BG_RG", 0x4000 | (0xFFFF << 16)),
                                                    ("BG_B", 0x0100)]
         config = program(writes).start_frame()
-        frame = ftb_model.render(config, ftb_model.Scene(b""))
+        frame = ftb_model.render(config, ftb_model.Scene(grid_image(FULL)))
         self.assertEqual(frame.counts["hits"], 0)
-        self.assertEqual(frame.counts["emitted"], 0)
+        self.assertEqual(frame.counts["composited"], 0)
         expected = [0x3800, 0x3C00, h(2.0 ** -7), 0]
         self.assertTrue(np.all(frame.rgba == np.array(expected)))
         self.assertTrue(np.all(frame.depth == 0))
 
+    def test_empty_grid_misses(self):
+        writes = camera((0.5, 0.5, -1.0)) + [("BG_B", 0x2000)]
+        config = program(writes).start_frame()
+        frame = ftb_model.render(config, ftb_model.Scene(b""))
+        self.assertIsNone(ftb_model.Scene(b"").box)
+        self.assertEqual(frame.counts["hits"], 0)
+        self.assertEqual(frame.counts["segments"], 0)
+        self.assertTrue(np.all(frame.rgba == np.array([0, 0, 0x3400, 0])))
+
     def test_axis_ray(self):
         writes = camera((0.5, 0.5, -1.0)) + [("DT", 0x8000)]
         config = program(writes).start_frame()
-        rays = ftb_model.generate_rays(config)
+        scene_full = ftb_model.Scene(grid_image(FULL))
+        self.assertEqual(scene_full.box, ([0, 0, 0], [15, 15, 15]))
+        rays = ftb_model.generate_rays(config, scene_full.box)
         centre = 15 * 32 + 15
         self.assertTrue(rays["hit"][centre])
         self.assertLessEqual(abs(int(rays["t_near"][centre]) - (1 << 19)), 2)
         self.assertLessEqual(abs(int(rays["t_far"][centre]) - (1 << 20)), 2)
         self.assertLessEqual(abs(int(rays["dir"][2][centre]) - (1 << 22)), 1 << 8)
         self.assertEqual(int(rays["dir"][0][centre]), 0)
-        frame = ftb_model.render(config, ftb_model.Scene(b""), keep=True)
-        span = int(rays["t_far"][centre] - rays["t_near"][centre])
-        where = list(frame.samples["hit_index"]).index(centre)
-        self.assertEqual(int(frame.samples["count"][where]), span // 0x8000 + 1)
-        self.assertEqual(frame.counts["rays"], 1024)
-        # an empty scene leaves every pixel at the zero background
-        self.assertTrue(np.all(frame.rgba == 0))
+        self.assertEqual(frame_rays(config, scene_full), 1024)
+
+    def test_full_grid_is_uniform_marching(self):
+        writes = camera((0.3, 0.6, -0.8)) + [("DT", 0x3000)]
+        config = program(writes).start_frame()
+        scene_full = ftb_model.Scene(grid_image(FULL))
+        frame = ftb_model.render(config, scene_full, keep=True)
+        rays, samples = frame.rays, frame.samples
+        # the unit box slab test of the first build, written again here
+        t_near = np.zeros(1024, dtype=np.int64)
+        t_far = np.full(1024, ftb_model.T_MAX, dtype=np.int64)
+        for i in range(3):
+            inv = ftb_model.vrecip(np.where(rays["inv"][i] == 0, 1 << 22, rays["dir"][i]))
+            o = config.trans[i]
+            ta, tb = (0 - o) * inv, ((1 << 19) - o) * inv
+            parallel = rays["inv"][i] == 0
+            t_near = np.where(parallel, t_near, np.maximum(t_near, -((-np.minimum(ta, tb)) >> 16)))
+            t_far = np.where(parallel, t_far, np.minimum(t_far, np.maximum(ta, tb) >> 16))
+        hit = rays["hit"]
+        self.assertTrue(np.array_equal(hit, t_near <= t_far))
+        self.assertTrue(np.array_equal(rays["t_near"][hit], t_near[hit]))
+        self.assertTrue(np.array_equal(rays["t_far"][hit], t_far[hit]))
+        uniform = (t_far[hit] - t_near[hit]) // config.dt + 1
+        self.assertTrue(np.array_equal(samples["count"], uniform))
+        expected_k = np.concatenate([np.arange(n) for n in uniform])
+        self.assertTrue(np.array_equal(samples["k"], expected_k))
+        self.assertTrue(np.array_equal(samples["contact"], expected_k == 0))
+        self.assertEqual(frame.counts["composited"], int(uniform.sum()))
+
+    def test_one_fine_cell(self):
+        cell = (21, 30, 40)
+        image = grid_image(fine_cells=[cell])
+        writes = camera((0.35, 0.48, -0.3)) + [("DT", 0x0400), ("INV_FX", 1 << 17),
+                                                ("INV_FY", 1 << 17)]
+        config = program(writes).start_frame()
+        scene_one = ftb_model.Scene(image)
+        self.assertEqual(scene_one.box, ([5, 7, 10], [5, 7, 10]))
+        frame = ftb_model.render(config, scene_one, keep=True)
+        samples = frame.samples
+        self.assertGreater(len(samples["t"]), 50)
+        self.assertTrue(np.all((samples["pos"] >> 18) == np.array(cell)[:, None]))
+        rng = np.random.default_rng(5)
+        hit_index = samples["hit_index"]
+        self.assertGreater(len(hit_index), 20)
+        for where in rng.choice(len(hit_index), 20, replace=False):
+            first, n = int(samples["offset"][where]), int(samples["count"][where])
+            got = list(zip(samples["k"][first:first + n].tolist(),
+                           samples["contact"][first:first + n].tolist()))
+            self.assertEqual(got, march_scalar(config, image, frame.rays, hit_index[where]))
+
+    def test_box_clipping(self):
+        cells = [(x, y, z) for x in range(5, 10) for y in range(3, 5) for z in range(7, 13)]
+        image = grid_image(cells, fine_cells=[(0, 0, 0)])
+        scene_box = ftb_model.Scene(image)
+        self.assertEqual(scene_box.box, ([0, 0, 0], [9, 4, 12]))
+        image = grid_image(cells)
+        scene_box = ftb_model.Scene(image)
+        self.assertEqual(scene_box.box, ([5, 3, 7], [9, 4, 12]))
+        writes = camera((0.45, 0.25, -0.6)) + [("DT", 0x0800)]
+        config = program(writes).start_frame()
+        frame = ftb_model.render(config, scene_box, keep=True)
+        rays, samples = frame.rays, frame.samples
+        self.assertGreater(int(rays["hit"].sum()), 50)
+        self.assertGreater(int((~rays["hit"]).sum()), 20)
+        for ray in range(0, 1024, 7):
+            hit, t_near, t_far = scalar_slab(config, scene_box.box, rays, ray)
+            self.assertEqual(bool(rays["hit"][ray]), hit, ray)
+            if hit:
+                self.assertEqual((int(rays["t_near"][ray]), int(rays["t_far"][ray])),
+                                 (t_near, t_far))
+        # every sample lies in the box; a grid point at either end can fall just
+        # outside it because the reciprocal is approximate
+        for i, (lo, hi) in enumerate(zip(*scene_box.box)):
+            self.assertTrue(np.all(samples["pos"][i] >> 20 >= lo))
+            self.assertTrue(np.all(samples["pos"][i] >> 20 <= hi))
+        self.assertEqual(frame.counts["composited"], frame.counts["occupied"])
+        self.assertGreater(frame.counts["occupied"], 0.98 * frame.counts["grid_points"])
+
+    def test_parallel_axis_outside_box(self):
+        # identity pose from below the box in x: the centre column is parallel in x
+        cells = [(x, y, z) for x in range(4, 8) for y in range(16) for z in range(16)]
+        config = program(camera((0.1, 0.5, -1.0))).start_frame()
+        rays = ftb_model.generate_rays(config, ftb_model.Scene(grid_image(cells)).box)
+        centre = 15 * 32 + 15
+        self.assertEqual(int(rays["inv"][0][centre]), 0)
+        self.assertFalse(rays["hit"][centre])
+        rays = ftb_model.generate_rays(config, ftb_model.Scene(grid_image(FULL)).box)
+        self.assertTrue(rays["hit"][centre])
+
+    def test_threshold_above_one_terminates_at_first_sample(self):
+        image, writes = scene.build("small")
+        registers = ftb_model.Registers()
+        for offset, value in writes:
+            registers.write(offset, value)
+        registers.load_scene()
+        registers.write(ftb_model.OFFSETS["T_THRESH"], 0x800001)
+        frame = ftb_model.render(registers.start_frame(), ftb_model.Scene(image), keep=True)
+        count = frame.samples["count"]
+        self.assertTrue(np.array_equal(frame.acc["used"], np.minimum(count, 1)))
+        self.assertTrue(np.array_equal(frame.acc["terminated"], count > 0))
+        self.assertEqual(frame.counts["terminated"], int(np.count_nonzero(count)))
+
+    def test_threshold_zero_never_terminates(self):
+        image, writes = scene.build("term_inf")
+        registers = ftb_model.Registers()
+        for offset, value in writes:
+            registers.write(offset, value)
+        registers.load_scene()
+        registers.write(ftb_model.OFFSETS["T_THRESH"], 0)
+        frame = ftb_model.render(registers.start_frame(), ftb_model.Scene(image), keep=True)
+        self.assertEqual(frame.counts["terminated"], 0)
+        self.assertEqual(frame.counts["composited"], frame.counts["occupied"])
+        # every hit ray that samples the opaque ball ends at T = 0
+        sampled = frame.samples["count"] > 0
+        self.assertTrue(np.all(frame.acc["trans"][sampled] == 0))
+
+    def test_termination_stops_compositing(self):
+        frame = render_case("small")
+        acc, samples = frame.acc, frame.samples
+        self.assertGreater(int(acc["terminated"].sum()), 10)
+        for ray in np.nonzero(acc["terminated"])[0][:50]:
+            first, used = int(samples["offset"][ray]), int(acc["used"][ray])
+            after = acc["trans_after"][first:first + used]
+            self.assertLess(int(after[-1]), frame.config.t_thresh)
+            self.assertTrue(np.all(after[:-1] >= frame.config.t_thresh))
+            self.assertTrue(np.all(acc["trans_after"][first + used:first + int(samples["count"][ray])] == -1))
 
     def test_segments_follow_table(self):
-        writes = camera((0.5, 0.5, -1.0)) + [("DT", 0x1000), ("SEG_TABLE", 0x00000033)]
+        # zero features give sigma 0, so T stays 1 and every later segment is of band 0
+        writes = camera((0.3, 0.6, -0.8)) + [("DT", 0x1000), ("SEG_TABLE0", 0x00005432),
+                                              ("SEG_TABLE1", 0), ("CONTACT", 0)]
         config = program(writes).start_frame()
-        frame = ftb_model.render(config, ftb_model.Scene(b""))
-        histogram = frame.counts["segment_samples"]
-        # transmittance stays 1 in an empty scene, so every segment is of band 0
-        self.assertEqual(sum(int(n) * c for n, c in histogram.items()), frame.counts["emitted"])
-        self.assertLessEqual(set(histogram), {"1", "2", "3"})
-        self.assertGreater(histogram["3"], frame.counts["hits"])
+        frame = ftb_model.render(config, ftb_model.Scene(grid_image(FULL)), keep=True)
+        expected = {}
+        for count in frame.samples["count"].tolist():
+            for length in [5, 3, 4] + [5] * count:
+                if count <= 0:
+                    break
+                n = min(length, count)
+                expected[str(n)] = expected.get(str(n), 0) + 1
+                count -= n
+        self.assertEqual(frame.counts["segment_samples"], expected)
+        self.assertGreater(expected["5"], frame.counts["hits"])
+
+    def test_segment_cutting(self):
+        # one ray of 13 samples, contact at 0, 5 and 11, last sample on the last grid point
+        contact = np.zeros(13, dtype=bool)
+        contact[[0, 5, 11]] = True
+        last = np.zeros(13, dtype=bool)
+        last[12] = True
+        samples = {"count": np.array([13]), "offset": np.array([0]), "contact": contact,
+                   "last": last}
+        acc = {"terminated": np.array([False]), "used": np.array([13]),
+               "trans_after": np.full(13, ONE)}
+        config = type("Config", (), {})()
+        config.segment_length = lambda entry: [7, 8, 8, 6, 2, 8, 8, 8, 3, 3, 3, 3, 1, 1, 1, 1][entry]
+        config.contact = 2
+        # entry 3: 6 samples, contact at 0 closes after 2; then entry 0 (7), contact at
+        # index 3 (sample 5) closes after 5; then entry 0, contact at 11 closes after 13
+        histogram, _where = ftb_model.segments(config, samples, acc)
+        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {2: 1, 5: 1, 6: 1})
+        # with the last sample short of the last grid point a segment of n = 0 follows
+        last[12] = False
+        histogram, _where = ftb_model.segments(config, samples, acc)
+        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {0: 1, 2: 1, 5: 1, 6: 1})
+        # band 3 after a dark sample, no contact: entries 12 to 15
+        config.contact = 0
+        acc["trans_after"] = np.full(13, 0x100000)
+        last[12] = True
+        histogram, _where = ftb_model.segments(config, samples, acc)
+        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {1: 7, 6: 1})
+
+    def test_policy_does_not_change_the_image(self):
+        image, writes = scene.build("small")
+        frames = []
+        for extra in ((), (("SEG_TABLE0", 0x12345678), ("SEG_TABLE1", 0x0F9A3C21), ("CONTACT", 7)),
+                      (("SEG_TABLE0", 0x11111111), ("SEG_TABLE1", 0x11111111), ("CONTACT", 0))):
+            registers = ftb_model.Registers()
+            for offset, value in writes:
+                registers.write(offset, value)
+            for name, value in extra:
+                registers.write(ftb_model.OFFSETS[name], value)
+            registers.load_scene()
+            frames.append(ftb_model.render(registers.start_frame(), ftb_model.Scene(image)))
+        for frame in frames[1:]:
+            self.assertTrue(np.array_equal(frame.rgba, frames[0].rgba))
+            self.assertTrue(np.array_equal(frame.depth, frames[0].depth))
+            self.assertEqual(frame.counts["composited"], frames[0].counts["composited"])
+        self.assertNotEqual(frames[1].counts["segments"], frames[0].counts["segments"])
+
+
+def frame_rays(config, scene_image):
+    return ftb_model.render(config, scene_image).counts["rays"]
 
 
 class RegisterTest(unittest.TestCase):
@@ -265,6 +516,13 @@ class RegisterTest(unittest.TestCase):
         self.assertEqual(registers.read(0x000), (0x46544201, False))
         self.assertEqual(registers.read(0x0C4), (22 | (1 << 16), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
+        self.assertEqual(registers.read(0x084), (0x44228842, False))
+        self.assertEqual(registers.read(0x098), (0x11112222, False))
+        self.assertEqual(registers.read(0x09C), (0x2, False))
+        for offset in range(0x100, 0x144, 4):
+            self.assertEqual(registers.read(offset), (0, False))
+            self.assertTrue(registers.write(offset, 1))
+        self.assertEqual(registers.read(0x144), (0, True))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
         self.assertTrue(registers.write(0x200, 1))
@@ -273,8 +531,35 @@ class RegisterTest(unittest.TestCase):
         self.assertEqual(registers.read(0x020)[0], 0xFFFFF000)
         self.assertFalse(registers.write(0x0C0, 0xFFFFFFFF, strobe=0x5))
         self.assertEqual(registers.read(0x0C0)[0], 0x100FF)
+        self.assertFalse(registers.write(0x09C, 0xFFFFFFFF))
+        self.assertEqual(registers.read(0x09C)[0], 0xF)
         self.assertFalse(registers.write(0x004, 1))
         self.assertEqual(registers.read(0x004), (0, False))
+
+    def test_queue_registers(self):
+        registers = ftb_model.Registers()
+        self.assertFalse(registers.write(0x184, 0xFFFFFFFF))
+        self.assertEqual(registers.read(0x184)[0], 0xFFFFFF00)
+        for offset in (0x188, 0x18C, 0x190, 0x194):
+            self.assertFalse(registers.write(offset, 0xFFFF))
+            self.assertEqual(registers.read(offset)[0], 0xFF)
+        registers.write(0x194, 0x12)
+        registers.write(0x190, 0x12)
+        self.assertFalse(registers.write(0x180, 0xFF))
+        self.assertEqual(registers.read(0x180)[0], 1)
+        for offset in ftb_model.QUEUE_LOCKED:
+            before = registers.read(offset)[0]
+            self.assertTrue(registers.write(offset, 0))
+            self.assertEqual(registers.read(offset)[0], before)
+        self.assertFalse(registers.write(0x190, 0x12))
+        registers.scene_valid = True
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_QUEUE_BUSY)
+        registers.write(0x180, 0)
+        self.assertFalse(registers.write(0x18C, 3))
+        registers.frame_busy = True
+        self.assertTrue(registers.write(0x18C, 4))
+        self.assertEqual(registers.read(0x18C)[0], 3)
 
     def test_frame_start_checks(self):
         registers = ftb_model.Registers()
@@ -288,10 +573,14 @@ class RegisterTest(unittest.TestCase):
             self.assertEqual(registers.start_frame() is not None, accepted, hex(value))
 
     def test_shadow_copy(self):
-        registers = program([("DT", 0x1234)])
+        registers = program([("DT", 0x1234), ("SEG_TABLE1", 0x9ABCDEF0), ("CONTACT", 5)])
         config = registers.start_frame()
         registers.write(ftb_model.OFFSETS["DT"], 0x5678)
         self.assertEqual(config.dt, 0x1234)
+        self.assertEqual(config.seg_table[8:], [0, 15, 14, 13, 12, 11, 10, 9])
+        self.assertEqual(config.seg_table[:8], [2, 4, 8, 8, 2, 2, 4, 4])
+        self.assertEqual([config.segment_length(k) for k in (8, 9, 15)], [8, 8, 8])
+        self.assertEqual(config.contact, 5)
         self.assertEqual(registers.start_frame().dt, 0x5678)
 
 
@@ -363,8 +652,9 @@ def render_case(name):
 class CaseTest(unittest.TestCase):
     def test_onebrick_stays_in_one_brick(self):
         frame = render_case("onebrick")
-        self.assertEqual(frame.counts["hits"], frame.counts["rays"])
-        self.assertTrue(np.all((frame.samples["pos"] >> 20) == 0))
+        self.assertGreater(frame.counts["hits"], frame.counts["rays"] // 2)
+        self.assertTrue(np.all((frame.samples["pos"] >> 22) == 1))
+        self.assertGreater(frame.counts["composited"], 5000)
         self.assertGreater(int(np.count_nonzero(frame.result[:, 0] > 0)), 1000)
 
     def test_specials_reach_every_rule(self):
@@ -377,10 +667,47 @@ class CaseTest(unittest.TestCase):
 
     def test_empty_is_background(self):
         frame = render_case("empty")
-        hit = frame.rays["hit"]
-        self.assertGreater(int(hit.sum()), 0)
+        self.assertEqual(frame.counts["hits"], 0)
         self.assertTrue(np.all(frame.rgba == frame.rgba[0]))
         self.assertEqual(int(frame.rgba[0, 3]), 0)
+
+    def test_sparse_skips_most_points(self):
+        frame = render_case("sparse")
+        self.assertGreater(frame.counts["misses"], frame.counts["hits"])
+        self.assertLess(5 * frame.counts["occupied"], frame.counts["grid_points"])
+        self.assertGreater(frame.counts["composited"], 200)
+
+    def test_content_terminates(self):
+        frame = render_case("small")
+        self.assertGreater(frame.counts["terminated"], 20)
+        self.assertLess(frame.counts["composited"], frame.counts["occupied"])
+
+    def test_termination_cases(self):
+        for name, position in (("term_first", "term_first"), ("term_middle", "term_middle"),
+                               ("term_last", "term_last"), ("term_inf", "term_first")):
+            counts = render_case(name).counts
+            self.assertGreater(counts["terminated"], 300, name)
+            self.assertGreater(counts[position], 0.95 * counts["terminated"], name)
+
+    def test_infinite_sigma_terminates_at_once(self):
+        frame = render_case("term_inf")
+        count, used = frame.samples["count"], frame.acc["used"]
+        self.assertTrue(np.array_equal(used, np.minimum(count, 1)))
+        self.assertTrue(np.all(frame.acc["trans"][count > 0] == 0))
+
+    def test_nan_sigma_is_empty_space(self):
+        frame = render_case("term_nan")
+        shaded = frame.result[:, 0] >= 0
+        nan = shaded & (frame.result[:, 0] == fp16.NAN)
+        self.assertGreater(int(nan.sum()), 1000)
+        self.assertTrue(np.all((frame.samples["pos"][0][nan] >> 23) == 0))
+        # a NaN sample leaves T as the previous sample of its ray left it
+        index = np.nonzero(nan & (frame.acc["trans_after"] >= 0))[0]
+        first = frame.samples["offset"][frame.samples["owner"][index]] == index
+        before = np.where(first, ONE, frame.acc["trans_after"][np.maximum(index - 1, 0)])
+        self.assertGreater(len(index), 1000)
+        self.assertTrue(np.array_equal(frame.acc["trans_after"][index], before))
+        self.assertGreater(frame.counts["terminated"], 100)
 
 
 class CaseFileTest(unittest.TestCase):

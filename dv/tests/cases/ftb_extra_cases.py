@@ -2,7 +2,8 @@
 """Cases of the top-level testbench that the model's scene set does not hold.
 
 The scenes and every expected surface come from the reference model; this
-script only chooses cameras. It writes the same files as run_case.py.
+script only chooses cameras and registers. It writes the same files as
+run_case.py.
 """
 import argparse
 import json
@@ -14,6 +15,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 
 import numpy as np  # noqa: E402
 
+import ftb_model  # noqa: E402
 import run_case  # noqa: E402
 import scene  # noqa: E402
 
@@ -38,25 +40,52 @@ def case_origin_hi(rng):
     return far_camera((HIGHEST, HIGHEST, HIGHEST), rng)
 
 
-def axis_camera(eye, rng):
-    """identity rotation, principal point on the center of pixel (16, 16)"""
+def axis_camera(face, rng):
+    """identity rotation, principal point on the center of pixel (16, 16)
+
+    The eye sits on a face of the occupied box, so the parallel rays of row 16
+    and column 16 run exactly on the box planes.
+    """
+    levels = scene.effective_levels(scene.reset_levels())
+    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
+    lo, hi = ftb_model.Scene(image).box
+    pick = lo if face == "lower" else [h + 1 for h in hi]
+    eye = (pick[0] / 16.0, pick[1] / 16.0, -0.5)
     regs = scene.content_registers(2, 2)
     words = scene.look_at(eye, tuple(np.array(eye) + np.array([0.0, 0.0, 1.0])))
     regs += [(f"POSE{i}", word) for i, word in enumerate(words)]
     regs += [("PRINCIPAL", (16 * 16 + 8) | ((16 * 16 + 8) << 16))]
-    levels = scene.effective_levels(scene.reset_levels())
-    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
     return image, regs
 
 
 def case_axis(rng):
-    # the parallel rays of column 16 start on the lower x face
-    return axis_camera((0.0, 0.5, -0.5), rng)
+    # the parallel rays start on the lower x and y faces of the box and hit
+    return axis_camera("lower", rng)
 
 
 def case_axis_edge(rng):
-    # the parallel rays of row 16 and column 16 start on the upper faces and miss
-    return axis_camera((1.0, 1.0, -0.5), rng)
+    # the parallel rays start on the upper faces and miss
+    return axis_camera("upper", rng)
+
+
+def small_with(rng, extra):
+    image, regs = scene.case_small(rng)
+    return image, regs + extra
+
+
+def case_small_policy(rng):
+    # another segment table and contact count, the image must equal the small case
+    return small_with(rng, [("SEG_TABLE0", 0x1357F8A2), ("SEG_TABLE1", 0x8642E319),
+                            ("CONTACT", 7)])
+
+
+def case_thresh_zero(rng):
+    return small_with(rng, [("T_THRESH", 0)])
+
+
+def case_thresh_max(rng):
+    # above 1.0, every ray ends at its first composited sample
+    return small_with(rng, [("T_THRESH", 0xFFFFFF)])
 
 
 EXTRA = {
@@ -64,6 +93,9 @@ EXTRA = {
     "origin_hi": case_origin_hi,
     "axis": case_axis,
     "axis_edge": case_axis_edge,
+    "small_policy": case_small_policy,
+    "thresh_zero": case_thresh_zero,
+    "thresh_max": case_thresh_max,
 }
 
 
