@@ -108,15 +108,17 @@ test-model:
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content small empty onebrick miss specials segments
-EXTRA_CASES := axis axis_edge origin_lo origin_hi
+MODEL_CASES := content small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt:
+MODEL_SOURCES := $(wildcard dv/model/*.py)
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES)
 	$(PYTHON) dv/model/run_case.py --case $* --out $(@D)
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt:
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_extra_cases.py
 	$(PYTHON) dv/tests/cases/ftb_extra_cases.py --case $* --out $(@D)
 
 top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))

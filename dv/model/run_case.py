@@ -11,7 +11,7 @@ import ftb_model  # noqa: E402
 import scene  # noqa: E402
 
 
-COUNT_FILE_KEYS = ("rays", "composited", "terminated", "occupied", "segments")
+COUNT_FILE_KEYS = ("rays", "hits", "composited", "terminated", "occupied", "segments", "term_last")
 
 
 def beats(data):

@@ -5,12 +5,13 @@ function automatic bit [31:0] irq_bit(irq_bit_e which);
 endfunction
 
 function automatic string irq_names(bit [31:0] bits);
-  string names[9] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
-                      "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY"};
+  string names[NUM_IRQ] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
+                            "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY",
+                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY"};
   string text = "";
-  for (int i = 0; i < 9; i++)
+  for (int i = 0; i < NUM_IRQ; i++)
     if (bits[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
-  if (bits[31:9] != 0) text = {text, $sformatf("|reserved 0x%0h", bits[31:9])};
+  if (bits[31:NUM_IRQ] != 0) text = {text, $sformatf("|reserved 0x%0h", bits[31:NUM_IRQ])};
   return (text == "") ? "none" : text;
 endfunction
 
@@ -321,16 +322,14 @@ class ftb_env;
   endfunction
 
   task automatic read_perf();
-    string names[9] = '{"cycles", "rays", "emitted", "issued", "composited", "squashed",
-                        "enc_issue", "enc_window", "mlp_stall"};
-    foreach (names[i]) begin
+    foreach (PERF_NAMES[i]) begin
       bit [31:0] value;
       apb.read(REG_PERF_CYCLES + 12'(4 * i), value);
-      perf[names[i]] = value;
+      perf[PERF_NAMES[i]] = value;
     end
   endtask
 
-  // wait for FRAME_DONE, then check the counters and the interrupt
+  // wait for FRAME_DONE and an idle engine, then check the counters and the interrupt
   task automatic wait_frame(case_data c, longint unsigned timeout, bit [31:0] extra_irq, string what);
     bit [31:0] irq, status;
     wait_irq(irq_bit(IRQ_FRAME_DONE), timeout, what, irq);
@@ -340,43 +339,90 @@ class ftb_env;
     apb.read(REG_STATUS, status);
     if (status[STATUS_FRAME_BUSY]) tb_fail($sformatf("%s: FRAME_BUSY set after FRAME_DONE", what));
     expect_irq(irq_bit(IRQ_FRAME_DONE) | extra_irq, what);
-    read_perf();
-    if (c != null) begin
-      string names[5] = '{"rays", "emitted", "issued", "composited", "squashed"};
-      foreach (names[i]) begin
-        if (!c.counts.exists(names[i])) tb_fail($sformatf("%s: counts.txt has no %s", what, names[i]));
-        else if (perf[names[i]] != 32'(c.counts[names[i]]))
-          tb_fail($sformatf("%s: PERF %s %0d, model %0d", what, names[i], perf[names[i]], c.counts[names[i]]));
-      end
-      if (perf["issued"] != 32'(mlp.handshakes))
-        tb_fail($sformatf("%s: PERF issued %0d, MLP handshakes seen %0d", what, perf["issued"], mlp.handshakes));
-      if (perf["mlp_stall"] != 32'(mlp.stall_cycles))
-        tb_fail($sformatf("%s: PERF mlp_stall %0d, stalled cycles seen %0d", what, perf["mlp_stall"], mlp.stall_cycles));
-      if (perf["enc_issue"] != perf["emitted"] - perf["squashed"])
-        tb_fail($sformatf("%s: PERF enc_issue %0d, emitted %0d less squashed %0d", what, perf["enc_issue"],
-                          perf["emitted"], perf["squashed"]));
-      if (perf["enc_window"] < perf["enc_issue"])
-        tb_fail($sformatf("%s: PERF enc_window %0d below enc_issue %0d", what, perf["enc_window"], perf["enc_issue"]));
-      if (perf["cycles"] > 32'(now() - frame_start_cycle))
-        tb_fail($sformatf("%s: PERF cycles %0d, frame took at most %0d", what, perf["cycles"], now() - frame_start_cycle));
-    end
-    check_perf_hold(what);
+    // squashed samples of terminated rays may still drain, so the counters are read once idle
     check_idle_after(what);
+    read_perf();
+    if (c != null) check_counts(c, what);
+    check_perf_hold(what);
   endtask
+
+  // counters against the model and against each other, once the engine is idle
+  function automatic void check_counts(case_data c, string what);
+    string exact[3] = '{"rays", "composited", "terminated"};
+    string needed[6] = '{"rays", "composited", "terminated", "occupied", "hits", "term_last"};
+    longint unsigned closed, emitted, lowest, highest;
+    foreach (needed[i])
+      if (!c.counts.exists(needed[i])) begin
+        tb_fail($sformatf("%s: counts.txt has no %s", what, needed[i]));
+        return;
+      end
+    foreach (exact[i])
+      if (perf[exact[i]] != 32'(c.counts[exact[i]]))
+        tb_fail($sformatf("%s: PERF %s %0d, model %0d", what, exact[i], perf[exact[i]], c.counts[exact[i]]));
+
+    // every emitted sample is composited or squashed exactly once
+    if (perf["emitted"] != perf["composited"] + perf["squashed"])
+      tb_fail($sformatf("%s: PERF emitted %0d, composited %0d plus squashed %0d", what, perf["emitted"],
+                        perf["composited"], perf["squashed"]));
+    if (perf["emitted"] > 32'(c.counts["occupied"]))
+      tb_fail($sformatf("%s: PERF emitted %0d above the %0d occupied grid points of the model", what,
+                        perf["emitted"], c.counts["occupied"]));
+    if (c.counts["terminated"] == 0 && perf["squashed"] != 0)
+      tb_fail($sformatf("%s: %0d samples squashed in a frame where no ray terminates", what, perf["squashed"]));
+    if (perf["term_last"] > perf["terminated"])
+      tb_fail($sformatf("%s: PERF term_last %0d above terminated %0d", what, perf["term_last"], perf["terminated"]));
+
+    // issue path: emitted, taken live by the encoder, sent to the MLP
+    if (perf["issued"] != 32'(mlp.handshakes))
+      tb_fail($sformatf("%s: PERF issued %0d, MLP handshakes seen %0d", what, perf["issued"], mlp.handshakes));
+    if (perf["mlp_stall"] != 32'(mlp.stall_cycles))
+      tb_fail($sformatf("%s: PERF mlp_stall %0d, stalled cycles seen %0d", what, perf["mlp_stall"], mlp.stall_cycles));
+    if (perf["enc_issue"] > perf["emitted"] || perf["issued"] > perf["enc_issue"] || perf["composited"] > perf["issued"])
+      tb_fail($sformatf("%s: PERF emitted %0d, enc_issue %0d, issued %0d, composited %0d out of order", what,
+                        perf["emitted"], perf["enc_issue"], perf["issued"], perf["composited"]));
+    if (perf["enc_window"] < perf["enc_issue"])
+      tb_fail($sformatf("%s: PERF enc_window %0d below enc_issue %0d", what, perf["enc_window"], perf["enc_issue"]));
+    if (perf["cycles"] > 32'(frame_done_cycle - frame_start_cycle))
+      tb_fail($sformatf("%s: PERF cycles %0d, frame took at most %0d", what, perf["cycles"],
+                        frame_done_cycle - frame_start_cycle));
+
+    // segments and slots
+    if (perf["segments"] < 32'(c.counts["hits"]))
+      tb_fail($sformatf("%s: PERF segments %0d below the %0d rays that hit", what, perf["segments"], c.counts["hits"]));
+    if (perf["segments"] > perf["emitted"] + 32'(c.counts["hits"]))
+      tb_fail($sformatf("%s: PERF segments %0d above emitted %0d plus hits %0d", what, perf["segments"],
+                        perf["emitted"], c.counts["hits"]));
+    if (perf["slots_peak"] > NUM_SLOTS || (c.counts["rays"] > 0 && perf["slots_peak"] == 0 && c.counts["hits"] > 0))
+      tb_fail($sformatf("%s: PERF slots_peak %0d", what, perf["slots_peak"]));
+    if (longint'(perf["slot_cycles"]) > longint'(perf["slots_peak"]) * (now() - frame_start_cycle))
+      tb_fail($sformatf("%s: PERF slot_cycles %0d above the peak %0d over %0d cycles", what, perf["slot_cycles"],
+                        perf["slots_peak"], now() - frame_start_cycle));
+
+    // every emitted sample passed through one closed bin
+    emitted = perf["emitted"];
+    closed  = longint'(perf["bins_full"]) + perf["bins_aged"];
+    lowest  = longint'(perf["bins_full"]) * BIN_DEPTH + perf["bins_aged"];
+    highest = longint'(perf["bins_full"]) * BIN_DEPTH + longint'(perf["bins_aged"]) * perf["bin_peak"];
+    if (perf["bin_peak"] > BIN_DEPTH || (perf["bins_aged"] > 0) != (perf["bin_peak"] > 0))
+      tb_fail($sformatf("%s: PERF bin_peak %0d with %0d bins closed by age", what, perf["bin_peak"], perf["bins_aged"]));
+    if (emitted < lowest || emitted > highest || (emitted > 0 && closed == 0))
+      tb_fail($sformatf("%s: PERF emitted %0d outside the %0d to %0d samples of %0d full and %0d aged bins (peak %0d)",
+                        what, emitted, lowest, highest, perf["bins_full"], perf["bins_aged"], perf["bin_peak"]));
+  endfunction
 
   // every slot, marcher thread and MLP tag is released after frame done; a load
   // only starts from an idle engine, so a running load also shows that
   task automatic check_idle_after(string what);
     bit [31:0] status;
-    longint deadline = now() + 4000;
+    longint deadline = now() + 20000;
     do begin
       apb.read(REG_STATUS, status);
       if (status[STATUS_ENGINE_IDLE] || status[STATUS_SCENE_LOADING]) return;
     end while (now() < deadline);
-    tb_fail($sformatf("%s: engine not idle 4000 cycles after the frame, STATUS 0x%02h", what, status));
+    tb_fail($sformatf("%s: engine not idle 20000 cycles after the frame, STATUS 0x%02h", what, status));
   endtask
 
-  // counters hold their values once the frame is done
+  // counters hold their values once the engine is idle
   task automatic check_perf_hold(string what);
     bit [31:0] held[string];
     held = perf;
@@ -400,7 +446,7 @@ class ftb_env;
   endtask
 
   function automatic longint unsigned frame_timeout(case_data c);
-    longint unsigned samples = c.counts.exists("emitted") ? c.counts["emitted"] : 0;
+    longint unsigned samples = c.counts.exists("occupied") ? c.counts["occupied"] : 0;
     return 20_000 + 8 * samples + 2_000 * c.tiles();
   endfunction
 
@@ -410,6 +456,9 @@ class ftb_env;
              perf["issued"], perf["composited"], perf["squashed"], perf["enc_issue"],
              perf["enc_window"], perf["mlp_stall"], mlp.max_outstanding, axi.max_reads_out,
              axi.max_writes_out);
+    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bin_peak %0d terminated %0d term_last %0d",
+             what, perf["segments"], perf["slot_cycles"], perf["slots_peak"], perf["bins_full"],
+             perf["bins_aged"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
   endfunction
 
   // rays over the cycles from the start write to the last tile's first write address

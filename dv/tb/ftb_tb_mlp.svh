@@ -21,6 +21,8 @@ class mlp_model;
   // state
   mlp_rsp_t    pending[$];
   bit          outstanding[bit [12:0]];
+  longint      issued_at[bit [12:0]];
+  longint      delivered_at[bit [12:0]];
   bit          delivering;
   bit [12:0]   delivering_tag;
   bit          delivering_stale;
@@ -84,6 +86,21 @@ class mlp_model;
     return outstanding.num();
   endfunction
 
+  // Outstanding requests of slots whose index 0 response came back at least
+  // age cycles ago, after the request was issued. The slot cannot have been
+  // freed and reused in between, so with a threshold that ends every ray at
+  // its first sample these requests belong to dead slots.
+  function automatic int unsigned count_dead_outstanding(int unsigned age);
+    int unsigned dead = 0;
+    foreach (outstanding[tag]) begin
+      bit [12:0] first = {tag[12:3], 3'd0};
+      if (tag[2:0] != 0 && delivered_at.exists(first) && delivered_at[first] >= issued_at[tag] &&
+          delivered_at[first] + age <= cyc)
+        dead++;
+    end
+    return dead;
+  endfunction
+
   // handshakes per cycle between the 10th and 90th percentile of the requests
   function automatic real steady_rate();
     int lo, hi;
@@ -112,6 +129,7 @@ class mlp_model;
       if (reset_with_block) begin
         pending.delete();
         outstanding.delete();
+        issued_at.delete();
         stale_left = 0;
       end else begin
         mark_stale();
@@ -170,7 +188,11 @@ class mlp_model;
 
     if (delivering) begin
       responses++;
-      if (outstanding.exists(delivering_tag)) outstanding.delete(delivering_tag);
+      delivered_at[delivering_tag] = cyc;
+      if (outstanding.exists(delivering_tag)) begin
+        outstanding.delete(delivering_tag);
+        issued_at.delete(delivering_tag);
+      end
     end
 
     if (ctl.since_reset <= RELEASE_SAMPLES) begin
@@ -198,6 +220,7 @@ class mlp_model;
                           tag, tag[12:3], tag[2:0]));
       if ($isunknown(vif.req_feat)) tb_fail($sformatf("MLP features unknown for tag 0x%04h", tag));
       outstanding[tag] = 1;
+      issued_at[tag] = cyc;
       if (outstanding.num() > max_outstanding) max_outstanding = outstanding.num();
       if (outstanding.num() > MLP_MAX_OUT)
         tb_fail($sformatf("%0d MLP requests outstanding", outstanding.num()));

@@ -10,6 +10,13 @@ package ftb_tb_pkg;
   // sample points after the release of rst_ni at which every output must still be quiet
   localparam int RELEASE_SAMPLES = 2;
 
+  // PERF registers from 0x100 on, by name
+  localparam string PERF_NAMES[17] = '{
+    "cycles", "rays", "emitted", "issued", "composited", "squashed", "enc_issue", "enc_window",
+    "mlp_stall", "segments", "slot_cycles", "slots_peak", "bins_full", "bins_aged", "bin_peak",
+    "terminated", "term_last"
+  };
+
   int unsigned fail_count;
   string fail_first;
 

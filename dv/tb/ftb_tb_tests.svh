@@ -39,9 +39,18 @@ class ftb_tests;
       "frame_orders":    test_frame_orders();
       "frame_miss":      test_frame_miss();
       "frame_empty":     test_frame_empty();
-      "frame_onebrick":  test_frame_one("CASE", 0);
+      "frame_onebrick":  test_frame_onebrick();
+      "frame_sparse":    test_frame_sparse();
       "frame_specials":  test_frame_one("CASE", 0);
       "frame_segments":  test_frame_one("CASE", 0);
+      "frame_policy":    test_frame_policy();
+      "term_first":      test_term("first");
+      "term_middle":     test_term("middle");
+      "term_last":       test_term("last");
+      "term_inf":        test_term("inf");
+      "term_nan":        test_term("nan");
+      "term_thresh":     test_term_thresh();
+      "reset_dead":      test_reset_dead();
       "frame_axis":      test_frame_pair("CASE", "CASE_B");
       "origin_range":    test_origin_range();
       "reset_frame":     test_reset_frame();
@@ -62,10 +71,12 @@ class ftb_tests;
 
   // registers
 
+  // read-write registers with their reset values and writable bits; DQ_CTRL is
+  // left out so that the queue stays disabled
   function automatic void reg_table(ref reg_spec_t regs[$]);
     bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
-    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_01FF});
+    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_1FFF});
     regs.push_back('{REG_SCENE_BASE_LO, 32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_SCENE_BASE_HI, 32'h0,        32'h0000_00FF});
     regs.push_back('{REG_RGBA_BASE_LO,  32'h0,        32'hFFFF_F000});
@@ -79,26 +90,23 @@ class ftb_tests;
     for (int i = 0; i < 12; i++)
       regs.push_back('{REG_POSE_BASE + 12'(4 * i), (i % 4 == i / 4) ? 32'h0040_0000 : 32'h0, 32'h00FF_FFFF});
     regs.push_back('{REG_DT,            32'h0000_0800, 32'h00FF_FFFF});
-    regs.push_back('{REG_SEG_TABLE,     32'h8888_8884, 32'hFFFF_FFFF});
+    regs.push_back('{REG_SEG_TABLE0,    32'h4422_8842, 32'hFFFF_FFFF});
     regs.push_back('{REG_T_THRESH,      32'h0000_0347, 32'h00FF_FFFF});
     regs.push_back('{REG_DEPTH_SCALE,   32'h0000_0800, 32'h0000_FFFF});
     regs.push_back('{REG_BG_RG,         32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_BG_B,          32'h0,        32'h0000_FFFF});
+    regs.push_back('{REG_SEG_TABLE1,    32'h1111_2222, 32'hFFFF_FFFF});
+    regs.push_back('{REG_CONTACT,       32'h0000_0002, 32'h0000_000F});
     regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
     for (int l = 0; l < 16; l++)
       regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
-  endfunction
-
-  function automatic bit is_mapped(bit [11:0] addr);
-    if (addr[1:0] != 0) return 0;
-    if (addr <= 12'h010) return 1;
-    if (addr >= 12'h020 && addr <= 12'h034) return 1;
-    if (addr >= 12'h040 && addr <= 12'h094) return 1;
-    if (addr >= 12'h0A0 && addr <= 12'h0A8) return 1;
-    if (addr >= 12'h0C0 && addr <= 12'h120) return 1;
-    return 0;
+    regs.push_back('{REG_DQ_BASE_LO,    32'h0,        32'hFFFF_FF00});
+    regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_DQ_SIZE,       32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_DQ_PROD,       32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_DQ_CONS,       32'h0,        32'h0000_00FF});
   endfunction
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
@@ -129,9 +137,10 @@ class ftb_tests;
     env.apb.read_expect(REG_CTRL, 32'h0, '1, "CTRL reads zero");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL after reset");
     foreach (regs[i]) env.apb.read_expect(regs[i].addr, regs[i].reset_value, '1, "reset value");
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_MLP_STALL; a += 4)
-      env.apb.read_expect(a, 32'h0, '1, "PERF after reset");
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4)
+      env.apb.read_expect(a, 32'h0, '1, $sformatf("PERF 0x%03h after reset", a));
 
     // read-write with random data and strobes, reserved bits read zero
     foreach (regs[i]) shadow.push_back(regs[i].reset_value);
@@ -149,12 +158,12 @@ class ftb_tests;
     end
 
     // PSLVERR cases, nothing may change
-    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h098, 12'h09C, 12'h0AC,
-                 12'h0B0, 12'h0BC, 12'h124, 12'h128, 12'h200, 12'h800, 12'hFFC,
-                 12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101};
-    read_only = '{REG_ID, REG_STATUS, REG_PERF_CYCLES, REG_PERF_RAYS, REG_PERF_EMITTED,
-                  REG_PERF_ISSUED, REG_PERF_COMPOSITED, REG_PERF_SQUASHED, REG_PERF_ENC_ISSUE,
-                  REG_PERF_ENC_WINDOW, REG_PERF_MLP_STALL};
+    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0B0, 12'h0BC,
+                 12'h144, 12'h148, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h200, 12'h800, 12'hFFC,
+                 12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
+                 12'h181, 12'h196};
+    read_only = '{REG_ID, REG_STATUS};
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4) read_only.push_back(a);
     read_all(regs, regs_before);
     foreach (bad_addr[i]) begin
       env.apb.xfer(1'b1, bad_addr[i], 32'hFFFF_FFFF, 4'hF, data, err);
@@ -209,11 +218,69 @@ class ftb_tests;
     env.apb.write(REG_IRQ_STATUS, IRQ_ALL);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
+    check_queue_registers();
+
     // STATUS never moved and nothing reached AXI or the MLP
     env.read_status(status);
     if (status != 32'h8) tb_fail($sformatf("STATUS 0x%02h at the end", status));
     if (env.axi.ar_count || env.axi.aw_count || env.mlp.handshakes)
       tb_fail("register accesses caused bus or MLP traffic");
+  endtask
+
+  // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never;
+  // an empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching
+  task automatic check_queue_registers();
+    bit [11:0] locked[4] = '{REG_DQ_BASE_LO, REG_DQ_BASE_HI, REG_DQ_SIZE, REG_DQ_CONS};
+    bit [31:0] written[4];
+    bit [31:0] data, status;
+    bit err;
+    int unsigned reads = env.axi.ar_count;
+
+    env.apb.write(REG_DQ_BASE_LO, 32'h1234_5600);
+    env.apb.write(REG_DQ_BASE_HI, 32'h0000_0042);
+    env.apb.write(REG_DQ_SIZE, 32'h0000_0007);
+    env.apb.write(REG_DQ_CONS, 32'h0000_0005);
+    env.apb.write(REG_DQ_PROD, 32'h0000_0005);
+    foreach (locked[i]) env.apb.read(locked[i], written[i]);
+    if (written[0] != 32'h1234_5600 || written[1] != 32'h42 || written[2] != 32'h7 || written[3] != 32'h5)
+      tb_fail($sformatf("queue registers read 0x%08h 0x%02h 0x%02h 0x%02h with the queue disabled",
+                        written[0], written[1], written[2], written[3]));
+
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFF);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h1, '1, "DQ_CTRL reserved bits");
+    env.cycles(4);
+    env.read_status(status);
+    if (status != 32'h28)
+      tb_fail($sformatf("STATUS 0x%02h with the queue enabled and empty, expected 0x28", status));
+    foreach (locked[i]) begin
+      env.apb.xfer(1'b1, locked[i], ~written[i], 4'hF, data, err);
+      if (!err) tb_fail($sformatf("write to 0x%03h completed without PSLVERR while the queue runs", locked[i]));
+      env.apb.read_expect(locked[i], written[i], '1, "locked queue register after a refused write");
+    end
+    env.apb.xfer(1'b1, REG_DQ_PROD, 32'h5, 4'hF, data, err);
+    if (err) tb_fail("DQ_PROD write refused while the queue runs");
+
+    // CTRL requests are refused ahead of every other check
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(4);
+    env.expect_irq(irq_bit(IRQ_ERR_QUEUE_BUSY), "frame start with the queue enabled");
+    env.apb.write(REG_CTRL, 32'h2);
+    env.cycles(4);
+    env.expect_irq(irq_bit(IRQ_ERR_QUEUE_BUSY), "scene load with the queue enabled");
+    env.read_status(status);
+    if (status != 32'h28) tb_fail($sformatf("STATUS 0x%02h after refused CTRL requests", status));
+
+    env.apb.write(REG_DQ_CTRL, 32'h0);
+    env.cycles(4);
+    env.read_status(status);
+    if (status != 32'h8) tb_fail($sformatf("STATUS 0x%02h with the queue disabled again", status));
+    foreach (locked[i]) begin
+      env.apb.xfer(1'b1, locked[i], 32'h0, 4'hF, data, err);
+      if (err) tb_fail($sformatf("write to 0x%03h refused with the queue disabled", locked[i]));
+      env.apb.read_expect(locked[i], 32'h0, '1, "queue register written with the queue disabled");
+    end
+    env.apb.write(REG_DQ_PROD, 32'h0);
+    if (env.axi.ar_count != reads) tb_fail("the empty queue read memory");
   endtask
 
   // frames
@@ -240,20 +307,46 @@ class ftb_tests;
     if (c == null) return;
     env.prepare(c);
     env.render(c, "small frame");
-    env.metric("enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    env.metric("small_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
     env.metric("small_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("small_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
+  endtask
+
+  // segment, slot and bin figures of the last frame
+  task automatic pipeline_metrics(string prefix);
+    longint unsigned closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"];
+    env.metric({prefix, "_squash_fraction"}, env.ratio(env.perf["squashed"], env.perf["emitted"]));
+    env.metric({prefix, "_slots_peak"}, real'(env.perf["slots_peak"]));
+    env.metric({prefix, "_slots_mean"}, env.ratio(env.perf["slot_cycles"], env.perf["cycles"]));
+    env.metric({prefix, "_segment_mean_length"}, env.ratio(env.perf["emitted"], env.perf["segments"]));
+    env.metric({prefix, "_bins_full"}, real'(env.perf["bins_full"]));
+    env.metric({prefix, "_bins_aged"}, real'(env.perf["bins_aged"]));
+    env.metric({prefix, "_bin_peak_aged"}, real'(env.perf["bin_peak"]));
+    env.metric({prefix, "_bin_mean_at_close"}, closed ? real'(env.perf["emitted"]) / real'(closed) : 0.0);
+    env.metric({prefix, "_bins_aged_share"}, closed ? real'(env.perf["bins_aged"]) / real'(closed) : 0.0);
+  endtask
+
+  // segment policy registers as the frame used them
+  task automatic print_policy(string prefix);
+    bit [31:0] table0, table1, contact;
+    env.apb.read(REG_SEG_TABLE0, table0);
+    env.apb.read(REG_SEG_TABLE1, table1);
+    env.apb.read(REG_CONTACT, contact);
+    $display("NOTE %s_policy SEG_TABLE0 0x%08h SEG_TABLE1 0x%08h CONTACT %0d", prefix, table0, table1, contact);
   endtask
 
   task automatic test_frame_content();
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "content frame", 30_000_000);
+    env.render(c, "content frame");
     env.metric("content_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
     env.metric("content_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
     env.metric("content_mlp_steady_issue_rate", env.mlp.steady_rate());
     env.metric("content_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("content_frame_cycles", real'(env.perf["cycles"]));
+    pipeline_metrics("content");
+    print_policy("content");
   endtask
 
   // the image depends on nothing but the registers and the scene
@@ -273,6 +366,9 @@ class ftb_tests;
       env.render(c, what);
       if (i == 0) env.sb.snapshot(c, color, depth);
       else void'(env.sb.same_as(c, color, depth, what));
+      if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
+      $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
+               env.perf["bins_aged"]);
     end
   endtask
 
@@ -316,13 +412,101 @@ class ftb_tests;
   endtask
 
   task automatic test_frame_empty();
+    real rate;
     case_data c = get_case("CASE");
     if (c == null) return;
     env.axi.set_timing("fast");
     env.prepare(c);
     env.render(c, "empty-scene frame");
     env.metric("empty_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
-    env.metric("empty_frame_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
+    env.metric("empty_ray_path_rays_per_cycle", env.ray_path_rate(c));
+    if (env.perf["emitted"] != 0 || env.mlp.handshakes != 0)
+      tb_fail($sformatf("empty scene emitted %0d samples and sent %0d MLP requests", env.perf["emitted"],
+                        env.mlp.handshakes));
+
+    // the same frame with PERF_RAYS polled while rays arrive
+    env.clear_surfaces(c);
+    env.start_frame();
+    sample_ray_rate(c, rate);
+    env.wait_frame(c, env.frame_timeout(c), 0, "empty-scene frame, polled");
+    void'(env.sb.compare(c, "empty-scene frame, polled"));
+    env.metric("empty_ray_table_rays_per_cycle", rate);
+  endtask
+
+  task automatic test_frame_sparse();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, "sparse frame");
+    env.metric("sparse_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("sparse_frame_cycles", real'(env.perf["cycles"]));
+  endtask
+
+  // every sample in one brick, so bins of that brick close full one after another
+  task automatic test_frame_onebrick();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, "one-brick frame");
+    env.metric("onebrick_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    pipeline_metrics("onebrick");
+    if (env.perf["bins_full"] < env.perf["emitted"] / (2 * BIN_DEPTH))
+      tb_fail($sformatf("one-brick frame: %0d bins closed full for %0d samples", env.perf["bins_full"],
+                        env.perf["emitted"]));
+  endtask
+
+  // another segment table and contact count give the identical image
+  task automatic test_frame_policy();
+    bit [255:0] color[], depth[];
+    case_data a = get_case("CASE");
+    case_data b = get_case("CASE_B");
+    if (a == null || b == null) return;
+    env.prepare(a);
+    env.render(a, "small frame, reset segment policy");
+    env.sb.snapshot(a, color, depth);
+    print_policy("policy_reset");
+    pipeline_metrics("policy_reset");
+    env.write_case_regs(b);
+    env.render(b, "small frame, other segment policy");
+    void'(env.sb.same_as(b, color, depth, "small frame, other segment policy"));
+    print_policy("policy_other");
+    pipeline_metrics("policy_other");
+  endtask
+
+  // termination at a given place in a segment, at the first sample and never
+  task automatic test_term(string which);
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, {"termination ", which});
+    if (env.perf["terminated"] == 0) tb_fail($sformatf("termination %s: no ray terminated", which));
+    env.metric($sformatf("term_%s_squash_fraction", which), env.ratio(env.perf["squashed"], env.perf["emitted"]));
+    env.metric($sformatf("term_%s_term_last", which), real'(env.perf["term_last"]));
+    case (which)
+      // segment cuts are fixed by equal table entries, so no termination can be on a last sample but the model's
+      "first", "middle":
+        if (env.perf["term_last"] > 32'(c.counts["term_last"]))
+          tb_fail($sformatf("termination %s: PERF term_last %0d, at most %0d terminations on a last sample", which,
+                            env.perf["term_last"], c.counts["term_last"]));
+      "last":
+        if (env.perf["term_last"] == 0)
+          tb_fail("termination on last samples: PERF term_last is zero, no ray terminated on its last sample in flight");
+      default: ;
+    endcase
+  endtask
+
+  task automatic test_term_thresh();
+    case_data zero = get_case("CASE");
+    case_data high = get_case("CASE_B");
+    if (zero == null || high == null) return;
+    env.prepare(zero);
+    env.render(zero, "threshold zero");
+    if (env.perf["terminated"] != 0 || env.perf["squashed"] != 0)
+      tb_fail($sformatf("threshold zero: %0d rays terminated, %0d samples squashed", env.perf["terminated"],
+                        env.perf["squashed"]));
+    env.write_case_regs(high);
+    env.render(high, "threshold above 1.0");
+    env.metric("thresh_max_squash_fraction", env.ratio(env.perf["squashed"], env.perf["emitted"]));
   endtask
 
   // both ends of the origin range render, one step beyond is refused on every axis
@@ -409,6 +593,37 @@ class ftb_tests;
     env.expect_irq(irq_bit(IRQ_ERR_NO_SCENE), "frame start after reset");
     env.scene_load();
     env.render(c, "frame after reset");
+  endtask
+
+  // reset while requests of terminated rays are still at the MLP, which keeps running
+  task automatic test_reset_dead();
+    case_data c = get_case("CASE");
+    case_data clean = get_case("CASE_B");
+    longint deadline;
+    if (c == null || clean == null) return;
+    env.mlp.reset_with_block = 0;
+    env.prepare(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    deadline = env.now() + 400_000;
+    while (env.mlp.count_dead_outstanding(64) < 8 && env.now() < deadline) @(negedge env.ctl.clk);
+    if (env.now() >= deadline)
+      tb_fail($sformatf("test setup: %0d requests of dead slots outstanding", env.mlp.count_dead_outstanding(64)));
+    $display("reset with %0d MLP requests outstanding, %0d of them of slots terminated 64 or more cycles ago",
+             env.mlp.count_outstanding(), env.mlp.count_dead_outstanding(64));
+    env.reset_block(6, 0);
+    apb_after_release();
+    env.wait_quiet_window();
+    if (env.mlp.stale_left != 0)
+      tb_fail($sformatf("test setup: %0d stale MLP responses left after the quiet window", env.mlp.stale_left));
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "stale responses of dead slots in the quiet window");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset with dead slots");
+
+    env.write_case_regs(c);
+    env.scene_load();
+    env.render(c, "frame after reset with dead slots outstanding");
+    env.write_case_regs(clean);
+    env.render(clean, "clean frame after reset with dead slots outstanding");
   endtask
 
   task automatic test_reset_load();
