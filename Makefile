@@ -87,6 +87,7 @@ unit-binner:
 	$(call sim_run,-f dv/unit/raygen/files_binner.f,tb_binner,1,$(call sim_random_start,ftb_binner))
 
 unit-marcher-%:
+	$(PYTHON) dv/unit/marcher/recip_bound.py
 	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
 
 unit-raytable-%:

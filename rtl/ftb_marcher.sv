@@ -3,14 +3,15 @@
 module ftb_marcher
   import ftb_pkg::*;
 #(
-    parameter int unsigned NumThreads = 6,
-    parameter int unsigned QueueDepth = 8
+    parameter int unsigned NumThreads = 8,
+    parameter int unsigned QueueDepth = 16
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t                 cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [NUM_SLOTS-1:0] slot_dead_i,
     input  logic                       occ_wr_valid_i,
     input  occ_wr_t                    occ_wr_i,
     input  logic       [NUM_LANES-1:0] march_req_valid_i,
@@ -26,9 +27,9 @@ module ftb_marcher
     output logic                       perf_emitted_o
 );
 
-  localparam int unsigned CoarseDepth = SCENE_COARSE_BEATS;
-  localparam int unsigned FineDepth = SCENE_FINE_BEATS;
-  localparam int unsigned CoarseAddrW = $clog2(CoarseDepth);
+  localparam int unsigned RecipExp = 26;
+  localparam int unsigned RecipW = RecipExp + 1;
+  localparam int unsigned RecipCountW = $clog2(RecipW + 1);
 
   // sample spacing, a zero DT marches at 1
   logic [FIX_W-1:0] dt_q;
@@ -41,6 +42,46 @@ module ftb_marcher
     end
   end
 
+  // frame reciprocal of dt, floor(2^26 / dt), found one bit a cycle whenever dt changes;
+  // it reads as zero until it is done, which only shortens the skips
+  logic [FIX_W-1:0] recip_dt_q;
+  logic [RecipCountW-1:0] recip_left_q;
+  logic [FIX_W-1:0] recip_rem_q;
+  logic [RecipW-1:0] recip_quot_q;
+  logic recip_done_q;
+  logic [RecipW-1:0] recip;
+  logic [FIX_W:0] recip_trial;
+
+  assign recip_trial = {recip_rem_q[FIX_W-1:0], (recip_left_q == RecipCountW'(RecipW))};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recip_dt_q   <= '0;
+      recip_left_q <= '0;
+      recip_rem_q  <= '0;
+      recip_quot_q <= '0;
+      recip_done_q <= 1'b0;
+    end else if (recip_dt_q != dt_q) begin
+      recip_dt_q   <= dt_q;
+      recip_left_q <= RecipCountW'(RecipW);
+      recip_rem_q  <= '0;
+      recip_quot_q <= '0;
+      recip_done_q <= 1'b0;
+    end else if (recip_left_q != '0) begin
+      recip_left_q <= recip_left_q - 1'b1;
+      if (recip_trial >= {1'b0, recip_dt_q}) begin
+        recip_rem_q  <= FIX_W'(recip_trial - {1'b0, recip_dt_q});
+        recip_quot_q <= {recip_quot_q[RecipW-2:0], 1'b1};
+      end else begin
+        recip_rem_q  <= FIX_W'(recip_trial);
+        recip_quot_q <= {recip_quot_q[RecipW-2:0], 1'b0};
+      end
+      recip_done_q <= recip_left_q == RecipCountW'(1);
+    end
+  end
+
+  assign recip = recip_done_q ? recip_quot_q : '0;
+
   // lanes
   logic [NUM_LANES-1:0] lane_busy;
   logic [NUM_LANES-1:0] lane_valid;
@@ -51,11 +92,18 @@ module ftb_marcher
     ftb_marcher_lane #(
         .Lane      (lane),
         .NumThreads(NumThreads),
-        .QueueDepth(QueueDepth)
+        .QueueDepth(QueueDepth),
+        .RecipW    (RecipW),
+        .RecipExp  (RecipExp)
     ) u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .dt_i           (dt_q),
+        .recip_i        (recip),
+        .contact_i      (cfg_i.contact),
+        .slot_dead_i    (slot_dead_i),
+        .occ_wr_valid_i (occ_wr_valid_i),
+        .occ_wr_i       (occ_wr_i),
         .req_valid_i    (march_req_valid_i[lane]),
         .req_ready_o    (march_req_ready_o[lane]),
         .req_i          (march_req_i[lane]),
@@ -119,47 +167,13 @@ module ftb_marcher
   assign perf_emitted_o = out_valid_q && sample_ready_i;
   assign idle_o = !(|lane_busy) && !out_valid_q;
 
-  // occupancy copies, written by the scene load and read by skipping in a later build
-  logic coarse_write;
-  logic fine_write;
-
-  assign coarse_write = occ_wr_valid_i && !occ_wr_i.fine;
-  assign fine_write   = occ_wr_valid_i && occ_wr_i.fine;
-
-  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_occ
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [AXI_DATA_W-1:0] coarse_rdata;
-    logic [AXI_DATA_W-1:0] fine_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // the read port follows the write request until skipping reads it
-    ftb_ram_sp #(
-        .Depth(CoarseDepth),
-        .Width(AXI_DATA_W)
-    ) u_coarse_ram (
-        .clk_i  (clk_i),
-        .req_i  (coarse_write),
-        .we_i   (coarse_write),
-        .addr_i (occ_wr_i.addr[CoarseAddrW-1:0]),
-        .wdata_i(occ_wr_i.data),
-        .rdata_o(coarse_rdata)
-    );
-
-    ftb_ram_sp #(
-        .Depth(FineDepth),
-        .Width(AXI_DATA_W)
-    ) u_fine_ram (
-        .clk_i  (clk_i),
-        .req_i  (fine_write),
-        .we_i   (fine_write),
-        .addr_i (occ_wr_i.addr),
-        .wdata_i(occ_wr_i.data),
-        .rdata_o(fine_rdata)
-    );
-  end
-
   `FTB_ASSERT(occ_write_idle, occ_wr_valid_i |-> idle_o && (march_req_valid_i == '0))
-  `FTB_ASSERT(occ_coarse_range, coarse_write |-> (32'(occ_wr_i.addr) < CoarseDepth))
+  `FTB_ASSERT(occ_coarse_range,
+              occ_wr_valid_i && !occ_wr_i.fine |-> (32'(occ_wr_i.addr) < SCENE_COARSE_BEATS))
+  `FTB_ASSERT(recip_low,
+              recip_done_q |-> (64'(recip_quot_q) * 64'(recip_dt_q)) <= (64'(1) << RecipExp))
+  `FTB_ASSERT(recip_close,
+              recip_done_q |-> (64'(recip_quot_q) + 1) * 64'(recip_dt_q) > (64'(1) << RecipExp))
   `FTB_ASSERT(out_from_lane, out_load |-> lane_valid[grant])
   `FTB_ASSERT(out_one_pop, $countones(lane_pop) <= 1)
   `FTB_ASSERT_HS(sample_stable, sample_valid_o, sample_ready_i, sample_o)

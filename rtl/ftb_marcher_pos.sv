@@ -3,19 +3,20 @@
 module ftb_marcher_pos
   import ftb_pkg::*;
 #(
+    parameter  int unsigned TagW    = 1,
     localparam int unsigned Latency = 4
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         in_valid_i,
     input  logic [SLOT_W-1:0]            in_slot_i,
-    input  logic [ IDX_W-1:0]            in_idx_i,
+    input  logic [  TagW-1:0]            in_tag_i,
     input  logic [ FIX_W-1:0]            in_t_i,
     input  logic [       2:0][FIX_W-1:0] in_org_i,
     input  logic [       2:0][FIX_W-1:0] in_dir_i,
     output logic                         out_valid_o,
     output logic [SLOT_W-1:0]            out_slot_o,
-    output logic [ IDX_W-1:0]            out_idx_o,
+    output logic [  TagW-1:0]            out_tag_o,
     output logic [ FIX_W-1:0]            out_t_o,
     output logic [       2:0][FIX_W-1:0] out_pos_o
 );
@@ -31,7 +32,7 @@ module ftb_marcher_pos
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    logic [IDX_W-1:0]  idx;
+    logic [TagW-1:0]   tag;
     logic [FIX_W-1:0]  t;
   } stage_tag_t;
 
@@ -51,7 +52,7 @@ module ftb_marcher_pos
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= '{slot: in_slot_i, idx: in_idx_i, t: in_t_i};
+    tag_q[0] <= '{slot: in_slot_i, tag: in_tag_i, t: in_t_i};
     for (int unsigned s = 1; s < Latency; s++) begin
       tag_q[s] <= tag_q[s-1];
     end
@@ -123,10 +124,10 @@ module ftb_marcher_pos
 
   assign out_valid_o = valid_q[Latency-1];
   assign out_slot_o  = tag_q[Latency-1].slot;
-  assign out_idx_o   = tag_q[Latency-1].idx;
+  assign out_tag_o   = tag_q[Latency-1].tag;
   assign out_t_o     = tag_q[Latency-1].t;
 
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
-  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_slot_o, out_idx_o, out_t_o, out_pos_o}))
+  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_slot_o, out_tag_o, out_t_o, out_pos_o}))
 
 endmodule

@@ -20,6 +20,7 @@ rtl/ftb_level_engine.sv
 rtl/ftb_marcher.sv
 rtl/ftb_marcher_lane.sv
 rtl/ftb_marcher_pos.sv
+rtl/ftb_marcher_skip.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_raygen.sv

@@ -201,13 +201,13 @@ module ftb_top
   );
 
   always_comb begin
-    perf_event.rays       = perf_rays;
-    perf_event.emitted    = perf_emitted;
-    perf_event.enc_issue  = perf_enc_issue;
-    perf_event.mlp_issue  = perf_mlp_issue;
-    perf_event.mlp_stall  = perf_mlp_stall;
-    perf_event.composited = perf_composited;
-    perf_event.squashed   = perf_squashed;
+    perf_event.rays           = perf_rays;
+    perf_event.emitted        = perf_emitted;
+    perf_event.enc_issue      = perf_enc_issue;
+    perf_event.mlp_issue      = perf_mlp_issue;
+    perf_event.mlp_stall      = perf_mlp_stall;
+    perf_event.composited     = perf_composited;
+    perf_event.squashed       = perf_squashed;
     perf_event.segment        = 1'b0;
     perf_event.slots_in_use   = '0;
     perf_event.bin_full       = 1'b0;
@@ -375,6 +375,7 @@ module ftb_top
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .cfg_i            (cfg),
+      .slot_dead_i      (slot_dead),
       .occ_wr_valid_i   (occ_wr_valid),
       .occ_wr_i         (occ_wr),
       .march_req_valid_i(march_req_valid),

@@ -3,15 +3,109 @@ package marcher_ref_pkg;
   import ftb_pkg::*;
 
   localparam longint TLimit = (longint'(1) << FIX_W) - 1;
+  localparam int ParallelLimit = 1 << 10;
+
+  // RECIP_SEED of the specification appendix
+  localparam int RecipSeed[64] = '{
+      65028, 64035, 63072, 62138, 61231, 60350, 59494, 58662, 57852, 57065, 56299, 55554,
+      54828, 54120, 53431, 52759, 52103, 51464, 50840, 50231, 49637, 49056, 48489, 47935,
+      47393, 46864, 46346, 45839, 45344, 44859, 44384, 43919, 43464, 43019, 42582, 42154,
+      41734, 41323, 40920, 40525, 40137, 39756, 39383, 39017, 38657, 38304, 37958, 37617,
+      37283, 36954, 36631, 36314, 36003, 35696, 35395, 35099, 34808, 34521, 34239, 33962,
+      33689, 33421, 33157, 32897
+  };
+
+  // scene occupancy as the scene image holds it
+  class ref_grid;
+    bit coarse[4096];
+    logic [63:0] fine[4096];
+
+    function void clear();
+      for (int c = 0; c < 4096; c++) begin
+        coarse[c] = 1'b0;
+        fine[c]   = '0;
+      end
+    endfunction
+
+    function bit occupied(logic [2:0][FIX_W-1:0] pos);
+      int c;
+      int f;
+      c = int'(pos[0] >> 20) + 16 * int'(pos[1] >> 20) + 256 * int'(pos[2] >> 20);
+      f = int'((pos[0] >> 18) & 3) + 4 * int'((pos[1] >> 18) & 3) + 16 * int'((pos[2] >> 18) & 3);
+      return coarse[c] && fine[c][f];
+    endfunction
+
+    function logic [AXI_DATA_W-1:0] coarse_beat(int beat);
+      logic [AXI_DATA_W-1:0] data;
+      for (int bit_index = 0; bit_index < AXI_DATA_W; bit_index++) begin
+        data[bit_index] = coarse[256*beat+bit_index];
+      end
+      return data;
+    endfunction
+
+    function logic [AXI_DATA_W-1:0] fine_beat(int beat);
+      return {fine[4*beat+3], fine[4*beat+2], fine[4*beat+1], fine[4*beat]};
+    endfunction
+  endclass
 
   // one segment as the marching rules give it
   class ref_segment;
-    sample_t  samples [$];
+    sample_t samples [$];
     seg_end_t seg_end;
+    bit prev_occupied;
   endclass
 
   function automatic longint signed_fix(logic [FIX_W-1:0] value);
     return longint'($signed(value));
+  endfunction
+
+  function automatic longint shift(longint value, int amount);
+    return (amount >= 0) ? (value <<< amount) : (value >>> -amount);
+  endfunction
+
+  function automatic int bit_length(longint value);
+    int length;
+    length = 0;
+    while (value != 0) begin
+      value = value >> 1;
+      length++;
+    end
+    return length;
+  endfunction
+
+  // reciprocal of one direction component, zero for a parallel axis
+  function automatic logic [INV_W-1:0] ref_recip(logic [FIX_W-1:0] dir, output bit parallel);
+    longint d;
+    longint a;
+    longint m;
+    longint y;
+    int e;
+    d = signed_fix(dir);
+    a = (d < 0) ? -d : d;
+    parallel = a < ParallelLimit;
+    if (parallel) begin
+      return '0;
+    end
+    e = bit_length(a) - 1;
+    m = shift(a, 15 - e);
+    y = RecipSeed[(m>>9)&63];
+    repeat (2) begin
+      longint b;
+      longint c;
+      b = (m * y) >>> 15;
+      c = (longint'(1) << 17) - b;
+      y = (y * c) >>> 16;
+    end
+    y = shift(y, 22 - e);
+    return INV_W'((d < 0) ? -y : y);
+  endfunction
+
+  function automatic void fill_recip(ref geom_t geom);
+    for (int axis = 0; axis < 3; axis++) begin
+      bit parallel;
+      geom.inv[axis] = ref_recip(geom.dir[axis], parallel);
+      geom.parallel[axis] = parallel;
+    end
   endfunction
 
   function automatic logic [FIX_W-1:0] ref_position(logic [FIX_W-1:0] org, logic [FIX_W-1:0] dir,
@@ -27,37 +121,68 @@ package marcher_ref_pkg;
     return FIX_W'(sum);
   endfunction
 
-  function automatic ref_segment ref_march(logic [SLOT_W-1:0] slot, geom_t geom,
-                                           logic [FIX_W-1:0] t_start, int len,
-                                           logic [FIX_W-1:0] dt_reg);
+  // every grid point from t_start on, examined in order
+  function automatic ref_segment ref_march(ref_grid grid, logic [SLOT_W-1:0] slot, geom_t geom,
+                                           logic [FIX_W-1:0] t_start, bit prev_occupied,
+                                           int len, int contact, logic [FIX_W-1:0] dt_reg);
     ref_segment seg;
     longint dt;
     longint t;
     longint far;
     int n;
+    int limit;
+    bit contact_seen;
     seg = new();
-    dt  = (dt_reg == '0) ? 1 : longint'(dt_reg);
-    t   = longint'(t_start);
+    dt = (dt_reg == '0) ? 1 : longint'(dt_reg);
+    t = longint'(t_start);
     far = longint'(geom.t_far);
-    n   = 0;
-    while ((n < len) && (t <= far)) begin
-      sample_t s;
-      s.slot = slot;
-      s.idx = IDX_W'(n);
-      s.t = FIX_W'(t);
-      s.delta = FIX_W'(dt);
+    n = 0;
+    limit = len;
+    contact_seen = 1'b0;
+    while ((n < limit) && (t <= far)) begin
+      logic [2:0][FIX_W-1:0] pos;
+      bit occupied;
       for (int axis = 0; axis < 3; axis++) begin
-        s.pos[axis] = ref_position(geom.org[axis], geom.dir[axis], t);
+        pos[axis] = ref_position(geom.org[axis], geom.dir[axis], t);
       end
-      seg.samples.push_back(s);
-      n++;
+      occupied = grid.occupied(pos);
+      if (occupied) begin
+        sample_t s;
+        if (!prev_occupied && !contact_seen) begin
+          contact_seen = 1'b1;
+          if ((contact != 0) && (n + contact < limit)) begin
+            limit = n + contact;
+          end
+        end
+        s.slot = slot;
+        s.idx = IDX_W'(n);
+        s.t = FIX_W'(t);
+        s.delta = FIX_W'(dt);
+        s.pos = pos;
+        seg.samples.push_back(s);
+        n++;
+      end
+      prev_occupied = occupied;
       t += dt;
     end
-    seg.seg_end.slot   = slot;
-    seg.seg_end.count  = CNT_W'(n);
-    seg.seg_end.next_t = (t > TLimit) ? FIX_W'(TLimit) : FIX_W'(t);
-    seg.seg_end.ended  = (t > far) || (n == 0);
+    seg.seg_end.slot    = slot;
+    seg.seg_end.count   = CNT_W'(n);
+    seg.seg_end.next_t  = (t > TLimit) ? FIX_W'(TLimit) : FIX_W'(t);
+    seg.seg_end.ended   = (t > far) || (n == 0);
+    seg.seg_end.contact = contact_seen;
+    seg.prev_occupied   = prev_occupied;
     return seg;
+  endfunction
+
+  // uniform marching, every grid point a sample
+  function automatic int ref_uniform_count(geom_t geom, logic [FIX_W-1:0] t_start,
+                                           logic [FIX_W-1:0] dt_reg);
+    longint dt;
+    dt = (dt_reg == '0) ? 1 : longint'(dt_reg);
+    if (longint'(t_start) > longint'(geom.t_far)) begin
+      return 0;
+    end
+    return int'((longint'(geom.t_far) - longint'(t_start)) / dt + 1);
   endfunction
 
 endpackage

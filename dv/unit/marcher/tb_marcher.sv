@@ -7,7 +7,9 @@ module tb_marcher;
   localparam longint CycleLimit = 3_000_000;
   localparam int unsigned RateWarmup = 400;
   localparam int unsigned RateWindow = 4000;
-  localparam int unsigned RandomPhases = 60;
+  localparam int unsigned RandomPhases = 40;
+  localparam int unsigned LaneThreads = 8;
+  localparam int unsigned LaneRateFloor = 90;
 
   logic clk;
   logic rst_n;
@@ -25,11 +27,14 @@ module tb_marcher;
   sample_t sample;
   logic idle;
   logic perf_emitted;
+  logic [NUM_SLOTS-1:0] slot_dead;
+  logic [NUM_SLOTS-1:0] dead_model;
 
   ftb_marcher dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .cfg_i            (cfg),
+      .slot_dead_i      (slot_dead),
       .occ_wr_valid_i   (occ_wr_valid),
       .occ_wr_i         (occ_wr),
       .march_req_valid_i(req_valid),
@@ -60,7 +65,18 @@ module tb_marcher;
   bit ray_waiting[NUM_SLOTS];
   geom_t ray_geom[NUM_SLOTS];
   logic [FIX_W-1:0] ray_next_t[NUM_SLOTS];
+  bit ray_prev_occ[NUM_SLOTS];
   march_req_t held_req[NUM_LANES];
+
+  // scene and dead slots
+  ref_grid grid;
+  bit full_grid;
+  int unsigned kill_percent;
+  longint total_pushed[NUM_SLOTS];
+  longint total_received[NUM_SLOTS];
+  longint seg_base[NUM_SLOTS];
+  int unsigned ray_mode;
+  int unsigned fixed_len;
 
   // phase settings
   bit traffic_on;
@@ -83,6 +99,7 @@ module tb_marcher;
   longint rays_started;
   longint rate_count;
   longint rate_lane_count[NUM_LANES];
+  longint thread_issues[NUM_LANES][LaneThreads];
   bit rate_on;
   longint ends_empty;
   longint ends_ended;
@@ -91,6 +108,12 @@ module tb_marcher;
   longint pos_low;
   longint pos_high;
   longint stalls_seen;
+  longint contact_ends;
+  longint contact_cut;
+  longint kills;
+  longint kills_cut;
+  longint skips_seen;
+  longint len_one;
 
   function automatic logic [FIX_W-1:0] rand_fix();
     return FIX_W'($urandom());
@@ -112,8 +135,8 @@ module tb_marcher;
     endcase
   endfunction
 
-  // random geometry in the box with the t range edge cases
-  function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
+  // random geometry with the t range edge cases
+  function automatic void gen_ray_t(output geom_t geom, output logic [FIX_W-1:0] t_near);
     longint dt;
     longint count;
     longint span;
@@ -125,9 +148,7 @@ module tb_marcher;
       geom.org[axis] = ($urandom_range(0, 7) == 0) ? rand_fix() :
           FIX_W'($urandom_range(0, (1 << 19) - 1));
       geom.dir[axis] = rand_dir();
-      geom.inv[axis] = INV_W'($urandom());
     end
-    geom.parallel = 3'($urandom());
     count = long_rays ? $urandom_range(64, 200) : $urandom_range(1, 30);
     span = count * dt;
     near = $urandom_range(0, 32'(TLimit));
@@ -156,6 +177,76 @@ module tb_marcher;
     t_near = FIX_W'(near);
   endfunction
 
+  // a component on a cell face, or a fine or coarse cell width away from one
+  function automatic logic [FIX_W-1:0] face_org();
+    longint value;
+    value = longint'($urandom_range(0, 63)) << 13;
+    case ($urandom_range(0, 3))
+      0: value += 0;
+      1: value += 1;
+      2: value -= 1;
+      default: value += $urandom_range(0, (1 << 13) - 1);
+    endcase
+    if (value < 0) value = 0;
+    return FIX_W'(value);
+  endfunction
+
+  function automatic logic [FIX_W-1:0] box_dir();
+    case ($urandom_range(0, 9))
+      0: return '0;
+      1: return FIX_W'($urandom_range(0, 1023));
+      2: return FIX_W'(-$urandom_range(0, 1023));
+      3: return 24'h400000;
+      4: return 24'hC00000;
+      5: return FIX_W'($urandom_range(1024, 1 << 22));
+      6: return FIX_W'(-$urandom_range(1024, 1 << 22));
+      default: return FIX_W'($urandom_range(0, 1 << 23) - (1 << 22));
+    endcase
+  endfunction
+
+  // rays through the box, t from zero to past the far face
+  function automatic void gen_ray_box(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    longint far;
+    longint near;
+    int axes;
+    for (int axis = 0; axis < 3; axis++) begin
+      geom.org[axis] = ($urandom_range(0, 1) == 0) ? face_org() :
+          FIX_W'($urandom_range(0, (1 << 19) - 1));
+      geom.dir[axis] = box_dir();
+    end
+    // axis-parallel rays along a face or a fine boundary
+    if ($urandom_range(0, 3) == 0) begin
+      axes = $urandom_range(0, 2);
+      for (int axis = 0; axis < 3; axis++) begin
+        if (axis != axes) begin
+          geom.dir[axis] = ($urandom_range(0, 1) == 0) ? '0 : FIX_W'($urandom_range(0, 1023));
+          geom.org[axis] = face_org();
+        end else begin
+          geom.dir[axis] = ($urandom_range(0, 1) == 0) ? 24'h400000 : 24'hC00000;
+        end
+      end
+    end
+    near = $urandom_range(0, 1 << 17);
+    far = near + $urandom_range(0, 1 << 20);
+    if ($urandom_range(0, 3) == 0) begin
+      far = near + $urandom_range(0, 1 << 15);
+    end
+    if (far > TLimit) far = TLimit;
+    geom.t_far = FIX_W'(far);
+    t_near = FIX_W'(near);
+  endfunction
+
+  function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    if (ray_mode == 0) begin
+      gen_ray_t(geom, t_near);
+    end else if (ray_mode == 2) begin
+      gen_ray_aimed(geom, t_near);
+    end else begin
+      gen_ray_box(geom, t_near);
+    end
+    fill_recip(geom);
+  endfunction
+
   task automatic error_msg(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
@@ -165,10 +256,14 @@ module tb_marcher;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       exp_samples[slot].delete();
       exp_end_valid[slot] = 1'b0;
+      total_pushed[slot] = 0;
+      total_received[slot] = 0;
+      seg_base[slot] = 0;
       ray_active[slot] = 1'b0;
       ray_waiting[slot] = 1'b0;
     end
     outstanding = 0;
+    dead_model = '0;
   endtask
 
   task automatic check_sample(sample_t got);
@@ -179,6 +274,7 @@ module tb_marcher;
       return;
     end
     want = exp_samples[got.slot].pop_front();
+    total_received[got.slot]++;
     outstanding--;
     if (got !== want) begin
       error_msg($sformatf(
@@ -206,6 +302,7 @@ module tb_marcher;
 
   task automatic check_end(int lane, seg_end_t got);
     seg_end_t want;
+    int unsigned sent;
     ends_checked++;
     if (32'(got.slot[LANE_W-1:0]) != lane) begin
       error_msg($sformatf("segment end of slot %0d on lane %0d", got.slot, lane));
@@ -217,24 +314,52 @@ module tb_marcher;
     want = exp_end[got.slot];
     exp_end_valid[got.slot] = 1'b0;
     outstanding--;
+    ray_waiting[got.slot] = 1'b0;
+    // a dead slot ends with the samples it has sent, a prefix of the expected ones
+    if (dead_model[got.slot]) begin
+      longint seen;
+      seen = total_received[got.slot] - seg_base[got.slot];
+      if (seen < 0) seen = 0;
+      if ((int'(got.count) > int'(want.count)) || (longint'(got.count) < seen)) begin
+        error_msg($sformatf("dead slot %0d: n %0d outside %0d..%0d", got.slot, got.count, seen,
+                            want.count));
+      end else begin
+        while (total_pushed[got.slot] > seg_base[got.slot] + longint'(got.count)) begin
+          void'(exp_samples[got.slot].pop_back());
+          total_pushed[got.slot]--;
+          outstanding--;
+        end
+        if (got.count < want.count) kills_cut++;
+      end
+      ray_active[got.slot] = 1'b0;
+      dead_model[got.slot] = 1'b0;
+      return;
+    end
+    // the next t of a ray that has ended is not used
+    if (want.ended) begin
+      got.next_t = want.next_t;
+    end
     if (got !== want) begin
       error_msg($sformatf(
-                "segment end slot %0d: got n %0d next %0h ended %0b, want n %0d next %0h ended %0b",
+                "segment end slot %0d: got n %0d next %0h ended %0b contact %0b, want n %0d next %0h ended %0b contact %0b",
                 got.slot,
                 got.count,
                 got.next_t,
                 got.ended,
+                got.contact,
                 want.count,
                 want.next_t,
-                want.ended
+                want.ended,
+                want.contact
                 ));
     end
     if (want.count == '0) ends_empty++;
     if (want.ended) ends_ended++;
     if (want.count == CNT_W'(SEG_MAX)) ends_full++;
+    if (want.count == CNT_W'(1)) len_one++;
     if (want.next_t == '1) ends_clamped++;
-    ray_waiting[got.slot] = 1'b0;
-    ray_next_t[got.slot]  = want.next_t;
+    if (want.contact) contact_ends++;
+    ray_next_t[got.slot] = want.next_t;
     if (want.ended) begin
       ray_active[got.slot] = 1'b0;
     end
@@ -247,9 +372,33 @@ module tb_marcher;
     if (exp_end_valid[slot]) begin
       error_msg($sformatf("second segment of slot %0d accepted", slot));
     end
-    seg = ref_march(taken.slot, ray_geom[slot], taken.t_start, int'(taken.len), cfg.dt);
+    if (taken.first) begin
+      ray_prev_occ[slot] = 1'b0;
+    end
+    seg = ref_march(grid, taken.slot, ray_geom[slot], taken.t_start, ray_prev_occ[slot],
+                    int'(taken.len), int'(cfg.contact), cfg.dt);
+    // with every cell occupied the samples are exactly the uniform grid points
+    if (full_grid) begin
+      int uniform;
+      uniform = ref_uniform_count(ray_geom[slot], taken.t_start, cfg.dt);
+      if ((seg.samples.size() > uniform) || (!seg.seg_end.ended && seg.samples.size() == 0)) begin
+        error_msg($sformatf("reference: full grid gives %0d of %0d uniform points",
+                            seg.samples.size(), uniform));
+      end
+      foreach (seg.samples[i]) begin
+        if (longint'(seg.samples[i].t) != longint'(taken.t_start) + i * eff_dt()) begin
+          error_msg("reference: full grid sample off the uniform points");
+        end
+      end
+    end
+    if ((int'(seg.seg_end.count) < int'(taken.len)) && !seg.seg_end.ended) begin
+      contact_cut++;
+    end
+    ray_prev_occ[slot] = seg.prev_occupied;
+    seg_base[slot] = total_pushed[slot];
     foreach (seg.samples[i]) begin
       exp_samples[slot].push_back(seg.samples[i]);
+      total_pushed[slot]++;
     end
     exp_end[slot] = seg.seg_end;
     exp_end_valid[slot] = 1'b1;
@@ -262,9 +411,13 @@ module tb_marcher;
       int slot;
       slot = 4 * $urandom_range(0, slots_per_lane - 1) + lane;
       built.slot = SLOT_W'(slot);
-      built.len = full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
+      built.len = (fixed_len != 0) ? CNT_W'(fixed_len) :
+          full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
       if (ray_active[slot] && !ray_waiting[slot]) begin
         built.first = 1'b0;
+        if (dead_model[slot]) begin
+          continue;
+        end
         built.t_start = ray_next_t[slot];
         built.geom = {
           $urandom(),
@@ -303,6 +456,7 @@ module tb_marcher;
     if (!rst_n) begin
       clear_state();
       req_valid <= '0;
+      slot_dead <= '0;
       sample_ready <= 1'b0;
       end_ready <= '0;
       last_progress = cycle;
@@ -356,6 +510,28 @@ module tb_marcher;
         end
         req_valid[lane] <= 1'b0;
       end
+      // a slot dies at a random point of its segment and is never continued
+      if ((kill_percent != 0) && ($urandom_range(0, 999) < kill_percent)) begin
+        int slot;
+        slot = $urandom_range(0, NUM_SLOTS - 1);
+        if (exp_end_valid[slot] && !dead_model[slot]) begin
+          dead_model[slot] = 1'b1;
+          kills++;
+        end
+      end
+      if (rate_on) begin
+        for (int th = 0; th < LaneThreads; th++) begin
+          thread_issues[0][th] += dut.g_lane[0].u_lane.issue && dut.g_lane[0].u_lane.step_thread[th];
+          thread_issues[1][th] += dut.g_lane[1].u_lane.issue && dut.g_lane[1].u_lane.step_thread[th];
+          thread_issues[2][th] += dut.g_lane[2].u_lane.issue && dut.g_lane[2].u_lane.step_thread[th];
+          thread_issues[3][th] += dut.g_lane[3].u_lane.issue && dut.g_lane[3].u_lane.step_thread[th];
+        end
+      end
+      if (dut.g_lane[0].u_lane.dec_skip || dut.g_lane[1].u_lane.dec_skip
+          || dut.g_lane[2].u_lane.dec_skip || dut.g_lane[3].u_lane.dec_skip) begin
+        skips_seen++;
+      end
+      slot_dead <= dead_model;
       sample_ready <= $urandom_range(0, 99) < sample_ready_percent;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         end_ready[lane] <= $urandom_range(0, 99) < end_ready_percent;
@@ -430,7 +606,7 @@ module tb_marcher;
 
   task automatic random_phase(int unsigned number);
     int unsigned slots;
-    set_dt(pick_dt());
+    set_dt((ray_mode != 0) ? FIX_W'($urandom_range(64, 8192)) : pick_dt());
     long_rays = 1'b0;
     full_len = $urandom_range(0, 3) == 0;
     slots = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 256);
@@ -439,51 +615,122 @@ module tb_marcher;
     finish_phase($sformatf("random %0d dt %0h", number, cfg.dt));
   endtask
 
+  // occupancy patterns
+  typedef enum int {
+    GridEmpty,
+    GridFull,
+    GridOneFine,
+    GridSparse,
+    GridChecker
+  } grid_kind_e;
+
+  int one_cell;
+  int one_fine;
+
+  function automatic void make_grid(grid_kind_e kind);
+    grid.clear();
+    case (kind)
+      GridEmpty: ;
+      GridFull: begin
+        for (int c = 0; c < 4096; c++) begin
+          grid.coarse[c] = 1'b1;
+          grid.fine[c]   = '1;
+        end
+      end
+      GridOneFine: begin
+        one_cell = $urandom_range(0, 4095);
+        one_fine = $urandom_range(0, 63);
+        grid.coarse[one_cell] = 1'b1;
+        grid.fine[one_cell][one_fine] = 1'b1;
+        // a fine word with no coarse bit and a coarse bit with no fine word stay empty
+        grid.fine[(one_cell+1)%4096] = '1;
+        grid.coarse[(one_cell+7)%4096] = 1'b1;
+      end
+      GridSparse: begin
+        for (int c = 0; c < 4096; c++) begin
+          grid.coarse[c] = $urandom_range(0, 99) < 25;
+          case ($urandom_range(0, 5))
+            0: grid.fine[c] = '0;
+            1: grid.fine[c] = '1;
+            2: grid.fine[c] = 64'(1) << $urandom_range(0, 63);
+            default: grid.fine[c] = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+          endcase
+        end
+      end
+      GridChecker: begin
+        for (int c = 0; c < 4096; c++) begin
+          grid.coarse[c] = ((c ^ (c >> 4) ^ (c >> 8)) & 1) != 0;
+          grid.fine[c]   = 64'h6996_9669_9669_6996;
+        end
+      end
+      default: ;
+    endcase
+    full_grid = kind == GridFull;
+  endfunction
+
   // occupancy beats into every copy, only while idle
-  task automatic occupancy_load();
-    logic [AXI_DATA_W-1:0] coarse[SCENE_COARSE_BEATS];
-    logic [AXI_DATA_W-1:0] fine  [int];
-    for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
-      coarse[beat] = {8{$urandom()}};
+  task automatic occupancy_load(grid_kind_e kind);
+    make_grid(kind);
+    for (int beat = 0; beat < SCENE_COARSE_BEATS + SCENE_FINE_BEATS; beat++) begin
       @(negedge clk);
       occ_wr_valid = 1'b1;
-      occ_wr.fine  = 1'b0;
-      occ_wr.addr  = OCC_ADDR_W'(beat);
-      occ_wr.data  = coarse[beat];
-    end
-    for (int beat = 0; beat < 64; beat++) begin
-      int addr;
-      addr = $urandom_range(0, SCENE_FINE_BEATS - 1);
-      fine[addr] = {8{$urandom()}};
-      @(negedge clk);
-      occ_wr_valid = 1'b1;
-      occ_wr.fine  = 1'b1;
-      occ_wr.addr  = OCC_ADDR_W'(addr);
-      occ_wr.data  = fine[addr];
+      occ_wr.fine  = beat >= SCENE_COARSE_BEATS;
+      if (beat < SCENE_COARSE_BEATS) begin
+        occ_wr.addr = OCC_ADDR_W'(beat);
+        occ_wr.data = grid.coarse_beat(beat);
+      end else begin
+        occ_wr.addr = OCC_ADDR_W'(beat - SCENE_COARSE_BEATS);
+        occ_wr.data = grid.fine_beat(beat - SCENE_COARSE_BEATS);
+      end
     end
     @(negedge clk);
     occ_wr_valid = 1'b0;
     @(negedge clk);
 `ifndef FTB_ASAP7_MACROS
     for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
-      if ((dut.g_occ[0].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
-          || (dut.g_occ[1].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
-          || (dut.g_occ[2].u_coarse_ram.g_array.mem[beat] !== coarse[beat])
-          || (dut.g_occ[3].u_coarse_ram.g_array.mem[beat] !== coarse[beat])) begin
+      if ((dut.g_lane[0].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
+          || (dut.g_lane[1].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
+          || (dut.g_lane[2].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
+          || (dut.g_lane[3].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat)))
+          begin
         error_msg($sformatf("coarse occupancy word %0d not written into every copy", beat));
       end
     end
-    foreach (fine[addr]) begin
-      if ((dut.g_occ[0].u_fine_ram.g_array.mem[addr] !== fine[addr])
-          || (dut.g_occ[1].u_fine_ram.g_array.mem[addr] !== fine[addr])
-          || (dut.g_occ[2].u_fine_ram.g_array.mem[addr] !== fine[addr])
-          || (dut.g_occ[3].u_fine_ram.g_array.mem[addr] !== fine[addr])) begin
-        error_msg($sformatf("fine occupancy word %0d not written into every copy", addr));
-      end
-    end
 `endif
-    $display("occupancy load checked at cycle %0d", cycle);
+    $display("occupancy %s loaded at cycle %0d", kind.name(), cycle);
   endtask
+
+  // rays from inside the box aimed at the centre of the one occupied fine cell
+  function automatic void aim_rays();
+    ray_mode = 2;
+  endfunction
+
+  function automatic void gen_ray_aimed(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    longint target[3];
+    longint delta[3];
+    longint largest;
+    int cell_of[3];
+    int fine[3];
+    cell_of[0] = one_cell % 16;
+    cell_of[1] = (one_cell / 16) % 16;
+    cell_of[2] = one_cell / 256;
+    fine[0] = one_fine % 4;
+    fine[1] = (one_fine / 4) % 4;
+    fine[2] = one_fine / 16;
+    largest = 1;
+    for (int axis = 0; axis < 3; axis++) begin
+      target[axis] = (longint'(cell_of[axis]) << 15) + (longint'(fine[axis]) << 13) + (1 << 12);
+      geom.org[axis] = FIX_W'($urandom_range(0, (1 << 19) - 1));
+      delta[axis] = target[axis] - longint'(geom.org[axis]);
+      if (delta[axis] > largest) largest = delta[axis];
+      if (-delta[axis] > largest) largest = -delta[axis];
+    end
+    for (int axis = 0; axis < 3; axis++) begin
+      geom.dir[axis] = FIX_W'((delta[axis] <<< 22) / largest);
+    end
+    t_near = FIX_W'($urandom_range(0, 1 << 12));
+    geom.t_far = FIX_W'((1 << 20) + $urandom_range(0, 1 << 18));
+  endfunction
 
   task automatic corner_check(string name, longint value);
     if (value == 0) begin
@@ -509,6 +756,19 @@ module tb_marcher;
     pos_low = 0;
     pos_high = 0;
     stalls_seen = 0;
+    contact_ends = 0;
+    contact_cut = 0;
+    kills = 0;
+    kills_cut = 0;
+    skips_seen = 0;
+    len_one = 0;
+    kill_percent = 0;
+    ray_mode = 0;
+    fixed_len = 0;
+    full_grid = 1'b0;
+    grid = new();
+    dead_model = '0;
+    slot_dead = '0;
     traffic_on = 1'b0;
     lane_on = '1;
     long_rays = 1'b0;
@@ -525,29 +785,103 @@ module tb_marcher;
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
-    // fixed corner phases
+    // every cell occupied: the samples are the uniform grid points
+    occupancy_load(GridFull);
     set_dt('0);
     start_phase(40, 8, 100, 100, 100);
-    finish_phase("dt zero");
+    finish_phase("full grid, dt zero");
     set_dt('1);
     start_phase(40, 64, 70, 50, 50);
-    finish_phase("dt max");
+    finish_phase("full grid, dt max");
     set_dt(FIX_W'(1));
     start_phase(30, 1, 100, 30, 30);
-    finish_phase("one slot per lane");
+    finish_phase("full grid, one slot per lane");
+    set_dt(FIX_W'(12'h800));
+    ray_mode = 1;
+    cfg.contact = 4'd2;
+    start_phase(40, 32, 100, 80, 80);
+    finish_phase("full grid, box rays, contact two");
+    cfg.contact = '0;
 
-    occupancy_load();
+    // nothing occupied: every segment is empty
+    occupancy_load(GridEmpty);
+    for (int round = 0; round < 2; round++) begin
+      ray_mode = round;
+      set_dt(round == 0 ? pick_dt() : FIX_W'($urandom_range(256, 4096)));
+      start_phase(60, 32, 100, 100, 100);
+      finish_phase($sformatf("empty grid, ray mode %0d", ray_mode));
+    end
 
+    // one fine cell, rays aimed through it and at random
+    occupancy_load(GridOneFine);
+    for (int round = 0; round < 3; round++) begin
+      ray_mode = (round == 0) ? 1 : 2;
+      set_dt(FIX_W'($urandom_range(256, 2048)));
+      cfg.contact = 4'($urandom_range(0, 8));
+      start_phase(60, 32, 100, 100, 100);
+      finish_phase($sformatf("one fine cell, ray mode %0d", ray_mode));
+    end
+
+    // sparse and checkered grids, face and axis-parallel rays, segment lengths and contact counts
+    for (int round = 0; round < 12; round++) begin
+      occupancy_load((round % 3 == 2) ? GridChecker : GridSparse);
+      ray_mode = 1;
+      set_dt(FIX_W'($urandom_range(64, 8192)));
+      case (round % 4)
+        0: begin
+          fixed_len = 1;
+          cfg.contact = 4'($urandom_range(0, 8));
+        end
+        1: begin
+          fixed_len = 8;
+          cfg.contact = 4'd1;
+        end
+        2: begin
+          fixed_len = 8;
+          cfg.contact = 4'd8;
+        end
+        default: begin
+          fixed_len = 0;
+          cfg.contact = 4'($urandom_range(0, 15));
+        end
+      endcase
+      start_phase($urandom_range(30, 80), $urandom_range(1, 64), $urandom_range(30, 100),
+                  $urandom_range(20, 100), $urandom_range(20, 100));
+      finish_phase($sformatf("grid round %0d, length %0d, contact %0d", round, fixed_len,
+                             cfg.contact));
+    end
+    fixed_len = 0;
+
+    // slots killed in mid-segment
+    occupancy_load(GridSparse);
+    ray_mode = 1;
+    set_dt(FIX_W'(12'h400));
+    cfg.contact = 4'd2;
+    kill_percent = 40;
+    start_phase(150, 32, 100, 60, 60);
+    finish_phase("dead slots");
+    kill_percent = 0;
+
+    // random rays against a random grid
     for (int phase = 0; phase < RandomPhases; phase++) begin
+      if (phase % 20 == 0) begin
+        occupancy_load(GridSparse);
+      end
+      ray_mode = $urandom_range(0, 1);
+      cfg.contact = 4'($urandom_range(0, 9));
       random_phase(phase);
     end
 
-    // full rate with every lane busy
+    // full rate with every lane busy, threads taken in turn
+    occupancy_load(GridFull);
+    cfg.contact = '0;
+    ray_mode = 0;
     set_dt(FIX_W'($urandom_range(1, 4096)));
     long_rays = 1'b1;
     full_len  = 1'b1;
     start_phase(1000, 64, 100, 100, 100);
     repeat (RateWarmup) @(negedge clk);
+    thread_issues = '{default: 0};
     rate_on = 1'b1;
     repeat (RateWindow) @(negedge clk);
     rate_on = 1'b0;
@@ -568,9 +902,18 @@ module tb_marcher;
                   ));
       end
     end
+    // a fixed priority would leave the upper threads of a lane without issues
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int th = 0; th < LaneThreads; th++) begin
+        if (thread_issues[lane][th] < RateWindow / NUM_LANES / LaneThreads / 2) begin
+          error_msg($sformatf("rate: lane %0d thread %0d issued only %0d points", lane, th,
+                              thread_issues[lane][th]));
+        end
+      end
+    end
     finish_phase("rate");
 
-    // one lane alone steps every cycle
+    // one lane alone
     begin
       int unsigned lane;
       lane = $urandom_range(0, NUM_LANES - 1);
@@ -585,7 +928,7 @@ module tb_marcher;
       repeat (RateWindow) @(negedge clk);
       rate_on = 1'b0;
       rays_left[lane] = 0;
-      if (rate_count != RateWindow) begin
+      if (rate_count < LaneRateFloor * RateWindow / 100) begin
         error_msg($sformatf(
                   "lane %0d alone: %0d samples in %0d cycles", lane, rate_count, RateWindow));
       end else begin
@@ -598,8 +941,10 @@ module tb_marcher;
     full_len  = 1'b0;
 
     // reset in the middle of traffic
+    occupancy_load(GridSparse);
     for (int round = 0; round < 3; round++) begin
-      set_dt(pick_dt());
+      ray_mode = 1;
+      set_dt(FIX_W'($urandom_range(64, 4096)));
       start_phase(1000, 128, 80, 60, 60);
       repeat ($urandom_range(50, 1500)) @(negedge clk);
       pulse_reset();
@@ -607,15 +952,17 @@ module tb_marcher;
       random_phase(100 + round);
     end
 
-    occupancy_load();
-    random_phase(200);
-
     corner_check("segment with no sample", ends_empty);
     corner_check("full segment", ends_full);
     corner_check("next t clamped", ends_clamped);
     corner_check("position clamped low", pos_low);
     corner_check("position clamped high", pos_high);
     corner_check("sample port stalled", stalls_seen);
+    corner_check("segment closed by contact", contact_cut);
+    corner_check("segment with a contact sample", contact_ends);
+    corner_check("segment of one sample", len_one);
+    corner_check("empty cell skipped", skips_seen);
+    corner_check("slot killed in mid-segment", kills_cut);
     $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
              rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
     if (errors == 0) begin

@@ -1,0 +1,193 @@
+`include "ftb_assert.svh"
+
+module ftb_marcher_skip
+  import ftb_pkg::*;
+#(
+    parameter  int unsigned TagW     = 1,
+    parameter  int unsigned RecipW   = 27,
+    parameter  int unsigned RecipExp = 26,
+    localparam int unsigned TW       = FIX_W + 1,
+    localparam int unsigned BoundW   = 29,
+    localparam int unsigned Latency  = 9
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic [ FIX_W-1:0]             dt_i,
+    input  logic [RecipW-1:0]             recip_i,
+    input  logic                          in_valid_i,
+    input  logic [  TagW-1:0]             in_tag_i,
+    input  logic [    TW-1:0]             in_t_i,
+    input  logic [       2:0]             in_negative_i,
+    input  logic [       2:0][ FIX_W-1:0] in_pos_i,
+    input  logic [       2:0][BoundW-1:0] in_bound_i,
+    output logic                          out_valid_o,
+    output logic [  TagW-1:0]             out_tag_o,
+    output logic [    TW-1:0]             out_t_o
+);
+
+  localparam int unsigned CellShift = 20;
+  localparam int unsigned GapW = CellShift;
+  localparam int unsigned BoundLoW = 14;
+  localparam int unsigned BoundHiW = BoundW - BoundLoW;
+  localparam int unsigned TimeShift = 21;
+  localparam int unsigned RecipLoW = 14;
+  localparam int unsigned RecipHiW = RecipW - RecipLoW;
+  localparam int unsigned DtLoW = 12;
+  localparam int unsigned DtHiW = FIX_W - DtLoW;
+  localparam int unsigned SumW = TW + 2;
+  localparam logic [TW-1:0] TMax = '1;
+
+  logic [Latency-1:0] valid_q;
+  logic [Latency-1:0][TagW-1:0] tag_q;
+  logic [Latency-1:0][TW-1:0] t_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], in_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_q[0] <= in_tag_i;
+    t_q[0]   <= in_t_i;
+    for (int unsigned s = 1; s < Latency; s++) begin
+      tag_q[s] <= tag_q[s-1];
+      t_q[s]   <= t_q[s-1];
+    end
+  end
+
+  // distance to the cell face less one, in position units; the position is clamped to the
+  // grid, so a ray in an outer cell never leaves it through the outer face
+  logic [2:0][GapW-1:0] gap_q;
+  logic [2:0][BoundW-1:0] bound_q;
+  logic [2:0] outer_q;
+  logic [2:0] outer_q2;
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < 3; axis++) begin
+      gap_q[axis] <= in_negative_i[axis] ? in_pos_i[axis][GapW-1:0] : ~in_pos_i[axis][GapW-1:0];
+      bound_q[axis] <= in_bound_i[axis];
+      outer_q[axis] <= in_negative_i[axis] ? (in_pos_i[axis][FIX_W-1:GapW] == '0)
+          : (in_pos_i[axis][FIX_W-1:GapW] == '1);
+    end
+    outer_q2 <= outer_q;
+  end
+
+  // gap times the reciprocal bound, two partial products
+  logic [2:0][GapW+BoundHiW-1:0] cross_hi_q;
+  logic [2:0][GapW+BoundLoW-1:0] cross_lo_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < 3; axis++) begin
+      cross_hi_q[axis] <= gap_q[axis] * bound_q[axis][BoundW-1:BoundLoW];
+      cross_lo_q[axis] <= gap_q[axis] * bound_q[axis][BoundLoW-1:0];
+    end
+  end
+
+  // last t offset still inside the cell along each axis
+  logic [2:0][TW-1:0] reach_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < 3; axis++) begin
+      logic [GapW+BoundW-TimeShift:0] whole;
+      whole = (GapW + BoundW - TimeShift + 1)'((((GapW + BoundW + 1)'(cross_hi_q[axis]) << BoundLoW)
+          + (GapW + BoundW + 1)'(cross_lo_q[axis])) >> TimeShift);
+      if (outer_q2[axis] || (whole > (GapW + BoundW - TimeShift + 1)'(TMax))) begin
+        reach_q[axis] <= TMax;
+      end else begin
+        reach_q[axis] <= TW'(whole);
+      end
+    end
+  end
+
+  // closest face
+  logic [TW-1:0] reach_min_q;
+
+  always_ff @(posedge clk_i) begin
+    logic [TW-1:0] near01;
+    near01 = (reach_q[0] < reach_q[1]) ? reach_q[0] : reach_q[1];
+    reach_min_q <= (near01 < reach_q[2]) ? near01 : reach_q[2];
+  end
+
+  // whole points inside the reach from the frame reciprocal of dt, low by at most one
+  logic [TW+RecipHiW-1:0] steps_hi_q;
+  logic [TW+RecipLoW-1:0] steps_lo_q;
+  logic [TW-1:0] reach_q5;
+
+  always_ff @(posedge clk_i) begin
+    steps_hi_q <= reach_min_q * recip_i[RecipW-1:RecipLoW];
+    steps_lo_q <= reach_min_q * recip_i[RecipLoW-1:0];
+    reach_q5   <= reach_min_q;
+  end
+
+  logic [  TW-1:0] steps_q;
+  logic [SumW-1:0] reach_q6;
+
+  always_ff @(posedge clk_i) begin
+    logic [TW+RecipW:0] full;
+    full = ((TW + RecipW + 1)'(steps_hi_q) << RecipLoW) + (TW + RecipW + 1)'(steps_lo_q);
+    steps_q  <= TW'(full >> RecipExp);
+    reach_q6 <= SumW'(reach_q5);
+  end
+
+  // the counted steps as a t offset
+  logic [TW+DtHiW-1:0] span_hi_q;
+  logic [TW+DtLoW-1:0] span_lo_q;
+  logic [SumW-1:0] reach_less_q;
+
+  always_ff @(posedge clk_i) begin
+    span_hi_q    <= steps_q * dt_i[FIX_W-1:DtLoW];
+    span_lo_q    <= steps_q * dt_i[DtLoW-1:0];
+    reach_less_q <= reach_q6 - SumW'(dt_i);
+  end
+
+  logic [SumW-1:0] span_q;
+  logic [SumW-1:0] reach_less_q8;
+
+  always_ff @(posedge clk_i) begin
+    logic [TW+FIX_W:0] full;
+    full = ((TW + FIX_W + 1)'(span_hi_q) << DtLoW) + (TW + FIX_W + 1)'(span_lo_q);
+    span_q        <= (full >= (TW + FIX_W + 1)'(TMax)) ? SumW'(TMax) : SumW'(full);
+    reach_less_q8 <= reach_less_q;
+  end
+
+  // the point after the counted ones is inside the cell, the one after it too when the
+  // count came out low; reach_less is negative when dt alone passes the reach
+  logic [SumW-1:0] landing_q;
+
+  always_ff @(posedge clk_i) begin
+    logic extra;
+    extra = !reach_less_q8[SumW-1] && (span_q <= reach_less_q8);
+    landing_q <= span_q + (extra ? SumW'({dt_i, 1'b0}) : SumW'(dt_i));
+  end
+
+  // new t
+  logic out_valid_q;
+  logic [TagW-1:0] out_tag_q;
+  logic [TW-1:0] out_t_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= valid_q[Latency-1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [SumW-1:0] sum;
+    sum = SumW'(t_q[Latency-1]) + landing_q;
+    out_tag_q <= tag_q[Latency-1];
+    out_t_q   <= (sum > SumW'(TMax)) ? TMax : sum[TW-1:0];
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_tag_o   = out_tag_q;
+  assign out_t_o     = out_t_q;
+
+  `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
+  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_tag_o, out_t_o}))
+
+endmodule
