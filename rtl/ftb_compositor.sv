@@ -4,8 +4,7 @@ module ftb_compositor
   import ftb_pkg::*;
 #(
     parameter int unsigned NumContexts = 16,
-    parameter int unsigned SegMax      = SEG_MAX,
-    parameter bit          EarlyTerm   = 1'b0
+    parameter int unsigned SegMax      = SEG_MAX
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -50,10 +49,10 @@ module ftb_compositor
   localparam logic [XW-1:0] XMax = '1;
 
   // stages of the side line, counted from the cycle after the entry register
-  localparam int unsigned SideDepth = 9;
+  localparam int unsigned SideDepth = 10;
   localparam int unsigned SideAtL0 = 5;
-  localparam int unsigned SideAtL2 = 7;
-  localparam int unsigned SideAtW = 8;
+  localparam int unsigned SideAtL3 = 8;
+  localparam int unsigned SideAtW = 9;
 
   typedef struct packed {
     logic            valid;
@@ -154,17 +153,18 @@ module ftb_compositor
   logic      [           PartW-1:0]                          l2_low_q;
   logic      [           FIX_W-1:0]                          l2_trans_q;
   logic      [           FullW-1:0]                          l2_product;
-  logic      [           FIX_W-1:0]                          l2_trans_next;
-  logic                                                      l2_sticky;
-  token_t                                                    l2_token;
-  logic                                                      l2_composite;
+  logic      [           FIX_W-1:0]                          l3_trans_old_q;
+  logic      [           FIX_W-1:0]                          l3_trans_next_q;
+  logic                                                      l3_sticky_q;
+  logic      [            CtxW-1:0]                          l3_ctx;
+  logic                                                      l3_composite;
+  logic                                                      l3_terminate;
   logic      [           FIX_W-1:0]                          w_trans_old_q;
   logic      [           FIX_W-1:0]                          w_trans_new_q;
   logic                                                      w_sticky_q;
   logic                                                      w_composite_q;
   logic      [           FIX_W-1:0]                          weight;
   side_t                                                     w_side;
-  logic                                                      w_terminate;
 
   token_t                                                    m1_token_q;
   logic                                                      m1_composite_q;
@@ -208,16 +208,17 @@ module ftb_compositor
   // entry read returning this cycle
   assign returned = issue_line_q[RB_READ_LATENCY-1];
   assign returned_sample = returned.valid && returned.read && rb_rd_entry_i.valid
-      && !(EarlyTerm && term_q[returned.ctx]);
+      && !term_q[returned.ctx];
 
   // the sample at the last index carries the hand-back itself
   assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SegMax);
 
-  // one entry read or hand-back token a cycle, round robin
+  // one entry read or hand-back token a cycle, round robin; a context waits one
+  // cycle after its read returns so that its samples reach the four-cycle
+  // transmittance loop at least four cycles apart
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      eligible[c] = busy_q[c] && !stop_q[c]
-          && (!wait_q[c] || (returned_sample && !returned_last && returned.ctx == CtxW'(c)));
+      eligible[c] = busy_q[c] && !stop_q[c] && !wait_q[c];
     end
     grant_valid = 1'b0;
     grant_ctx   = '0;
@@ -229,7 +230,7 @@ module ftb_compositor
         grant_ctx   = candidate;
       end
     end
-    grant_read = (32'(read_idx_q[grant_ctx]) < SegMax) && !(EarlyTerm && term_q[grant_ctx]);
+    grant_read = (32'(read_idx_q[grant_ctx]) < SegMax) && !term_q[grant_ctx];
   end
 
   // context control
@@ -273,11 +274,11 @@ module ftb_compositor
           end
         end
 
-        if (l2_composite && l2_token.ctx == CtxW'(c)) begin
+        if (l3_composite && l3_ctx == CtxW'(c)) begin
           count_q[c] <= count_q[c] + 1'b1;
         end
 
-        if (w_terminate && w_side.token.ctx == CtxW'(c)) begin
+        if (l3_terminate && l3_ctx == CtxW'(c)) begin
           term_q[c] <= 1'b1;
         end
 
@@ -442,31 +443,37 @@ module ftb_compositor
     l2_trans_q <= l1_trans_q;
   end
 
-  // transmittance loop, sum and write back
-  assign l2_product    = (FullW'(l2_high_q) << HalfW) + FullW'(l2_low_q);
-  assign l2_trans_next = l2_product[FracBits+:FIX_W];
-  assign l2_sticky     = l2_product[FracBits-1:0] != '0;
-  assign l2_token      = side_q[SideAtL2].token;
-  assign l2_composite  = l2_token.valid && l2_token.sample && !(EarlyTerm && term_q[l2_token.ctx]);
+  // transmittance loop, sum
+  assign l2_product = (FullW'(l2_high_q) << HalfW) + FullW'(l2_low_q);
+
+  always_ff @(posedge clk_i) begin
+    l3_trans_old_q  <= l2_trans_q;
+    l3_trans_next_q <= l2_product[FracBits+:FIX_W];
+    l3_sticky_q     <= l2_product[FracBits-1:0] != '0;
+  end
+
+  // transmittance loop, write back and threshold
+  assign l3_ctx = side_q[SideAtL3].token.ctx;
+  assign l3_composite = side_q[SideAtL3].token.valid && side_q[SideAtL3].token.sample && !term_q[l3_ctx];
+  assign l3_terminate = l3_composite && (l3_trans_next_q < cfg_i.t_thresh);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_composite_q <= 1'b0;
     end else begin
-      w_composite_q <= l2_composite;
+      w_composite_q <= l3_composite;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    w_trans_old_q <= l2_trans_q;
-    w_trans_new_q <= l2_trans_next;
-    w_sticky_q    <= l2_sticky;
+    w_trans_old_q <= l3_trans_old_q;
+    w_trans_new_q <= l3_trans_next_q;
+    w_sticky_q    <= l3_sticky_q;
   end
 
   // weight is the rounded-down share of the removed transmittance
-  assign w_side      = side_q[SideAtW];
-  assign weight      = w_trans_old_q - w_trans_new_q - FIX_W'(w_sticky_q);
-  assign w_terminate = EarlyTerm && w_composite_q && (w_trans_new_q < cfg_i.t_thresh);
+  assign w_side = side_q[SideAtW];
+  assign weight = w_trans_old_q - w_trans_new_q - FIX_W'(w_sticky_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -521,8 +528,8 @@ module ftb_compositor
         color_q[c] <= acc_rd_data_i.color;
         depth_q[c] <= acc_rd_data_i.depth;
       end
-      if (l2_composite && l2_token.ctx == CtxW'(c)) begin
-        trans_q[c] <= l2_trans_next;
+      if (l3_composite && l3_ctx == CtxW'(c)) begin
+        trans_q[c] <= l3_trans_next_q;
       end
       if (acc_composite_q && acc_token_q.ctx == CtxW'(c)) begin
         for (int ch = 0; ch < Channels; ch++) begin
@@ -551,17 +558,17 @@ module ftb_compositor
     end else begin
       acc_wr_valid_q    <= acc_token_q.valid && acc_token_q.handback;
       handback_valid_q  <= acc_token_q.valid && acc_token_q.handback;
-      perf_composited_q <= l2_composite;
+      perf_composited_q <= l3_composite;
       if (acc_token_q.valid && acc_token_q.handback) begin
         acc_wr_q.slot         <= slot_q[acc_token_q.ctx];
-        acc_wr_q.terminate    <= EarlyTerm && term_q[acc_token_q.ctx];
+        acc_wr_q.terminate    <= term_q[acc_token_q.ctx];
         acc_wr_q.acc.trans    <= trans_q[acc_token_q.ctx];
         acc_wr_q.acc.color    <= color_final;
         acc_wr_q.acc.depth    <= depth_final;
         handback_q.slot       <= slot_q[acc_token_q.ctx];
         handback_q.next_idx   <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
         handback_q.composited <= count_q[acc_token_q.ctx];
-        handback_q.terminate  <= EarlyTerm && term_q[acc_token_q.ctx];
+        handback_q.terminate  <= term_q[acc_token_q.ctx];
       end
     end
   end
@@ -579,14 +586,24 @@ module ftb_compositor
   `FTB_ASSERT(load_before_samples, acc_load.valid |-> busy_q[acc_load.ctx])
   `FTB_ASSERT(
       load_not_in_use,
-      acc_load.valid |-> !(l2_composite && l2_token.ctx == acc_load.ctx) && !(acc_composite_q && acc_token_q.ctx == acc_load.ctx))
-  `FTB_ASSERT(sample_of_busy, l2_token.valid |-> busy_q[l2_token.ctx])
+      acc_load.valid |-> !(l3_composite && l3_ctx == acc_load.ctx) && !(acc_composite_q && acc_token_q.ctx == acc_load.ctx))
+  for (genvar s = SideAtL0 + 1; s <= SideAtL3; s++) begin : g_loop_spacing
+    `FTB_ASSERT(loop_spacing,
+                side_q[SideAtL0].token.valid && side_q[s].token.valid |-> side_q[SideAtL0].token.ctx != side_q[s].token.ctx)
+  end
+  `FTB_ASSERT(sample_of_busy, side_q[SideAtL3].token.valid |-> busy_q[l3_ctx])
   `FTB_ASSERT(handback_of_busy,
               acc_token_q.valid && acc_token_q.handback |-> busy_q[acc_token_q.ctx])
   `FTB_ASSERT(read_index_range, rb_rd_valid_o |-> 32'(rb_rd_tag_o.idx) < SegMax)
   `FTB_ASSERT(handback_index_range, handback_valid_o |-> 32'(handback_o.next_idx) <= SegMax)
   `FTB_ASSERT(handback_with_write, handback_valid_o == acc_wr_valid_o)
   `FTB_ASSERT(trans_bound, acc_wr_valid_o |-> acc_wr_o.acc.trans <= ONE_Q1_23)
+  `FTB_ASSERT(terminate_after_sample,
+              handback_valid_o && handback_o.terminate |-> handback_o.composited != '0)
+  `FTB_ASSERT(terminate_with_write, handback_valid_o |-> handback_o.terminate == acc_wr_o.terminate)
+  `FTB_ASSERT(terminate_below_thresh,
+              acc_wr_valid_o && acc_wr_o.terminate |-> acc_wr_o.acc.trans < cfg_i.t_thresh)
+  `FTB_ASSERT(no_sample_after_terminate, l3_composite |-> !term_q[l3_ctx])
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
   `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
   `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)

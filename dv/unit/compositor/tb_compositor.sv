@@ -5,7 +5,7 @@ module tb_compositor;
 
   localparam int TbSlots = 64;
   localparam int Watchdog = 4000;
-  localparam logic [FIX_W-1:0] Thresh = 24'h000347;
+  localparam logic [FIX_W-1:0] ThreshReset = 24'h000347;
 
   typedef struct {
     logic [15:0] sigma;
@@ -146,6 +146,17 @@ module tb_compositor;
   localparam int CycleLimit = 2_000_000;
   localparam int MaxErrors = 20;
   int        composited_total = 0;
+  int        exp_comp;
+  bit        exp_term;
+  int        segs_done            [TbSlots];
+  int        first_sigma = 0;
+  int        term_first = 0;
+  int        term_middle = 0;
+  int        term_last = 0;
+  int        term_single = 0;
+  int        term_opaque_first = 0;
+  int        term_zero = 0;
+  int        terminated_total = 0;
   int        perf_total = 0;
   int        samples_total = 0;
   int        rays_left = 0;
@@ -230,7 +241,7 @@ module tb_compositor;
 
   task automatic new_segment(int slot);
     int n;
-    n = (phase == 0) ? 1 : (phase == 2) ? 8 : 1 + $urandom % 8;
+    n = (phase == 0) ? 1 : (phase == 2 || phase == 4) ? 8 : 1 + $urandom % 8;
     seg_n[slot] = n;
     seg_next[slot] = 0;
     for (int i = 0; i < 8; i++) begin
@@ -256,26 +267,34 @@ module tb_compositor;
     rays_to_start--;
     active[slot] = 1'b1;
     segs_left[slot] = (phase == 0) ? 1 : 1 + $urandom % 4;
+    if (phase == 4) segs_left[slot] = 2;
     ref_tr[slot] = 1 << 23;
     ref_dep[slot] = 0;
     for (int ch = 0; ch < 3; ch++) ref_col[slot][ch] = 0;
     acc_mem[slot].trans = ONE_Q1_23;
     acc_mem[slot].color = '0;
     acc_mem[slot].depth = '0;
+    segs_done[slot] = 0;
     new_segment(slot);
+    // first sample of the ray from a chosen sigma
+    if (first_sigma == 1) smp[slot][0].sigma = 16'h7C00;
+    else if (first_sigma == 2) smp[slot][0].sigma = ($urandom % 2 != 0) ? 16'h7E00 : 16'hFC01;
+    else if (first_sigma == 3) smp[slot][0].sigma = ($urandom % 2 != 0) ? 16'h7C00 : 16'h7E00;
+  endtask
+
+  task automatic end_ray(int slot);
+    active[slot] = 1'b0;
+    rays_left--;
+    if (rays_to_start > 0 && !(phase == 0 && sweep_pos >= sweep_len)) begin
+      new_ray(slot);
+    end
   endtask
 
   task automatic end_segment(int slot);
     segs_left[slot]--;
-    if (segs_left[slot] > 0) begin
-      new_segment(slot);
-    end else begin
-      active[slot] = 1'b0;
-      rays_left--;
-      if (rays_to_start > 0 && !(phase == 0 && sweep_pos >= sweep_len)) begin
-        new_ray(slot);
-      end
-    end
+    segs_done[slot]++;
+    if (segs_left[slot] > 0) new_segment(slot);
+    else end_ray(slot);
   endtask
 
   // behavioral tag manager and ray table
@@ -294,6 +313,7 @@ module tb_compositor;
         int slot;
         slot = handback.slot;
         last_progress = cycle;
+        if (handback.terminate === 1'b1) terminated_total++;
         if (slot >= TbSlots || !held[slot]) begin
           $error("hand-back of slot %0d not held", slot);
           errors++;
@@ -302,20 +322,42 @@ module tb_compositor;
             $error("accumulator write slot %0d, hand-back slot %0d", acc_wr.slot, slot);
             errors++;
           end
-          if (handback.terminate !== 1'b0) begin
-            $error("terminate set in this build");
+          // reference: composite the samples read valid, stopping at the first one after
+          // which T is below the threshold
+          exp_comp = 0;
+          exp_term = 1'b0;
+          for (int i = seg_next[slot]; i < pick_idx[slot] + read_good[slot] && i < seg_n[slot]; i++) begin
+            ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], smp[slot][i]);
+            exp_comp++;
+            if (ref_tr[slot] < longint'(cfg.t_thresh)) begin
+              exp_term = 1'b1;
+              if (seg_n[slot] == 1) term_single++;
+              else if (i == 0) term_first++;
+              else if (i == seg_n[slot] - 1) term_last++;
+              else term_middle++;
+              if (i == 0 && segs_done[slot] == 0 && opaque_ref(smp[slot][i].sigma)) term_opaque_first++;
+              if (zero_ref(smp[slot][i].sigma)) term_zero++;
+              break;
+            end
+          end
+          if (handback.terminate !== exp_term || acc_wr.terminate !== exp_term) begin
+            $error("slot %0d terminate %b, write %b, expected %b", slot, handback.terminate,
+                   acc_wr.terminate, exp_term);
             errors++;
           end
-          if (handback.composited != read_good[slot]
+          if (exp_term) begin
+            if (handback.composited != exp_comp || handback.next_idx != seg_next[slot] + exp_comp) begin
+              $error("slot %0d terminating hand-back next %0d composited %0d, expected %0d", slot,
+                     handback.next_idx, handback.composited, exp_comp);
+              errors++;
+            end
+          end else if (handback.composited != read_good[slot]
               || handback.next_idx != pick_idx[slot] + read_good[slot]
               || !(read_stop[slot] || handback.next_idx == 8)) begin
             $error("slot %0d hand-back next %0d composited %0d, expected %0d and %0d", slot,
                    handback.next_idx, handback.composited, pick_idx[slot] + read_good[slot],
                    read_good[slot]);
             errors++;
-          end
-          for (int i = seg_next[slot]; i < handback.next_idx && i < seg_n[slot]; i++) begin
-            ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], smp[slot][i]);
           end
           composited_total += handback.composited;
           if (acc_wr.acc.trans != ref_tr[slot] || acc_wr.acc.depth != ref_dep[slot]
@@ -331,7 +373,8 @@ module tb_compositor;
           held[slot] = 1'b0;
           seg_next[slot] = handback.next_idx;
           acc_mem[slot] = acc_wr.acc;
-          if (seg_next[slot] == seg_n[slot]) end_segment(slot);
+          if (exp_term) end_ray(slot);
+          else if (seg_next[slot] == seg_n[slot]) end_segment(slot);
         end
       end
 
@@ -448,6 +491,9 @@ module tb_compositor;
 
   initial begin
     int seed;
+    int samples_seed;
+    int terminated_seed;
+    int rays_seed;
     longint start;
     real rate;
     for (int k = 0; k <= 64; k++)
@@ -457,7 +503,7 @@ module tb_compositor;
       errors++;
     end
     cfg = '0;
-    cfg.t_thresh = Thresh;
+    cfg.t_thresh = ThreshReset;
     pick_valid = 1'b0;
     pick = '0;
     rb_rd_entry = '0;
@@ -487,28 +533,76 @@ module tb_compositor;
       end
     end
 
+    // random samples at the reset threshold, terminating anywhere in a segment
     run_phase(1, 3000, 1'b0);
+    $display("terminations: first %0d, middle %0d, last %0d, one-sample segment %0d",
+             term_first, term_middle, term_last, term_single);
+    if (term_first == 0 || term_middle == 0 || term_last == 0) begin
+      $error("termination on the first, a middle and the last sample not all reached");
+      errors++;
+    end
 
-    // rate with every entry present at pick
+    // rate with every entry present at pick; a zero threshold never terminates
+    cfg.t_thresh = '0;
     start = cycle;
-    seed  = composited_total;
+    seed = composited_total;
+    samples_seed = samples_total;
+    terminated_seed = terminated_total;
     run_phase(2, 2000, 1'b1);
     rate = real'(composited_total - seed) / real'(end_cycle - start);
+    if (terminated_total != terminated_seed || composited_total - seed != samples_total - samples_seed) begin
+      $error("zero threshold: %0d terminations, %0d of %0d samples composited",
+             terminated_total - terminated_seed, composited_total - seed, samples_total - samples_seed);
+      errors++;
+    end
+    $display("rate with entries present %0.3f a cycle", rate);
+    if (rate < 0.95) begin
+      $error("compositing rate %0.3f below 0.95 a cycle", rate);
+      errors++;
+    end
+
+    // a threshold above one terminates every ray at its first sample, nan sigma included
+    cfg.t_thresh = 24'h800001;
+    first_sigma = 3;
+    seed = composited_total;
+    terminated_seed = terminated_total;
+    rays_seed = term_zero;
+    run_phase(3, 500, 1'b0);
+    if (terminated_total - terminated_seed != 500 || composited_total - seed != 500 || term_zero == rays_seed) begin
+      $error("threshold above one: %0d rays terminated, %0d samples composited, of 500",
+             terminated_total - terminated_seed, composited_total - seed);
+      errors++;
+    end
+
+    // infinite sigma first terminates at once, nan sigma first carries no density
+    cfg.t_thresh = ThreshReset;
+    first_sigma = 1;
+    rays_seed = term_opaque_first;
+    terminated_seed = terminated_total;
+    run_phase(4, 300, 1'b0);
+    if (term_opaque_first - rays_seed != 300 || terminated_total - terminated_seed != 300) begin
+      $error("infinite sigma first: %0d of 300 rays terminated at the first sample",
+             term_opaque_first - rays_seed);
+      errors++;
+    end
+    first_sigma = 2;
+    seed = composited_total;
+    samples_seed = samples_total;
+    run_phase(4, 300, 1'b0);
+    $display("nan sigma first: %0d of %0d samples composited", composited_total - seed,
+             samples_total - samples_seed);
+    first_sigma = 0;
 
     if (busy()) begin
       $error("rays left unfinished");
       errors++;
     end
-    if (composited_total != samples_total || perf_total != composited_total) begin
-      $error("composited %0d, perf %0d, issued %0d", composited_total, perf_total, samples_total);
+    if (perf_total != composited_total) begin
+      $error("composited %0d, perf %0d", composited_total, perf_total);
       errors++;
     end
-    $display("samples %0d, composited %0d, rate with entries present %0.3f a cycle", samples_total,
-             composited_total, rate);
-    if (rate < 0.95) begin
-      $error("compositing rate %0.3f below 0.95 a cycle", rate);
-      errors++;
-    end
+    $display("samples %0d, composited %0d, terminated %0d, zero-density terminations %0d",
+             samples_total, composited_total, terminated_total, term_zero);
     if (errors == 0) $display("PASS tb_compositor");
     else $error("FAIL tb_compositor: %0d errors", errors);
     $finish;
