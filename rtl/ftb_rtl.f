@@ -39,6 +39,7 @@ rtl/ftb_rsqrt_seed.sv
 rtl/ftb_rst_sync.sv
 rtl/ftb_tagmgr.sv
 rtl/ftb_tagmgr_slot.sv
+rtl/ftb_tagmgr_drain.sv
 rtl/ftb_writeback.sv
 rtl/ftb_writeback_drain.sv
 rtl/ftb_top.sv

@@ -7,6 +7,7 @@ module ftb_tagmgr
     parameter  int unsigned SegMax      = SEG_MAX,
     parameter  int unsigned MaxOut      = MLP_MAX_OUT,
     parameter  int unsigned QuietCycles = MLP_QUIET_CYCLES,
+    parameter  int unsigned GroupSize   = 32,
     localparam int unsigned SquashW     = $clog2(SegMax + 3)
 ) (
     input  logic                        clk_i,
@@ -40,7 +41,9 @@ module ftb_tagmgr
     output logic                        idle_o,
     output logic                        perf_issue_o,
     output logic                        perf_stall_o,
-    output logic       [   SquashW-1:0] perf_squashed_o
+    output logic       [   SquashW-1:0] perf_squashed_o,
+    output logic                        perf_terminated_o,
+    output logic                        perf_term_last_o
 );
 
   localparam int unsigned SlotW = (NumSlots > 1) ? $clog2(NumSlots) : 1;
@@ -51,23 +54,6 @@ module ftb_tagmgr
   localparam int unsigned OutW = $clog2(MaxOut + 1);
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
   localparam int unsigned SideW = 2 * FIX_W;
-
-  typedef struct packed {
-    logic             found;
-    logic [SlotW-1:0] slot;
-  } first_t;
-
-  function automatic first_t find_first(logic [NumSlots-1:0] vector);
-    first_t result;
-    result = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (vector[s]) begin
-        result.found = 1'b1;
-        result.slot  = SlotW'(s);
-      end
-    end
-    return result;
-  endfunction
 
   function automatic logic tag_in_range(tag_t tag);
     return (32'(tag.slot) < NumSlots) && (32'(tag.idx) < SegMax);
@@ -113,10 +99,13 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             slot_open;
   logic        [  NumSlots-1:0]             slot_rsp_bad;
   logic        [  NumSlots-1:0][  CntW-1:0] slot_dropped;
+  logic        [  NumSlots-1:0]             slot_term_last;
 
   // ready queue and pick register
-  first_t                                   wake_first;
-  logic                                     push;
+  logic        [  NumSlots-1:0]             wake_take;
+  logic                                     wake_out_valid;
+  logic        [     SlotW-1:0]             wake_out_slot;
+  logic                                     wake_busy;
   logic                                     queue_in_ready;
   logic                                     queue_out_valid;
   logic                                     queue_out_ready;
@@ -127,9 +116,10 @@ module ftb_tagmgr
   logic                                     pick_take;
 
   // accounting strobe
-  first_t                                   done_first;
-  logic                                     done_valid_q;
-  logic        [    SLOT_W-1:0]             done_slot_q;
+  logic        [  NumSlots-1:0]             done_take;
+  logic                                     done_out_valid;
+  logic        [     SlotW-1:0]             done_out_slot;
+  logic                                     done_busy;
 
   // return buffer read
   logic                                     rb_read_q;
@@ -146,6 +136,8 @@ module ftb_tagmgr
   logic                                     perf_stall_q;
   logic        [   SquashW-1:0]             perf_squashed_q;
   logic        [   SquashW-1:0]             squashed_now;
+  logic                                     perf_terminated_q;
+  logic                                     perf_term_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,7 +220,6 @@ module ftb_tagmgr
   );
 
   // slot event decode
-  assign push      = wake_first.found && queue_in_ready;
   assign pick_take = pick_valid_q && pick_ready_i;
 
   always_comb begin
@@ -239,8 +230,8 @@ module ftb_tagmgr
       count_hit[s]    = seg_count_valid_i && 32'(seg_count_i.slot) == s;
       handback_hit[s] = handback_valid_i && 32'(handback_i.slot) == s;
       pick_hit[s]     = pick_take && 32'(pick_q.slot) == s;
-      push_hit[s]     = push && 32'(wake_first.slot) == s;
-      done_hit[s]     = done_first.found && 32'(done_first.slot) == s;
+      push_hit[s]     = wake_take[s];
+      done_hit[s]     = done_take[s];
     end
   end
 
@@ -271,14 +262,26 @@ module ftb_tagmgr
         .done_o               (slot_done[s]),
         .open_o               (slot_open[s]),
         .rsp_bad_o            (slot_rsp_bad[s]),
-        .dropped_o            (slot_dropped[s])
+        .dropped_o            (slot_dropped[s]),
+        .term_last_o          (slot_term_last[s])
     );
   end
 
   assign slot_dead_o = slot_dead;
 
-  // ready queue, one push a cycle
-  assign wake_first  = find_first(slot_wake);
+  // slots with a valid next entry, drained into the ready queue one a cycle
+  ftb_tagmgr_drain #(
+      .NumSlots (NumSlots),
+      .GroupSize(GroupSize)
+  ) u_wake_drain (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pending_i  (slot_wake),
+      .take_o     (wake_take),
+      .out_valid_o(wake_out_valid),
+      .out_slot_o (wake_out_slot),
+      .busy_o     (wake_busy)
+  );
 
   ftb_fifo #(
       .Width(SlotW),
@@ -286,9 +289,9 @@ module ftb_tagmgr
   ) u_ready_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (wake_first.found),
+      .in_valid_i (wake_out_valid),
       .in_ready_o (queue_in_ready),
-      .in_i       (wake_first.slot),
+      .in_i       (wake_out_slot),
       .out_valid_o(queue_out_valid),
       .out_ready_i(queue_out_ready),
       .out_o      (queue_out),
@@ -315,22 +318,21 @@ module ftb_tagmgr
   assign pick_o       = pick_q;
 
   // accounted segments, one strobe a cycle
-  assign done_first   = find_first(slot_done);
+  ftb_tagmgr_drain #(
+      .NumSlots (NumSlots),
+      .GroupSize(GroupSize)
+  ) u_done_drain (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .pending_i  (slot_done),
+      .take_o     (done_take),
+      .out_valid_o(done_out_valid),
+      .out_slot_o (done_out_slot),
+      .busy_o     (done_busy)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_slot_q  <= '0;
-    end else begin
-      done_valid_q <= done_first.found;
-      if (done_first.found) begin
-        done_slot_q <= SLOT_W'(done_first.slot);
-      end
-    end
-  end
-
-  assign seg_done_valid_o = done_valid_q;
-  assign seg_done_slot_o  = done_slot_q;
+  assign seg_done_valid_o = done_out_valid;
+  assign seg_done_slot_o  = SLOT_W'(done_out_slot);
 
   // return buffer entry two cycles after the read, valid bit as at the read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -374,12 +376,8 @@ module ftb_tagmgr
     handback_drop = '0;
     rsp_drop      = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (handback_hit[s]) begin
-        handback_drop = slot_dropped[s];
-      end
-      if (rsp_hit[s] && !handback_hit[s]) begin
-        rsp_drop = slot_dropped[s];
-      end
+      handback_drop = handback_drop | (handback_hit[s] ? slot_dropped[s] : '0);
+      rsp_drop      = rsp_drop | ((rsp_hit[s] && !handback_hit[s]) ? slot_dropped[s] : '0);
     end
     squashed_now = SquashW'(squash_valid_i) + SquashW'(handback_drop) + SquashW'(rsp_drop);
   end
@@ -387,25 +385,31 @@ module ftb_tagmgr
   // status and counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_error_q     <= 1'b0;
-      idle_q          <= 1'b0;
-      perf_issue_q    <= 1'b0;
-      perf_stall_q    <= 1'b0;
-      perf_squashed_q <= '0;
+      tag_error_q       <= 1'b0;
+      idle_q            <= 1'b0;
+      perf_issue_q      <= 1'b0;
+      perf_stall_q      <= 1'b0;
+      perf_squashed_q   <= '0;
+      perf_terminated_q <= 1'b0;
+      perf_term_last_q  <= 1'b0;
     end else begin
-      tag_error_q     <= rsp_bad;
-      idle_q          <= (outstanding_q == '0) && !req_valid_q && !(|slot_open);
-      perf_issue_q    <= issue;
-      perf_stall_q    <= req_valid_q && !mlp_req_ready_i;
+      tag_error_q <= rsp_bad;
+      idle_q <= (outstanding_q == '0) && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
+      perf_issue_q <= issue;
+      perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
+      perf_terminated_q <= handback_valid_i && handback_i.terminate;
+      perf_term_last_q <= |(handback_hit & slot_term_last);
     end
   end
 
-  assign tag_error_o     = tag_error_q;
-  assign idle_o          = idle_q;
-  assign perf_issue_o    = perf_issue_q;
-  assign perf_stall_o    = perf_stall_q;
-  assign perf_squashed_o = perf_squashed_q;
+  assign tag_error_o       = tag_error_q;
+  assign idle_o            = idle_q;
+  assign perf_issue_o      = perf_issue_q;
+  assign perf_stall_o      = perf_stall_q;
+  assign perf_squashed_o   = perf_squashed_q;
+  assign perf_terminated_o = perf_terminated_q;
+  assign perf_term_last_o  = perf_term_last_q;
 
   // invariants
   `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
@@ -423,13 +427,44 @@ module ftb_tagmgr
       handback_range,
       handback_valid_i |-> 32'(handback_i.slot) < NumSlots && 32'(handback_i.next_idx) <= SegMax)
   `FTB_ASSERT(read_range, rb_rd_valid_i |-> tag_in_range(rb_rd_tag_i))
-  `FTB_ASSERT(queue_never_full, wake_first.found |-> queue_in_ready)
+  `FTB_ASSERT(queue_never_full, wake_out_valid |-> queue_in_ready)
+  `FTB_ASSERT(request_of_open_segment, req_valid_q |-> !slot_done[SlotW'(req_tag_q.slot)])
   `FTB_ASSERT(queue_bound, 32'(queue_count) <= NumSlots)
   `FTB_ASSERT_KNOWN(req_valid_known, mlp_req_valid_o)
   `FTB_ASSERT_KNOWN(pick_valid_known, pick_valid_o)
   `FTB_ASSERT_KNOWN(seg_done_known, seg_done_valid_o)
   `FTB_ASSERT_KNOWN(rsp_valid_known, mlp_rsp_valid_i)
+`ifndef FTB_NO_ASSERT
+  // every issued sample is composited or squashed exactly once, so the totals
+  // balance whenever nothing is in flight
+  logic [31:0] issued_total_q;
+  logic [31:0] tokens_total_q;
+  logic [31:0] composited_total_q;
+  logic [31:0] squashed_total_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_total_q     <= '0;
+      tokens_total_q     <= '0;
+      composited_total_q <= '0;
+      squashed_total_q   <= '0;
+    end else begin
+      issued_total_q <= issued_total_q + 32'(issue);
+      tokens_total_q <= tokens_total_q + 32'(squash_valid_i);
+      if (handback_valid_i) begin
+        composited_total_q <= composited_total_q + 32'(handback_i.composited);
+      end
+      squashed_total_q <= squashed_total_q + 32'(squashed_now);
+    end
+  end
+
+  `FTB_ASSERT(settled_once,
+              idle_q |-> issued_total_q + tokens_total_q == composited_total_q + squashed_total_q)
+  `FTB_ASSERT(settled_bound,
+              issued_total_q + tokens_total_q >= composited_total_q + squashed_total_q)
+`endif
   `FTB_COVER(full_credit, outstanding_q == OutW'(MaxOut))
   `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_i))
+  `FTB_COVER(term_last, perf_term_last_o)
 
 endmodule

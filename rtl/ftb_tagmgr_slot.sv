@@ -28,7 +28,8 @@ module ftb_tagmgr_slot #(
     output logic              done_o,
     output logic              open_o,
     output logic              rsp_bad_o,
-    output logic [  CntW-1:0] dropped_o
+    output logic [  CntW-1:0] dropped_o,
+    output logic              term_last_o
 );
 
   localparam int unsigned SumW = CntW + 1;
@@ -150,6 +151,9 @@ module ftb_tagmgr_slot #(
   assign wake_o = wake_q;
   assign done_o = done_q;
   assign dropped_o = drop_count;
+
+  // the terminating sample was the last one of a segment whose n was known
+  assign term_last_o = handback_i && handback_terminate_i && known_mid && (next_mid == count_mid);
   assign open_o    = known_q || held_q || queued_q || dead_q || wake_q || done_q
       || next_q != '0 || squashed_q != '0 || reserved_q != '0 || valid_q != '0;
 
@@ -170,5 +174,8 @@ module ftb_tagmgr_slot #(
   `FTB_ASSERT(settled_bound, known_q |-> SumW'(next_q) + SumW'(squashed_q) <= SumW'(count_q))
   `FTB_ASSERT(held_or_queued, !(held_q && queued_q))
   `FTB_ASSERT(dead_not_queued, dead_q |-> !queued_q && !held_q)
+  `FTB_ASSERT(terminate_once, handback_i && handback_terminate_i |-> !dead_q)
+  `FTB_ASSERT(dead_drops_all, dead_q |-> (valid_q & upper) == '0)
+  `FTB_ASSERT(dead_until_accounted, dead_q && !accounted |=> dead_q)
 
 endmodule

@@ -193,6 +193,8 @@ module ftb_top
   logic                           perf_mlp_stall;
   logic                           perf_composited;
   logic        [SQUASH_CNT_W-1:0] perf_squashed;
+  logic                           perf_terminated;
+  logic                           perf_term_last;
 
   ftb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -213,8 +215,8 @@ module ftb_top
     perf_event.bin_full       = 1'b0;
     perf_event.bin_aged       = 1'b0;
     perf_event.bin_aged_count = '0;
-    perf_event.terminated     = 1'b0;
-    perf_event.term_last      = 1'b0;
+    perf_event.terminated     = perf_terminated;
+    perf_event.term_last      = perf_term_last;
   end
 
   ftb_job u_job (
@@ -462,7 +464,9 @@ module ftb_top
       .idle_o           (tagmgr_idle),
       .perf_issue_o     (perf_mlp_issue),
       .perf_stall_o     (perf_mlp_stall),
-      .perf_squashed_o  (perf_squashed)
+      .perf_squashed_o  (perf_squashed),
+      .perf_terminated_o(perf_terminated),
+      .perf_term_last_o (perf_term_last)
   );
 
   ftb_compositor u_compositor (

@@ -42,6 +42,8 @@ module tb_tagmgr;
   logic                        perf_issue;
   logic                        perf_stall;
   logic       [           3:0] perf_squashed;
+  logic                        perf_terminated;
+  logic                        perf_term_last;
 
   ftb_tagmgr u_dut (
       .clk_i            (clk),
@@ -75,7 +77,9 @@ module tb_tagmgr;
       .idle_o           (idle),
       .perf_issue_o     (perf_issue),
       .perf_stall_o     (perf_stall),
-      .perf_squashed_o  (perf_squashed)
+      .perf_squashed_o  (perf_squashed),
+      .perf_terminated_o(perf_terminated),
+      .perf_term_last_o (perf_term_last)
   );
 
   // knobs

@@ -1,0 +1,135 @@
+`include "ftb_assert.svh"
+
+module ftb_tagmgr_drain #(
+    parameter  int unsigned NumSlots  = ftb_pkg::NUM_SLOTS,
+    parameter  int unsigned GroupSize = 32,
+    localparam int unsigned SlotW     = (NumSlots > 1) ? $clog2(NumSlots) : 1
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [NumSlots-1:0] pending_i,
+    output logic [NumSlots-1:0] take_o,
+    output logic                out_valid_o,
+    output logic [   SlotW-1:0] out_slot_o,
+    output logic                busy_o
+);
+
+  localparam int unsigned Width = (GroupSize < NumSlots) ? GroupSize : NumSlots;
+  localparam int unsigned Groups = NumSlots / Width;
+  localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1;
+  localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
+
+  typedef struct packed {
+    logic              found;
+    logic [IndexW-1:0] index;
+  } local_pick_t;
+
+  typedef struct packed {
+    logic              found;
+    logic [GroupW-1:0] index;
+  } group_pick_t;
+
+  // first set bit at or after the pointer, wrapping
+  function automatic local_pick_t local_first(logic [Width-1:0] vector, logic [IndexW-1:0] from);
+    local_pick_t upper;
+    local_pick_t any;
+    upper = '0;
+    any   = '0;
+    for (int i = Width - 1; i >= 0; i--) begin
+      if (vector[i]) begin
+        any = '{found: 1'b1, index: IndexW'(i)};
+        if (32'(i) >= 32'(from)) begin
+          upper = '{found: 1'b1, index: IndexW'(i)};
+        end
+      end
+    end
+    return upper.found ? upper : any;
+  endfunction
+
+  function automatic group_pick_t group_first(logic [Groups-1:0] vector, logic [GroupW-1:0] from);
+    group_pick_t upper;
+    group_pick_t any;
+    upper = '0;
+    any   = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (vector[g]) begin
+        any = '{found: 1'b1, index: GroupW'(g)};
+        if (32'(g) >= 32'(from)) begin
+          upper = '{found: 1'b1, index: GroupW'(g)};
+        end
+      end
+    end
+    return upper.found ? upper : any;
+  endfunction
+
+  function automatic logic [IndexW-1:0] index_after(logic [IndexW-1:0] index);
+    return IndexW'((32'(index) + 1) % Width);
+  endfunction
+
+  function automatic logic [GroupW-1:0] group_after(logic [GroupW-1:0] index);
+    return GroupW'((32'(index) + 1) % Groups);
+  endfunction
+
+  // one slot held per group, taken from the group's pending flags round robin
+  logic        [Groups-1:0]             hold_valid_q;
+  logic        [Groups-1:0][IndexW-1:0] hold_index_q;
+  logic        [Groups-1:0][IndexW-1:0] pointer_q;
+  local_pick_t [Groups-1:0]             candidate;
+  logic        [Groups-1:0]             load;
+  logic        [Groups-1:0]             pop;
+
+  // one held slot a cycle to the output, round robin over the groups
+  group_pick_t                          grant;
+  logic        [GroupW-1:0]             group_pointer_q;
+  logic                                 out_valid_q;
+  logic        [ SlotW-1:0]             out_slot_q;
+
+  assign grant = group_first(hold_valid_q, group_pointer_q);
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      candidate[g] = local_first(pending_i[g*Width+:Width], pointer_q[g]);
+      pop[g]       = grant.found && 32'(grant.index) == g;
+      load[g]      = candidate[g].found && (!hold_valid_q[g] || pop[g]);
+      for (int i = 0; i < Width; i++) begin
+        take_o[g*Width+i] = load[g] && 32'(candidate[g].index) == i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q    <= '0;
+      hold_index_q    <= '0;
+      pointer_q       <= '0;
+      group_pointer_q <= '0;
+      out_valid_q     <= 1'b0;
+      out_slot_q      <= '0;
+    end else begin
+      for (int g = 0; g < Groups; g++) begin
+        hold_valid_q[g] <= load[g] || (hold_valid_q[g] && !pop[g]);
+        if (load[g]) begin
+          hold_index_q[g] <= candidate[g].index;
+          pointer_q[g]    <= index_after(candidate[g].index);
+        end
+      end
+      out_valid_q <= grant.found;
+      if (grant.found) begin
+        out_slot_q      <= SlotW'(32'(grant.index) * Width + 32'(hold_index_q[grant.index]));
+        group_pointer_q <= group_after(grant.index);
+      end
+    end
+  end
+
+  assign out_valid_o = out_valid_q;
+  assign out_slot_o  = out_slot_q;
+  assign busy_o      = out_valid_q || (|hold_valid_q);
+
+  // a slot is pending or held, never both
+  for (genvar g = 0; g < Groups; g++) begin : g_check
+    `FTB_ASSERT(held_not_pending, hold_valid_q[g] |-> !pending_i[g*Width+32'(hold_index_q[g])])
+  end
+  `FTB_ASSERT(groups_divide, Groups * Width == NumSlots)
+  `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
+
+endmodule
