@@ -46,7 +46,7 @@ test: test-unit test-model test-top test-verilator
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
-	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner
+	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
@@ -75,6 +75,9 @@ unit-encoder:
 
 unit-compositor-%:
 	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
+
+unit-tagmgr-drain:
+	$(call sim_run,-f dv/unit/tagmgr/files_drain.f,tb_tagmgr_drain,1,$(call sim_random_start,ftb_tagmgr_drain))
 
 unit-tagmgr-%:
 	$(call sim_run,-f dv/unit/tagmgr/files.f,tb_tagmgr,$*,$(call sim_random_start,ftb_tagmgr))

@@ -7,6 +7,9 @@ module tb_tagmgr;
   localparam int Tags = NUM_SLOTS * SEG_MAX;
   localparam int Quiet = MLP_QUIET_CYCLES;
   localparam int Watchdog = 3000;
+  localparam int Groups = 32;
+  // a flag seen at cycle t leaves the drain by cycle t + (slots per group + 1) x groups
+  localparam int DrainBound = (Slots / Groups + 1) * Groups;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -90,6 +93,10 @@ module tb_tagmgr;
   int zero_pct = 10;
   int fixed_n = -1;
   bit in_order = 1'b0;
+  bit race_term = 1'b0;
+  bit count_with = 1'b0;
+  bit count_now = 1'b0;
+  int slot_limit = Slots;
   int max_open = 64;
   int segments_left = 0;
   bit sending = 1'b0;
@@ -114,6 +121,8 @@ module tb_tagmgr;
   int                     seg_n                   [Slots];
   int                     seg_sent                [Slots];
   bit                     seg_count_sent          [Slots];
+  bit                     count_driven            [Slots];
+  int                     count_slot_now;
   int                     seg_next                [Slots];
   int                     seg_composited          [Slots];
   int                     seg_squash_expect       [Slots];
@@ -157,9 +166,27 @@ module tb_tagmgr;
   int                     cover_count_before = 0;
   int                     cover_count_after = 0;
   int                     cover_squash_rsp = 0;
+  int                     cover_count_with = 0;
+  int                     cover_count_after_term = 0;
+  int                     cover_zero_n = 0;
+  int                     cover_drop_valid = 0;
+  int                     cover_rsp_at_term = 0;
+  int                     terminations = 0;
+  int                     term_last_expected = 0;
+  int                     perf_terminated_total = 0;
+  int                     perf_term_last_total = 0;
+  longint                 wake_since              [Slots];
+  longint                 done_since              [Slots];
+  logic       [Slots-1:0] wake_prev = '0;
+  logic       [Slots-1:0] done_prev = '0;
+  longint                 wake_worst = 0;
+  longint                 done_worst = 0;
+  longint                 count_edge              [Slots];
+  longint                 stream_high_wait = -1;
   logic       [TAG_W-1:0] bogus_tag;
   bit                     send_bogus = 1'b0;
   bit                     rsp_busy = 1'b0;
+  int                     rsp_slot_now = -1;
   longint                 bogus_edge = -10;
   bit                     quiet_noise = 1'b0;
 
@@ -177,6 +204,7 @@ module tb_tagmgr;
     seg_n[slot] = n;
     seg_sent[slot] = 0;
     seg_count_sent[slot] = 1'b0;
+    count_driven[slot] = 1'b0;
     seg_next[slot] = 0;
     seg_composited[slot] = 0;
     seg_squash_expect[slot] = 0;
@@ -190,7 +218,8 @@ module tb_tagmgr;
       smp_delta[tag_of(slot, i)] = 24'($urandom);
     end
     // n before, with or after the samples
-    case ($urandom % 3)
+    if (count_now) count_at[slot] = cycle;
+    else case ($urandom % 3)
       0: count_at[slot] = cycle;
       1: count_at[slot] = cycle + $urandom % 64;
       default: count_at[slot] = cycle + $urandom % 1200;
@@ -200,10 +229,10 @@ module tb_tagmgr;
 
   function automatic int free_slot();
     int first;
-    first = $urandom % Slots;
-    for (int k = 0; k < Slots; k++) begin
+    first = $urandom % slot_limit;
+    for (int k = 0; k < slot_limit; k++) begin
       int s;
-      s = (first + k) % Slots;
+      s = (first + k) % slot_limit;
       if (!seg_open[s] && race_offset[s] == 99) return s;
     end
     return -1;
@@ -217,6 +246,7 @@ module tb_tagmgr;
     ret_edge[t] = cycle;
     landing++;
     rsp_busy  = 1'b1;
+    rsp_slot_now = t / SEG_MAX;
     tstate[t] = seg_dead[t/SEG_MAX] ? Squashed : Returned;
   endtask
 
@@ -241,6 +271,31 @@ module tb_tagmgr;
       end
 
       if (perf_issue) perf_issue_total++;
+      if (perf_terminated) perf_terminated_total++;
+      if (perf_term_last) perf_term_last_total++;
+
+      // drain latency from the slot's flag to the ready queue push or the accounting strobe
+      if (|(u_dut.slot_wake & ~wake_prev)) begin
+        for (int s = 0; s < Slots; s++) if (u_dut.slot_wake[s] && !wake_prev[s]) wake_since[s] = cycle;
+      end
+      if (|(u_dut.slot_done & ~done_prev)) begin
+        for (int s = 0; s < Slots; s++) if (u_dut.slot_done[s] && !done_prev[s]) done_since[s] = cycle;
+      end
+      wake_prev = u_dut.slot_wake;
+      done_prev = u_dut.slot_done;
+      if (u_dut.wake_out_valid) begin
+        longint wait_cycles;
+        wait_cycles = cycle - wake_since[u_dut.wake_out_slot];
+        if (wait_cycles > wake_worst) wake_worst = wait_cycles;
+        if (wait_cycles > DrainBound) fail($sformatf("slot %0d waited %0d cycles for the ready queue", u_dut.wake_out_slot, wait_cycles));
+      end
+      if (done_valid) begin
+        longint wait_cycles;
+        wait_cycles = cycle - done_since[done_slot];
+        if (wait_cycles > done_worst) done_worst = wait_cycles;
+        if (wait_cycles > DrainBound) fail($sformatf("slot %0d waited %0d cycles for its accounting strobe", done_slot, wait_cycles));
+        if (done_slot == Slots - 1 && slot_limit < Slots) stream_high_wait = cycle - count_edge[done_slot];
+      end
       perf_squash_total += perf_squashed;
 
       // request handshake
@@ -277,6 +332,7 @@ module tb_tagmgr;
         end
       end
       count_valid <= 1'b0;
+      count_slot_now = -1;
       foreach (open_slots[k]) begin
         int s;
         s = open_slots[k];
@@ -291,6 +347,11 @@ module tb_tagmgr;
         count_valid <= 1'b1;
         count.slot  <= SLOT_W'(s);
         count.count <= CNT_W'(seg_n[s]);
+        count_driven[s] = 1'b1;
+        count_edge[s] = cycle;
+        count_slot_now = s;
+        if (seg_dead[s]) cover_count_after_term++;
+        if (seg_n[s] == 0) cover_zero_n++;
         if (seg_sent[s] == 0 && seg_n[s] > 0) cover_count_before++;
         if (seg_next[s] == seg_n[s] && seg_n[s] > 0) cover_count_after++;
       end
@@ -298,6 +359,7 @@ module tb_tagmgr;
       // encoder: next sample in order, squash tokens for dead slots
       rsp_valid <= 1'b0;
       rsp_busy = 1'b0;
+      rsp_slot_now = -1;
       if (enc_valid && enc_ready) begin
         tstate[tag_of(enc.tag.slot, enc.tag.idx)] = Queued;
       end
@@ -441,7 +503,28 @@ module tb_tagmgr;
       end
       if (c_busy && c_hb_at == cycle) begin
         bit term;
-        term = (c_good > 0) && (($urandom % 100) < term_pct);
+        term = (c_good > 0) && ((($urandom % 100) < term_pct) || (race_term && race_offset[c_slot] != 99));
+        // the count lands with the hand-back when directed and the count port is free
+        if (count_with && !count_driven[c_slot] && count_slot_now < 0) begin
+          foreach (count_q[k]) begin
+            if (count_q[k] == c_slot) begin
+              count_q.delete(k);
+              break;
+            end
+          end
+          seg_count_sent[c_slot] = 1'b1;
+          count_driven[c_slot] = 1'b1;
+          count_edge[c_slot] = cycle;
+          count_valid <= 1'b1;
+          count.slot <= SLOT_W'(c_slot);
+          count.count <= CNT_W'(seg_n[c_slot]);
+          cover_count_with++;
+        end
+        if (term) begin
+          terminations++;
+          if (count_driven[c_slot] && c_pick_idx + c_good == seg_n[c_slot]) term_last_expected++;
+          if (rsp_busy && rsp_slot_now == c_slot) cover_rsp_at_term++;
+        end
         handback_valid <= 1'b1;
         handback.slot <= SLOT_W'(c_slot);
         handback.next_idx <= CNT_W'(c_pick_idx + c_good);
@@ -456,7 +539,10 @@ module tb_tagmgr;
         if (term) begin
           seg_dead[c_slot] = 1'b1;
           for (int i = seg_next[c_slot]; i < seg_n[c_slot]; i++) begin
-            if (tstate[tag_of(c_slot, i)] == Returned) tstate[tag_of(c_slot, i)] = Squashed;
+            if (tstate[tag_of(c_slot, i)] == Returned) begin
+              tstate[tag_of(c_slot, i)] = Squashed;
+              cover_drop_valid++;
+            end
           end
         end
         c_busy = 1'b0;
@@ -574,6 +660,26 @@ module tb_tagmgr;
         fail($sformatf("race offset %0d not reached", d));
     end
 
+    // the same with every hand-back terminating, so a response lands at every offset
+    // around a termination of its slot
+    race_done.delete();
+    race_term = 1'b1;
+    for (int d = -3; d <= 3; d++) begin
+      for (int rep = 0; rep < 4; rep++) begin
+        int s;
+        s = 16 * (d + 3) + rep + 200;
+        open_segment(s, 2 + rep % 3, d);
+        if (rep == 0) count_at[s] = cycle;
+      end
+    end
+    drain();
+    race_term = 1'b0;
+    for (int d = -3; d <= 3; d++) begin
+      if (!race_done.exists(d) || race_done[d] == 0)
+        fail($sformatf("race offset %0d around a termination not reached", d));
+    end
+    if (cover_rsp_at_term == 0) fail("no response in the cycle of its slot's termination");
+
     // random traffic with counts before, with and after the samples, n = 0 and squashes
     sending = 1'b1;
     term_pct = 20;
@@ -582,7 +688,32 @@ module tb_tagmgr;
     max_open = 200;
     segments_left = 3000;
     drain();
+
+    // counts landing with the hand-back
+    count_with = 1'b1;
+    segments_left = 1500;
+    drain();
+    count_with = 1'b0;
     term_pct = 0;
+
+    // accounting drain under a stream of n = 0 segments on low slots, one a cycle, with
+    // one segment of the highest slot among them
+    slot_limit = 64;
+    fixed_n = 0;
+    count_now = 1'b1;
+    max_open = 64;
+    segments_left = 4000;
+    repeat (500) @(posedge clk);
+    slot_limit = Slots;
+    open_segment(Slots - 1, 0, 99);
+    slot_limit = 64;
+    drain();
+    $display("highest slot accounted %0d cycles after its count", stream_high_wait - 1);
+    if (stream_high_wait < 0 || stream_high_wait - 1 > DrainBound + 1)
+      fail($sformatf("highest slot waited %0d cycles under a low-slot stream", stream_high_wait - 1));
+    slot_limit = Slots;
+    fixed_n = -1;
+    count_now = 1'b0;
 
     // one issue a cycle with each tag back 255 cycles after its handshake cycle
     mlp_latency = 256;
@@ -627,6 +758,18 @@ module tb_tagmgr;
         cover_squash_rsp);
     if (cover_count_before == 0 || cover_count_after == 0 || cover_squash_rsp == 0)
       fail("race coverage");
+    $display(
+        "count with hand-back %0d, after termination %0d, n = 0 %0d, valid entries dropped %0d",
+        cover_count_with, cover_count_after_term, cover_zero_n, cover_drop_valid);
+    if (cover_count_with == 0 || cover_count_after_term == 0 || cover_zero_n == 0 || cover_drop_valid == 0)
+      fail("termination coverage");
+    $display("terminations %0d (perf %0d), on the last sample with n known %0d (perf %0d)",
+             terminations, perf_terminated_total, term_last_expected, perf_term_last_total);
+    if (perf_terminated_total != terminations || perf_term_last_total != term_last_expected)
+      fail("termination counts");
+    if (term_last_expected == 0) fail("no termination on the last sample with n known");
+    $display("drain waits at most %0d cycles to the ready queue, %0d to the accounting strobe, bound %0d",
+             wake_worst, done_worst, DrainBound);
     if (errors == 0) $display("PASS tb_tagmgr");
     else $error("FAIL tb_tagmgr: %0d errors", errors);
     $finish;
