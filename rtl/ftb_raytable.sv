@@ -54,8 +54,10 @@ module ftb_raytable
     input  logic                   fin_px_ready_i,
     output pixel_t                 fin_px_o,
 
-    output logic       slots_idle_o,
-    output logic [2:0] perf_rays_o
+    output logic            slots_idle_o,
+    output logic [     2:0] perf_rays_o,
+    output logic            perf_segment_o,
+    output logic [SLOT_W:0] perf_slots_used_o
 );
 
   localparam int unsigned LaneSlots = NumSlots / NumLanes;
@@ -162,7 +164,12 @@ module ftb_raytable
   logic [NUM_LANES-1:0] count_stop;
   logic [NUM_LANES-1:0] done_valid;
   logic [NUM_LANES-1:0] done_stop;
+  logic [NUM_LANES-1:0] done_term;
+  logic [NUM_LANES-1:0] done_free;
+  logic [NUM_LANES-1:0] term_read;
+  logic [NUM_LANES-1:0] term_read_free;
   logic [NUM_LANES-1:0] free_valid;
+  logic [NUM_LANES-1:0][IndexW-1:0] free_index;
   logic [NUM_LANES-1:0] rd_valid;
   logic [NUM_LANES-1:0][IndexW-1:0] rd_index;
   acc_t [NUM_LANES-1:0] rd_acc;
@@ -176,6 +183,7 @@ module ftb_raytable
   logic done_valid_q;
   logic [SLOT_W-1:0] done_slot_q;
   logic fin_issue;
+  logic fin_from_term;
   logic [SLOT_W-1:0] fin_head;
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane_take
@@ -189,8 +197,21 @@ module ftb_raytable
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
     assign done_valid[k] = done_valid_q && (lane_of(done_slot_q) == LaneW'(k));
-    assign free_valid[k] = fin_issue && (lane_of(fin_head) == LaneW'(k));
     assign wr_valid[k]   = acc_wr_valid_i && (lane_of(acc_wr_i.slot) == LaneW'(k));
+    assign term_read[k]  = fin_issue && fin_from_term && (lane_of(fin_head) == LaneW'(k));
+
+    // a slot returns at its finalize read, or for a terminated ray at the later of that read
+    // and the accounting of its last segment
+    always_comb begin
+      if (done_free[k]) begin
+        free_valid[k] = 1'b1;
+        free_index[k] = index_of(done_slot_q);
+      end else begin
+        free_valid[k] = fin_issue && (lane_of(fin_head) == LaneW'(k)) &&
+            (!fin_from_term || term_read_free[k]);
+        free_index[k] = index_of(fin_head);
+      end
+    end
 
     // the compositor owns the bank port, finalize reads take the idle ones
     always_comb begin
@@ -198,7 +219,7 @@ module ftb_raytable
         rd_valid[k] = 1'b1;
         rd_index[k] = index_of(acc_rd_slot_i);
       end else begin
-        rd_valid[k] = free_valid[k];
+        rd_valid[k] = fin_issue && (lane_of(fin_head) == LaneW'(k));
         rd_index[k] = index_of(fin_head);
       end
     end
@@ -231,8 +252,13 @@ module ftb_raytable
         .done_valid_i     (done_valid[k]),
         .done_index_i     (index_of(done_slot_q)),
         .done_stop_o      (done_stop[k]),
+        .done_term_o      (done_term[k]),
+        .done_free_o      (done_free[k]),
+        .term_read_i      (term_read[k]),
+        .term_read_index_i(index_of(fin_head)),
+        .term_read_free_o (term_read_free[k]),
         .free_valid_i     (free_valid[k]),
-        .free_index_i     (index_of(fin_head)),
+        .free_index_i     (free_index[k]),
         .rd_valid_i       (rd_valid[k]),
         .rd_index_i       (rd_index[k]),
         .rd_acc_o         (rd_acc[k]),
@@ -240,6 +266,7 @@ module ftb_raytable
         .rd_pix_o         (rd_pix[k]),
         .wr_valid_i       (wr_valid[k]),
         .wr_index_i       (index_of(acc_wr_i.slot)),
+        .wr_terminate_i   (acc_wr_i.terminate),
         .wr_acc_i         (acc_wr_i.acc),
         .const_px_valid_o (const_px_valid_o[k]),
         .const_px_ready_i (const_px_ready_i[k]),
@@ -262,6 +289,7 @@ module ftb_raytable
   seg_count_t seg_count_q;
   logic fin_push;
   logic fin_reserve;
+  logic fin_release;
 
   assign fin_room = (32'(fin_count) + 32'(fin_reserved_q)) < FinDepth;
 
@@ -296,7 +324,7 @@ module ftb_raytable
         seg_count_q.slot  <= SLOT_W'({count_index[count_lane], count_lane});
         seg_count_q.count <= count_value[count_lane];
       end
-      fin_reserved_q <= fin_reserved_q + FinCountW'(fin_reserve) - FinCountW'(fin_push);
+      fin_reserved_q <= fin_reserved_q + FinCountW'(fin_reserve) - FinCountW'(fin_release);
     end
   end
 
@@ -317,13 +345,23 @@ module ftb_raytable
     end
   end
 
-  assign fin_push = done_valid_q && done_stop[lane_of(done_slot_q)];
+  // a terminated ray is already queued for finalize, so its reservation lapses
+  assign fin_release = done_valid_q && done_stop[lane_of(done_slot_q)];
+  assign fin_push = fin_release && !done_term[lane_of(done_slot_q)];
 
-  // finalize queue
+  // finalize queues; terminated rays wait in their own queue, which holds every slot
   logic fin_valid;
   logic fin_in_ready;
   logic fin_credit;
   logic fin_port_busy;
+  logic fin_free_busy;
+  logic [SLOT_W-1:0] fin_queue_head;
+  logic term_valid;
+  logic term_in_ready;
+  logic [SLOT_W-1:0] term_head;
+  logic [$clog2(NumSlots+1)-1:0] term_count;
+  logic term_push;
+  logic term_turn_q;
 
   ftb_fifo #(
       .Width(SLOT_W),
@@ -335,14 +373,45 @@ module ftb_raytable
       .in_ready_o (fin_in_ready),
       .in_i       (done_slot_q),
       .out_valid_o(fin_valid),
-      .out_ready_i(fin_issue),
-      .out_o      (fin_head),
+      .out_ready_i(fin_issue && !fin_from_term),
+      .out_o      (fin_queue_head),
       .count_o    (fin_count)
   );
 
-  // the slot returns to its free list in the cycle its accumulators are read
+  assign term_push = acc_wr_valid_i && acc_wr_i.terminate;
+
+  ftb_fifo #(
+      .Width(SLOT_W),
+      .Depth(NumSlots)
+  ) u_term_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (term_push),
+      .in_ready_o (term_in_ready),
+      .in_i       (acc_wr_i.slot),
+      .out_valid_o(term_valid),
+      .out_ready_i(fin_issue && fin_from_term),
+      .out_o      (term_head),
+      .count_o    (term_count)
+  );
+
+  // the two queues take turns when both wait
+  assign fin_from_term = term_valid && (!fin_valid || term_turn_q);
+  assign fin_head = fin_from_term ? term_head : fin_queue_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_turn_q <= 1'b0;
+    end else if (fin_issue) begin
+      term_turn_q <= !fin_from_term;
+    end
+  end
+
+  // the read takes the bank port and may return the slot, so it waits while the compositor
+  // reads that bank or a terminated slot of that lane returns from the accounting side
   assign fin_port_busy = acc_rd_valid_i && (lane_of(acc_rd_slot_i) == lane_of(fin_head));
-  assign fin_issue = fin_valid && fin_credit && !fin_port_busy;
+  assign fin_free_busy = done_free[lane_of(fin_head)];
+  assign fin_issue = (fin_valid || term_valid) && fin_credit && !fin_port_busy && !fin_free_busy;
 
   // accumulator reads, two cycles
   logic comp_read_q;
@@ -411,7 +480,7 @@ module ftb_raytable
     if (!rst_ni) begin
       slots_idle_q <= 1'b0;
     end else begin
-      slots_idle_q <= (&lane_idle) && (fin_count == '0) && (fin_reserved_q == '0)
+      slots_idle_q <= (&lane_idle) && (fin_count == '0) && (fin_reserved_q == '0) && (term_count == '0)
           && !seg_count_valid_q && !done_valid_q && !fin_read_q && !fin_acc_valid_q
           && fin_idle;
     end
@@ -420,6 +489,25 @@ module ftb_raytable
   assign slots_idle_o = slots_idle_q;
   assign perf_rays_o  = admit ? 3'(NUM_LANES) : '0;
 
+  // slots in use, one segment strobe per segment end as its count goes out
+  logic [SLOT_W:0] slots_in_use_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_in_use_q <= '0;
+    end else begin
+      logic [SLOT_W:0] sum;
+      sum = '0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        sum += (SLOT_W + 1)'(lane_allocated[k]);
+      end
+      slots_in_use_q <= sum;
+    end
+  end
+
+  assign perf_segment_o = seg_count_valid_q;
+  assign perf_slots_used_o = slots_in_use_q;
+
   // checks
   `FTB_ASSERT_HS(ctx_grant_hs, ctx_grant_valid_o, ctx_grant_ready_i, ctx_grant_o)
   `FTB_ASSERT_HS(fin_px_hs, fin_px_valid_o, fin_px_ready_i, fin_px_o)
@@ -427,7 +515,8 @@ module ftb_raytable
   `FTB_ASSERT(ctx_free_busy, ctx_free_valid_i |-> ctx_busy_q[ctx_free_i])
   `FTB_ASSERT(ctx_offer_free, offer_valid_q |-> !ctx_busy_q[offer_q])
   `FTB_ASSERT(fin_queue_room, fin_push |-> fin_in_ready)
-  `FTB_ASSERT(fin_reserve_held, fin_push |-> fin_reserved_q != '0)
+  `FTB_ASSERT(fin_reserve_held, fin_release |-> fin_reserved_q != '0)
+  `FTB_ASSERT(term_queue_room, term_push |-> term_in_ready)
   `FTB_ASSERT(seg_done_in_range, seg_done_valid_i |-> 32'(seg_done_slot_i) < NumSlots)
   `FTB_ASSERT(acc_rd_in_range, acc_rd_valid_i |-> 32'(acc_rd_slot_i) < NumSlots)
   `FTB_ASSERT(acc_wr_in_range, acc_wr_valid_i |-> 32'(acc_wr_i.slot) < NumSlots)
@@ -442,6 +531,7 @@ module ftb_raytable
   // slot ownership, kept for the checks only
   logic [NumSlots-1:0] allocated_q;
   logic [NumSlots-1:0] outstanding_q;
+  logic [NumSlots-1:0] marching_q;
   logic [NUM_LANES-1:0] admit_hit;
   logic [NUM_LANES-1:0][SLOT_W-1:0] admit_slot;
   logic [NUM_LANES-1:0][UsedW-1:0] allocated_sum;
@@ -463,14 +553,25 @@ module ftb_raytable
     if (!rst_ni) begin
       allocated_q   <= '0;
       outstanding_q <= '0;
+      marching_q    <= '0;
     end else begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (seg_end_valid_i[k] && seg_end_ready_o[k]) begin
+          marching_q[SlotW'(seg_end_i[k].slot)] <= 1'b0;
+        end
+        if (march_req_valid_o[k] && march_req_ready_i[k]) begin
+          marching_q[SlotW'(march_req_o[k].slot)] <= 1'b1;
+        end
+      end
       for (int k = 0; k < NUM_LANES; k++) begin
         if (admit_hit[k]) begin
           allocated_q[SlotW'(admit_slot[k])] <= 1'b1;
         end
       end
-      if (fin_issue) begin
-        allocated_q[SlotW'(fin_head)] <= 1'b0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (free_valid[k]) begin
+          allocated_q[SlotW'({free_index[k], LaneW'(k)})] <= 1'b0;
+        end
       end
       if (seg_count_valid_o) begin
         outstanding_q[SlotW'(seg_count_o.slot)] <= 1'b1;
@@ -490,6 +591,12 @@ module ftb_raytable
   end
 
   `FTB_ASSERT(free_allocated, fin_issue |-> allocated_q[SlotW'(fin_head)])
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_free_checks
+    // no segment end, accounting or finalize read is outstanding for a returned slot
+    `FTB_ASSERT(free_settled,
+                free_valid[k] |-> !marching_q[SlotW'({free_index[k], LaneW'(k)})]
+                && !outstanding_q[SlotW'({free_index[k], LaneW'(k)})])
+  end
   `FTB_ASSERT(seg_done_outstanding, seg_done_valid_i |-> seg_open)
   `FTB_ASSERT(acc_rd_allocated, acc_rd_valid_i |-> allocated_q[SlotW'(acc_rd_slot_i)])
   `FTB_ASSERT(acc_wr_allocated, acc_wr_valid_i |-> allocated_q[SlotW'(acc_wr_i.slot)])

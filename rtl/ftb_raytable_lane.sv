@@ -40,6 +40,13 @@ module ftb_raytable_lane
     input  logic              done_valid_i,
     input  logic [IndexW-1:0] done_index_i,
     output logic              done_stop_o,
+    output logic              done_term_o,
+    output logic              done_free_o,
+
+    // finalize reads of terminated rays
+    input  logic              term_read_i,
+    input  logic [IndexW-1:0] term_read_index_i,
+    output logic              term_read_free_o,
 
     // slot return
     input logic              free_valid_i,
@@ -53,6 +60,7 @@ module ftb_raytable_lane
     output logic [ PIX_W-1:0] rd_pix_o,
     input  logic              wr_valid_i,
     input  logic [IndexW-1:0] wr_index_i,
+    input  logic              wr_terminate_i,
     input  acc_t              wr_acc_i,
 
     // constant pixels of missing rays
@@ -92,6 +100,13 @@ module ftb_raytable_lane
       return 2'd2;
     end
     return 2'd3;
+  endfunction
+
+  function automatic logic [1:0] next_since(input logic [1:0] since, input logic contact);
+    if (contact) begin
+      return 2'd0;
+    end
+    return (since == 2'(SEG_SINCE_MAX)) ? since : since + 1'b1;
   endfunction
 
   function automatic logic [SLOT_W-1:0] global_slot(input logic [IndexW-1:0] index);
@@ -143,16 +158,20 @@ module ftb_raytable_lane
   // per-slot state
   logic [LaneSlots-1:0] fresh_q;
   logic [LaneSlots-1:0][1:0] band_q;
+  logic [LaneSlots-1:0][1:0] since_q;
   logic [LaneSlots-1:0] stop_q;
   logic seg_end_take;
   logic seg_stop;
+  logic [IndexW-1:0] seg_end_index;
 
   assign seg_stop = seg_end_i.ended || (seg_end_i.count == '0);
+  assign seg_end_index = IndexW'(seg_end_i.slot >> LaneW);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '0;
       band_q  <= '0;
+      since_q <= '0;
       stop_q  <= '0;
     end else begin
       if (wr_valid_i) begin
@@ -162,9 +181,46 @@ module ftb_raytable_lane
       if (admit_hit) begin
         fresh_q[alloc_index_o] <= 1'b1;
         band_q[alloc_index_o]  <= 2'd0;
+        since_q[alloc_index_o] <= 2'(SEG_SINCE_MAX);
       end
       if (seg_end_take) begin
-        stop_q[IndexW'(seg_end_i.slot>>LaneW)] <= seg_stop;
+        stop_q[seg_end_index]  <= seg_stop;
+        since_q[seg_end_index] <= next_since(since_q[seg_end_index], seg_end_i.contact);
+      end
+    end
+  end
+
+  // termination; a terminated slot waits for the accounting of its open segment and for
+  // its finalize read, in either order, and is freed by whichever comes second
+  logic [LaneSlots-1:0] term_q;
+  logic [LaneSlots-1:0] accounted_q;
+  logic [LaneSlots-1:0] term_read_q;
+  logic same_cycle_done;
+
+  assign done_term_o = term_q[done_index_i];
+  assign done_free_o = done_valid_i && term_q[done_index_i] && term_read_q[done_index_i];
+  assign same_cycle_done = done_valid_i && (done_index_i == term_read_index_i);
+  assign term_read_free_o = accounted_q[term_read_index_i] || same_cycle_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q      <= '0;
+      accounted_q <= '0;
+      term_read_q <= '0;
+    end else begin
+      if (wr_valid_i && wr_terminate_i) begin
+        term_q[wr_index_i] <= 1'b1;
+      end
+      if (done_valid_i && term_q[done_index_i]) begin
+        accounted_q[done_index_i] <= 1'b1;
+      end
+      if (term_read_i) begin
+        term_read_q[term_read_index_i] <= 1'b1;
+      end
+      if (admit_hit) begin
+        term_q[alloc_index_o]      <= 1'b0;
+        accounted_q[alloc_index_o] <= 1'b0;
+        term_read_q[alloc_index_o] <= 1'b0;
       end
     end
   end
@@ -184,7 +240,7 @@ module ftb_raytable_lane
       .rst_ni     (rst_ni),
       .in_valid_i (seg_end_valid_i),
       .in_ready_o (seg_fifo_ready),
-      .in_i       ({IndexW'(seg_end_i.slot >> LaneW), seg_end_i.count, seg_stop}),
+      .in_i       ({seg_end_index, seg_end_i.count, seg_stop}),
       .out_valid_o(count_valid_o),
       .out_ready_i(count_ready_i),
       .out_o      (seg_fifo_out),
@@ -207,7 +263,7 @@ module ftb_raytable_lane
       .raddr_i(cont_index),
       .rdata_o(next_t_rdata),
       .we_i   (seg_end_take),
-      .waddr_i(IndexW'(seg_end_i.slot >> LaneW)),
+      .waddr_i(seg_end_index),
       .wdata_i(seg_end_i.next_t)
   );
 
@@ -218,7 +274,7 @@ module ftb_raytable_lane
   logic [UsedW-1:0] cont_count;
 
   assign done_stop_o = stop_q[done_index_i];
-  assign cont_push   = done_valid_i && !done_stop_o;
+  assign cont_push   = done_valid_i && !done_stop_o && !done_term_o;
 
   ftb_fifo #(
       .Width(IndexW),
@@ -263,13 +319,13 @@ module ftb_raytable_lane
     if (admit_hit) begin
       stage_q.slot    <= global_slot(alloc_index_o);
       stage_q.first   <= 1'b1;
-      stage_q.len     <= seg_length(seg_table_i[0]);
+      stage_q.len     <= seg_length(seg_table_i[SEG_SINCE_MAX]);
       stage_q.t_start <= ray_i.t_near;
       stage_q.geom    <= ray_i.geom;
     end else if (cont_take) begin
       stage_q.slot    <= global_slot(cont_index);
       stage_q.first   <= 1'b0;
-      stage_q.len     <= seg_length(seg_table_i[{band_q[cont_index], 1'b1}]);
+      stage_q.len     <= seg_length(seg_table_i[{band_q[cont_index], since_q[cont_index]}]);
       stage_q.t_start <= '0;
       stage_q.geom    <= '0;
     end
@@ -411,6 +467,12 @@ module ftb_raytable_lane
   `FTB_ASSERT(seg_end_in_lane, seg_end_valid_i |-> (32'(seg_end_i.slot) % NumLanes) == Lane)
   `FTB_ASSERT(seg_end_in_range, seg_end_valid_i |-> 32'(seg_end_i.slot) < LaneSlots * NumLanes)
   `FTB_ASSERT(admit_not_written, !(admit_hit && wr_valid_i && wr_index_i == alloc_index_o))
+  `FTB_ASSERT(term_once, wr_valid_i && wr_terminate_i |-> !term_q[wr_index_i])
+  `FTB_ASSERT(term_no_write, wr_valid_i |-> !term_q[wr_index_i])
+  `FTB_ASSERT(term_read_marked,
+              term_read_i |-> term_q[term_read_index_i] && !term_read_q[term_read_index_i])
+  `FTB_ASSERT(term_done_once, done_valid_i && term_q[done_index_i] |-> !accounted_q[done_index_i])
+  `FTB_ASSERT(free_not_twice, !(done_free_o && term_read_i && term_read_free_o))
   `FTB_ASSERT_KNOWN(march_req_valid_known, march_req_valid_o)
   `FTB_ASSERT_KNOWN(const_px_valid_known, const_px_valid_o)
 

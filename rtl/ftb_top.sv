@@ -187,6 +187,8 @@ module ftb_top
 
   // perf strobes
   logic        [             2:0] perf_rays;
+  logic                           perf_segment;
+  logic        [        SLOT_W:0] perf_slots_in_use;
   logic                           perf_emitted;
   logic                           perf_enc_issue;
   logic                           perf_mlp_issue;
@@ -208,8 +210,8 @@ module ftb_top
     perf_event.mlp_stall      = perf_mlp_stall;
     perf_event.composited     = perf_composited;
     perf_event.squashed       = perf_squashed;
-    perf_event.segment        = 1'b0;
-    perf_event.slots_in_use   = '0;
+    perf_event.segment        = perf_segment;
+    perf_event.slots_in_use   = perf_slots_in_use;
     perf_event.bin_full       = 1'b0;
     perf_event.bin_aged       = 1'b0;
     perf_event.bin_aged_count = '0;
@@ -368,7 +370,9 @@ module ftb_top
       .fin_px_ready_i   (fin_px_ready),
       .fin_px_o         (fin_px),
       .slots_idle_o     (slots_idle),
-      .perf_rays_o      (perf_rays)
+      .perf_rays_o      (perf_rays),
+      .perf_segment_o   (perf_segment),
+      .perf_slots_used_o(perf_slots_in_use)
   );
 
   ftb_marcher u_marcher (

@@ -45,6 +45,8 @@ module tb_raytable;
   pixel_t fin_px;
   logic slots_idle;
   logic [2:0] perf_rays;
+  logic perf_segment;
+  logic [SLOT_W:0] perf_slots_used;
 
   ftb_raytable #(
       .NumSlots(Slots)
@@ -82,7 +84,9 @@ module tb_raytable;
       .fin_px_ready_i   (fin_ready),
       .fin_px_o         (fin_px),
       .slots_idle_o     (slots_idle),
-      .perf_rays_o      (perf_rays)
+      .perf_rays_o      (perf_rays),
+      .perf_segment_o   (perf_segment),
+      .perf_slots_used_o(perf_slots_used)
   );
 
   initial begin
@@ -103,6 +107,14 @@ module tb_raytable;
   int fresh_reads = 0;
   int slot_reuses = 0;
   int early_done = 0;
+  int term_before_end = 0;
+  int term_after_end = 0;
+  int term_last = 0;
+  int term_reused = 0;
+  int since_zero = 0;
+  int band_high = 0;
+  int slots_peak = 0;
+  int term_percent;
 
   task automatic fail(string what);
     errors++;
@@ -149,6 +161,10 @@ module tb_raytable;
   bit slot_in_job[Slots];
   longint slot_last_write[Slots];
   bit slot_ever_used[Slots];
+  bit slot_term[Slots];
+  bit slot_was_term[Slots];
+  int slot_since[Slots];
+  int slot_len[Slots];
 
   // marcher stand-in
   typedef struct {
@@ -211,6 +227,8 @@ module tb_raytable;
       slot_ops_left[s] = 0;
       slot_last_write[s] = -10;
       slot_ever_used[s] = 0;
+      slot_term[s] = 0;
+      slot_was_term[s] = 0;
     end
     for (int k = 0; k < NUM_LANES; k++) begin
       end_queue[k].delete();
@@ -256,16 +274,15 @@ module tb_raytable;
           fail($sformatf(
                "seg_count slot %0d count %0d expected %0d", s, seg_count.count, slot_count[s]));
         end
-        slot_counted[s]  = 1;
-        slot_ops_left[s] = slot_count[s];
-        if (slot_count[s] == 0) begin
+        slot_counted[s] = 1;
+        if (slot_ops_left[s] == 0 && !slot_in_job[s]) begin
           done_queue.push_back('{due: cyc + $urandom_range(3), slot: s});
-        end else begin
-          slot_in_job[s] = 1;
-          job_queue.push_back(s);
         end
       end
     end
+    if (perf_segment !== seg_count_valid) fail("segment strobe does not follow seg_count");
+    if (32'(perf_slots_used) > Slots) fail($sformatf("slots in use %0d", perf_slots_used));
+    if (int'(perf_slots_used) > slots_peak) slots_peak = int'(perf_slots_used);
     while (read_queue.size() > 0 && read_queue[0].due == cyc) begin
       read_item_t item = read_queue.pop_front();
       if (acc_rd_data !== item.expected) begin
@@ -281,20 +298,41 @@ module tb_raytable;
   // compositor writes and reads
   task automatic drive_compositor();
     acc_wr_valid = 0;
+    acc_wr.terminate = 0;
     acc_rd_valid = 0;
     if (write_at.exists(cyc)) begin
       write_item_t w = write_at[cyc];
+      bit terminate;
       write_at.delete(cyc);
+      terminate = ($urandom % 100) < term_percent;
       acc_wr_valid = 1;
       acc_wr.slot = SLOT_W'(w.slot);
+      acc_wr.terminate = terminate;
       acc_wr.acc = w.data;
       slot_acc[w.slot] = w.data;
       slot_fresh[w.slot] = 0;
       slot_held[w.slot] = 0;
       slot_last_write[w.slot] = cyc;
+      if (terminate) begin
+        // the pixel is final now, the rest of the segment is squashed
+        int key = slot_key[w.slot];
+        if (slot_counted[w.slot] || slot_end_pending[w.slot]) begin
+          term_after_end++;
+          if (slot_ops_left[w.slot] == 0 && !slot_stop[w.slot]) term_last++;
+        end else begin
+          term_before_end++;
+        end
+        key_expect[key] = ref_rgba(w.data, cfg.bg);
+        key_expect_depth[key] = ref_depth(w.data, cfg.depth_scale);
+        key_finished[key] = 1;
+        slot_term[w.slot] = 1;
+        slot_ops_left[w.slot] = 0;
+      end
       if (slot_ops_left[w.slot] == 0) begin
         slot_in_job[w.slot] = 0;
-        done_queue.push_back('{due: cyc + $urandom_range(4), slot: w.slot});
+        if (slot_counted[w.slot]) begin
+          done_queue.push_back('{due: cyc + $urandom_range(4), slot: w.slot});
+        end
       end else begin
         job_queue.push_back(w.slot);
       end
@@ -351,7 +389,11 @@ module tb_raytable;
         seg_done_slot = SLOT_W'(s);
         slot_end_pending[s] = 0;
         slot_counted[s] = 0;
-        if (slot_stop[s]) begin
+        if (slot_term[s]) begin
+          // no further segment; the slot may return once its finalize read is done
+          slot_busy[s] = 0;
+          slot_was_term[s] = 1;
+        end else if (slot_stop[s]) begin
           key_expect[key] = ref_rgba(slot_acc[s], cfg.bg);
           key_expect_depth[key] = ref_depth(slot_acc[s], cfg.depth_scale);
           key_finished[key] = 1;
@@ -383,10 +425,14 @@ module tb_raytable;
         return;
       end
       if (r.t_start !== key_t_near[key]) fail("first request t_start is not t_near");
-      if (int'(r.len) != seg_length(cfg.seg_table[0])) begin
+      if (int'(r.len) != seg_length(cfg.seg_table[SEG_SINCE_MAX])) begin
         fail($sformatf("first request len %0d", r.len));
       end
       if (slot_ever_used[s]) slot_reuses++;
+      if (slot_was_term[s]) term_reused++;
+      slot_was_term[s] = 0;
+      slot_term[s] = 0;
+      slot_since[s] = SEG_SINCE_MAX;
       slot_ever_used[s] = 1;
       slot_busy[s] = 1;
       slot_key[s] = key;
@@ -400,9 +446,13 @@ module tb_raytable;
         return;
       end
       if (r.t_start !== slot_next_t[s]) fail("continuation t_start is not the next t");
-      if (int'(r.len) != seg_length(cfg.seg_table[2*trans_band(slot_acc[s].trans)+1])) begin
-        fail($sformatf("continuation len %0d slot %0d", r.len, s));
+      if (int'(r.len) != seg_length(cfg.seg_table[4*trans_band(slot_acc[s].trans)+slot_since[s]]))
+          begin
+        fail($sformatf("continuation len %0d slot %0d band %0d since %0d", r.len, s,
+                       trans_band(slot_acc[s].trans), slot_since[s]));
       end
+      if (slot_since[s] == 0) since_zero++;
+      if (trans_band(slot_acc[s].trans) == 3) band_high++;
       slot_req_wait[s] = 0;
     end
     slot_segments[s]++;
@@ -411,6 +461,14 @@ module tb_raytable;
     e.count = CNT_W'(count);
     e.next_t = rand_fix(24'hFFFFFF);
     e.ended = ($urandom % 3 == 0) || slot_segments[s] >= 6;
+    e.contact = ($urandom % 3) == 0;
+    // the compositor may take the samples before the count is known
+    slot_counted[s] = 0;
+    slot_ops_left[s] = count;
+    if (count != 0) begin
+      slot_in_job[s] = 1;
+      job_queue.push_back(s);
+    end
     end_queue[lane].push_back('{due: cyc + 1 + $urandom_range(end_percent), data: e});
   endtask
 
@@ -444,6 +502,8 @@ module tb_raytable;
         slot_count[s] = int'(end_cur[k].count);
         slot_next_t[s] = end_cur[k].next_t;
         slot_stop[s] = end_cur[k].ended || end_cur[k].count == 0;
+        slot_since[s] = end_cur[k].contact ? 0 :
+            ((slot_since[s] == SEG_SINCE_MAX) ? SEG_SINCE_MAX : slot_since[s] + 1);
         end_cur_valid[k] = 0;
       end
     end
@@ -622,6 +682,7 @@ module tb_raytable;
 
     // miss-only stream at four rays a cycle
     hit_percent = 0;
+    term_percent = 0;
     req_ready_percent = 100;
     end_percent = 4;
     px_ready_percent = 100;
@@ -642,6 +703,7 @@ module tb_raytable;
     drain("rate");
 
     // random traffic, with a reset in the middle
+    term_percent  = 15;
     hit_percent   = 75;
     offer_percent = 90;
     generate_rays = 1;
@@ -652,6 +714,7 @@ module tb_raytable;
         px_ready_percent = 20 + $urandom_range(80);
         read_percent = 30 + $urandom_range(70);
         hit_percent = 50 + $urandom_range(50);
+        term_percent = ($urandom % 3 == 0) ? 0 : $urandom_range(40);
       end
       if (i == ResetCycle) begin
         do_reset();
@@ -665,10 +728,20 @@ module tb_raytable;
         || fresh_reads == 0 || slot_reuses == 0) begin
       fail("traffic did not reach every case");
     end
+    if (term_before_end == 0 || term_after_end == 0 || term_last == 0 || term_reused == 0
+        || since_zero == 0 || band_high == 0) begin
+      fail($sformatf("termination or policy case not reached: %0d %0d %0d %0d %0d %0d",
+                     term_before_end, term_after_end, term_last, term_reused, since_zero,
+                     band_high));
+    end
+    if (perf_slots_used != 0) fail($sformatf("%0d slots in use after the drain", perf_slots_used));
     $display("tb_raytable: slots %0d, rays %0d, finished %0d, fin %0d, const %0d", Slots,
              rays_admitted, rays_finished, pixels_fin, pixels_const);
     $display("tb_raytable: forwarded same %0d next %0d, fresh reads %0d, slot reuses %0d",
              forward_same, forward_next, fresh_reads, slot_reuses);
+    $display("tb_raytable: terminations before the end %0d, after it %0d, on the last sample %0d",
+             term_before_end, term_after_end, term_last);
+    $display("tb_raytable: slots in use at most %0d", slots_peak);
     if (errors != 0) begin
       $error("tb_raytable: %0d errors", errors);
     end else begin
