@@ -90,7 +90,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
      - valid/ready
      - slot, index, position, t, delta
    * - ``slot_dead``
-     - tagmgr, encoder
+     - tagmgr, encoder and marcher
      - level
      - one flag per slot
    * - ``squash``
@@ -235,19 +235,117 @@ win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
 admissions. A segment that ends its ray reserves a place in the 16-entry
 finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. A slot is freed when finalize reads its accumulators.
-``ftb_raytable_finalize`` computes one pixel a cycle.
+never has to wait. ``ftb_raytable_finalize`` computes one pixel a cycle.
+
+The length of a continuation is looked up when it leaves the queue, from the
+band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
+``since`` count per slot. ``since`` is set to 3 at admission and updated
+when the segment end is taken: it becomes 0 when the end reports a contact
+sample and otherwise counts up to 3.
+
+A slot of a ray that ends normally is freed when finalize reads its
+accumulators, which is after the accounting of its last segment. An
+``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
+a second finalize queue, as deep as the slot count so that it can never be
+full. The two queues take turns at the finalize read. From then on the slot
+waits for two events in either order: the ``seg_done`` of its open segment,
+which always follows the marcher's segment end because the count is sent
+only after it, and the finalize read. The second of them frees the slot. A
+terminated slot never requests another segment and never enters the normal
+finalize queue, even when its last segment end reports the ray ended, and
+the place reserved for that segment is released. A finalize read that would
+free a terminated slot waits for one cycle when the accounting side frees
+another slot of the same lane, because each lane takes one free a cycle.
+
+The orderings of termination (T), the segment end (E) and the accounting
+(D) of the open segment are settled as follows. D always comes after E and
+after T, since accounting needs the final hand-back of the segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - outcome
+   * - T, E, D
+     - the marcher ends the segment early (dead slot), its count is sent, D frees the slot if the finalize read is done
+   * - E, T, D
+     - the count is already out, D requests nothing and frees the slot if the finalize read is done
+   * - E, D, then the finalize read
+     - the read frees the slot
+   * - T on the last sample with E in and the ray not ended
+     - D finds the slot terminated and queues no continuation
+   * - finalize read in the cycle of D
+     - the read frees the slot, D does not
+
+The ray table reports the slots in use each cycle (registered) and one
+segment strobe per count it sends, so every segment end is counted once,
+n = 0 included.
 
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds six thread contexts with a two-cycle step
-loop: a round-robin pick with the add ``t + dt`` in the first cycle and the
-compare with t_far in the second. Samples pass through a four-stage position
-pipeline (``ftb_marcher_pos``) into an eight-entry queue fed against credits.
-Geometry and resume state sit in separate per-lane RAMs. The occupancy
-copies (16 x 256 bits of coarse grid in flops, 1,024 x 256 bits of fine grid
-in a single-port RAM per lane) are written by the loader and not yet read.
+Each ``ftb_marcher_lane`` holds eight thread contexts and examines one grid
+point a cycle. A round-robin pick issues the point of a thread and adds dt
+to its t in the first cycle, and the thread is written back in the second,
+so a thread issues at most every other cycle and the others fill the gaps.
+The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), a register, the occupancy read and a select stage,
+and reaches the decision stage seven cycles after its issue. The coarse
+grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine words a
+row) of each lane are single-port RAMs, written by the scene loader while
+the engine is idle and read once per point. A point is occupied when both
+its coarse bit and its fine bit are set. A coarse cell is empty for
+skipping when its coarse bit is clear or its fine word is zero.
+
+Threads issue speculatively, several points ahead of the decisions, up to
+two points more than the segment can still take. The decision stage, in
+issue order per thread, does one of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - action
+   * - past t_far
+     - close the segment with ended set
+   * - slot dead
+     - close the segment with the samples emitted so far
+   * - occupied
+     - emit the sample, apply the contact limit, close when the limit is reached
+   * - in an occupied coarse cell, fine bit clear
+     - record an unoccupied point
+   * - in an empty coarse cell
+     - drop the thread's later points and start a skip
+
+A thread that closes or skips drops its points still in flight. It issues
+again only when the skip has returned and none of its points remain in
+flight, so a dropped point never meets a later one. Closed threads retire
+when their last point has passed, writing the resume state (next t and
+whether the last examined point was occupied) before the segment end.
+
+The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+the ray provably stays in the current coarse cell and moves the thread to
+the first grid point past it. For each axis, with g the distance in
+position units from the point to the face it moves towards, less one, the
+position after an offset x grows by less than x |d| 2^-17 + 1, so every
+offset up to ``floor(g b / 2^21)`` stays inside when b is at most
+2^38 / |d|. The bound b is the reciprocal magnitude less its 2^-13 share and
+one, and 2^28 on a parallel axis. An exhaustive check of every magnitude
+from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run by
+``make unit-marcher-1``) shows b |d| below 2^38; the reciprocal of the
+Camera section overestimates by at most 4.5 x 10^-5. The position is
+clamped to the grid, so an axis in an outer cell moving outwards never
+leaves it and gives no limit. E is the smallest of the three. The number
+of whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
+cycle whenever DT changes and read as zero until it is done, which is low
+by at most one, so the thread lands one or two steps past it, whichever is
+the first point beyond E. Every rounding makes the jump shorter, and a short
+jump costs one more skip.
+
+Samples enter a 16-entry queue per lane. A credit is taken at every issue
+and returned when the point is dropped or its sample leaves the queue, so
+the pipeline never stalls. The four lanes share the binner port round
+robin, one sample a cycle.
 
 Binner
 ~~~~~~
