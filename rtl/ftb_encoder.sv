@@ -166,6 +166,8 @@ module ftb_encoder
   `FTB_ASSERT(buffer_never_full_on_push, valid_q[NumStages] |-> buf_ready)
   `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown(out_o))
   `FTB_ASSERT(squash_known, squash_valid_o |-> !$isunknown(squash_o))
+  // the flag holds until the token is counted, because the segment cannot be accounted before
+  `FTB_ASSERT(squash_still_dead, squash_valid_o |-> slot_dead_i[squash_o.slot])
   `FTB_ASSERT(in_known, in_valid_i |-> !$isunknown({in_i, slot_dead_i[in_i.slot]}))
   `FTB_ASSERT(read_addr_known, feat_rd_en_o |-> !$isunknown(feat_rd_addr_o))
   `FTB_ASSERT_KNOWN(ready_known, in_ready_o)
