@@ -258,7 +258,15 @@ Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ftb_encoder`` checks the dead flag in its input stage and sends a squash
-strobe one cycle after the handshake for a dead sample. A live sample takes a
+strobe one cycle after the handshake for a dead sample. A sample that passes
+the check is issued even if its slot terminates on the way, and its response
+is then dropped as squashed. The check never sees the flag of a slot that has
+been freed and given a new ray: the sample is counted in its segment's n and
+is neither composited nor squashed yet, so the segment cannot be accounted,
+the flag cannot be cleared and the slot cannot be freed until the sample has
+passed the tag manager. The tag manager asserts that a squash token always
+finds its slot dead and that no request waits in its output register while
+the accounting of its slot is pending. A live sample takes a
 credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
 instances, which take 10 stages to the buffer: the resolution multiply, the
 index products, the feature read (two cycles), three FP16 multiply stages and
@@ -271,24 +279,64 @@ Tag manager
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
 credit from the request handshake to the response. A response frees its
 credit in its own cycle. The sideband and result RAMs hold 8,192 entries
-each. One ``ftb_tagmgr_slot`` instance per slot takes every event on the slot
-in one update. Slots to be queued for the compositor or reported accounted
-are collected in pending vectors and drained one a cycle, lowest slot first,
-into the 1,024-entry ready queue or the ``seg_done`` strobe. No request is
-issued in the first 256 cycles after reset.
+each. No request is issued in the first 256 cycles after reset. One
+``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
+update.
+
+A hand-back with terminate sets the slot's dead flag. A dead slot drops its
+valid return-buffer entries from the next index on, a response for it frees
+its credit and is dropped, and a squash token from the encoder adds to its
+count of squashed samples. Each dropped entry, dropped response and token is
+counted once in ``perf_squashed``, which can reach SegMax + 2 in one cycle.
+A segment is accounted when n is known, the slot is not held and the next
+index plus the squashed samples equal n, in whichever update makes that
+true. The accounting clears the dead flag. A terminated ray requests no
+further segment and its slot is freed only after that accounting, so the
+flag covers every sample of the ray and is clear before the slot takes a new
+ray.
+
+Slots ready for the compositor and slots with an accounted segment each
+raise a flag, and two ``ftb_tagmgr_drain`` instances move the flags one a
+cycle into the 1,024-entry ready queue or onto ``seg_done``. A drain splits
+the slots into 32 groups of 32. Each group holds one taken slot in a register
+and refills it in the cycle it empties, choosing round robin among its
+flags from the slot after the one it took last. A second round robin over the
+32 group registers passes one slot a cycle to a registered output. Every
+choice is 32 wide over registers, and a take is decoded only within its
+group. A group register is emptied within 32 cycles and a flag is taken
+within 32 refills of its group, so a slot leaves the drain at most
+(32 + 1) x 32 = 1,056 cycles after its flag is set, which is the cycle after
+the event. The ready queue and ``seg_done`` always take the output, so the
+bound holds whatever the other slots do.
+
+``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
+marks a termination on the last sample of a segment whose n arrived before
+or with the hand-back, the case in which the ray table would otherwise
+request the next segment. An assertion checks that the samples issued plus
+the squash tokens equal the samples composited plus those squashed whenever
+the unit is idle.
 
 Compositor
 ~~~~~~~~~~
 
 ``ftb_compositor`` holds 16 contexts. A context issues its next return-buffer
-read when its previous read has returned, three cycles apart. The
-transmittance loop is three cycles (select, two 24 x 12 partial products,
-sum and write back), and the weight is taken as the difference of the old
-and new transmittance less one when the discarded low bits of ``T a`` are
-nonzero, which equals ``(T alpha) >> 23``. An invalid entry, or index
-SegMax, travels down the pipeline behind the samples and triggers the
-accumulator write and the hand-back in one cycle. The threshold comparison
-is built and early termination is off (``EarlyTerm``).
+read one cycle after its previous read has returned, four cycles apart, so
+that its samples reach the transmittance loop at least four cycles apart.
+The loop is four cycles: select, two 24 x 12 partial products, the sum into a
+register, and the write-back with the threshold compare. The weight is taken
+as the difference of the old and new transmittance less one when the
+discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
+An invalid entry, or index SegMax, travels down the pipeline behind the
+samples and triggers the accumulator write and the hand-back in one cycle.
+With every entry present at pick the unit composites 0.98 samples a cycle
+(``make unit-compositor-1``).
+
+A sample is composited unless its context has terminated. A composited
+sample whose new T is below T_THRESH terminates the context, which then
+issues no further read and composites none of the entries already read. Its
+hand-back and accumulator write carry terminate with the accumulators after
+the terminating sample, and the next index and count stop at that sample, so
+the tag manager drops the entries read after it.
 
 Tile writeback
 ~~~~~~~~~~~~~~
