@@ -604,16 +604,18 @@ def segments(config, samples, acc):
     histogram = np.zeros(9, dtype=np.int64)
     where = {"term_first": 0, "term_middle": 0, "term_last": 0}
     while len(live):
-        length = table[4 * band[live] + since[live]]
-        n = np.minimum(length, count[live] - consumed[live])
+        # cap is where the segment closes, n what it emits before the ray runs out
+        cap = table[4 * band[live] + since[live]]
+        remaining = count[live] - consumed[live]
         seen = np.zeros(len(live), dtype=bool)
         for j in range(8):
-            inside = (j < n) & ~seen
+            inside = (j < np.minimum(cap, remaining)) & ~seen
             at = np.minimum(offset[live] + consumed[live] + j, max(len(contact) - 1, 0))
             hit = inside & contact[at] if len(contact) else inside & False
             if config.contact:
-                n = np.where(hit, np.minimum(n, j + config.contact), n)
+                cap = np.where(hit, np.minimum(cap, j + config.contact), cap)
             seen |= hit
+        n = np.minimum(cap, remaining)
         stop = acc["terminated"][live] & (limit[live] - consumed[live] <= n)
         position = limit[live][stop] - 1 - consumed[live][stop]
         where["term_last"] += int(np.count_nonzero(position == n[stop] - 1))
@@ -625,7 +627,7 @@ def segments(config, samples, acc):
         after = np.maximum(offset[live] + consumed[live] - 1, 0)
         ended = (n == 0) | (consumed[live] == limit[live]) & acc["terminated"][live]
         if len(last):
-            ended |= (consumed[live] == count[live]) & last[after]
+            ended |= (consumed[live] == count[live]) & ((n < cap) | last[after])
         trans = acc["trans_after"][after] if len(last) else np.zeros(len(live), dtype=np.int64)
         band[live] = (trans < 0x600000).astype(np.int64) + (trans < 0x400000) + (trans < 0x200000)
         since[live] = np.where(seen, 0, np.minimum(since[live] + 1, 3))

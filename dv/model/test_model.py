@@ -480,6 +480,11 @@ class FrameTest(unittest.TestCase):
         last[12] = False
         histogram, _where = ftb_model.segments(config, samples, acc)
         self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {0: 1, 2: 1, 5: 1, 6: 1})
+        # a segment that runs out of grid points before its length ends the ray
+        samples["count"] = np.array([4])
+        histogram, _where = ftb_model.segments(config, samples, acc)
+        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {2: 2})
+        samples["count"] = np.array([13])
         # band 3 after a dark sample, no contact: entries 12 to 15
         config.contact = 0
         acc["trans_after"] = np.full(13, 0x100000)
