@@ -328,11 +328,6 @@ module ftb_top
       .m_axi_rready_o  (m_axi_rready_o)
   );
 
-  // occupied box of the whole grid until the scene loader drives it
-  occ_box_t occ_box;
-
-  assign occ_box = '{empty: 1'b0, lo: '0, hi: '1};
-
   ftb_raygen u_raygen (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
