@@ -629,6 +629,8 @@ class ftb_tests;
     env.write_case_regs(c);
     env.scene_load();
     env.render(c, "frame after reset with dead slots outstanding");
+    // the clean case leaves the threshold at its reset value
+    env.apb.write(REG_T_THRESH, clean.reg_value(REG_T_THRESH, 32'h0000_0347));
     env.write_case_regs(clean);
     env.render(clean, "clean frame after reset with dead slots outstanding");
   endtask
