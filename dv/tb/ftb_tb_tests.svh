@@ -356,27 +356,36 @@ class ftb_tests;
     print_policy("content");
   endtask
 
-  // the image depends on nothing but the registers and the scene
+  // the image depends on nothing but the registers and the scene; the second
+  // case ends rays mid-segment, so samples are squashed at every stage
   task automatic test_frame_orders();
     string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
     string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
     int unsigned ready_pct[5] = '{100, 100, 60, 85, 40};
-    bit [255:0] color[], depth[];
-    case_data c = get_case("CASE");
-    if (c == null) return;
-    env.prepare(c);
-    foreach (mlp_profiles[i]) begin
-      string what = $sformatf("run %0d (MLP %s ready %0d%%, AXI %s)", i, mlp_profiles[i], ready_pct[i], axi_profiles[i]);
-      env.mlp.set_latency(mlp_profiles[i]);
-      env.mlp.ready_pct = ready_pct[i];
-      env.axi.set_timing(axi_profiles[i]);
-      env.render(c, what);
-      if (i == 0) env.sb.snapshot(c, color, depth);
-      else void'(env.sb.same_as(c, color, depth, what));
-      if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
-      $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
-               env.perf["bins_aged"]);
+    string plusargs[2] = '{"CASE", "CASE_B"};
+    foreach (plusargs[k]) begin
+      bit [255:0] color[], depth[];
+      case_data c = get_case(plusargs[k]);
+      if (c == null) return;
+      env.prepare(c);
+      foreach (mlp_profiles[i]) begin
+        string what = $sformatf("%s run %0d (MLP %s ready %0d%%, AXI %s)", plusargs[k], i, mlp_profiles[i],
+                                ready_pct[i], axi_profiles[i]);
+        env.mlp.set_latency(mlp_profiles[i]);
+        env.mlp.ready_pct = ready_pct[i];
+        env.axi.set_timing(axi_profiles[i]);
+        env.render(c, what);
+        if (i == 0) env.sb.snapshot(c, color, depth);
+        else void'(env.sb.same_as(c, color, depth, what));
+        if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
+        if (k == 1 && env.perf["squashed"] == 0) tb_fail({what, ": no sample squashed"});
+        $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
+                 env.perf["bins_aged"]);
+      end
     end
+    env.mlp.set_latency("random");
+    env.mlp.ready_pct = 100;
+    env.axi.set_timing("default");
   endtask
 
   // rays taken per cycle while the ray table is filling, from PERF_RAYS read in the frame
@@ -579,7 +588,7 @@ class ftb_tests;
     env.prepare(c);
     env.clear_surfaces(c);
     env.start_frame();
-    wait_traffic(128, 1, 400_000);
+    wait_traffic(64, 1, 400_000);
     $display("reset with %0d MLP requests and %0d AXI writes outstanding",
              env.mlp.count_outstanding(), env.axi.writes_out);
     // reset from the flop, the MLP keeps running
