@@ -21,9 +21,9 @@ module ftb_marcher_pos
     output logic [       2:0][FIX_W-1:0] out_pos_o
 );
 
-  // t times d is split at bit 12 of d into a signed high and an unsigned low part
-  localparam int unsigned SplitW = 12;
-  localparam int unsigned PartW = FIX_W + SplitW + 1;
+  // t times d is split into three bytes of d, the top one signed, to keep each product short
+  localparam int unsigned SplitW = 8;
+  localparam int unsigned PartW = FIX_W + SplitW + 2;
   localparam int unsigned ProdW = 2 * FIX_W;
   localparam int unsigned ProdShift = 17;
   localparam int unsigned OrgShift = 5;
@@ -66,10 +66,13 @@ module ftb_marcher_pos
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
     logic signed [FIX_W:0] t_signed;
     logic signed [SplitW-1:0] dir_high;
+    logic signed [SplitW:0] dir_mid;
     logic signed [SplitW:0] dir_low;
     logic signed [PartW-1:0] part_high;
+    logic signed [PartW-1:0] part_mid;
     logic signed [PartW-1:0] part_low;
     logic signed [PartW-1:0] part_high_q;
+    logic signed [PartW-1:0] part_mid_q;
     logic signed [PartW-1:0] part_low_q;
     logic signed [FIX_W-1:0] part_org_q;
     logic signed [ProdW-1:0] prod;
@@ -82,19 +85,23 @@ module ftb_marcher_pos
 
     // partial products
     assign t_signed  = $signed({1'b0, tag_q[0].t});
-    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:SplitW]);
+    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:2*SplitW]);
+    assign dir_mid   = $signed({1'b0, op_dir_q[axis][2*SplitW-1:SplitW]});
     assign dir_low   = $signed({1'b0, op_dir_q[axis][SplitW-1:0]});
     assign part_high = t_signed * dir_high;
+    assign part_mid  = t_signed * dir_mid;
     assign part_low  = t_signed * dir_low;
 
     always_ff @(posedge clk_i) begin
       part_org_q  <= $signed(op_org_q[axis]);
       part_high_q <= part_high;
+      part_mid_q  <= part_mid;
       part_low_q  <= part_low;
     end
 
     // full product
-    assign prod = (ProdW'(part_high_q) <<< SplitW) + ProdW'(part_low_q);
+    assign prod = (ProdW'(part_high_q) <<< (2 * SplitW)) + (ProdW'(part_mid_q) <<< SplitW)
+        + ProdW'(part_low_q);
 
     always_ff @(posedge clk_i) begin
       prod_org_q <= part_org_q;

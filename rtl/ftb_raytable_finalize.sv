@@ -51,13 +51,16 @@ module ftb_raytable_finalize
     end
   end
 
-  // background weights
-  logic [2:0][BgW-1:0] bg_clamped;
+  // background weights and depth scale, copied locally so that the widely shared frame
+  // registers do not reach the multipliers; no ray reaches finalize in the cycle after a start
+  logic [2:0][BgW-1:0] bg_clamped_q;
+  logic [DEPTH_W-1:0] depth_scale_q;
 
-  always_comb begin
+  always_ff @(posedge clk_i) begin
     for (int ch = 0; ch < 3; ch++) begin
-      bg_clamped[ch] = (bg_i[ch] > BgMax) ? BgMax : bg_i[ch];
+      bg_clamped_q[ch] <= (bg_i[ch] > BgMax) ? BgMax : bg_i[ch];
     end
+    depth_scale_q <= depth_scale_i;
   end
 
   // partial products
@@ -82,11 +85,11 @@ module ftb_raytable_finalize
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
       for (int ch = 0; ch < 3; ch++) begin
-        p1_color_hi_q[ch] <= PartW'(in_acc_i.trans[FIX_W-1:HalfW]) * PartW'(bg_clamped[ch]);
-        p1_color_lo_q[ch] <= PartW'(in_acc_i.trans[HalfW-1:0]) * PartW'(bg_clamped[ch]);
+        p1_color_hi_q[ch] <= PartW'(in_acc_i.trans[FIX_W-1:HalfW]) * PartW'(bg_clamped_q[ch]);
+        p1_color_lo_q[ch] <= PartW'(in_acc_i.trans[HalfW-1:0]) * PartW'(bg_clamped_q[ch]);
       end
-      p1_depth_hi_q <= PartW'(in_acc_i.depth[FIX_W-1:HalfW]) * PartW'(depth_scale_i);
-      p1_depth_lo_q <= PartW'(in_acc_i.depth[HalfW-1:0]) * PartW'(depth_scale_i);
+      p1_depth_hi_q <= PartW'(in_acc_i.depth[FIX_W-1:HalfW]) * PartW'(depth_scale_q);
+      p1_depth_lo_q <= PartW'(in_acc_i.depth[HalfW-1:0]) * PartW'(depth_scale_q);
       p1_color_q    <= in_acc_i.color;
       // a transmittance above one gives alpha zero instead of wrapping
       p1_alpha_q    <= (in_acc_i.trans >= ONE_Q1_23) ? '0 : ONE_Q1_23 - in_acc_i.trans;
