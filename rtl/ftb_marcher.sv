@@ -3,7 +3,7 @@
 module ftb_marcher
   import ftb_pkg::*;
 #(
-    parameter int unsigned NumThreads = 8,
+    parameter int unsigned NumThreads = 16,
     parameter int unsigned QueueDepth = 16
 ) (
     input  logic                       clk_i,

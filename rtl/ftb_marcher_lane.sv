@@ -4,7 +4,7 @@ module ftb_marcher_lane
   import ftb_pkg::*;
 #(
     parameter int unsigned Lane = 0,
-    parameter int unsigned NumThreads = 8,
+    parameter int unsigned NumThreads = 16,
     parameter int unsigned QueueDepth = 16,
     parameter int unsigned SegEndDepth = 2,
     parameter int unsigned RecipW = 27,
@@ -42,7 +42,7 @@ module ftb_marcher_lane
   localparam int unsigned TW = FIX_W + 1;
   localparam int unsigned ThreadW = (NumThreads > 1) ? $clog2(NumThreads) : 1;
   localparam int unsigned BoundW = 29;
-  localparam int unsigned PipeDepth = 8;
+  localparam int unsigned PipeDepth = 6;
   localparam int unsigned FlightW = $clog2(PipeDepth + 2);
   localparam int unsigned CoarseDepth = SCENE_COARSE_BEATS;
   localparam int unsigned CoarseAddrW = $clog2(CoarseDepth);
@@ -99,7 +99,7 @@ module ftb_marcher_lane
   logic [NumThreads-1:0] exhausted_q;
   logic [NumThreads-1:0] closed_q;
   logic [NumThreads-1:0] skipping_q;
-  logic [NumThreads-1:0] flushed_q;
+  logic [NumThreads-1:0] walking_q;
   logic [NumThreads-1:0][FlightW-1:0] flight_q;
 
   // thread context
@@ -276,8 +276,17 @@ module ftb_marcher_lane
         < (CNT_W + 1)'(limit_q[th]) + (CNT_W + 1)'(SpecAhead);
   end
 
-  assign eligible = loaded_q & room & ~stepping_q & ~exhausted_q & ~closed_q & ~skipping_q
-      & ~flushed_q;
+  // a thread runs ahead only while it walks an occupied coarse cell; after a skip or at the
+  // start of a segment it probes one point at a time, so that a point landing in an empty
+  // cell wastes no issues behind it
+  logic [NumThreads-1:0] idle_flight;
+
+  for (genvar th = 0; th < NumThreads; th++) begin : g_idle_flight
+    assign idle_flight[th] = flight_q[th] == '0;
+  end
+
+  assign eligible = loaded_q & room & (walking_q | idle_flight) & ~stepping_q & ~exhausted_q
+      & ~closed_q & ~skipping_q;
 
   // round robin, threads above the last one issued go first
   assign eligible_after = eligible & after_q;
@@ -360,30 +369,7 @@ module ftb_marcher_lane
       .out_pos_o  (pos_value)
   );
 
-  // occupancy read
-  logic look_valid_q;
-  logic [SLOT_W-1:0] look_slot_q;
-  point_tag_t look_tag_q;
-  logic [FIX_W-1:0] look_t_q;
-  logic [2:0][FIX_W-1:0] look_pos_q;
-  logic look_dead_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      look_valid_q <= 1'b0;
-    end else begin
-      look_valid_q <= pos_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    look_slot_q <= pos_slot;
-    look_tag_q  <= pos_tag;
-    look_t_q    <= pos_t;
-    look_pos_q  <= pos_value;
-    look_dead_q <= slot_dead_i[pos_slot];
-  end
-
+  // occupancy read, addressed straight from the clamped position
   logic [2:0][CellW-1:0] look_cell;
   logic [2:0][FineW-1:0] look_fine;
   logic coarse_write;
@@ -392,8 +378,8 @@ module ftb_marcher_lane
   logic [AXI_DATA_W-1:0] fine_rdata;
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_cell
-    assign look_cell[axis] = look_pos_q[axis][FIX_W-1-:CellW];
-    assign look_fine[axis] = look_pos_q[axis][FIX_W-1-CellW-:FineW];
+    assign look_cell[axis] = pos_value[axis][FIX_W-1-:CellW];
+    assign look_fine[axis] = pos_value[axis][FIX_W-1-CellW-:FineW];
   end
 
   assign coarse_write = occ_wr_valid_i && !occ_wr_i.fine;
@@ -405,7 +391,7 @@ module ftb_marcher_lane
       .Width(AXI_DATA_W)
   ) u_coarse_ram (
       .clk_i  (clk_i),
-      .req_i  (coarse_write || look_valid_q),
+      .req_i  (coarse_write || pos_valid),
       .we_i   (coarse_write),
       .addr_i (coarse_write ? occ_wr_i.addr[CoarseAddrW-1:0] : look_cell[2]),
       .wdata_i(occ_wr_i.data),
@@ -417,7 +403,7 @@ module ftb_marcher_lane
       .Width(AXI_DATA_W)
   ) u_fine_ram (
       .clk_i  (clk_i),
-      .req_i  (fine_write || look_valid_q),
+      .req_i  (fine_write || pos_valid),
       .we_i   (fine_write),
       .addr_i (fine_write ? occ_wr_i.addr : {look_cell[2], look_cell[1], look_cell[0][CellW-1:2]}),
       .wdata_i(occ_wr_i.data),
@@ -438,16 +424,16 @@ module ftb_marcher_lane
     if (!rst_ni) begin
       test_valid_q <= 1'b0;
     end else begin
-      test_valid_q <= look_valid_q;
+      test_valid_q <= pos_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    test_slot_q <= look_slot_q;
-    test_tag_q  <= look_tag_q;
-    test_t_q    <= look_t_q;
-    test_pos_q  <= look_pos_q;
-    test_dead_q <= look_dead_q;
+    test_slot_q <= pos_slot;
+    test_tag_q  <= pos_tag;
+    test_t_q    <= pos_t;
+    test_pos_q  <= pos_value;
+    test_dead_q <= slot_dead_i[pos_slot];
     test_cell_q <= look_cell[1:0];
     test_fine_q <= look_fine;
   end
@@ -526,7 +512,7 @@ module ftb_marcher_lane
         dec_limit |= limit_q[th];
         dec_contact_seen |= contact_q[th];
         dec_prev_occ |= prev_occ_q[th];
-        dec_live |= !closed_q[th] && !skipping_q[th] && !flushed_q[th];
+        dec_live |= !closed_q[th] && !skipping_q[th];
         dec_bound |= bound_q[th];
         for (int axis = 0; axis < 3; axis++) begin
           dec_negative[axis] |= dir_q[th][axis][FIX_W-1];
@@ -697,7 +683,7 @@ module ftb_marcher_lane
       exhausted_q <= '0;
       closed_q    <= '0;
       skipping_q  <= '0;
-      flushed_q   <= '0;
+      walking_q   <= '0;
       flight_q    <= '0;
     end else begin
       for (int th = 0; th < NumThreads; th++) begin
@@ -710,6 +696,10 @@ module ftb_marcher_lane
           loaded_q[th]    <= 1'b1;
           exhausted_q[th] <= 1'b0;
           closed_q[th]    <= 1'b0;
+          walking_q[th]   <= 1'b0;
+        end
+        if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_empty_q) begin
+          walking_q[th] <= 1'b1;
         end
         if (issue && step_thread[th]) begin
           stepping_q[th] <= 1'b1;
@@ -722,14 +712,11 @@ module ftb_marcher_lane
         end
         if (dec_skip && dec_thread[th]) begin
           skipping_q[th] <= 1'b1;
-          flushed_q[th]  <= 1'b1;
+          walking_q[th]  <= 1'b0;
         end
         if (skip_valid && (skip_thread == ThreadW'(th))) begin
           skipping_q[th]  <= 1'b0;
           exhausted_q[th] <= 1'b0;
-        end
-        if (flushed_q[th] && !skipping_q[th] && (flight_q[th] == '0) && !stepping_q[th]) begin
-          flushed_q[th] <= 1'b0;
         end
         if (dec_close && dec_thread[th]) begin
           closed_q[th] <= 1'b1;

@@ -8,7 +8,7 @@ module tb_marcher;
   localparam int unsigned RateWarmup = 400;
   localparam int unsigned RateWindow = 4000;
   localparam int unsigned RandomPhases = 40;
-  localparam int unsigned LaneThreads = 8;
+  localparam int unsigned LaneThreads = 16;
   localparam int unsigned LaneRateFloor = 90;
 
   logic clk;
