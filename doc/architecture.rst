@@ -284,22 +284,26 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds eight thread contexts and examines one grid
-point a cycle. A round-robin pick issues the point of a thread and adds dt
-to its t in the first cycle, and the thread is written back in the second,
-so a thread issues at most every other cycle and the others fill the gaps.
-The point passes through the four-stage position pipeline
-(``ftb_marcher_pos``), a register, the occupancy read and a select stage,
-and reaches the decision stage seven cycles after its issue. The coarse
-grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine words a
-row) of each lane are single-port RAMs, written by the scene loader while
-the engine is idle and read once per point. A point is occupied when both
-its coarse bit and its fine bit are set. A coarse cell is empty for
-skipping when its coarse bit is clear or its fine word is zero.
+Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
+grid point a cycle. A round-robin pick issues the point of a thread and adds
+dt to its t in the first cycle, and the thread is written back in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
+directly, and a select stage, and reaches the decision stage six cycles
+after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
+256 bits, four fine words a row) of each lane are single-port RAMs, written
+by the scene loader while the engine is idle and read once per point. A
+point is occupied when both its coarse bit and its fine bit are set. A
+coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero.
 
-Threads issue speculatively, several points ahead of the decisions, up to
-two points more than the segment can still take. The decision stage, in
-issue order per thread, does one of the following:
+A thread that is walking an occupied coarse cell issues ahead of its
+decisions, up to two points more than the segment can still take. At the
+start of a segment and after a skip it probes, issuing its next point only
+when the previous one has been decided, so a point that lands in an empty
+cell has no issues behind it to waste. The decision stage, in issue order
+per thread, does one of the following:
 
 .. list-table::
    :header-rows: 1
@@ -317,11 +321,12 @@ issue order per thread, does one of the following:
    * - in an empty coarse cell
      - drop the thread's later points and start a skip
 
-A thread that closes or skips drops its points still in flight. It issues
-again only when the skip has returned and none of its points remain in
-flight, so a dropped point never meets a later one. Closed threads retire
-when their last point has passed, writing the resume state (next t and
-whether the last examined point was occupied) before the segment end.
+A thread that closes or skips drops its points still in flight. The skip
+takes longer than the pipeline, so when it returns no point of the thread
+is left and the thread issues from the new t at once. An empty cell costs a
+thread 17 cycles. Closed threads retire when their last point has passed,
+writing the resume state (next t and whether the last examined point was
+occupied) before the segment end.
 
 The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell and moves the thread to
