@@ -233,9 +233,11 @@ slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
 win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the 16-entry
-finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. ``ftb_raytable_finalize`` computes one pixel a cycle.
+admissions. A segment that ends its ray reserves a place in the finalize
+queue when its count is sent to the tag manager, so ``seg_done`` never has
+to wait. The queue has a place for every slot, because ending segments wait
+for their samples at the tag manager for the MLP latency and a short queue
+would limit them to its depth per round trip. ``ftb_raytable_finalize`` computes one pixel a cycle.
 
 The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
@@ -246,8 +248,8 @@ sample and otherwise counts up to 3.
 A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An
 ``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
-a second finalize queue, as deep as the slot count so that it can never be
-full. The two queues take turns at the finalize read. From then on the slot
+a second finalize queue, also as deep as the slot count, so that it can
+never be full. The two queues take turns at the finalize read. From then on the slot
 waits for two events in either order: the ``seg_done`` of its open segment,
 which always follows the marcher's segment end because the count is sent
 only after it, and the finalize read. The second of them frees the slot. A

@@ -65,7 +65,9 @@ module ftb_raytable
   localparam int unsigned UsedW = $clog2(LaneSlots + 1);
   localparam int unsigned LaneW = $clog2(NumLanes);
   localparam int unsigned SlotW = $clog2(NumSlots);
-  localparam int unsigned FinDepth = 16;
+  // a place for every slot, so that rays whose counts wait at the tag manager never hold
+  // back the ending segments of others
+  localparam int unsigned FinDepth = NumSlots;
   localparam int unsigned FinCountW = $clog2(FinDepth + 1);
 
   if (NumLanes != NUM_LANES || NumSlots % NumLanes != 0 || LaneSlots < 2
