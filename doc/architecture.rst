@@ -281,9 +281,11 @@ slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
 win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the 16-entry
-finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. ``ftb_raytable_finalize`` computes one pixel a cycle.
+admissions. A segment that ends its ray reserves a place in the finalize
+queue when its count is sent to the tag manager, so ``seg_done`` never has
+to wait. The queue has a place for every slot, because ending segments wait
+for their samples at the tag manager for the MLP latency and a short queue
+would limit them to its depth per round trip. ``ftb_raytable_finalize`` computes one pixel a cycle.
 
 The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
@@ -294,8 +296,8 @@ sample and otherwise counts up to 3.
 A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An
 ``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
-a second finalize queue, as deep as the slot count so that it can never be
-full. The two queues take turns at the finalize read. From then on the slot
+a second finalize queue, also as deep as the slot count, so that it can
+never be full. The two queues take turns at the finalize read. From then on the slot
 waits for two events in either order: the ``seg_done`` of its open segment,
 which always follows the marcher's segment end because the count is sent
 only after it, and the finalize read. The second of them frees the slot. A
@@ -332,22 +334,26 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds eight thread contexts and examines one grid
-point a cycle. A round-robin pick issues the point of a thread and adds dt
-to its t in the first cycle, and the thread is written back in the second,
-so a thread issues at most every other cycle and the others fill the gaps.
-The point passes through the four-stage position pipeline
-(``ftb_marcher_pos``), a register, the occupancy read and a select stage,
-and reaches the decision stage seven cycles after its issue. The coarse
-grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine words a
-row) of each lane are single-port RAMs, written by the scene loader while
-the engine is idle and read once per point. A point is occupied when both
-its coarse bit and its fine bit are set. A coarse cell is empty for
-skipping when its coarse bit is clear or its fine word is zero.
+Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
+grid point a cycle. A round-robin pick issues the point of a thread and adds
+dt to its t in the first cycle, and the thread is written back in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
+directly, and a select stage, and reaches the decision stage six cycles
+after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
+256 bits, four fine words a row) of each lane are single-port RAMs, written
+by the scene loader while the engine is idle and read once per point. A
+point is occupied when both its coarse bit and its fine bit are set. A
+coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero.
 
-Threads issue speculatively, several points ahead of the decisions, up to
-two points more than the segment can still take. The decision stage, in
-issue order per thread, does one of the following:
+A thread that is walking an occupied coarse cell issues ahead of its
+decisions, up to two points more than the segment can still take. At the
+start of a segment and after a skip it probes, issuing its next point only
+when the previous one has been decided, so a point that lands in an empty
+cell has no issues behind it to waste. The decision stage, in issue order
+per thread, does one of the following:
 
 .. list-table::
    :header-rows: 1
@@ -365,11 +371,12 @@ issue order per thread, does one of the following:
    * - in an empty coarse cell
      - drop the thread's later points and start a skip
 
-A thread that closes or skips drops its points still in flight. It issues
-again only when the skip has returned and none of its points remain in
-flight, so a dropped point never meets a later one. Closed threads retire
-when their last point has passed, writing the resume state (next t and
-whether the last examined point was occupied) before the segment end.
+A thread that closes or skips drops its points still in flight. The skip
+takes longer than the pipeline, so when it returns no point of the thread
+is left and the thread issues from the new t at once. An empty cell costs a
+thread 17 cycles. Closed threads retire when their last point has passed,
+writing the resume state (next t and whether the last examined point was
+occupied) before the segment end.
 
 The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell and moves the thread to
