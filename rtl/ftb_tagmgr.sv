@@ -76,6 +76,9 @@ module ftb_tagmgr
   logic        [      OutW-1:0]             outstanding_q;
   logic        [        OutW:0]             outstanding_next;
   logic                                     issue;
+  logic                                     enc_held_valid;
+  enc_out_t                                 enc_held;
+  logic                                     credit_ok;
   logic                                     load;
   tag_t                                     rsp_tag;
   logic                                     rsp_take;
@@ -152,17 +155,32 @@ module ftb_tagmgr
   end
 
   // responses, dropped silently in the quiet window
-  assign rsp_tag = tag_t'(mlp_rsp_tag_i);
+  assign rsp_tag  = tag_t'(mlp_rsp_tag_i);
   assign rsp_take = mlp_rsp_valid_i && !quiet_q;
-  assign rsp_bad = rsp_take && (!tag_in_range(rsp_tag) || (|slot_rsp_bad));
-  assign rsp_ok = rsp_take && !rsp_bad;
+  assign rsp_bad  = rsp_take && (!tag_in_range(rsp_tag) || (|slot_rsp_bad));
+  assign rsp_ok   = rsp_take && !rsp_bad;
+
+  // samples wait in a skid buffer so that the response check below ends at
+  // registers and not at the encoder's ready
+  ftb_axi_slice #(
+      .Width($bits(enc_out_t))
+  ) u_enc_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (enc_valid_i),
+      .in_ready_o (enc_ready_o),
+      .in_i       (enc_i),
+      .out_valid_o(enc_held_valid),
+      .out_ready_i(credit_ok),
+      .out_o      (enc_held)
+  );
 
   // credit counted at the port, so a response frees its credit for a load in the same cycle
   assign issue = req_valid_q && mlp_req_ready_i;
   assign outstanding_next = (OutW + 1)'(outstanding_q) + (OutW + 1)'(issue) - (OutW + 1)'(rsp_ok);
-  assign enc_ready_o      = !quiet_q && (!req_valid_q || mlp_req_ready_i)
+  assign credit_ok        = !quiet_q && (!req_valid_q || mlp_req_ready_i)
       && (32'(outstanding_next) < MaxOut);
-  assign load = enc_valid_i && enc_ready_o;
+  assign load = enc_held_valid && credit_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,7 +191,7 @@ module ftb_tagmgr
       outstanding_q <= OutW'(outstanding_next);
       if (load) begin
         req_valid_q <= 1'b1;
-        req_tag_q   <= enc_i.tag;
+        req_tag_q   <= enc_held.tag;
       end else if (issue) begin
         req_valid_q <= 1'b0;
       end
@@ -182,9 +200,9 @@ module ftb_tagmgr
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_feat_q  <= enc_i.feat;
-      req_t_q     <= enc_i.t;
-      req_delta_q <= enc_i.delta;
+      req_feat_q  <= enc_held.feat;
+      req_t_q     <= enc_held.t;
+      req_delta_q <= enc_held.delta;
     end
   end
 
@@ -419,6 +437,7 @@ module ftb_tagmgr
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
   `FTB_ASSERT(no_underflow, rsp_ok |-> outstanding_q != '0 || issue)
   `FTB_ASSERT(enc_tag_range, enc_valid_i |-> tag_in_range(enc_i.tag))
+  `FTB_ASSERT_HS(enc_hold, enc_valid_i, enc_ready_o, enc_i)
   `FTB_ASSERT(squash_tag_range, squash_valid_i |-> tag_in_range(squash_i))
   `FTB_ASSERT(
       count_range,

@@ -2,6 +2,7 @@
 rtl/ftb_pkg.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_fifo.sv
+rtl/ftb_axi_slice.sv
 rtl/ftb_tagmgr_slot.sv
 rtl/ftb_tagmgr_drain.sv
 rtl/ftb_tagmgr.sv
