@@ -52,6 +52,8 @@ module ftb_tagmgr
   localparam int unsigned LocalTagW = SlotW + IdxW;
   localparam int unsigned Entries = NumSlots * (2 ** IdxW);
   localparam int unsigned OutW = $clog2(MaxOut + 1);
+  localparam int unsigned CountW = OutW + 2;
+  localparam logic signed [CountW-1:0] MaxCount = CountW'(MaxOut);
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
   localparam int unsigned SideW = 2 * FIX_W;
 
@@ -73,8 +75,13 @@ module ftb_tagmgr
   logic        [MLP_FEAT_W-1:0]             req_feat_q;
   logic        [     FIX_W-1:0]             req_t_q;
   logic        [     FIX_W-1:0]             req_delta_q;
-  logic        [      OutW-1:0]             outstanding_q;
-  logic        [        OutW:0]             outstanding_next;
+  logic signed [    CountW-1:0]             outstanding_q;
+  logic signed [    CountW-1:0]             outstanding_true;
+  logic signed [    CountW-1:0]             outstanding_next;
+  logic                                     rsp_port;
+  logic                                     rsp_valid_q;
+  logic        [     TAG_W-1:0]             rsp_tag_q;
+  logic        [ MLP_RSP_W-1:0]             rsp_data_q;
   logic                                     issue;
   logic                                     enc_held_valid;
   enc_out_t                                 enc_held;
@@ -100,7 +107,7 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             slot_wake;
   logic        [  NumSlots-1:0]             slot_done;
   logic        [  NumSlots-1:0]             slot_open;
-  logic        [  NumSlots-1:0]             slot_rsp_bad;
+  logic        [  NumSlots-1:0][SegMax-1:0] slot_reserved;
   logic        [  NumSlots-1:0][  CntW-1:0] slot_dropped;
   logic        [  NumSlots-1:0]             slot_term_last;
 
@@ -154,11 +161,31 @@ module ftb_tagmgr
     end
   end
 
-  // responses, dropped silently in the quiet window
-  assign rsp_tag  = tag_t'(mlp_rsp_tag_i);
-  assign rsp_take = mlp_rsp_valid_i && !quiet_q;
-  assign rsp_bad  = rsp_take && (!tag_in_range(rsp_tag) || (|slot_rsp_bad));
-  assign rsp_ok   = rsp_take && !rsp_bad;
+  // responses, dropped silently in the quiet window; a response frees its credit at the
+  // port and is checked against the slots in the next cycle from this register
+  assign rsp_port = mlp_rsp_valid_i && !quiet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_port;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_port) begin
+      rsp_tag_q  <= mlp_rsp_tag_i;
+      rsp_data_q <= mlp_rsp_data_i;
+    end
+  end
+
+  assign rsp_tag = tag_t'(rsp_tag_q);
+  assign rsp_take = rsp_valid_q;
+  assign rsp_bad = rsp_take && (!tag_in_range(
+      rsp_tag
+  ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]);
+  assign rsp_ok = rsp_take && !rsp_bad;
 
   // samples wait in a skid buffer so that the response check below ends at
   // registers and not at the encoder's ready
@@ -175,11 +202,15 @@ module ftb_tagmgr
       .out_o      (enc_held)
   );
 
-  // credit counted at the port, so a response frees its credit for a load in the same cycle
-  assign issue = req_valid_q && mlp_req_ready_i;
-  assign outstanding_next = (OutW + 1)'(outstanding_q) + (OutW + 1)'(issue) - (OutW + 1)'(rsp_ok);
-  assign credit_ok        = !quiet_q && (!req_valid_q || mlp_req_ready_i)
-      && (32'(outstanding_next) < MaxOut);
+  // credit counted at the port, so a response frees its credit for a load in the same
+  // cycle. A response whose tag proves bad in the next cycle takes its credit back, and
+  // a request loaded on that credit is not presented until a credit is free, so at most
+  // MaxOut requests are ever outstanding.
+  assign outstanding_true = outstanding_q + CountW'(rsp_bad);
+  assign mlp_req_valid_o = req_valid_q && (outstanding_true < MaxCount);
+  assign issue = mlp_req_valid_o && mlp_req_ready_i;
+  assign outstanding_next = outstanding_true + CountW'(issue) - CountW'(rsp_port);
+  assign credit_ok = !quiet_q && (!req_valid_q || issue) && (outstanding_next < MaxCount);
   assign load = enc_held_valid && credit_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -188,7 +219,7 @@ module ftb_tagmgr
       req_tag_q     <= '0;
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= OutW'(outstanding_next);
+      outstanding_q <= outstanding_next;
       if (load) begin
         req_valid_q <= 1'b1;
         req_tag_q   <= enc_held.tag;
@@ -206,9 +237,8 @@ module ftb_tagmgr
     end
   end
 
-  assign mlp_req_valid_o = req_valid_q;
-  assign mlp_req_tag_o   = req_tag_q;
-  assign mlp_req_feat_o  = req_feat_q;
+  assign mlp_req_tag_o  = req_tag_q;
+  assign mlp_req_feat_o = req_feat_q;
 
   // t and delta at issue, results at response
   ftb_ram_1r1w #(
@@ -234,7 +264,7 @@ module ftb_tagmgr
       .rdata_o(result_rdata),
       .we_i   (rsp_ok),
       .waddr_i(local_tag(rsp_tag)),
-      .wdata_i(mlp_rsp_data_i)
+      .wdata_i(rsp_data_q)
   );
 
   // slot event decode
@@ -279,7 +309,7 @@ module ftb_tagmgr
         .wake_o               (slot_wake[s]),
         .done_o               (slot_done[s]),
         .open_o               (slot_open[s]),
-        .rsp_bad_o            (slot_rsp_bad[s]),
+        .reserved_o           (slot_reserved[s]),
         .dropped_o            (slot_dropped[s]),
         .term_last_o          (slot_term_last[s])
     );
@@ -412,7 +442,7 @@ module ftb_tagmgr
       perf_term_last_q  <= 1'b0;
     end else begin
       tag_error_q <= rsp_bad;
-      idle_q <= (outstanding_q == '0) && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
+      idle_q <= (outstanding_true == '0) && !rsp_valid_q && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
       perf_issue_q <= issue;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
@@ -432,10 +462,12 @@ module ftb_tagmgr
   // invariants
   `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
-  `FTB_ASSERT(outstanding_limit, 32'(outstanding_q) <= MaxOut)
-  `FTB_ASSERT(issue_with_credit, issue |-> 32'(outstanding_q) < MaxOut)
+  `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
+  `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
+  `FTB_ASSERT(request_held_once_shown,
+              req_valid_q && !mlp_req_ready_i && mlp_req_valid_o |=> mlp_req_valid_o)
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
-  `FTB_ASSERT(no_underflow, rsp_ok |-> outstanding_q != '0 || issue)
+  `FTB_ASSERT(bad_credit_only_after_response, outstanding_q < 0 |-> rsp_bad)
   `FTB_ASSERT(enc_tag_range, enc_valid_i |-> tag_in_range(enc_i.tag))
   `FTB_ASSERT_HS(enc_hold, enc_valid_i, enc_ready_o, enc_i)
   `FTB_ASSERT(squash_tag_range, squash_valid_i |-> tag_in_range(squash_i))
@@ -482,7 +514,7 @@ module ftb_tagmgr
   `FTB_ASSERT(settled_bound,
               issued_total_q + tokens_total_q >= composited_total_q + squashed_total_q)
 `endif
-  `FTB_COVER(full_credit, outstanding_q == OutW'(MaxOut))
+  `FTB_COVER(full_credit, outstanding_true == MaxCount)
   `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_i))
   `FTB_COVER(term_last, perf_term_last_o)
 

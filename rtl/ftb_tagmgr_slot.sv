@@ -27,7 +27,7 @@ module ftb_tagmgr_slot #(
     output logic              wake_o,
     output logic              done_o,
     output logic              open_o,
-    output logic              rsp_bad_o,
+    output logic [SegMax-1:0] reserved_o,
     output logic [  CntW-1:0] dropped_o,
     output logic              term_last_o
 );
@@ -65,8 +65,8 @@ module ftb_tagmgr_slot #(
   logic              wake;
 
   // every event of the cycle in one update
-  assign rsp_ok    = rsp_i && reserved_q[rsp_idx_i];
-  assign rsp_bad_o = rsp_i && !reserved_q[rsp_idx_i];
+  assign rsp_ok     = rsp_i && reserved_q[rsp_idx_i];
+  assign reserved_o = reserved_q;
 
   always_comb begin
     reserved_d = reserved_q;

@@ -267,7 +267,7 @@ module tb_tagmgr;
       if (cycle <= Quiet && req_valid) fail("request in the quiet window");
       if (tag_error) begin
         tag_errors_seen++;
-        if (cycle != bogus_edge + 2) fail("unexpected tag error");
+        if (cycle != bogus_edge + 3) fail("unexpected tag error");
       end
 
       if (perf_issue) perf_issue_total++;
@@ -412,6 +412,10 @@ module tb_tagmgr;
         rsp_tag   <= TAG_W'($urandom);
         rsp_data  <= {$urandom, $urandom};
       end else if (send_bogus) begin
+        if (due.exists(cycle)) begin
+          for (int k = 0; k < due[cycle].size(); k++) due[cycle+1].push_back(due[cycle][k]);
+          due.delete(cycle);
+        end
         rsp_valid <= 1'b1;
         rsp_tag   <= bogus_tag;
         send_bogus = 1'b0;
@@ -442,7 +446,7 @@ module tb_tagmgr;
         re = read_edge.pop_front();
         rt = read_tag.pop_front();
         t = tag_of(rt.slot, rt.idx);
-        expect_valid = (tstate[t] == Returned) && ret_edge[t] <= re - 1;
+        expect_valid = (tstate[t] == Returned) && ret_edge[t] <= re - 2;
         if (rb_entry.valid !== expect_valid) begin
           fail($sformatf(
                "entry %0d.%0d valid %b, expected %b", rt.slot, rt.idx, rb_entry.valid, expect_valid
@@ -731,6 +735,22 @@ module tb_tagmgr;
              issued - issued_start, cycle - start, max_outstanding);
     $display("METRIC mlp_fixed256_unit_issue_rate %0.4f", real'(issued - issued_start) / real'(cycle - start));
     if (issued - issued_start != cycle - start) fail("issue rate below one a cycle");
+
+    // a response with a tag that is not outstanding while every credit is taken must not
+    // let a request past the limit, which every handshake checks
+    begin
+      int s;
+      int errors_before;
+      s = free_slot();
+      race_offset[s] = 98;
+      bogus_tag = TAG_W'(tag_of(s, 0));
+      errors_before = tag_errors_seen;
+      send_bogus = 1'b1;
+      tag_errors_expected++;
+      repeat (8) @(posedge clk);
+      if (tag_errors_seen != errors_before + 1) fail("tag error at full credit");
+      race_offset[s] = 99;
+    end
     sending = 1'b0;
     segments_left = 0;
     drain();
