@@ -460,11 +460,15 @@ Tag manager
 ~~~~~~~~~~~
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
-credit from the request handshake to the response. A response frees its
-credit in its own cycle. Samples from the encoder wait in a two-entry skid
-buffer, so the encoder's ready comes from a register and the tag check of a
-response, which decides whether a credit is free, ends at the request
-register. The sideband and result RAMs hold 8,192 entries
+credit from the request handshake to the response. Responses are registered
+at the port. A response frees its credit in its own cycle, before its tag is
+checked, and lands in its slot and the result RAM in the next cycle. A
+response whose tag proves not outstanding takes its credit back in that
+cycle, and a request loaded on that credit is held back from the port until
+a credit is free, so the limit of 256 holds. Samples from the encoder wait in
+a two-entry skid buffer, so the encoder's ready comes from a register and the
+credit check ends at the request register. The sideband and result RAMs hold
+8,192 entries
 each. No request is issued in the first 256 cycles after reset. One
 ``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
 update.
