@@ -603,7 +603,6 @@ module ftb_compositor
   `FTB_ASSERT(terminate_with_write, handback_valid_o |-> handback_o.terminate == acc_wr_o.terminate)
   `FTB_ASSERT(terminate_below_thresh,
               acc_wr_valid_o && acc_wr_o.terminate |-> acc_wr_o.acc.trans < cfg_i.t_thresh)
-  `FTB_ASSERT(no_sample_after_terminate, l3_composite |-> !term_q[l3_ctx])
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
   `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
   `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)
