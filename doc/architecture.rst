@@ -461,8 +461,11 @@ Tag manager
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
 credit from the request handshake to the response. Responses are registered
-at the port. A response frees its credit in its own cycle, before its tag is
-checked, and lands in its slot and the result RAM in the next cycle. A
+at the port, and hand-backs are registered with their slot already decoded,
+so both reach the slots one cycle after they arrive and a response and a
+hand-back of the same cycle are taken in one update. A response frees its
+credit in its own cycle, before its tag is checked, and lands in its slot
+and the result RAM in the next cycle. A
 response whose tag proves not outstanding takes its credit back in that
 cycle, and a request loaded on that credit is held back from the port until
 a credit is free, so the limit of 256 holds. Samples from the encoder wait in

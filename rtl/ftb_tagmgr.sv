@@ -98,6 +98,10 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             squash_hit;
   logic        [  NumSlots-1:0]             count_hit;
   logic        [  NumSlots-1:0]             handback_hit;
+  logic                                     handback_valid_q;
+  logic        [      CntW-1:0]             handback_next_q;
+  logic        [      CntW-1:0]             handback_composited_q;
+  logic                                     handback_terminate_q;
   logic        [  NumSlots-1:0]             pick_hit;
   logic        [  NumSlots-1:0]             push_hit;
   logic        [  NumSlots-1:0]             done_hit;
@@ -267,19 +271,40 @@ module ftb_tagmgr
       .wdata_i(rsp_data_q)
   );
 
+  // hand-backs are decoded into the slots before they are registered, so the slot
+  // update starts from a local flop rather than from a 1,024-way compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handback_valid_q <= 1'b0;
+      handback_hit     <= '0;
+    end else begin
+      handback_valid_q <= handback_valid_i;
+      for (int s = 0; s < NumSlots; s++) begin
+        handback_hit[s] <= handback_valid_i && 32'(handback_i.slot) == s;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handback_valid_i) begin
+      handback_next_q       <= CntW'(handback_i.next_idx);
+      handback_composited_q <= CntW'(handback_i.composited);
+      handback_terminate_q  <= handback_i.terminate;
+    end
+  end
+
   // slot event decode
   assign pick_take = pick_valid_q && pick_ready_i;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      issue_hit[s]    = issue && 32'(req_tag_q.slot) == s;
-      rsp_hit[s]      = rsp_take && 32'(rsp_tag.slot) == s && 32'(rsp_tag.idx) < SegMax;
-      squash_hit[s]   = squash_valid_i && 32'(squash_i.slot) == s;
-      count_hit[s]    = seg_count_valid_i && 32'(seg_count_i.slot) == s;
-      handback_hit[s] = handback_valid_i && 32'(handback_i.slot) == s;
-      pick_hit[s]     = pick_take && 32'(pick_q.slot) == s;
-      push_hit[s]     = wake_take[s];
-      done_hit[s]     = done_take[s];
+      issue_hit[s]  = issue && 32'(req_tag_q.slot) == s;
+      rsp_hit[s]    = rsp_take && 32'(rsp_tag.slot) == s && 32'(rsp_tag.idx) < SegMax;
+      squash_hit[s] = squash_valid_i && 32'(squash_i.slot) == s;
+      count_hit[s]  = seg_count_valid_i && 32'(seg_count_i.slot) == s;
+      pick_hit[s]   = pick_take && 32'(pick_q.slot) == s;
+      push_hit[s]   = wake_take[s];
+      done_hit[s]   = done_take[s];
     end
   end
 
@@ -297,9 +322,9 @@ module ftb_tagmgr
         .count_i              (count_hit[s]),
         .count_n_i            (CntW'(seg_count_i.count)),
         .handback_i           (handback_hit[s]),
-        .handback_next_i      (CntW'(handback_i.next_idx)),
-        .handback_composited_i(CntW'(handback_i.composited)),
-        .handback_terminate_i (handback_i.terminate),
+        .handback_next_i      (handback_next_q),
+        .handback_composited_i(handback_composited_q),
+        .handback_terminate_i (handback_terminate_q),
         .pick_i               (pick_hit[s]),
         .push_i               (push_hit[s]),
         .done_ack_i           (done_hit[s]),
@@ -446,7 +471,7 @@ module ftb_tagmgr
       perf_issue_q <= issue;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
-      perf_terminated_q <= handback_valid_i && handback_i.terminate;
+      perf_terminated_q <= handback_valid_q && handback_terminate_q;
       perf_term_last_q <= |(handback_hit & slot_term_last);
     end
   end
@@ -502,8 +527,8 @@ module ftb_tagmgr
     end else begin
       issued_total_q <= issued_total_q + 32'(issue);
       tokens_total_q <= tokens_total_q + 32'(squash_valid_i);
-      if (handback_valid_i) begin
-        composited_total_q <= composited_total_q + 32'(handback_i.composited);
+      if (handback_valid_q) begin
+        composited_total_q <= composited_total_q + 32'(handback_composited_q);
       end
       squashed_total_q <= squashed_total_q + 32'(squashed_now);
     end
@@ -515,7 +540,7 @@ module ftb_tagmgr
               issued_total_q + tokens_total_q >= composited_total_q + squashed_total_q)
 `endif
   `FTB_COVER(full_credit, outstanding_true == MaxCount)
-  `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_i))
+  `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_q))
   `FTB_COVER(term_last, perf_term_last_o)
 
 endmodule
