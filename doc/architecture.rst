@@ -498,9 +498,11 @@ flags from the slot after the one it took last. A second round robin over the
 choice is 32 wide over registers, and a take is decoded only within its
 group. A group register is emptied within 32 cycles and a flag is taken
 within 32 refills of its group, so a slot leaves the drain at most
-(32 + 1) x 32 = 1,056 cycles after its flag is set, which is the cycle after
-the event. The ready queue and ``seg_done`` always take the output, so the
-bound holds whatever the other slots do.
+(32 + 1) x 32 = 1,056 cycles after its flag is set. The flag is set by the
+update that makes the slot ready or accounted, which takes a count in the
+cycle it arrives and a response or hand-back one cycle later, so the bound
+from the event is 1,058 cycles. The ready queue and ``seg_done`` always take
+the output, so the bound holds whatever the other slots do.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before
