@@ -459,7 +459,7 @@ module ftb_tagmgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_error_q       <= 1'b0;
-      idle_q            <= 1'b0;
+      idle_q            <= 1'b1;
       perf_issue_q      <= 1'b0;
       perf_stall_q      <= 1'b0;
       perf_squashed_q   <= '0;
@@ -467,7 +467,7 @@ module ftb_tagmgr
       perf_term_last_q  <= 1'b0;
     end else begin
       tag_error_q <= rsp_bad;
-      idle_q <= (outstanding_true == '0) && !rsp_valid_q && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
+      idle_q <= (outstanding_true == '0) && !rsp_valid_q && !enc_held_valid && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
       perf_issue_q <= issue;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;

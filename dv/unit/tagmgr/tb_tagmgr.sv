@@ -631,6 +631,8 @@ module tb_tagmgr;
     rsp_data = '0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
+    #0.5;
+    if (idle !== 1'b1) fail("not idle in the first cycle after reset");
 
     // quiet window with response noise
     quiet_noise = 1'b1;
