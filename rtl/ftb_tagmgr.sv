@@ -86,6 +86,7 @@ module ftb_tagmgr
   logic                                     enc_held_valid;
   enc_out_t                                 enc_held;
   logic                                     credit_ok;
+  logic        [           1:0][       1:0] room;
   logic                                     load;
   tag_t                                     rsp_tag;
   logic                                     rsp_take;
@@ -214,7 +215,18 @@ module ftb_tagmgr
   assign mlp_req_valid_o = req_valid_q && (outstanding_true < MaxCount);
   assign issue = mlp_req_valid_o && mlp_req_ready_i;
   assign outstanding_next = outstanding_true + CountW'(issue) - CountW'(rsp_port);
-  assign credit_ok = !quiet_q && (!req_valid_q || issue) && (outstanding_next < MaxCount);
+
+  // the room is compared for each value of the two port bits ahead of them, so the
+  // ready and the response valid only select
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int r = 0; r < 2; r++) begin
+        room[i][r] = outstanding_true + CountW'(i) - CountW'(r) < MaxCount;
+      end
+    end
+  end
+
+  assign credit_ok = !quiet_q && (!req_valid_q || issue) && room[issue][rsp_port];
   assign load = enc_held_valid && credit_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -489,6 +501,7 @@ module ftb_tagmgr
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
   `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
   `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
+  `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
   `FTB_ASSERT(request_held_once_shown,
               req_valid_q && !mlp_req_ready_i && mlp_req_valid_o |=> mlp_req_valid_o)
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
