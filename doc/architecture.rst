@@ -132,7 +132,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
    * - ``acc_wr``
      - compositor, raytable
      - strobe
-     - slot and accumulators, sent in the cycle of the hand-back
+     - slot, accumulators and terminate, sent in the cycle of the hand-back
    * - ``const_px``
      - raytable, writeback
      - valid/ready per lane
