@@ -79,6 +79,7 @@ module ftb_tagmgr
   logic signed [    CountW-1:0]             outstanding_true;
   logic signed [    CountW-1:0]             outstanding_next;
   logic                                     rsp_port;
+  tag_t                                     rsp_port_tag;
   logic                                     rsp_valid_q;
   logic        [     TAG_W-1:0]             rsp_tag_q;
   logic        [ MLP_RSP_W-1:0]             rsp_data_q;
@@ -167,14 +168,20 @@ module ftb_tagmgr
   end
 
   // responses, dropped silently in the quiet window; a response frees its credit at the
-  // port and is checked against the slots in the next cycle from this register
+  // port and is checked against the slots in the next cycle from these registers, with
+  // its slot decoded ahead of them
   assign rsp_port = mlp_rsp_valid_i && !quiet_q;
+  assign rsp_port_tag = tag_t'(mlp_rsp_tag_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
+      rsp_hit     <= '0;
     end else begin
       rsp_valid_q <= rsp_port;
+      for (int s = 0; s < NumSlots; s++) begin
+        rsp_hit[s] <= rsp_port && 32'(rsp_port_tag.slot) == s && 32'(rsp_port_tag.idx) < SegMax;
+      end
     end
   end
 
@@ -311,7 +318,6 @@ module ftb_tagmgr
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       issue_hit[s]  = issue && 32'(req_tag_q.slot) == s;
-      rsp_hit[s]    = rsp_take && 32'(rsp_tag.slot) == s && 32'(rsp_tag.idx) < SegMax;
       squash_hit[s] = squash_valid_i && 32'(squash_i.slot) == s;
       count_hit[s]  = seg_count_valid_i && 32'(seg_count_i.slot) == s;
       pick_hit[s]   = pick_take && 32'(pick_q.slot) == s;
@@ -502,6 +508,9 @@ module ftb_tagmgr
   `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
   `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
   `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
+  `FTB_ASSERT(rsp_hit_matches_tag, rsp_take && tag_in_range(rsp_tag
+                                   ) |-> rsp_hit[SlotW'(rsp_tag.slot)])
+  `FTB_ASSERT(rsp_hit_one, $onehot0(rsp_hit))
   `FTB_ASSERT(request_held_once_shown,
               req_valid_q && !mlp_req_ready_i && mlp_req_valid_o |=> mlp_req_valid_o)
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
