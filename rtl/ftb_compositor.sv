@@ -114,6 +114,7 @@ module ftb_compositor
   logic                                                      grant_valid;
   logic      [            CtxW-1:0]                          grant_ctx;
   logic                                                      grant_read;
+  logic      [     NumContexts-1:0]                          can_read;
   logic      [            CtxW-1:0]                          rr_q;
 
   issue_t                                                    issue_q;
@@ -230,7 +231,10 @@ module ftb_compositor
         grant_ctx   = candidate;
       end
     end
-    grant_read = (32'(read_idx_q[grant_ctx]) < SegMax) && !term_q[grant_ctx];
+    for (int c = 0; c < NumContexts; c++) begin
+      can_read[c] = (32'(read_idx_q[c]) < SegMax) && !term_q[c];
+    end
+    grant_read = can_read[grant_ctx];
   end
 
   // context control
@@ -267,7 +271,7 @@ module ftb_compositor
 
         if (grant_valid && grant_ctx == CtxW'(c)) begin
           wait_q[c] <= 1'b1;
-          if (grant_read) begin
+          if (can_read[c]) begin
             read_idx_q[c] <= read_idx_q[c] + 1'b1;
           end else begin
             stop_q[c] <= 1'b1;
