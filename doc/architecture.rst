@@ -132,7 +132,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
    * - ``acc_wr``
      - compositor, raytable
      - strobe
-     - slot and accumulators, sent in the cycle of the hand-back
+     - slot, accumulators and terminate, sent in the cycle of the hand-back
    * - ``const_px``
      - raytable, writeback
      - valid/ready per lane
@@ -517,8 +517,18 @@ Tag manager
 ~~~~~~~~~~~
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
-credit from the request handshake to the response. A response frees its
-credit in its own cycle. The sideband and result RAMs hold 8,192 entries
+credit from the request handshake to the response. Responses are registered
+at the port, and hand-backs are registered with their slot already decoded,
+so both reach the slots one cycle after they arrive and a response and a
+hand-back of the same cycle are taken in one update. A response frees its
+credit in its own cycle, before its tag is checked, and lands in its slot
+and the result RAM in the next cycle. A
+response whose tag proves not outstanding takes its credit back in that
+cycle, and a request loaded on that credit is held back from the port until
+a credit is free, so the limit of 256 holds. Samples from the encoder wait in
+a two-entry skid buffer, so the encoder's ready comes from a register and the
+credit check ends at the request register. The sideband and result RAMs hold
+8,192 entries
 each. No request is issued in the first 256 cycles after reset. One
 ``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
 update.
@@ -545,9 +555,11 @@ flags from the slot after the one it took last. A second round robin over the
 choice is 32 wide over registers, and a take is decoded only within its
 group. A group register is emptied within 32 cycles and a flag is taken
 within 32 refills of its group, so a slot leaves the drain at most
-(32 + 1) x 32 = 1,056 cycles after its flag is set, which is the cycle after
-the event. The ready queue and ``seg_done`` always take the output, so the
-bound holds whatever the other slots do.
+(32 + 1) x 32 = 1,056 cycles after its flag is set. The flag is set by the
+update that makes the slot ready or accounted, which takes a count in the
+cycle it arrives and a response or hand-back one cycle later, so the bound
+from the event is 1,058 cycles. The ready queue and ``seg_done`` always take
+the output, so the bound holds whatever the other slots do.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before
