@@ -37,14 +37,20 @@ module ftb_fp16_add
   // order by magnitude
   logic swap;
   logic [FP16_W-1:0] greater;
-  logic [14:0] lesser;
+  logic [ManW-1:0] lesser;
   logic [ExpW-1:0] exp_diff;
   logic subtract;
 
+  // both exponent differences are formed beside the compare, so only a select follows it
+  logic [ExpW-1:0] diff_ab;
+  logic [ExpW-1:0] diff_ba;
+
   assign swap = b_i[14:0] > a_i[14:0];
   assign greater = swap ? b_i : a_i;
-  assign lesser = swap ? a_i[14:0] : b_i[14:0];
-  assign exp_diff = greater[14:10] - lesser[14:10];
+  assign lesser = swap ? a_i[ManW-1:0] : b_i[ManW-1:0];
+  assign diff_ab = a_exp - b_exp;
+  assign diff_ba = b_exp - a_exp;
+  assign exp_diff = swap ? diff_ba : diff_ab;
   assign subtract = a_i[15] ^ b_i[15];
 
   // align with guard, round and sticky bits
@@ -54,7 +60,7 @@ module ftb_fp16_add
   logic [ExtW-1:0] lesser_ext;
 
   assign shift = (exp_diff > ExpW'(ExtW)) ? LzW'(ExtW) : LzW'(exp_diff);
-  assign lesser_wide = {1'b1, lesser[ManW-1:0], ExtraW'(0), ExtW'(0)} >> shift;
+  assign lesser_wide = {1'b1, lesser, ExtraW'(0), ExtW'(0)} >> shift;
   assign greater_ext = {1'b1, greater[ManW-1:0], ExtraW'(0)};
   assign lesser_ext = {lesser_wide[2*ExtW-1:ExtW+1], lesser_wide[ExtW] | (|lesser_wide[ExtW-1:0])};
 
