@@ -385,8 +385,8 @@ class FrameTest(unittest.TestCase):
             if hit:
                 self.assertEqual((int(rays["t_near"][ray]), int(rays["t_far"][ray])),
                                  (t_near, t_far))
-        # every sample lies in the box; a grid point at either end can fall just
-        # outside it because the reciprocal is approximate
+        # every sample lies in the box, while a grid point at either end can fall
+        # just outside it because the reciprocal is approximate
         for i, (lo, hi) in enumerate(zip(*scene_box.box)):
             self.assertTrue(np.all(samples["pos"][i] >> 20 >= lo))
             self.assertTrue(np.all(samples["pos"][i] >> 20 <= hi))

@@ -372,7 +372,7 @@ class ftb_env;
     if (perf["term_last"] > perf["terminated"])
       tb_fail($sformatf("%s: PERF term_last %0d above terminated %0d", what, perf["term_last"], perf["terminated"]));
 
-    // issue path: emitted, taken live by the encoder, sent to the MLP
+    // issue path from the marcher to the MLP
     if (perf["issued"] != 32'(mlp.handshakes))
       tb_fail($sformatf("%s: PERF issued %0d, MLP handshakes seen %0d", what, perf["issued"], mlp.handshakes));
     if (perf["mlp_stall"] != 32'(mlp.stall_cycles))

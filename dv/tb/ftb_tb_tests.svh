@@ -78,8 +78,8 @@ class ftb_tests;
 
   // registers
 
-  // read-write registers with their reset values and writable bits; DQ_CTRL is
-  // left out so that the queue stays disabled
+  // read-write registers with their reset values and writable bits, without
+  // DQ_CTRL to keep the queue disabled
   function automatic void reg_table(ref reg_spec_t regs[$]);
     bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
@@ -234,8 +234,8 @@ class ftb_tests;
       tb_fail("register accesses caused bus or MLP traffic");
   endtask
 
-  // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never;
-  // an empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching
+  // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never.
+  // An empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching.
   task automatic check_queue_registers();
     bit [11:0] locked[4] = '{REG_DQ_BASE_LO, REG_DQ_BASE_HI, REG_DQ_SIZE, REG_DQ_CONS};
     bit [31:0] written[4];
@@ -356,8 +356,8 @@ class ftb_tests;
     print_policy("content");
   endtask
 
-  // the image depends on nothing but the registers and the scene; the second
-  // case ends rays mid-segment, so samples are squashed at every stage
+  // The image depends on nothing but the registers and the scene. The second
+  // case ends rays mid-segment, which squashes samples at every stage.
   task automatic test_frame_orders();
     string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
     string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
@@ -499,7 +499,7 @@ class ftb_tests;
     env.metric($sformatf("term_%s_squash_fraction", which), env.ratio(env.perf["squashed"], env.perf["emitted"]));
     env.metric($sformatf("term_%s_term_last", which), real'(env.perf["term_last"]));
     case (which)
-      // segment cuts are fixed by equal table entries, so no termination can be on a last sample but the model's
+      // equal table entries fix the segment cuts, so only the model's terminations on a last sample can count
       "first", "middle":
         if (env.perf["term_last"] > 32'(c.counts["term_last"]))
           tb_fail($sformatf("termination %s: PERF term_last %0d, at most %0d terminations on a last sample", which,
