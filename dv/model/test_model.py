@@ -472,8 +472,9 @@ class FrameTest(unittest.TestCase):
         config = type("Config", (), {})()
         config.segment_length = lambda entry: [7, 8, 8, 6, 2, 8, 8, 8, 3, 3, 3, 3, 1, 1, 1, 1][entry]
         config.contact = 2
-        # entry 3: 6 samples, contact at 0 closes after 2; then entry 0 (7), contact at
-        # index 3 (sample 5) closes after 5; then entry 0, contact at 11 closes after 13
+        # Entry 3 gives 6 and the contact at 0 closes after 2. Entry 0 gives 7 and the
+        # contact at index 3 (sample 5) closes after 5. Entry 0 again and the contact
+        # at sample 11 closes after sample 12.
         histogram, _where = ftb_model.segments(config, samples, acc)
         self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {2: 1, 5: 1, 6: 1})
         # with the last sample short of the last grid point a segment of n = 0 follows
