@@ -282,12 +282,10 @@ def case_onebrick(rng):
 
 
 def case_miss(rng):
-    levels = reset_levels()
     regs = base_registers()
     regs += camera_registers(2, 2, (0.5, 0.5, -1.0), (0.5, 0.5, -2.0), 0.5)
     regs += bg_registers(0x8000, 0x4000, 0x0100)
-    image = scene_image(blob_field(rng), effective_levels(levels), HASH_RESET, rng)
-    return image, regs
+    return content_image(rng), regs
 
 
 def case_specials(rng):

@@ -27,9 +27,7 @@ def far_camera(eye, rng):
     regs = scene.content_registers(2, 2)
     regs += scene.camera_registers(2, 2, eye, scene.CENTER, 0.07)
     regs += [("DT", 0x8000)]
-    levels = scene.effective_levels(scene.reset_levels())
-    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
-    return image, regs
+    return scene.content_image(rng), regs
 
 
 def case_origin_lo(rng):
@@ -46,8 +44,7 @@ def axis_camera(face, rng):
     The eye sits on a face of the occupied box, so the parallel rays of row 16
     and column 16 run exactly on the box planes.
     """
-    levels = scene.effective_levels(scene.reset_levels())
-    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng)
+    image = scene.content_image(rng)
     lo, hi = ftb_model.Scene(image).box
     pick = lo if face == "lower" else [h + 1 for h in hi]
     eye = (pick[0] / 16.0, pick[1] / 16.0, -0.5)
