@@ -8,6 +8,7 @@ localparam bit [39:0] SCENE_C_BASE = 40'h06_0080_0000;
 
 // bits of a shadowed descriptor word that the register keeps
 function automatic bit [31:0] desc_word_mask(int unsigned word);
+  if (word == 10 || word == 12) return 32'hFFFF_FFFF;
   if (word == 11 || word == 13) return 32'h0000_00FF;
   if (word == 16 || word == 35 || word == 37) return 32'h0000_FFFF;
   if (word == 17 || word == 33 || word == 36 || word == 38) return 32'hFFFF_FFFF;
