@@ -844,9 +844,11 @@ class ftb_queue_tests extends ftb_tests;
     void'(check_frame(f[0], "queued frame with refused requests"));
     entry = next_entry(entry);
 
-    // writes during a fetch that is held on the bus
+    // writes during a fetch that is held on the bus; the fetch is dropped, so its error is ignored
     f[1] = new_frame(good, "frame 1, its fetch dropped");
     put(f[1], entry);
+    env.axi.arm_errors();
+    env.axi.add_err_range(0, entry_addr(entry) + 40'(2 * 32), 32, AXI_RESP_DECERR);
     env.axi.r_hold_id = AXI_ID_DESC;
     env.apb.write(REG_DQ_PROD, next_entry(entry));
     while (fetches_of(entry) == 0 && env.now() < 2_000_000) env.cycles(1);
@@ -861,8 +863,10 @@ class ftb_queue_tests extends ftb_tests;
     if (env.axi.reads_out != 0) tb_fail("dropped fetch left reads outstanding");
     check_not_started(f[1], "ENABLE cleared in a fetch");
     env.apb.read_expect(REG_DQ_CONS, entry, '1, "DQ_CONS after the dropped fetch");
-    env.apb.read_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after the dropped fetch");
+    env.apb.read_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after the dropped fetch with DECERR");
+    if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
     if (fetches_of(entry) != 1) tb_fail($sformatf("entry fetched %0d times while disabled", fetches_of(entry)));
+    env.axi.arm_errors();
 
     // idle and disabled, the queue registers take writes
     env.apb.write(REG_DQ_SIZE, RING_SIZE);
