@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator elab clean
+	test-top test-verilator elab synth clean
 
 # one step after another, each running its own parts in parallel
 ci:
@@ -31,7 +31,7 @@ lint-proof:
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_raytable -GNumSlots=8
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_tagmgr -GNumSlots=8 -GSegMax=2
 	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_compositor -GSegMax=2
-	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner
+	verilator --lint-only -Wall $(VLT_CFG) -f $(RTL_F) --top-module ftb_binner -GNumBins=4 -GBinDepth=4
 
 lint-format:
 	for file in rtl/*.sv rtl/macros/*.sv; do verible-verilog-format --verify $$file > /dev/null \
@@ -46,7 +46,7 @@ test: test-unit test-model test-top test-verilator
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
-	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner job_loader \
+	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
 	job_perf
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
@@ -77,6 +77,9 @@ unit-encoder:
 unit-compositor-%:
 	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
 
+unit-tagmgr-drain:
+	$(call sim_run,-f dv/unit/tagmgr/files_drain.f,tb_tagmgr_drain,1,$(call sim_random_start,ftb_tagmgr_drain))
+
 unit-tagmgr-%:
 	$(call sim_run,-f dv/unit/tagmgr/files.f,tb_tagmgr,$*,$(call sim_random_start,ftb_tagmgr))
 
@@ -84,8 +87,33 @@ unit-raygen-%:
 	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
 	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
 
+# binner tests at the full size and at four bins of four, each on its own, failing once all have run
+BINNER_TESTS := one_brick many_bricks every_bin_full age_exact backpressure full_at_age closing_brick reset \
+	all_open random
+BINNER_SMALL := -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
+BINNER_FILES ?= dv/unit/binner/files.f
+binner_run = $(call sim_run,-f $(BINNER_FILES) $(1) +TEST=$(2),tb_binner,$(3),$(call sim_random_start,ftb_binner))
+
 unit-binner:
-	$(call sim_run,-f dv/unit/raygen/files_binner.f,tb_binner,1,$(call sim_random_start,ftb_binner))
+	failed=""; \
+	for test in $(BINNER_TESTS); do \
+		$(call binner_run,,$$test,1) || failed="$$failed $$test"; \
+		$(call binner_run,$(BINNER_SMALL),$$test,1) || failed="$$failed $$test-small"; \
+	done; \
+	$(call binner_run,,random,2) || failed="$$failed random-seed2"; \
+	$(call binner_run,$(BINNER_SMALL),random,2) || failed="$$failed random-small-seed2"; \
+	test -z "$$failed" || { echo "FAIL binner:$$failed"; exit 1; }
+
+unit-binner-small:
+	failed=""; \
+	for test in $(BINNER_TESTS); do \
+		$(call binner_run,$(BINNER_SMALL),$$test,1) || failed="$$failed $$test"; \
+	done; \
+	test -z "$$failed" || { echo "FAIL binner-small:$$failed"; exit 1; }
+
+# the same tests against a behavioural binner, to check the testbench itself
+unit-binner-model:
+	$(MAKE) --no-print-directory unit-binner BINNER_FILES=dv/unit/binner/files_model.f
 
 unit-job_loader:
 	$(call sim_run,-f dv/unit/job/files.f,tb_job_loader,1,$(call sim_random_start,ftb_job_loader))
@@ -94,6 +122,7 @@ unit-job_perf:
 	$(call sim_run,-f dv/unit/job/files_perf.f,tb_job_perf,1,$(call sim_random_start,ftb_job_perf))
 
 unit-marcher-%:
+	$(PYTHON) dv/unit/marcher/recip_bound.py
 	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
 
 unit-raytable-%:
@@ -115,15 +144,17 @@ test-model:
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content small empty onebrick miss specials segments
-EXTRA_CASES := axis axis_edge origin_lo origin_hi
+MODEL_CASES := content small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt:
+MODEL_SOURCES := $(wildcard dv/model/*.py)
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES)
 	$(PYTHON) dv/model/run_case.py --case $* --out $(@D)
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt:
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_extra_cases.py
 	$(PYTHON) dv/tests/cases/ftb_extra_cases.py --case $* --out $(@D)
 
 top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))
@@ -157,6 +188,17 @@ top-small: top-frame_small
 
 elab:
 	$(call elab_run,ftb_top,-f $(RTL_F))
+
+# synthesis of the macro build at the slow corner, outside the per-landing CI
+SYNTH_DIR     := $(BUILD)/synth
+SYNTH_THREADS ?= 4
+SYNTH_TOP     ?= ftb_top
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(call synth_run,$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_TOP)) > $(SYNTH_DIR)/synth.log 2>&1 \
+		|| { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
+	cat $(SYNTH_DIR)/report.txt
 
 clean:
 	rm -rf $(BUILD)

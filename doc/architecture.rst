@@ -90,7 +90,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
      - valid/ready
      - slot, index, position, t, delta
    * - ``slot_dead``
-     - tagmgr, encoder
+     - tagmgr, encoder and marcher
      - level
      - one flag per slot
    * - ``squash``
@@ -250,13 +250,28 @@ check.
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 39 stages (camera 7, normalize 16,
-reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
-lane a cycle. Work is issued against 64 credits of a RAM-backed output buffer,
-so no stage stalls. The next tile's context is requested while the current
-tile issues, through a two-entry tile queue. The origin is added to the rays
-as they leave the buffer. The slab test uses ``tb = ta + 2^19 inv``, which is
-the specified product with one multiply.
+``ftb_raygen`` runs four lane pipelines of 37 stages (camera 6, normalize 16,
+reciprocal 10, slab 4, hit test 1) behind an issue register, one pixel per
+lane a cycle. Terms shared by a row (the y products and the z term) are
+computed once in ``ftb_raygen_row`` and added in each lane's last camera
+stage. The frame constants of the slab test (``box_lo - o``, the box extent
+``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
+flag) are computed once from ``cfg`` and ``occ_box_i`` and copied into each
+lane. The slab test uses ``ta = (box_lo - o) inv`` and ``tb = ta + 2^15
+(bhi + 1 - blo) inv``, which equal the specified products.
+
+Work is issued against 64 credits of the output buffer, so no stage stalls.
+The buffer is split into three one-read one-write arrays of 64 entries,
+each written in the cycle its fields are final: the directions after the
+normalization, the reciprocals and parallel flags after the reciprocal
+stage, and the hit flag, t_near, t_far and the bundle tag after the hit
+test. Only the entries of complete bundles are read, and an entry is never
+rewritten before it has been read because issue stays within the credits.
+The buffer's read data is the output, and a new entry is read only when the
+output is empty or taken. At the output the origin is attached to every
+hit, and the geometry of a missing ray reads as zero.
+The next tile's context is requested while the current tile issues,
+through a two-entry tile queue.
 
 Ray table
 ~~~~~~~~~
@@ -269,30 +284,223 @@ win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
 admissions. A segment that ends its ray reserves a place in the 16-entry
 finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. A slot is freed when finalize reads its accumulators.
-``ftb_raytable_finalize`` computes one pixel a cycle.
+never has to wait. ``ftb_raytable_finalize`` computes one pixel a cycle.
+
+The length of a continuation is looked up when it leaves the queue, from the
+band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
+``since`` count per slot. ``since`` is set to 3 at admission and updated
+when the segment end is taken: it becomes 0 when the end reports a contact
+sample and otherwise counts up to 3.
+
+A slot of a ray that ends normally is freed when finalize reads its
+accumulators, which is after the accounting of its last segment. An
+``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
+a second finalize queue, as deep as the slot count so that it can never be
+full. The two queues take turns at the finalize read. From then on the slot
+waits for two events in either order: the ``seg_done`` of its open segment,
+which always follows the marcher's segment end because the count is sent
+only after it, and the finalize read. The second of them frees the slot. A
+terminated slot never requests another segment and never enters the normal
+finalize queue, even when its last segment end reports the ray ended, and
+the place reserved for that segment is released. A finalize read that would
+free a terminated slot waits for one cycle when the accounting side frees
+another slot of the same lane, because each lane takes one free a cycle.
+
+The orderings of termination (T), the segment end (E) and the accounting
+(D) of the open segment are settled as follows. D always comes after E and
+after T, since accounting needs the final hand-back of the segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - outcome
+   * - T, E, D
+     - the marcher ends the segment early (dead slot), its count is sent, D frees the slot if the finalize read is done
+   * - E, T, D
+     - the count is already out, D requests nothing and frees the slot if the finalize read is done
+   * - E, D, then the finalize read
+     - the read frees the slot
+   * - T on the last sample with E in and the ray not ended
+     - D finds the slot terminated and queues no continuation
+   * - finalize read in the cycle of D
+     - the read frees the slot, D does not
+
+The ray table reports the slots in use each cycle (registered) and one
+segment strobe per count it sends, so every segment end is counted once,
+n = 0 included.
 
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds six thread contexts with a two-cycle step
-loop: a round-robin pick with the add ``t + dt`` in the first cycle and the
-compare with t_far in the second. Samples pass through a four-stage position
-pipeline (``ftb_marcher_pos``) into an eight-entry queue fed against credits.
-Geometry and resume state sit in separate per-lane RAMs. The occupancy
-copies (16 x 256 bits of coarse grid in flops, 1,024 x 256 bits of fine grid
-in a single-port RAM per lane) are written by the loader and not yet read.
+Each ``ftb_marcher_lane`` holds eight thread contexts and examines one grid
+point a cycle. A round-robin pick issues the point of a thread and adds dt
+to its t in the first cycle, and the thread is written back in the second,
+so a thread issues at most every other cycle and the others fill the gaps.
+The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), a register, the occupancy read and a select stage,
+and reaches the decision stage seven cycles after its issue. The coarse
+grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine words a
+row) of each lane are single-port RAMs, written by the scene loader while
+the engine is idle and read once per point. A point is occupied when both
+its coarse bit and its fine bit are set. A coarse cell is empty for
+skipping when its coarse bit is clear or its fine word is zero.
+
+Threads issue speculatively, several points ahead of the decisions, up to
+two points more than the segment can still take. The decision stage, in
+issue order per thread, does one of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - action
+   * - past t_far
+     - close the segment with ended set
+   * - slot dead
+     - close the segment with the samples emitted so far
+   * - occupied
+     - emit the sample, apply the contact limit, close when the limit is reached
+   * - in an occupied coarse cell, fine bit clear
+     - record an unoccupied point
+   * - in an empty coarse cell
+     - drop the thread's later points and start a skip
+
+A thread that closes or skips drops its points still in flight. It issues
+again only when the skip has returned and none of its points remain in
+flight, so a dropped point never meets a later one. Closed threads retire
+when their last point has passed, writing the resume state (next t and
+whether the last examined point was occupied) before the segment end.
+
+The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+the ray provably stays in the current coarse cell and moves the thread to
+the first grid point past it. For each axis, with g the distance in
+position units from the point to the face it moves towards, less one, the
+position after an offset x grows by less than x |d| 2^-17 + 1, so every
+offset up to ``floor(g b / 2^21)`` stays inside when b is at most
+2^38 / |d|. The bound b is the reciprocal magnitude less its 2^-13 share and
+one, and 2^28 on a parallel axis. An exhaustive check of every magnitude
+from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run by
+``make unit-marcher-1``) shows b |d| below 2^38; the reciprocal of the
+Camera section overestimates by at most 4.5 x 10^-5. The position is
+clamped to the grid, so an axis in an outer cell moving outwards never
+leaves it and gives no limit. E is the smallest of the three. The number
+of whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
+cycle whenever DT changes and read as zero until it is done, which is low
+by at most one, so the thread lands one or two steps past it, whichever is
+the first point beyond E. Every rounding makes the jump shorter, and a short
+jump costs one more skip.
+
+Samples enter a 16-entry queue per lane. A credit is taken at every issue
+and returned when the point is dropped or its sample leaves the queue, so
+the pipeline never stalls. The four lanes share the binner port round
+robin, one sample a cycle.
 
 Binner
 ~~~~~~
 
-``ftb_binner`` is a four-entry queue in this build.
+``ftb_binner`` gathers samples into bins by brick, so that the encoder sees
+runs of samples from one region of the grid. The brick of a sample is
+``{pos[2][23:22], pos[1][23:22], pos[0][23:22]}``, one of 64 blocks of
+4 x 4 x 4 coarse cells. The brick count stays 64 whatever the bin count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - structure
+     - size at 64 bins of 32
+     - held in
+   * - brick table (open flag, bin, fill count, deadline)
+     - 64 x 22 bits
+     - flops
+   * - sample store, address ``{bin, index}``
+     - 2,048 x 133 bits
+     - ``ftb_ram_1r1w`` with output register
+   * - free list of bins
+     - 64 x 6 bits
+     - flops
+   * - opening order (brick, deadline) and oldest-bin register
+     - 80 x 16 bits
+     - ``ftb_fifo``
+   * - closed bins in close order (bin, last index)
+     - 64 x 11 bits
+     - flops
+   * - output buffer
+     - 4 x 133 bits
+     - ``ftb_fifo``
+
+Every cycle the sample at the input looks up its brick in the table. It joins
+the brick's open bin, or it opens a bin taken from the head of the free list
+when the brick has none. The cycle of a sample is the cycle of its input
+handshake, and the open cycle c0 of a bin is that of its first sample. The
+following rules apply:
+
+* A bin closes full in the cycle its BinDepth-th sample is taken.
+* A bin still open closes by age in cycle c0 + AgeLimit. A sample of its
+  brick taken in that cycle or later opens a new bin, also when it would have
+  been the BinDepth-th. A bin that fills in cycle c0 + AgeLimit - 1 closes
+  full.
+* At most one bin opens per cycle, so at most one bin closes by age per cycle.
+  When a bin closes full and another by age in the same cycle, the aged bin
+  drains first.
+* Closed bins drain in close order, each in the order its samples were taken,
+  one sample a cycle.
+* ``in_ready_o`` is low exactly when the sample's brick has no open bin, or
+  its bin closes by age in this cycle, and the free list is empty. It is
+  decoded from the brick table, the oldest-bin register and the free count,
+  all registers.
+* A bin returns to the free list in the cycle its last sample leaves at the
+  output, and can be opened again from the next cycle.
+
+The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
+2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
+pushes its brick and deadline into the opening-order queue, whose head is
+kept in the oldest-bin register. Only that bin can be next to age out. A bin
+that closes full leaves its entry behind, and the entry is recognized as
+stale when the brick is no longer open or holds a different deadline. One
+entry leaves the head per cycle, either stale or closing by age. A live entry
+therefore reaches the head by its deadline, and the queue never holds more
+than NumBins + AgeLimit / BinDepth entries (80).
+
+The sample is written to the store one cycle after its handshake, at index
+equal to the bin's fill count. The delay is safe because a bin's last sample
+is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
+must be 2 or more.
+
+The drain reads one sample a cycle while the output buffer has room for it
+(buffer count plus reads in flight below 4). A read takes two cycles through
+the store and its output register and enters the buffer in the third, so
+``out_valid_o`` rises four cycles after the read is decided. With the drain
+idle and the buffer empty, the first sample of a bin closed in cycle x is
+presented in cycle x + 4. A bin that closes while another drains follows it
+without a gap. Every read carries its bin number and a last flag through the
+output buffer, which return the bin to the free list at the output
+handshake.
+
+``perf_full_o`` and ``perf_aged_o`` pulse one cycle after the close, with the
+sample count of an aged bin on ``perf_aged_count_o``. ``idle_o`` comes from a
+count of held samples, which rises in the cycle after an input handshake and
+falls in the cycle after an output handshake. It is not part of the engine
+idle condition, because every sample in the binner belongs to a ray table
+slot that is still in use.
+
+The binner takes NumBins, BinDepth and AgeLimit as parameters and also
+elaborates at 4 bins of 4 samples. The deadline width then follows AgeLimit
+and the store shrinks to 16 entries.
 
 Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ftb_encoder`` checks the dead flag in its input stage and sends a squash
-strobe one cycle after the handshake for a dead sample. A live sample takes a
+strobe one cycle after the handshake for a dead sample. A sample that passes
+the check is issued even if its slot terminates on the way, and its response
+is then dropped as squashed. The check never sees the flag of a slot that has
+been freed and given a new ray: the sample is counted in its segment's n and
+is neither composited nor squashed yet, so the segment cannot be accounted,
+the flag cannot be cleared and the slot cannot be freed until the sample has
+passed the tag manager. The tag manager asserts that a squash token always
+finds its slot dead and that no request waits in its output register while
+the accounting of its slot is pending. A live sample takes a
 credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
 instances, which take 10 stages to the buffer: the resolution multiply, the
 index products, the feature read (two cycles), three FP16 multiply stages and
@@ -305,24 +513,64 @@ Tag manager
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
 credit from the request handshake to the response. A response frees its
 credit in its own cycle. The sideband and result RAMs hold 8,192 entries
-each. One ``ftb_tagmgr_slot`` instance per slot takes every event on the slot
-in one update. Slots to be queued for the compositor or reported accounted
-are collected in pending vectors and drained one a cycle, lowest slot first,
-into the 1,024-entry ready queue or the ``seg_done`` strobe. No request is
-issued in the first 256 cycles after reset.
+each. No request is issued in the first 256 cycles after reset. One
+``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
+update.
+
+A hand-back with terminate sets the slot's dead flag. A dead slot drops its
+valid return-buffer entries from the next index on, a response for it frees
+its credit and is dropped, and a squash token from the encoder adds to its
+count of squashed samples. Each dropped entry, dropped response and token is
+counted once in ``perf_squashed``, which can reach SegMax + 2 in one cycle.
+A segment is accounted when n is known, the slot is not held and the next
+index plus the squashed samples equal n, in whichever update makes that
+true. The accounting clears the dead flag. A terminated ray requests no
+further segment and its slot is freed only after that accounting, so the
+flag covers every sample of the ray and is clear before the slot takes a new
+ray.
+
+Slots ready for the compositor and slots with an accounted segment each
+raise a flag, and two ``ftb_tagmgr_drain`` instances move the flags one a
+cycle into the 1,024-entry ready queue or onto ``seg_done``. A drain splits
+the slots into 32 groups of 32. Each group holds one taken slot in a register
+and refills it in the cycle it empties, choosing round robin among its
+flags from the slot after the one it took last. A second round robin over the
+32 group registers passes one slot a cycle to a registered output. Every
+choice is 32 wide over registers, and a take is decoded only within its
+group. A group register is emptied within 32 cycles and a flag is taken
+within 32 refills of its group, so a slot leaves the drain at most
+(32 + 1) x 32 = 1,056 cycles after its flag is set, which is the cycle after
+the event. The ready queue and ``seg_done`` always take the output, so the
+bound holds whatever the other slots do.
+
+``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
+marks a termination on the last sample of a segment whose n arrived before
+or with the hand-back, the case in which the ray table would otherwise
+request the next segment. An assertion checks that the samples issued plus
+the squash tokens equal the samples composited plus those squashed whenever
+the unit is idle.
 
 Compositor
 ~~~~~~~~~~
 
 ``ftb_compositor`` holds 16 contexts. A context issues its next return-buffer
-read when its previous read has returned, three cycles apart. The
-transmittance loop is three cycles (select, two 24 x 12 partial products,
-sum and write back), and the weight is taken as the difference of the old
-and new transmittance less one when the discarded low bits of ``T a`` are
-nonzero, which equals ``(T alpha) >> 23``. An invalid entry, or index
-SegMax, travels down the pipeline behind the samples and triggers the
-accumulator write and the hand-back in one cycle. The threshold comparison
-is built and early termination is off (``EarlyTerm``).
+read one cycle after its previous read has returned, four cycles apart, so
+that its samples reach the transmittance loop at least four cycles apart.
+The loop is four cycles: select, two 24 x 12 partial products, the sum into a
+register, and the write-back with the threshold compare. The weight is taken
+as the difference of the old and new transmittance less one when the
+discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
+An invalid entry, or index SegMax, travels down the pipeline behind the
+samples and triggers the accumulator write and the hand-back in one cycle.
+With every entry present at pick the unit composites 0.98 samples a cycle
+(``make unit-compositor-1``).
+
+A sample is composited unless its context has terminated. A composited
+sample whose new T is below T_THRESH terminates the context, which then
+issues no further read and composites none of the entries already read. Its
+hand-back and accumulator write carry terminate with the accumulators after
+the terminating sample, and the next index and count stop at that sample, so
+the tag manager drops the entries read after it.
 
 Tile writeback
 ~~~~~~~~~~~~~~

@@ -427,9 +427,9 @@ drained after FRAME_DONE, so once the engine is idle PERF_EMITTED equals
 PERF_COMPOSITED plus PERF_SQUASHED. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
 
-PERF_RAYS and PERF_COMPOSITED depend only on the registers and the scene.
-The other event counters also depend on MLP latency, AXI timing and the
-segment policy.
+PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
+and the scene. The other event counters also depend on MLP latency, AXI
+timing and the segment policy.
 
 Interrupts
 ~~~~~~~~~~
@@ -1061,6 +1061,10 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the pixel is finalized at the termination and no further segment is
        requested; the slot is freed only after both the accounting and the
        marcher's segment end
+   * - a ray ready to composite, or with a finished segment, while other rays
+       keep completing
+     - it is queued for compositing, or its segment is accounted, at most
+       1,057 cycles after the response, hand-back or count that made it so
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write

@@ -188,12 +188,19 @@ module ftb_top
 
   // perf strobes
   logic        [             2:0] perf_rays;
+  logic                           perf_segment;
+  logic        [        SLOT_W:0] perf_slots_in_use;
   logic                           perf_emitted;
   logic                           perf_enc_issue;
   logic                           perf_mlp_issue;
   logic                           perf_mlp_stall;
   logic                           perf_composited;
   logic        [SQUASH_CNT_W-1:0] perf_squashed;
+  logic                           perf_terminated;
+  logic                           perf_term_last;
+  logic                           perf_bin_full;
+  logic                           perf_bin_aged;
+  logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
 
   ftb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -202,20 +209,20 @@ module ftb_top
   );
 
   always_comb begin
-    perf_event.rays       = perf_rays;
-    perf_event.emitted    = perf_emitted;
-    perf_event.enc_issue  = perf_enc_issue;
-    perf_event.mlp_issue  = perf_mlp_issue;
-    perf_event.mlp_stall  = perf_mlp_stall;
-    perf_event.composited = perf_composited;
-    perf_event.squashed   = perf_squashed;
-    perf_event.segment        = 1'b0;
-    perf_event.slots_in_use   = '0;
-    perf_event.bin_full       = 1'b0;
-    perf_event.bin_aged       = 1'b0;
-    perf_event.bin_aged_count = '0;
-    perf_event.terminated     = 1'b0;
-    perf_event.term_last      = 1'b0;
+    perf_event.rays           = perf_rays;
+    perf_event.emitted        = perf_emitted;
+    perf_event.enc_issue      = perf_enc_issue;
+    perf_event.mlp_issue      = perf_mlp_issue;
+    perf_event.mlp_stall      = perf_mlp_stall;
+    perf_event.composited     = perf_composited;
+    perf_event.squashed       = perf_squashed;
+    perf_event.segment        = perf_segment;
+    perf_event.slots_in_use   = perf_slots_in_use;
+    perf_event.bin_full       = perf_bin_full;
+    perf_event.bin_aged       = perf_bin_aged;
+    perf_event.bin_aged_count = perf_bin_aged_count;
+    perf_event.terminated     = perf_terminated;
+    perf_event.term_last      = perf_term_last;
   end
 
   ftb_job u_job (
@@ -325,6 +332,7 @@ module ftb_top
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .cfg_i            (cfg),
+      .occ_box_i        (occ_box),
       .frame_start_i    (frame_start),
       .ctx_grant_valid_i(ctx_grant_valid),
       .ctx_grant_ready_o(ctx_grant_ready),
@@ -370,13 +378,16 @@ module ftb_top
       .fin_px_ready_i   (fin_px_ready),
       .fin_px_o         (fin_px),
       .slots_idle_o     (slots_idle),
-      .perf_rays_o      (perf_rays)
+      .perf_rays_o      (perf_rays),
+      .perf_segment_o   (perf_segment),
+      .perf_slots_used_o(perf_slots_in_use)
   );
 
   ftb_marcher u_marcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .cfg_i            (cfg),
+      .slot_dead_i      (slot_dead),
       .occ_wr_valid_i   (occ_wr_valid),
       .occ_wr_i         (occ_wr),
       .march_req_valid_i(march_req_valid),
@@ -393,14 +404,18 @@ module ftb_top
   );
 
   ftb_binner u_binner (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_sync_n),
-      .in_valid_i (march_sample_valid),
-      .in_ready_o (march_sample_ready),
-      .in_i       (march_sample),
-      .out_valid_o(bin_sample_valid),
-      .out_ready_i(bin_sample_ready),
-      .out_o      (bin_sample)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .in_valid_i       (march_sample_valid),
+      .in_ready_o       (march_sample_ready),
+      .in_i             (march_sample),
+      .out_valid_o      (bin_sample_valid),
+      .out_ready_i      (bin_sample_ready),
+      .out_o            (bin_sample),
+      .idle_o           (),
+      .perf_full_o      (perf_bin_full),
+      .perf_aged_o      (perf_bin_aged),
+      .perf_aged_count_o(perf_bin_aged_count)
   );
 
   ftb_encoder u_encoder (
@@ -464,7 +479,9 @@ module ftb_top
       .idle_o           (tagmgr_idle),
       .perf_issue_o     (perf_mlp_issue),
       .perf_stall_o     (perf_mlp_stall),
-      .perf_squashed_o  (perf_squashed)
+      .perf_squashed_o  (perf_squashed),
+      .perf_terminated_o(perf_terminated),
+      .perf_term_last_o (perf_term_last)
   );
 
   ftb_compositor u_compositor (
