@@ -823,6 +823,9 @@ class ftb_queue_tests extends ftb_tests;
     prepare_queue(good, entry);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
+    // a slow MLP keeps the frames busy through the register checks made in them
+    env.mlp.ready_pct = 10;
+
     // frame start and scene load refused while the queue is enabled, idle or in a frame
     env.apb.write(REG_DQ_CTRL, 1);
     ctrl_refused(32'h1, "frame start with the queue enabled");
@@ -883,6 +886,9 @@ class ftb_queue_tests extends ftb_tests;
     env.apb.write(REG_DQ_CTRL, 0);
     refused_dq_writes("queue disabled in a frame");
     env.apb.write(REG_CTRL, 32'h1);
+    env.read_status(status);
+    if (!status[STATUS_FRAME_BUSY]) tb_fail("test setup: frame 1 ended before the checks made in it");
+    env.mlp.ready_pct = 100;
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
     env.wait_frame(null, env.frame_timeout(good), irq_bit(IRQ_ERR_START_BUSY), "frame after ENABLE was cleared");
     env.cycles(2000);
