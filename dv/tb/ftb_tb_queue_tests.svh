@@ -299,7 +299,7 @@ class ftb_queue_tests extends ftb_tests;
     return count;
   endfunction
 
-  // queue watcher: polls IRQ_STATUS (clearing what it sees), PERF_CYCLES, DQ_CONS and STATUS
+  // queue watcher, polling IRQ_STATUS (clearing what it sees), PERF_CYCLES, DQ_CONS and STATUS
 
   task automatic watch_begin();
     bit [31:0] value;
@@ -402,7 +402,7 @@ class ftb_queue_tests extends ftb_tests;
     if (!status[STATUS_ENGINE_IDLE]) tb_fail($sformatf("%s: engine not idle, STATUS 0x%02h", what, status));
   endtask
 
-  // restart after a halt: ENABLE 0 clears QUEUE_HALTED
+  // ENABLE 0 clears QUEUE_HALTED
   task automatic disable_queue(string what);
     bit [31:0] status;
     env.apb.write(REG_DQ_CTRL, 0);
@@ -611,7 +611,7 @@ class ftb_queue_tests extends ftb_tests;
         tb_fail($sformatf("%s: scene read for a descriptor that was not started", what));
       expect_status(32'h4C, '1, {what, ": STATUS at the halt"});
 
-      // restart: fix the entry in memory, or step DQ_CONS past it
+      // restart by fixing the entry in memory or stepping DQ_CONS past it
       disable_queue(what);
       if (fix) begin
         build_desc(bad);
@@ -722,6 +722,9 @@ class ftb_queue_tests extends ftb_tests;
     case_data fast = get_case("CASE_B");
     int unsigned entry = 3;
     queued_frame f[3];
+    queued_frame late;
+    int unsigned log_mark;
+    longint deadline;
     bit [31:0] status;
     if (good == null || fast == null) return;
     same_scene(good, fast);
@@ -777,6 +780,33 @@ class ftb_queue_tests extends ftb_tests;
     void'(check_frame(f[1], "restart after the failed load"));
     void'(check_frame(f[2], "restart after the failed load"));
     expect_status(32'h2C, '1, "STATUS after the restarted queue");
+
+    // a load that fails after ENABLE was cleared ends as usual but does not halt the queue
+    late = new_frame(good, "frame whose load fails after the queue is disabled", 1, SCENE_C_BASE);
+    put(late, next_entry(entry, 3));
+    env.axi.arm_errors();
+    env.axi.add_err_range(0, SCENE_C_BASE + 40'h8_0000, 32, AXI_RESP_SLVERR);
+    log_mark = env.axi.read_log.size();
+    deadline = env.now() + 100_000;
+    watch_begin();
+    env.apb.write(REG_DQ_PROD, next_entry(entry, 4));
+    while (scene_reads_count_since(log_mark) == 0 && env.now() < deadline) env.cycles(1);
+    env.apb.write(REG_DQ_CTRL, 0);
+    watch(late.entry, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), 0, 200_000,
+          "load failing after the queue is disabled");
+    settle(1000, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), "load failing after the queue is disabled");
+    if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
+    expect_status(32'h08, '1, "STATUS after a load failing in a disabled queue");
+    check_not_started(late, "load failing after the queue is disabled");
+
+    env.axi.arm_errors();
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry, 4), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+          queue_timeout(3, 1, 1), "entry of the failed load run again");
+    wait_engine_idle("entry of the failed load run again");
+    settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY), "entry of the failed load run again");
+    void'(check_frame(late, "entry of the failed load run again"));
     check_no_stray("failed descriptor load");
   endtask
 
@@ -847,7 +877,7 @@ class ftb_queue_tests extends ftb_tests;
     void'(check_frame(f[0], "queued frame with refused requests"));
     entry = next_entry(entry);
 
-    // writes during a fetch that is held on the bus; the fetch is dropped, so its error is ignored
+    // writes during a fetch held on the bus, whose DECERR must be ignored once the fetch is dropped
     f[1] = new_frame(good, "frame 1, its fetch dropped");
     put(f[1], entry);
     env.axi.arm_errors();
@@ -875,7 +905,7 @@ class ftb_queue_tests extends ftb_tests;
     env.apb.write(REG_DQ_SIZE, RING_SIZE);
     env.apb.write(REG_DQ_CONS, entry);
 
-    // ENABLE cleared in a frame: it ends and advances DQ_CONS, the descriptor behind it is dropped
+    // ENABLE cleared in a frame, which still ends and advances DQ_CONS, and the descriptor behind it dropped
     f[2] = new_frame(fast, "frame 2, not started");
     put(f[2], next_entry(entry));
     env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
@@ -1148,9 +1178,9 @@ class ftb_queue_tests extends ftb_tests;
 
   // irq_clear_race
 
-  // the events are ERR_AXI_WRITE from a held write response and FRAME_DONE from a frame's last
-  // response; each is set a fixed number of cycles after its response, measured on irq_o, and a
-  // W1C write of the same bit is placed on that edge, one cycle early and one cycle late
+  // The events are ERR_AXI_WRITE from a held write response and FRAME_DONE from a frame's last
+  // response. Each is set a fixed number of cycles after its response, measured on irq_o, and a
+  // W1C write of the same bit is placed on that edge, one cycle early and one cycle late.
   task automatic test_irq_clear_race();
     case_data c = get_case("CASE");
     int offsets[4] = '{0, 1, -1, 0};
