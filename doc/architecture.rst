@@ -132,7 +132,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
    * - ``acc_wr``
      - compositor, raytable
      - strobe
-     - slot and accumulators, sent in the cycle of the hand-back
+     - slot, accumulators and terminate, sent in the cycle of the hand-back
    * - ``const_px``
      - raytable, writeback
      - valid/ready per lane
@@ -282,9 +282,11 @@ slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
 win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the 16-entry
-finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. ``ftb_raytable_finalize`` computes one pixel a cycle.
+admissions. A segment that ends its ray reserves a place in the finalize
+queue when its count is sent to the tag manager, so ``seg_done`` never has
+to wait. The queue has a place for every slot, because ending segments wait
+for their samples at the tag manager for the MLP latency and a short queue
+would limit them to its depth per round trip. ``ftb_raytable_finalize`` computes one pixel a cycle.
 
 The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
@@ -295,8 +297,8 @@ sample and otherwise counts up to 3.
 A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An
 ``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
-a second finalize queue, as deep as the slot count so that it can never be
-full. The two queues take turns at the finalize read. From then on the slot
+a second finalize queue, also as deep as the slot count, so that it can
+never be full. The two queues take turns at the finalize read. From then on the slot
 waits for two events in either order: the ``seg_done`` of its open segment,
 which always follows the marcher's segment end because the count is sent
 only after it, and the finalize read. The second of them frees the slot. A
@@ -333,22 +335,26 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds eight thread contexts and examines one grid
-point a cycle. A round-robin pick issues the point of a thread and adds dt
-to its t in the first cycle, and the thread is written back in the second,
-so a thread issues at most every other cycle and the others fill the gaps.
-The point passes through the four-stage position pipeline
-(``ftb_marcher_pos``), a register, the occupancy read and a select stage,
-and reaches the decision stage seven cycles after its issue. The coarse
-grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine words a
-row) of each lane are single-port RAMs, written by the scene loader while
-the engine is idle and read once per point. A point is occupied when both
-its coarse bit and its fine bit are set. A coarse cell is empty for
-skipping when its coarse bit is clear or its fine word is zero.
+Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
+grid point a cycle. A round-robin pick issues the point of a thread and adds
+dt to its t in the first cycle, and the thread is written back in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
+directly, and a select stage, and reaches the decision stage six cycles
+after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
+256 bits, four fine words a row) of each lane are single-port RAMs, written
+by the scene loader while the engine is idle and read once per point. A
+point is occupied when both its coarse bit and its fine bit are set. A
+coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero.
 
-Threads issue speculatively, several points ahead of the decisions, up to
-two points more than the segment can still take. The decision stage, in
-issue order per thread, does one of the following:
+A thread that is walking an occupied coarse cell issues ahead of its
+decisions, up to two points more than the segment can still take. At the
+start of a segment and after a skip it probes, issuing its next point only
+when the previous one has been decided, so a point that lands in an empty
+cell has no issues behind it to waste. The decision stage, in issue order
+per thread, does one of the following:
 
 .. list-table::
    :header-rows: 1
@@ -366,11 +372,12 @@ issue order per thread, does one of the following:
    * - in an empty coarse cell
      - drop the thread's later points and start a skip
 
-A thread that closes or skips drops its points still in flight. It issues
-again only when the skip has returned and none of its points remain in
-flight, so a dropped point never meets a later one. Closed threads retire
-when their last point has passed, writing the resume state (next t and
-whether the last examined point was occupied) before the segment end.
+A thread that closes or skips drops its points still in flight. The skip
+takes longer than the pipeline, so when it returns no point of the thread
+is left and the thread issues from the new t at once. An empty cell costs a
+thread 17 cycles. Closed threads retire when their last point has passed,
+writing the resume state (next t and whether the last examined point was
+occupied) before the segment end.
 
 The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell and moves the thread to
@@ -455,38 +462,43 @@ following rules apply:
 The table holds the deadline c0 + AgeLimit of each open bin, counted modulo
 2^(log2(AgeLimit) + 1) against a free-running cycle counter. Every opening
 pushes its brick and deadline into the opening-order queue, whose head is
-kept in the oldest-bin register. Only that bin can be next to age out. A bin
-that closes full leaves its entry behind, and the entry is recognized as
-stale when the brick is no longer open or holds a different deadline. One
-entry leaves the head per cycle, either stale or closing by age. A live entry
-therefore reaches the head by its deadline, and the queue never holds more
-than NumBins + AgeLimit / BinDepth entries (80).
+kept in the oldest-bin register. The push is registered, so an entry can
+reach that register three cycles after its opening. Only the bin in the
+register can be next to age out. A bin that closes full leaves its entry
+behind, and the entry is recognized as stale when the brick is no longer
+open or holds a different deadline. One entry leaves the head per cycle,
+either stale or closing by age. A live entry therefore reaches the head by
+its deadline, and the queue never holds more than
+NumBins + AgeLimit / BinDepth entries (80). Its array is rounded up to 128
+entries, a power of two.
 
 The sample is written to the store one cycle after its handshake, at index
 equal to the bin's fill count. The delay is safe because a bin's last sample
 is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
 must be 2 or more.
 
-The drain reads one sample a cycle while the output buffer has room for it
-(buffer count plus reads in flight below 4). A read takes two cycles through
-the store and its output register and enters the buffer in the third, so
-``out_valid_o`` rises four cycles after the read is decided. With the drain
-idle and the buffer empty, the first sample of a bin closed in cycle x is
-presented in cycle x + 4. A bin that closes while another drains follows it
-without a gap. Every read carries its bin number and a last flag through the
-output buffer, which return the bin to the free list at the output
-handshake.
+Close events are registered and enter the queue of closed bins one cycle
+after the close, the aged bin first. The drain reads one sample a cycle
+while the 4-entry output buffer has room for it (buffer count plus reads in
+flight below 4). Read data comes out of the store's output register two
+cycles after the read and is presented directly while the buffer is empty,
+or joins the buffer. With the drain idle and the buffer empty, the first
+sample of a bin closed in cycle x is read in cycle x + 2 and presented in
+cycle x + 4. A bin that closes while another drains follows it without a
+gap. Every read carries its bin number and a last flag, which return the bin
+to the free list at the output handshake of its last sample.
 
-``perf_full_o`` and ``perf_aged_o`` pulse one cycle after the close, with the
-sample count of an aged bin on ``perf_aged_count_o``. ``idle_o`` comes from a
+``perf_full_o`` and ``perf_aged_o`` are the registered close events and
+pulse one cycle after the close, with the sample count of an aged bin on
+``perf_aged_count_o``. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table
 slot that is still in use.
 
-The binner takes NumBins, BinDepth and AgeLimit as parameters and also
-elaborates at 4 bins of 4 samples. The deadline width then follows AgeLimit
-and the store shrinks to 16 entries.
+The binner takes NumBins, BinDepth and AgeLimit as parameters (at least 2,
+2 and 4) and also elaborates at 4 bins of 4 samples. The deadline width then
+follows AgeLimit and the store shrinks to 16 entries.
 
 Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -502,17 +514,49 @@ passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
 credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer: the resolution multiply, the
-index products, the feature read (two cycles), three FP16 multiply stages and
-three FP16 add stages. ``ftb_feature_store`` holds 128 banks of 2,048 x 32
-bits, each a single-port RAM with an output register.
+instances, which take 10 stages to the buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - level engine
+   * - 1
+     - input register of the encoder
+   * - 2
+     - resolution multiply
+   * - 3
+     - vertex halves and fractions
+   * - 4
+     - index products and bank addresses, interpolation weights
+   * - 5, 6
+     - feature read, pair weights then corner weights (FP16 multiplies)
+   * - 7
+     - corner products (FP16 multiplies)
+   * - 8, 9, 10
+     - FP16 sum tree, the last sum registered as the engine output
+
+Only the low 11 bits of each index product reach a bank address, so the
+products and the address exclusive-or share stage 4. The read enable of the
+feature store is stage 4. ``ftb_feature_store`` holds 128 banks of 2,048 x
+32 bits, each a single-port RAM with an output register.
 
 Tag manager
 ~~~~~~~~~~~
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
-credit from the request handshake to the response. A response frees its
-credit in its own cycle. The sideband and result RAMs hold 8,192 entries
+credit from the request handshake to the response. Responses are registered
+at the port, and hand-backs are registered with their slot already decoded,
+so both reach the slots one cycle after they arrive and a response and a
+hand-back of the same cycle are taken in one update. A response frees its
+credit in its own cycle, before its tag is checked, and lands in its slot
+and the result RAM in the next cycle. A
+response whose tag proves not outstanding takes its credit back in that
+cycle, and a request loaded on that credit is held back from the port until
+a credit is free, so the limit of 256 holds. Samples from the encoder wait in
+a two-entry skid buffer, so the encoder's ready comes from a register and the
+credit check ends at the request register. The sideband and result RAMs hold
+8,192 entries
 each. No request is issued in the first 256 cycles after reset. One
 ``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
 update.
@@ -539,9 +583,11 @@ flags from the slot after the one it took last. A second round robin over the
 choice is 32 wide over registers, and a take is decoded only within its
 group. A group register is emptied within 32 cycles and a flag is taken
 within 32 refills of its group, so a slot leaves the drain at most
-(32 + 1) x 32 = 1,056 cycles after its flag is set, which is the cycle after
-the event. The ready queue and ``seg_done`` always take the output, so the
-bound holds whatever the other slots do.
+(32 + 1) x 32 = 1,056 cycles after its flag is set. The flag is set by the
+update that makes the slot ready or accounted, which takes a count in the
+cycle it arrives and a response or hand-back one cycle later, so the bound
+from the event is 1,058 cycles. The ready queue and ``seg_done`` always take
+the output, so the bound holds whatever the other slots do.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before

@@ -52,6 +52,8 @@ module ftb_tagmgr
   localparam int unsigned LocalTagW = SlotW + IdxW;
   localparam int unsigned Entries = NumSlots * (2 ** IdxW);
   localparam int unsigned OutW = $clog2(MaxOut + 1);
+  localparam int unsigned CountW = OutW + 2;
+  localparam logic signed [CountW-1:0] MaxCount = CountW'(MaxOut);
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
   localparam int unsigned SideW = 2 * FIX_W;
 
@@ -73,9 +75,19 @@ module ftb_tagmgr
   logic        [MLP_FEAT_W-1:0]             req_feat_q;
   logic        [     FIX_W-1:0]             req_t_q;
   logic        [     FIX_W-1:0]             req_delta_q;
-  logic        [      OutW-1:0]             outstanding_q;
-  logic        [        OutW:0]             outstanding_next;
+  logic signed [    CountW-1:0]             outstanding_q;
+  logic signed [    CountW-1:0]             outstanding_true;
+  logic signed [    CountW-1:0]             outstanding_next;
+  logic                                     rsp_port;
+  tag_t                                     rsp_port_tag;
+  logic                                     rsp_valid_q;
+  logic        [     TAG_W-1:0]             rsp_tag_q;
+  logic        [ MLP_RSP_W-1:0]             rsp_data_q;
   logic                                     issue;
+  logic                                     enc_held_valid;
+  enc_out_t                                 enc_held;
+  logic                                     credit_ok;
+  logic        [           1:0][       1:0] room;
   logic                                     load;
   tag_t                                     rsp_tag;
   logic                                     rsp_take;
@@ -88,6 +100,10 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             squash_hit;
   logic        [  NumSlots-1:0]             count_hit;
   logic        [  NumSlots-1:0]             handback_hit;
+  logic                                     handback_valid_q;
+  logic        [      CntW-1:0]             handback_next_q;
+  logic        [      CntW-1:0]             handback_composited_q;
+  logic                                     handback_terminate_q;
   logic        [  NumSlots-1:0]             pick_hit;
   logic        [  NumSlots-1:0]             push_hit;
   logic        [  NumSlots-1:0]             done_hit;
@@ -97,7 +113,7 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             slot_wake;
   logic        [  NumSlots-1:0]             slot_done;
   logic        [  NumSlots-1:0]             slot_open;
-  logic        [  NumSlots-1:0]             slot_rsp_bad;
+  logic        [  NumSlots-1:0][SegMax-1:0] slot_reserved;
   logic        [  NumSlots-1:0][  CntW-1:0] slot_dropped;
   logic        [  NumSlots-1:0]             slot_term_last;
 
@@ -151,18 +167,74 @@ module ftb_tagmgr
     end
   end
 
-  // responses, dropped silently in the quiet window
-  assign rsp_tag = tag_t'(mlp_rsp_tag_i);
-  assign rsp_take = mlp_rsp_valid_i && !quiet_q;
-  assign rsp_bad = rsp_take && (!tag_in_range(rsp_tag) || (|slot_rsp_bad));
+  // responses, dropped silently in the quiet window; a response frees its credit at the
+  // port and is checked against the slots in the next cycle from these registers, with
+  // its slot decoded ahead of them
+  assign rsp_port = mlp_rsp_valid_i && !quiet_q;
+  assign rsp_port_tag = tag_t'(mlp_rsp_tag_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_hit     <= '0;
+    end else begin
+      rsp_valid_q <= rsp_port;
+      for (int s = 0; s < NumSlots; s++) begin
+        rsp_hit[s] <= rsp_port && 32'(rsp_port_tag.slot) == s && 32'(rsp_port_tag.idx) < SegMax;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_port) begin
+      rsp_tag_q  <= mlp_rsp_tag_i;
+      rsp_data_q <= mlp_rsp_data_i;
+    end
+  end
+
+  assign rsp_tag = tag_t'(rsp_tag_q);
+  assign rsp_take = rsp_valid_q;
+  assign rsp_bad = rsp_take && (!tag_in_range(
+      rsp_tag
+  ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]);
   assign rsp_ok = rsp_take && !rsp_bad;
 
-  // credit counted at the port, so a response frees its credit for a load in the same cycle
-  assign issue = req_valid_q && mlp_req_ready_i;
-  assign outstanding_next = (OutW + 1)'(outstanding_q) + (OutW + 1)'(issue) - (OutW + 1)'(rsp_ok);
-  assign enc_ready_o      = !quiet_q && (!req_valid_q || mlp_req_ready_i)
-      && (32'(outstanding_next) < MaxOut);
-  assign load = enc_valid_i && enc_ready_o;
+  // samples wait in a skid buffer so that the response check below ends at
+  // registers and not at the encoder's ready
+  ftb_axi_slice #(
+      .Width($bits(enc_out_t))
+  ) u_enc_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (enc_valid_i),
+      .in_ready_o (enc_ready_o),
+      .in_i       (enc_i),
+      .out_valid_o(enc_held_valid),
+      .out_ready_i(credit_ok),
+      .out_o      (enc_held)
+  );
+
+  // credit counted at the port, so a response frees its credit for a load in the same
+  // cycle. A response whose tag proves bad in the next cycle takes its credit back, and
+  // a request loaded on that credit is not presented until a credit is free, so at most
+  // MaxOut requests are ever outstanding.
+  assign outstanding_true = outstanding_q + CountW'(rsp_bad);
+  assign mlp_req_valid_o = req_valid_q && (outstanding_true < MaxCount);
+  assign issue = mlp_req_valid_o && mlp_req_ready_i;
+  assign outstanding_next = outstanding_true + CountW'(issue) - CountW'(rsp_port);
+
+  // the room is compared for each value of the two port bits ahead of them, so the
+  // ready and the response valid only select
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int r = 0; r < 2; r++) begin
+        room[i][r] = outstanding_true + CountW'(i) - CountW'(r) < MaxCount;
+      end
+    end
+  end
+
+  assign credit_ok = !quiet_q && (!req_valid_q || issue) && room[issue][rsp_port];
+  assign load = enc_held_valid && credit_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,10 +242,10 @@ module ftb_tagmgr
       req_tag_q     <= '0;
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= OutW'(outstanding_next);
+      outstanding_q <= outstanding_next;
       if (load) begin
         req_valid_q <= 1'b1;
-        req_tag_q   <= enc_i.tag;
+        req_tag_q   <= enc_held.tag;
       end else if (issue) begin
         req_valid_q <= 1'b0;
       end
@@ -182,15 +254,14 @@ module ftb_tagmgr
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_feat_q  <= enc_i.feat;
-      req_t_q     <= enc_i.t;
-      req_delta_q <= enc_i.delta;
+      req_feat_q  <= enc_held.feat;
+      req_t_q     <= enc_held.t;
+      req_delta_q <= enc_held.delta;
     end
   end
 
-  assign mlp_req_valid_o = req_valid_q;
-  assign mlp_req_tag_o   = req_tag_q;
-  assign mlp_req_feat_o  = req_feat_q;
+  assign mlp_req_tag_o  = req_tag_q;
+  assign mlp_req_feat_o = req_feat_q;
 
   // t and delta at issue, results at response
   ftb_ram_1r1w #(
@@ -216,22 +287,42 @@ module ftb_tagmgr
       .rdata_o(result_rdata),
       .we_i   (rsp_ok),
       .waddr_i(local_tag(rsp_tag)),
-      .wdata_i(mlp_rsp_data_i)
+      .wdata_i(rsp_data_q)
   );
+
+  // hand-backs are decoded into the slots before they are registered, so the slot
+  // update starts from a local flop rather than from a 1,024-way compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handback_valid_q <= 1'b0;
+      handback_hit     <= '0;
+    end else begin
+      handback_valid_q <= handback_valid_i;
+      for (int s = 0; s < NumSlots; s++) begin
+        handback_hit[s] <= handback_valid_i && 32'(handback_i.slot) == s;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (handback_valid_i) begin
+      handback_next_q       <= CntW'(handback_i.next_idx);
+      handback_composited_q <= CntW'(handback_i.composited);
+      handback_terminate_q  <= handback_i.terminate;
+    end
+  end
 
   // slot event decode
   assign pick_take = pick_valid_q && pick_ready_i;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      issue_hit[s]    = issue && 32'(req_tag_q.slot) == s;
-      rsp_hit[s]      = rsp_take && 32'(rsp_tag.slot) == s && 32'(rsp_tag.idx) < SegMax;
-      squash_hit[s]   = squash_valid_i && 32'(squash_i.slot) == s;
-      count_hit[s]    = seg_count_valid_i && 32'(seg_count_i.slot) == s;
-      handback_hit[s] = handback_valid_i && 32'(handback_i.slot) == s;
-      pick_hit[s]     = pick_take && 32'(pick_q.slot) == s;
-      push_hit[s]     = wake_take[s];
-      done_hit[s]     = done_take[s];
+      issue_hit[s]  = issue && 32'(req_tag_q.slot) == s;
+      squash_hit[s] = squash_valid_i && 32'(squash_i.slot) == s;
+      count_hit[s]  = seg_count_valid_i && 32'(seg_count_i.slot) == s;
+      pick_hit[s]   = pick_take && 32'(pick_q.slot) == s;
+      push_hit[s]   = wake_take[s];
+      done_hit[s]   = done_take[s];
     end
   end
 
@@ -249,9 +340,9 @@ module ftb_tagmgr
         .count_i              (count_hit[s]),
         .count_n_i            (CntW'(seg_count_i.count)),
         .handback_i           (handback_hit[s]),
-        .handback_next_i      (CntW'(handback_i.next_idx)),
-        .handback_composited_i(CntW'(handback_i.composited)),
-        .handback_terminate_i (handback_i.terminate),
+        .handback_next_i      (handback_next_q),
+        .handback_composited_i(handback_composited_q),
+        .handback_terminate_i (handback_terminate_q),
         .pick_i               (pick_hit[s]),
         .push_i               (push_hit[s]),
         .done_ack_i           (done_hit[s]),
@@ -261,7 +352,7 @@ module ftb_tagmgr
         .wake_o               (slot_wake[s]),
         .done_o               (slot_done[s]),
         .open_o               (slot_open[s]),
-        .rsp_bad_o            (slot_rsp_bad[s]),
+        .reserved_o           (slot_reserved[s]),
         .dropped_o            (slot_dropped[s]),
         .term_last_o          (slot_term_last[s])
     );
@@ -386,7 +477,7 @@ module ftb_tagmgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_error_q       <= 1'b0;
-      idle_q            <= 1'b0;
+      idle_q            <= 1'b1;
       perf_issue_q      <= 1'b0;
       perf_stall_q      <= 1'b0;
       perf_squashed_q   <= '0;
@@ -394,11 +485,11 @@ module ftb_tagmgr
       perf_term_last_q  <= 1'b0;
     end else begin
       tag_error_q <= rsp_bad;
-      idle_q <= (outstanding_q == '0) && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
+      idle_q <= (outstanding_true == '0) && !rsp_valid_q && !enc_held_valid && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
       perf_issue_q <= issue;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
-      perf_terminated_q <= handback_valid_i && handback_i.terminate;
+      perf_terminated_q <= handback_valid_q && handback_terminate_q;
       perf_term_last_q <= |(handback_hit & slot_term_last);
     end
   end
@@ -414,11 +505,18 @@ module ftb_tagmgr
   // invariants
   `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
-  `FTB_ASSERT(outstanding_limit, 32'(outstanding_q) <= MaxOut)
-  `FTB_ASSERT(issue_with_credit, issue |-> 32'(outstanding_q) < MaxOut)
+  `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
+  `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
+  `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
+  `FTB_ASSERT(rsp_hit_matches_tag, rsp_take && tag_in_range(rsp_tag
+                                   ) |-> rsp_hit[SlotW'(rsp_tag.slot)])
+  `FTB_ASSERT(rsp_hit_one, $onehot0(rsp_hit))
+  `FTB_ASSERT(request_held_once_shown,
+              req_valid_q && !mlp_req_ready_i && mlp_req_valid_o |=> mlp_req_valid_o)
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
-  `FTB_ASSERT(no_underflow, rsp_ok |-> outstanding_q != '0 || issue)
+  `FTB_ASSERT(bad_credit_only_after_response, outstanding_q < 0 |-> rsp_bad)
   `FTB_ASSERT(enc_tag_range, enc_valid_i |-> tag_in_range(enc_i.tag))
+  `FTB_ASSERT_HS(enc_hold, enc_valid_i, enc_ready_o, enc_i)
   `FTB_ASSERT(squash_tag_range, squash_valid_i |-> tag_in_range(squash_i))
   `FTB_ASSERT(
       count_range,
@@ -451,8 +549,8 @@ module ftb_tagmgr
     end else begin
       issued_total_q <= issued_total_q + 32'(issue);
       tokens_total_q <= tokens_total_q + 32'(squash_valid_i);
-      if (handback_valid_i) begin
-        composited_total_q <= composited_total_q + 32'(handback_i.composited);
+      if (handback_valid_q) begin
+        composited_total_q <= composited_total_q + 32'(handback_composited_q);
       end
       squashed_total_q <= squashed_total_q + 32'(squashed_now);
     end
@@ -463,8 +561,8 @@ module ftb_tagmgr
   `FTB_ASSERT(settled_bound,
               issued_total_q + tokens_total_q >= composited_total_q + squashed_total_q)
 `endif
-  `FTB_COVER(full_credit, outstanding_q == OutW'(MaxOut))
-  `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_i))
+  `FTB_COVER(full_credit, outstanding_true == MaxCount)
+  `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_q))
   `FTB_COVER(term_last, perf_term_last_o)
 
 endmodule

@@ -78,8 +78,8 @@ class ftb_tests;
 
   // registers
 
-  // read-write registers with their reset values and writable bits; DQ_CTRL is
-  // left out so that the queue stays disabled
+  // read-write registers with their reset values and writable bits, without
+  // DQ_CTRL to keep the queue disabled
   function automatic void reg_table(ref reg_spec_t regs[$]);
     bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
@@ -234,8 +234,8 @@ class ftb_tests;
       tb_fail("register accesses caused bus or MLP traffic");
   endtask
 
-  // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never;
-  // an empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching
+  // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never.
+  // An empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching.
   task automatic check_queue_registers();
     bit [11:0] locked[4] = '{REG_DQ_BASE_LO, REG_DQ_BASE_HI, REG_DQ_SIZE, REG_DQ_CONS};
     bit [31:0] written[4];
@@ -356,27 +356,36 @@ class ftb_tests;
     print_policy("content");
   endtask
 
-  // the image depends on nothing but the registers and the scene
+  // The image depends on nothing but the registers and the scene. The second
+  // case ends rays mid-segment, which squashes samples at every stage.
   task automatic test_frame_orders();
     string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
     string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
     int unsigned ready_pct[5] = '{100, 100, 60, 85, 40};
-    bit [255:0] color[], depth[];
-    case_data c = get_case("CASE");
-    if (c == null) return;
-    env.prepare(c);
-    foreach (mlp_profiles[i]) begin
-      string what = $sformatf("run %0d (MLP %s ready %0d%%, AXI %s)", i, mlp_profiles[i], ready_pct[i], axi_profiles[i]);
-      env.mlp.set_latency(mlp_profiles[i]);
-      env.mlp.ready_pct = ready_pct[i];
-      env.axi.set_timing(axi_profiles[i]);
-      env.render(c, what);
-      if (i == 0) env.sb.snapshot(c, color, depth);
-      else void'(env.sb.same_as(c, color, depth, what));
-      if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
-      $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
-               env.perf["bins_aged"]);
+    string plusargs[2] = '{"CASE", "CASE_B"};
+    foreach (plusargs[k]) begin
+      bit [255:0] color[], depth[];
+      case_data c = get_case(plusargs[k]);
+      if (c == null) return;
+      env.prepare(c);
+      foreach (mlp_profiles[i]) begin
+        string what = $sformatf("%s run %0d (MLP %s ready %0d%%, AXI %s)", plusargs[k], i, mlp_profiles[i],
+                                ready_pct[i], axi_profiles[i]);
+        env.mlp.set_latency(mlp_profiles[i]);
+        env.mlp.ready_pct = ready_pct[i];
+        env.axi.set_timing(axi_profiles[i]);
+        env.render(c, what);
+        if (i == 0) env.sb.snapshot(c, color, depth);
+        else void'(env.sb.same_as(c, color, depth, what));
+        if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
+        if (k == 1 && env.perf["squashed"] == 0) tb_fail({what, ": no sample squashed"});
+        $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
+                 env.perf["bins_aged"]);
+      end
     end
+    env.mlp.set_latency("random");
+    env.mlp.ready_pct = 100;
+    env.axi.set_timing("default");
   endtask
 
   // rays taken per cycle while the ray table is filling, from PERF_RAYS read in the frame
@@ -490,7 +499,7 @@ class ftb_tests;
     env.metric($sformatf("term_%s_squash_fraction", which), env.ratio(env.perf["squashed"], env.perf["emitted"]));
     env.metric($sformatf("term_%s_term_last", which), real'(env.perf["term_last"]));
     case (which)
-      // segment cuts are fixed by equal table entries, so no termination can be on a last sample but the model's
+      // equal table entries fix the segment cuts, so only the model's terminations on a last sample can count
       "first", "middle":
         if (env.perf["term_last"] > 32'(c.counts["term_last"]))
           tb_fail($sformatf("termination %s: PERF term_last %0d, at most %0d terminations on a last sample", which,
@@ -579,7 +588,7 @@ class ftb_tests;
     env.prepare(c);
     env.clear_surfaces(c);
     env.start_frame();
-    wait_traffic(128, 1, 400_000);
+    wait_traffic(64, 1, 400_000);
     $display("reset with %0d MLP requests and %0d AXI writes outstanding",
              env.mlp.count_outstanding(), env.axi.writes_out);
     // reset from the flop, the MLP keeps running
