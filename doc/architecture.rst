@@ -317,13 +317,20 @@ per thread, does one of the following:
    * - slot dead
      - close the segment with the samples emitted so far
    * - occupied
-     - emit the sample, apply the contact limit, close when the limit is reached
+     - emit the sample, apply the contact limit, look ahead when the limit is reached
+   * - occupied, while looking ahead
+     - close the segment, resuming at this point
    * - in an occupied coarse cell, fine bit clear
      - record an unoccupied point
    * - in an empty coarse cell
      - drop the thread's later points and start a skip
 
-A thread that closes or skips drops its points still in flight. The skip
+A segment that has taken its last sample goes on examining the ray, with
+skips, until it finds the next occupied point, which becomes the resume
+point, or passes t_far, in which case the segment end reports the ray
+ended. A ray whose last samples fill a segment therefore needs no further
+segment of n = 0 with its round trip through the tag manager. A thread that
+closes or skips drops its points still in flight. The skip
 takes longer than the pipeline, so when it returns no point of the thread
 is left and the thread issues from the new t at once. An empty cell costs a
 thread 17 cycles. Closed threads retire when their last point has passed,

@@ -871,7 +871,7 @@ indices 0 to n - 1. When a segment emits a contact sample as its index j and
 CONTACT is not zero, it closes after ``min(L, j + CONTACT)`` samples, so only
 its first contact sample counts. The segment end reports n, whether the
 segment emitted a contact sample, and whether the ray has ended, which is
-the case when no grid point of the ray is left to examine. A segment with
+the case when no occupied grid point of the ray is left. A segment with
 n = 0 also ends the ray. A ray that ends after one or more segments is
 finalized from its accumulators, even when no sample was composited, and
 then gives the same pixel as a miss.

@@ -100,6 +100,7 @@ module ftb_marcher_lane
   logic [NumThreads-1:0] closed_q;
   logic [NumThreads-1:0] skipping_q;
   logic [NumThreads-1:0] walking_q;
+  logic [NumThreads-1:0] scouting_q;
   logic [NumThreads-1:0][FlightW-1:0] flight_q;
 
   // thread context
@@ -481,6 +482,8 @@ module ftb_marcher_lane
   logic [CNT_W-1:0] dec_limit;
   logic dec_contact_seen;
   logic dec_prev_occ;
+  logic dec_scouting;
+  logic dec_found;
   logic dec_is_contact;
   logic [CNT_W:0] dec_contact_limit;
   logic [CNT_W-1:0] dec_new_limit;
@@ -502,6 +505,7 @@ module ftb_marcher_lane
     dec_limit        = '0;
     dec_contact_seen = 1'b0;
     dec_prev_occ     = 1'b0;
+    dec_scouting     = 1'b0;
     dec_live         = 1'b0;
     dec_bound        = '0;
     dec_negative     = '0;
@@ -512,6 +516,7 @@ module ftb_marcher_lane
         dec_limit |= limit_q[th];
         dec_contact_seen |= contact_q[th];
         dec_prev_occ |= prev_occ_q[th];
+        dec_scouting |= scouting_q[th];
         dec_live |= !closed_q[th] && !skipping_q[th];
         dec_bound |= bound_q[th];
         for (int axis = 0; axis < 3; axis++) begin
@@ -521,8 +526,11 @@ module ftb_marcher_lane
     end
   end
 
-  // only the first contact sample of a segment shortens it
-  assign dec_emit = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q;
+  // only the first contact sample of a segment shortens it; a full segment goes on looking for
+  // the ray's next occupied point, which becomes the resume point, so that a ray with none
+  // left reports ended now instead of in a segment of its own
+  assign dec_emit = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && !dec_scouting;
+  assign dec_found = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && dec_scouting;
   assign dec_is_contact = !dec_prev_occ;
   assign dec_contact_limit = (CNT_W + 1)'(dec_count) + (CNT_W + 1)'(contact_i);
 
@@ -534,9 +542,10 @@ module ftb_marcher_lane
     end
   end
 
-  assign dec_full  = dec_emit && ((dec_count + 1'b1) == dec_new_limit);
-  assign dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || dec_full);
-  assign dec_skip  = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_empty_q;
+  assign dec_full = dec_emit && ((dec_count + 1'b1) == dec_new_limit);
+  assign dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || (dec_full && dec_tag_q.last)
+      || dec_found);
+  assign dec_skip = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_empty_q;
 
   // empty coarse cell skip
   logic skip_valid;
@@ -684,6 +693,7 @@ module ftb_marcher_lane
       closed_q    <= '0;
       skipping_q  <= '0;
       walking_q   <= '0;
+      scouting_q  <= '0;
       flight_q    <= '0;
     end else begin
       for (int th = 0; th < NumThreads; th++) begin
@@ -697,6 +707,10 @@ module ftb_marcher_lane
           exhausted_q[th] <= 1'b0;
           closed_q[th]    <= 1'b0;
           walking_q[th]   <= 1'b0;
+          scouting_q[th]  <= 1'b0;
+        end
+        if (dec_thread[th] && dec_full && !dec_tag_q.last) begin
+          scouting_q[th] <= 1'b1;
         end
         if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_empty_q) begin
           walking_q[th] <= 1'b1;
@@ -754,10 +768,10 @@ module ftb_marcher_lane
       if (skip_valid && (skip_thread == ThreadW'(th))) begin
         t_q[th] <= skip_t;
       end
-      if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond) begin
+      if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_found) begin
         prev_occ_q[th] <= dec_occupied_q;
-        limit_q[th]    <= dec_new_limit;
         if (dec_emit) begin
+          limit_q[th] <= dec_new_limit;
           count_q[th] <= count_q[th] + 1'b1;
           if (dec_is_contact) begin
             contact_q[th] <= 1'b1;
@@ -765,8 +779,8 @@ module ftb_marcher_lane
         end
       end
       if (dec_close && dec_thread[th]) begin
-        end_t_q[th]     <= dec_tag_q.beyond ? TW'(dec_t_q) : dec_tag_q.t_next;
-        end_ended_q[th] <= dec_tag_q.beyond || (dec_full && dec_tag_q.last);
+        end_t_q[th]     <= (dec_tag_q.beyond || dec_found) ? TW'(dec_t_q) : dec_tag_q.t_next;
+        end_ended_q[th] <= dec_tag_q.beyond || dec_full;
       end
     end
   end
@@ -818,6 +832,8 @@ module ftb_marcher_lane
   `FTB_COVER(retire_blocked, (|finished) && !seg_fifo_ready)
   `FTB_COVER(skip_taken, dec_skip)
   `FTB_COVER(dead_close, dec_close && dec_dead_q)
+  `FTB_COVER(scout_found, dec_found)
+  `FTB_ASSERT(scout_full, dec_valid_q && dec_scouting |-> dec_count == dec_limit)
 `endif
 
 endmodule

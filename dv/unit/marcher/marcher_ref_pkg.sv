@@ -165,6 +165,20 @@ package marcher_ref_pkg;
       prev_occupied = occupied;
       t += dt;
     end
+    // a full segment resumes at the ray's next occupied point, or ends the ray if none is left
+    if (n == limit) begin
+      while (t <= far) begin
+        logic [2:0][FIX_W-1:0] pos;
+        for (int axis = 0; axis < 3; axis++) begin
+          pos[axis] = ref_position(geom.org[axis], geom.dir[axis], t);
+        end
+        if (grid.occupied(pos)) begin
+          break;
+        end
+        prev_occupied = 1'b0;
+        t += dt;
+      end
+    end
     seg.seg_end.slot    = slot;
     seg.seg_end.count   = CNT_W'(n);
     seg.seg_end.next_t  = (t > TLimit) ? FIX_W'(TLimit) : FIX_W'(t);

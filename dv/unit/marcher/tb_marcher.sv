@@ -9,7 +9,9 @@ module tb_marcher;
   localparam int unsigned RateWindow = 4000;
   localparam int unsigned RandomPhases = 40;
   localparam int unsigned LaneThreads = 16;
-  localparam int unsigned LaneRateFloor = 90;
+  // a lane alone on full segments of eight loses one issue a segment to the look-ahead that
+  // finds the next occupied point, and a few to points dropped at the close
+  localparam int unsigned LaneRateFloor = 85;
 
   logic clk;
   logic rst_n;
