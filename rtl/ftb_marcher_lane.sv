@@ -411,6 +411,38 @@ module ftb_marcher_lane
       .rdata_o(fine_rdata)
   );
 
+  // one bit per block of 4^3 coarse cells, kept as the OR of four coarse bits per row
+  // written and combined over the four rows of a block when read
+  localparam int unsigned BlockDim = COARSE_DIM / 4;
+  logic [CoarseDepth-1:0][BlockDim*BlockDim-1:0] row_blocks_q;
+
+  // scene data like the grid itself, so reset leaves it as the last load wrote it
+  always_ff @(posedge clk_i) begin
+    if (coarse_write) begin
+      for (int by = 0; by < BlockDim; by++) begin
+        for (int bx = 0; bx < BlockDim; bx++) begin
+          logic any;
+          any = 1'b0;
+          for (int cy = 0; cy < 4; cy++) begin
+            any |= |occ_wr_i.data[COARSE_DIM*(4*by+cy)+4*bx+:4];
+          end
+          row_blocks_q[occ_wr_i.addr[CoarseAddrW-1:0]][BlockDim*by+bx] <= any;
+        end
+      end
+    end
+  end
+
+  logic look_block_used;
+
+  always_comb begin
+    logic [1:0] bz;
+    logic [3:0] bxy;
+    bz = look_cell[2][CellW-1:2];
+    bxy = {look_cell[1][CellW-1:2], look_cell[0][CellW-1:2]};
+    look_block_used = row_blocks_q[{bz, 2'd0}][bxy] || row_blocks_q[{bz, 2'd1}][bxy]
+        || row_blocks_q[{bz, 2'd2}][bxy] || row_blocks_q[{bz, 2'd3}][bxy];
+  end
+
   // occupancy select
   logic test_valid_q;
   logic [SLOT_W-1:0] test_slot_q;
@@ -418,6 +450,7 @@ module ftb_marcher_lane
   logic [FIX_W-1:0] test_t_q;
   logic [2:0][FIX_W-1:0] test_pos_q;
   logic test_dead_q;
+  logic test_block_empty_q;
   logic [1:0][CellW-1:0] test_cell_q;
   logic [2:0][FineW-1:0] test_fine_q;
 
@@ -435,6 +468,7 @@ module ftb_marcher_lane
     test_t_q    <= pos_t;
     test_pos_q  <= pos_value;
     test_dead_q <= slot_dead_i[pos_slot];
+    test_block_empty_q <= !look_block_used;
     test_cell_q <= look_cell[1:0];
     test_fine_q <= look_fine;
   end
@@ -456,6 +490,7 @@ module ftb_marcher_lane
   logic dec_dead_q;
   logic dec_occupied_q;
   logic dec_empty_q;
+  logic dec_block_empty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,13 +501,14 @@ module ftb_marcher_lane
   end
 
   always_ff @(posedge clk_i) begin
-    dec_slot_q     <= test_slot_q;
-    dec_tag_q      <= test_tag_q;
-    dec_t_q        <= test_t_q;
-    dec_pos_q      <= test_pos_q;
-    dec_dead_q     <= test_dead_q;
-    dec_occupied_q <= coarse_bit && fine_bit;
-    dec_empty_q    <= !coarse_bit || (fine_word == '0);
+    dec_slot_q        <= test_slot_q;
+    dec_tag_q         <= test_tag_q;
+    dec_t_q           <= test_t_q;
+    dec_pos_q         <= test_pos_q;
+    dec_dead_q        <= test_dead_q;
+    dec_occupied_q    <= coarse_bit && fine_bit;
+    dec_empty_q       <= !coarse_bit || (fine_word == '0);
+    dec_block_empty_q <= test_block_empty_q;
   end
 
   logic [NumThreads-1:0] dec_thread;
@@ -565,6 +601,7 @@ module ftb_marcher_lane
       .in_tag_i     (dec_tag_q.thread),
       .in_t_i       (TW'(dec_t_q)),
       .in_negative_i(dec_negative),
+      .in_wide_i    (dec_block_empty_q),
       .in_pos_i     (dec_pos_q),
       .in_bound_i   (dec_bound),
       .out_valid_o  (skip_valid),

@@ -18,6 +18,7 @@ module ftb_marcher_skip
     input  logic [  TagW-1:0]             in_tag_i,
     input  logic [    TW-1:0]             in_t_i,
     input  logic [       2:0]             in_negative_i,
+    input  logic                          in_wide_i,
     input  logic [       2:0][ FIX_W-1:0] in_pos_i,
     input  logic [       2:0][BoundW-1:0] in_bound_i,
     output logic                          out_valid_o,
@@ -26,7 +27,8 @@ module ftb_marcher_skip
 );
 
   localparam int unsigned CellShift = 20;
-  localparam int unsigned GapW = CellShift;
+  localparam int unsigned BlockShift = 22;
+  localparam int unsigned GapW = BlockShift;
   localparam int unsigned BoundLoW = 14;
   localparam int unsigned BoundHiW = BoundW - BoundLoW;
   localparam int unsigned TimeShift = 21;
@@ -58,8 +60,9 @@ module ftb_marcher_skip
     end
   end
 
-  // distance to the cell face less one, in position units; the position is clamped to the
-  // grid, so a ray in an outer cell never leaves it through the outer face
+  // distance to the face of the coarse cell, or of the block of 4^3 coarse cells when the
+  // whole block is empty, less one, in position units; the position is clamped to the grid,
+  // so a ray in an outer cell never leaves it through the outer face
   logic [2:0][GapW-1:0] gap_q;
   logic [2:0][BoundW-1:0] bound_q;
   logic [2:0] outer_q;
@@ -67,10 +70,21 @@ module ftb_marcher_skip
 
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < 3; axis++) begin
-      gap_q[axis] <= in_negative_i[axis] ? in_pos_i[axis][GapW-1:0] : ~in_pos_i[axis][GapW-1:0];
+      logic [ CellShift-1:0] cell_gap;
+      logic [BlockShift-1:0] block_gap;
+      cell_gap = in_negative_i[axis] ? in_pos_i[axis][CellShift-1:0]
+          : ~in_pos_i[axis][CellShift-1:0];
+      block_gap = in_negative_i[axis] ? in_pos_i[axis][BlockShift-1:0]
+          : ~in_pos_i[axis][BlockShift-1:0];
+      gap_q[axis]   <= in_wide_i ? block_gap : GapW'(cell_gap);
       bound_q[axis] <= in_bound_i[axis];
-      outer_q[axis] <= in_negative_i[axis] ? (in_pos_i[axis][FIX_W-1:GapW] == '0)
-          : (in_pos_i[axis][FIX_W-1:GapW] == '1);
+      if (in_wide_i) begin
+        outer_q[axis] <= in_negative_i[axis] ? (in_pos_i[axis][FIX_W-1:BlockShift] == '0)
+            : (in_pos_i[axis][FIX_W-1:BlockShift] == '1);
+      end else begin
+        outer_q[axis] <= in_negative_i[axis] ? (in_pos_i[axis][FIX_W-1:CellShift] == '0)
+            : (in_pos_i[axis][FIX_W-1:CellShift] == '1);
+      end
     end
     outer_q2 <= outer_q;
   end

@@ -115,6 +115,7 @@ module tb_marcher;
   longint kills;
   longint kills_cut;
   longint skips_seen;
+  longint block_skips;
   longint len_one;
 
   function automatic logic [FIX_W-1:0] rand_fix();
@@ -529,6 +530,15 @@ module tb_marcher;
           thread_issues[3][th] += dut.g_lane[3].u_lane.issue && dut.g_lane[3].u_lane.step_thread[th];
         end
       end
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        case (lane)
+          0: block_skips += dut.g_lane[0].u_lane.dec_skip && dut.g_lane[0].u_lane.dec_block_empty_q;
+          1: block_skips += dut.g_lane[1].u_lane.dec_skip && dut.g_lane[1].u_lane.dec_block_empty_q;
+          2: block_skips += dut.g_lane[2].u_lane.dec_skip && dut.g_lane[2].u_lane.dec_block_empty_q;
+          default:
+          block_skips += dut.g_lane[3].u_lane.dec_skip && dut.g_lane[3].u_lane.dec_block_empty_q;
+        endcase
+      end
       if (dut.g_lane[0].u_lane.dec_skip || dut.g_lane[1].u_lane.dec_skip
           || dut.g_lane[2].u_lane.dec_skip || dut.g_lane[3].u_lane.dec_skip) begin
         skips_seen++;
@@ -623,7 +633,8 @@ module tb_marcher;
     GridFull,
     GridOneFine,
     GridSparse,
-    GridChecker
+    GridChecker,
+    GridBlocks
   } grid_kind_e;
 
   int one_cell;
@@ -657,6 +668,19 @@ module tb_marcher;
             2: grid.fine[c] = 64'(1) << $urandom_range(0, 63);
             default: grid.fine[c] = {$urandom(), $urandom()} & {$urandom(), $urandom()};
           endcase
+        end
+      end
+      // whole empty blocks of 4^3 coarse cells beside sparse ones
+      GridBlocks: begin
+        bit block_used[64];
+        for (int b = 0; b < 64; b++) begin
+          block_used[b] = $urandom_range(0, 99) < 30;
+        end
+        for (int c = 0; c < 4096; c++) begin
+          int b;
+          b = ((c % 16) / 4) + 4 * (((c / 16) % 16) / 4) + 16 * ((c / 256) / 4);
+          grid.coarse[c] = block_used[b] && ($urandom_range(0, 99) < 20);
+          grid.fine[c] = ($urandom_range(0, 3) == 0) ? '1 : {$urandom(), $urandom()};
         end
       end
       GridChecker: begin
@@ -763,6 +787,7 @@ module tb_marcher;
     kills = 0;
     kills_cut = 0;
     skips_seen = 0;
+    block_skips = 0;
     len_one = 0;
     kill_percent = 0;
     ray_mode = 0;
@@ -826,7 +851,7 @@ module tb_marcher;
 
     // sparse and checkered grids, face and axis-parallel rays, segment lengths and contact counts
     for (int round = 0; round < 12; round++) begin
-      occupancy_load((round % 3 == 2) ? GridChecker : GridSparse);
+      occupancy_load((round % 3 == 2) ? GridChecker : ((round % 3 == 1) ? GridBlocks : GridSparse));
       ray_mode = 1;
       set_dt(FIX_W'($urandom_range(64, 8192)));
       case (round % 4)
@@ -867,7 +892,7 @@ module tb_marcher;
     // random rays against a random grid
     for (int phase = 0; phase < RandomPhases; phase++) begin
       if (phase % 20 == 0) begin
-        occupancy_load(GridSparse);
+        occupancy_load((phase == 0) ? GridBlocks : GridSparse);
       end
       ray_mode = $urandom_range(0, 1);
       cfg.contact = 4'($urandom_range(0, 9));
@@ -964,6 +989,7 @@ module tb_marcher;
     corner_check("segment with a contact sample", contact_ends);
     corner_check("segment of one sample", len_one);
     corner_check("empty cell skipped", skips_seen);
+    corner_check("empty block skipped", block_skips);
     corner_check("slot killed in mid-segment", kills_cut);
     $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
              rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
