@@ -469,7 +469,13 @@ module tb_raytable;
       slot_in_job[s] = 1;
       job_queue.push_back(s);
     end
-    end_queue[lane].push_back('{due: cyc + 1 + $urandom_range(end_percent), data: e});
+    // some segment ends come late, as from a thread skipping a long empty stretch, so that the
+    // compositor can finish or terminate the segment before its count is known
+    if ($urandom % 4 == 0) begin
+      end_queue[lane].push_back('{due: cyc + 40 + $urandom_range(200), data: e});
+    end else begin
+      end_queue[lane].push_back('{due: cyc + 1 + $urandom_range(end_percent), data: e});
+    end
   endtask
 
   task automatic drive_marcher();
