@@ -373,13 +373,20 @@ per thread, does one of the following:
    * - slot dead
      - close the segment with the samples emitted so far
    * - occupied
-     - emit the sample, apply the contact limit, close when the limit is reached
+     - emit the sample, apply the contact limit, look ahead when the limit is reached
+   * - occupied, while looking ahead
+     - close the segment, resuming at this point
    * - in an occupied coarse cell, fine bit clear
      - record an unoccupied point
    * - in an empty coarse cell
      - drop the thread's later points and start a skip
 
-A thread that closes or skips drops its points still in flight. The skip
+A segment that has taken its last sample goes on examining the ray, with
+skips, until it finds the next occupied point, which becomes the resume
+point, or passes t_far, in which case the segment end reports the ray
+ended. A ray whose last samples fill a segment therefore needs no further
+segment of n = 0 with its round trip through the tag manager. A thread that
+closes or skips drops its points still in flight. The skip
 takes longer than the pipeline, so when it returns no point of the thread
 is left and the thread issues from the new t at once. An empty cell costs a
 thread 17 cycles. Closed threads retire when their last point has passed,
@@ -387,9 +394,10 @@ writing the resume state (next t and whether the last examined point was
 occupied) before the segment end.
 
 The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
-the ray provably stays in the current coarse cell and moves the thread to
-the first grid point past it. For each axis, with g the distance in
-position units from the point to the face it moves towards, less one, the
+the ray provably stays in the current coarse cell, or block, and moves the
+thread to the first grid point past it. For each axis, with g the distance
+in position units from the point to the face of the cell or block it moves
+towards, less one, the
 position after an offset x grows by less than x |d| 2^-17 + 1, so every
 offset up to ``floor(g b / 2^21)`` stays inside when b is at most
 2^38 / |d|. The bound b is the reciprocal magnitude less its 2^-13 share and
@@ -397,8 +405,8 @@ one, and 2^28 on a parallel axis. An exhaustive check of every magnitude
 from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run by
 ``make unit-marcher-1``) shows b |d| below 2^38; the reciprocal of the
 Camera section overestimates by at most 4.5 x 10^-5. The position is
-clamped to the grid, so an axis in an outer cell moving outwards never
-leaves it and gives no limit. E is the smallest of the three. The number
+clamped to the grid, so an axis in an outer cell or block moving outwards
+never leaves it and gives no limit. E is the smallest of the three. The number
 of whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
 cycle whenever DT changes and read as zero until it is done, which is low
 by at most one, so the thread lands one or two steps past it, whichever is

@@ -100,6 +100,7 @@ module ftb_marcher_lane
   logic [NumThreads-1:0] closed_q;
   logic [NumThreads-1:0] skipping_q;
   logic [NumThreads-1:0] walking_q;
+  logic [NumThreads-1:0] scouting_q;
   logic [NumThreads-1:0][FlightW-1:0] flight_q;
 
   // thread context
@@ -410,6 +411,38 @@ module ftb_marcher_lane
       .rdata_o(fine_rdata)
   );
 
+  // one bit per block of 4^3 coarse cells, kept as the OR of four coarse bits per row
+  // written and combined over the four rows of a block when read
+  localparam int unsigned BlockDim = COARSE_DIM / 4;
+  logic [CoarseDepth-1:0][BlockDim*BlockDim-1:0] row_blocks_q;
+
+  // scene data like the grid itself, so reset leaves it as the last load wrote it
+  always_ff @(posedge clk_i) begin
+    if (coarse_write) begin
+      for (int by = 0; by < BlockDim; by++) begin
+        for (int bx = 0; bx < BlockDim; bx++) begin
+          logic any;
+          any = 1'b0;
+          for (int cy = 0; cy < 4; cy++) begin
+            any |= |occ_wr_i.data[COARSE_DIM*(4*by+cy)+4*bx+:4];
+          end
+          row_blocks_q[occ_wr_i.addr[CoarseAddrW-1:0]][BlockDim*by+bx] <= any;
+        end
+      end
+    end
+  end
+
+  logic look_block_used;
+
+  always_comb begin
+    logic [1:0] bz;
+    logic [3:0] bxy;
+    bz = look_cell[2][CellW-1:2];
+    bxy = {look_cell[1][CellW-1:2], look_cell[0][CellW-1:2]};
+    look_block_used = row_blocks_q[{bz, 2'd0}][bxy] || row_blocks_q[{bz, 2'd1}][bxy]
+        || row_blocks_q[{bz, 2'd2}][bxy] || row_blocks_q[{bz, 2'd3}][bxy];
+  end
+
   // occupancy select
   logic test_valid_q;
   logic [SLOT_W-1:0] test_slot_q;
@@ -417,6 +450,7 @@ module ftb_marcher_lane
   logic [FIX_W-1:0] test_t_q;
   logic [2:0][FIX_W-1:0] test_pos_q;
   logic test_dead_q;
+  logic test_block_empty_q;
   logic [1:0][CellW-1:0] test_cell_q;
   logic [2:0][FineW-1:0] test_fine_q;
 
@@ -434,6 +468,7 @@ module ftb_marcher_lane
     test_t_q    <= pos_t;
     test_pos_q  <= pos_value;
     test_dead_q <= slot_dead_i[pos_slot];
+    test_block_empty_q <= !look_block_used;
     test_cell_q <= look_cell[1:0];
     test_fine_q <= look_fine;
   end
@@ -455,6 +490,7 @@ module ftb_marcher_lane
   logic dec_dead_q;
   logic dec_occupied_q;
   logic dec_empty_q;
+  logic dec_block_empty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,13 +501,14 @@ module ftb_marcher_lane
   end
 
   always_ff @(posedge clk_i) begin
-    dec_slot_q     <= test_slot_q;
-    dec_tag_q      <= test_tag_q;
-    dec_t_q        <= test_t_q;
-    dec_pos_q      <= test_pos_q;
-    dec_dead_q     <= test_dead_q;
-    dec_occupied_q <= coarse_bit && fine_bit;
-    dec_empty_q    <= !coarse_bit || (fine_word == '0);
+    dec_slot_q        <= test_slot_q;
+    dec_tag_q         <= test_tag_q;
+    dec_t_q           <= test_t_q;
+    dec_pos_q         <= test_pos_q;
+    dec_dead_q        <= test_dead_q;
+    dec_occupied_q    <= coarse_bit && fine_bit;
+    dec_empty_q       <= !coarse_bit || (fine_word == '0);
+    dec_block_empty_q <= test_block_empty_q;
   end
 
   logic [NumThreads-1:0] dec_thread;
@@ -481,6 +518,8 @@ module ftb_marcher_lane
   logic [CNT_W-1:0] dec_limit;
   logic dec_contact_seen;
   logic dec_prev_occ;
+  logic dec_scouting;
+  logic dec_found;
   logic dec_is_contact;
   logic [CNT_W:0] dec_contact_limit;
   logic [CNT_W-1:0] dec_new_limit;
@@ -502,6 +541,7 @@ module ftb_marcher_lane
     dec_limit        = '0;
     dec_contact_seen = 1'b0;
     dec_prev_occ     = 1'b0;
+    dec_scouting     = 1'b0;
     dec_live         = 1'b0;
     dec_bound        = '0;
     dec_negative     = '0;
@@ -512,6 +552,7 @@ module ftb_marcher_lane
         dec_limit |= limit_q[th];
         dec_contact_seen |= contact_q[th];
         dec_prev_occ |= prev_occ_q[th];
+        dec_scouting |= scouting_q[th];
         dec_live |= !closed_q[th] && !skipping_q[th];
         dec_bound |= bound_q[th];
         for (int axis = 0; axis < 3; axis++) begin
@@ -521,8 +562,11 @@ module ftb_marcher_lane
     end
   end
 
-  // only the first contact sample of a segment shortens it
-  assign dec_emit = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q;
+  // only the first contact sample of a segment shortens it; a full segment goes on looking for
+  // the ray's next occupied point, which becomes the resume point, so that a ray with none
+  // left reports ended now instead of in a segment of its own
+  assign dec_emit = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && !dec_scouting;
+  assign dec_found = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && dec_scouting;
   assign dec_is_contact = !dec_prev_occ;
   assign dec_contact_limit = (CNT_W + 1)'(dec_count) + (CNT_W + 1)'(contact_i);
 
@@ -534,9 +578,10 @@ module ftb_marcher_lane
     end
   end
 
-  assign dec_full  = dec_emit && ((dec_count + 1'b1) == dec_new_limit);
-  assign dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || dec_full);
-  assign dec_skip  = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_empty_q;
+  assign dec_full = dec_emit && ((dec_count + 1'b1) == dec_new_limit);
+  assign dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || (dec_full && dec_tag_q.last)
+      || dec_found);
+  assign dec_skip = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_empty_q;
 
   // empty coarse cell skip
   logic skip_valid;
@@ -556,6 +601,7 @@ module ftb_marcher_lane
       .in_tag_i     (dec_tag_q.thread),
       .in_t_i       (TW'(dec_t_q)),
       .in_negative_i(dec_negative),
+      .in_wide_i    (dec_block_empty_q),
       .in_pos_i     (dec_pos_q),
       .in_bound_i   (dec_bound),
       .out_valid_o  (skip_valid),
@@ -684,6 +730,7 @@ module ftb_marcher_lane
       closed_q    <= '0;
       skipping_q  <= '0;
       walking_q   <= '0;
+      scouting_q  <= '0;
       flight_q    <= '0;
     end else begin
       for (int th = 0; th < NumThreads; th++) begin
@@ -697,6 +744,10 @@ module ftb_marcher_lane
           exhausted_q[th] <= 1'b0;
           closed_q[th]    <= 1'b0;
           walking_q[th]   <= 1'b0;
+          scouting_q[th]  <= 1'b0;
+        end
+        if (dec_thread[th] && dec_full && !dec_tag_q.last) begin
+          scouting_q[th] <= 1'b1;
         end
         if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_empty_q) begin
           walking_q[th] <= 1'b1;
@@ -754,10 +805,10 @@ module ftb_marcher_lane
       if (skip_valid && (skip_thread == ThreadW'(th))) begin
         t_q[th] <= skip_t;
       end
-      if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond) begin
+      if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_found) begin
         prev_occ_q[th] <= dec_occupied_q;
-        limit_q[th]    <= dec_new_limit;
         if (dec_emit) begin
+          limit_q[th] <= dec_new_limit;
           count_q[th] <= count_q[th] + 1'b1;
           if (dec_is_contact) begin
             contact_q[th] <= 1'b1;
@@ -765,8 +816,8 @@ module ftb_marcher_lane
         end
       end
       if (dec_close && dec_thread[th]) begin
-        end_t_q[th]     <= dec_tag_q.beyond ? TW'(dec_t_q) : dec_tag_q.t_next;
-        end_ended_q[th] <= dec_tag_q.beyond || (dec_full && dec_tag_q.last);
+        end_t_q[th]     <= (dec_tag_q.beyond || dec_found) ? TW'(dec_t_q) : dec_tag_q.t_next;
+        end_ended_q[th] <= dec_tag_q.beyond || dec_full;
       end
     end
   end
@@ -818,6 +869,8 @@ module ftb_marcher_lane
   `FTB_COVER(retire_blocked, (|finished) && !seg_fifo_ready)
   `FTB_COVER(skip_taken, dec_skip)
   `FTB_COVER(dead_close, dec_close && dec_dead_q)
+  `FTB_COVER(scout_found, dec_found)
+  `FTB_ASSERT(scout_full, dec_valid_q && dec_scouting |-> dec_count == dec_limit)
 `endif
 
 endmodule
