@@ -491,18 +491,20 @@ ray.
 Slots ready for the compositor and slots with an accounted segment each
 raise a flag, and two ``ftb_tagmgr_drain`` instances move the flags one a
 cycle into the 1,024-entry ready queue or onto ``seg_done``. A drain splits
-the slots into 32 groups of 32. Each group holds one taken slot in a register
-and refills it in the cycle it empties, choosing round robin among its
-flags from the slot after the one it took last. A second round robin over the
-32 group registers passes one slot a cycle to a registered output. Every
-choice is 32 wide over registers, and a take is decoded only within its
-group. A group register is emptied within 32 cycles and a flag is taken
-within 32 refills of its group, so a slot leaves the drain at most
-(32 + 1) x 32 = 1,056 cycles after its flag is set. The flag is set by the
-update that makes the slot ready or accounted, which takes a count in the
-cycle it arrives and a response or hand-back one cycle later, so the bound
-from the event is 1,058 cycles. The ready queue and ``seg_done`` always take
-the output, so the bound holds whatever the other slots do.
+the slots into 32 groups of 32. Each group holds up to two taken slots in
+order and takes another while it holds fewer than two, choosing round robin
+among its flags from the slot after the one it took last. A second round
+robin over the groups that hold a slot passes one slot a cycle to a
+registered output. Every choice is 32 wide over registers, a take is decoded
+only within its group, and a group's take does not wait for the choice among
+the groups. A group holding a slot is served within 32 cycles, each service
+lets the group take one more flag, and a flag is taken within 32 takes of its
+group, so a slot leaves the drain at most (32 + 2) x 32 = 1,088 cycles after
+its flag is set. The flag is set by the update that makes the slot ready or
+accounted, which takes a count in the cycle it arrives and a response or
+hand-back one cycle later, so the bound from the event is 1,090 cycles. The
+ready queue and ``seg_done`` always take the output, so the bound holds
+whatever the other slots do.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before

@@ -1060,7 +1060,7 @@ and the scene image, never on MLP latency or return order or on AXI timing.
    * - a ray ready to composite, or with a finished segment, while other rays
        keep completing
      - it is queued for compositing, or its segment is accounted, at most
-       1,058 cycles after the response, hand-back or count that made it so
+       1,090 cycles after the response, hand-back or count that made it so
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write

@@ -70,27 +70,35 @@ module ftb_tagmgr_drain #(
     return GroupW'((32'(index) + 1) % Groups);
   endfunction
 
-  // one slot held per group, taken from the group's pending flags round robin
-  logic        [Groups-1:0]             hold_valid_q;
-  logic        [Groups-1:0][IndexW-1:0] hold_index_q;
-  logic        [Groups-1:0][IndexW-1:0] pointer_q;
-  local_pick_t [Groups-1:0]             candidate;
-  logic        [Groups-1:0]             load;
-  logic        [Groups-1:0]             pop;
+  // two slots held per group, taken from the group's pending flags round robin; a
+  // group refills only while it holds fewer than two, so the take does not wait for
+  // the choice among the groups
+  logic        [Groups-1:0][       1:0]             hold_count_q;
+  logic        [Groups-1:0]                         hold_head_q;
+  logic        [Groups-1:0][       1:0][IndexW-1:0] hold_index_q;
+  logic        [Groups-1:0][IndexW-1:0]             pointer_q;
+  logic        [Groups-1:0]                         hold_valid;
+  local_pick_t [Groups-1:0]                         candidate;
+  logic        [Groups-1:0]                         load;
+  logic        [Groups-1:0]                         pop;
 
   // one held slot a cycle to the output, round robin over the groups
-  group_pick_t                          grant;
-  logic        [GroupW-1:0]             group_pointer_q;
-  logic                                 out_valid_q;
-  logic        [ SlotW-1:0]             out_slot_q;
+  group_pick_t                                      grant;
+  logic        [GroupW-1:0]                         group_pointer_q;
+  logic                                             out_valid_q;
+  logic        [ SlotW-1:0]                         out_slot_q;
 
-  assign grant = group_first(hold_valid_q, group_pointer_q);
+  for (genvar g = 0; g < Groups; g++) begin : g_valid
+    assign hold_valid[g] = hold_count_q[g] != '0;
+  end
+
+  assign grant = group_first(hold_valid, group_pointer_q);
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
       candidate[g] = local_first(pending_i[g*Width+:Width], pointer_q[g]);
       pop[g]       = grant.found && 32'(grant.index) == g;
-      load[g]      = candidate[g].found && (!hold_valid_q[g] || pop[g]);
+      load[g]      = candidate[g].found && hold_count_q[g] != 2'd2;
       for (int i = 0; i < Width; i++) begin
         take_o[g*Width+i] = load[g] && 32'(candidate[g].index) == i;
       end
@@ -99,7 +107,8 @@ module ftb_tagmgr_drain #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_valid_q    <= '0;
+      hold_count_q    <= '0;
+      hold_head_q     <= '0;
       hold_index_q    <= '0;
       pointer_q       <= '0;
       group_pointer_q <= '0;
@@ -107,15 +116,19 @@ module ftb_tagmgr_drain #(
       out_slot_q      <= '0;
     end else begin
       for (int g = 0; g < Groups; g++) begin
-        hold_valid_q[g] <= load[g] || (hold_valid_q[g] && !pop[g]);
+        hold_count_q[g] <= hold_count_q[g] + 2'(load[g]) - 2'(pop[g]);
+        if (pop[g]) begin
+          hold_head_q[g] <= !hold_head_q[g];
+        end
         if (load[g]) begin
-          hold_index_q[g] <= candidate[g].index;
-          pointer_q[g]    <= index_after(candidate[g].index);
+          hold_index_q[g][hold_head_q[g]^(hold_count_q[g]!=2'd0)] <= candidate[g].index;
+          pointer_q[g] <= index_after(candidate[g].index);
         end
       end
       out_valid_q <= grant.found;
       if (grant.found) begin
-        out_slot_q      <= SlotW'(32'(grant.index) * Width + 32'(hold_index_q[grant.index]));
+        out_slot_q <= SlotW'(32'(grant.index) * Width
+            + 32'(hold_index_q[grant.index][hold_head_q[grant.index]]));
         group_pointer_q <= group_after(grant.index);
       end
     end
@@ -123,11 +136,16 @@ module ftb_tagmgr_drain #(
 
   assign out_valid_o = out_valid_q;
   assign out_slot_o  = out_slot_q;
-  assign busy_o      = out_valid_q || (|hold_valid_q);
+  assign busy_o      = out_valid_q || (|hold_valid);
 
   // a slot is pending or held, never both
   for (genvar g = 0; g < Groups; g++) begin : g_check
-    `FTB_ASSERT(held_not_pending, hold_valid_q[g] |-> !pending_i[g*Width+32'(hold_index_q[g])])
+    `FTB_ASSERT(held_not_pending,
+                hold_count_q[g] != '0 |-> !pending_i[g*Width+32'(hold_index_q[g][hold_head_q[g]])])
+    `FTB_ASSERT(
+        second_not_pending,
+        hold_count_q[g] == 2'd2 |-> !pending_i[g*Width+32'(hold_index_q[g][!hold_head_q[g]])])
+    `FTB_ASSERT(hold_bound, hold_count_q[g] <= 2'd2)
   end
   `FTB_ASSERT(groups_divide, Groups * Width == NumSlots)
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)

@@ -8,8 +8,8 @@ module tb_tagmgr;
   localparam int Quiet = MLP_QUIET_CYCLES;
   localparam int Watchdog = 3000;
   localparam int Groups = 32;
-  // a flag seen at cycle t leaves the drain by cycle t + (slots per group + 1) x groups
-  localparam int DrainBound = (Slots / Groups + 1) * Groups;
+  // a flag seen at cycle t leaves the drain by cycle t + (slots per group + 2) x groups
+  localparam int DrainBound = (Slots / Groups + 2) * Groups;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;

@@ -5,7 +5,7 @@ module tb_tagmgr_drain;
   localparam int Slots = 1024;
   localparam int GroupSize = 32;
   localparam int Groups = Slots / GroupSize;
-  localparam int Bound = (GroupSize + 1) * Groups;
+  localparam int Bound = (GroupSize + 2) * Groups;
   localparam int CycleLimit = 200_000;
 
   typedef enum int {
