@@ -1041,7 +1041,7 @@ and the scene image, never on MLP latency or return order or on AXI timing.
    * - compositor pick-up of a slot whose hand-back write has not landed
      - the ray table returns the latest accumulators, forwarding a write made
        in the same cycle as the read or before
-   * - kill token and MLP response for one slot in one cycle
+   * - squash at the encoder input and MLP response for one slot in one cycle
      - both are counted as squashed, each exactly once
    * - MLP response for a slot in the cycle it terminates
      - the response is counted as squashed and never composited
@@ -1050,9 +1050,9 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        all composited or squashed; the slot is freed only after that segment
        end and the accounting of every one of them
    * - count n arriving before, with or after the segment's samples
-     - the segment is accounted when n is known, the slot is not held and the
-       next index equals n, in whichever event makes that true; n = 0 is
-       accounted at once
+     - the segment is accounted when n is known, the slot is not held and its
+       composited plus squashed samples equal n, in whichever event makes that
+       true, before or after a termination; n = 0 is accounted at once
    * - termination on a segment's last sample
      - the pixel is finalized at the termination and no further segment is
        requested; the slot is freed only after both the accounting and the
