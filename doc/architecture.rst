@@ -560,21 +560,21 @@ Tag manager
 ~~~~~~~~~~~
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
-credit from the request handshake to the response. Responses are registered
-at the port, and hand-backs are registered with their slot already decoded,
-so both reach the slots one cycle after they arrive and a response and a
-hand-back of the same cycle are taken in one update. A response frees its
-credit in its own cycle, before its tag is checked, and lands in its slot
-and the result RAM in the next cycle. A
+credit from the request handshake to the response. No request is issued in
+the first 256 cycles after reset. The sideband and result RAMs hold 8,192
+entries each. One ``ftb_tagmgr_slot`` instance per slot takes every event on
+the slot in one update.
+
+Responses are registered at the port, and hand-backs are registered with
+their slot already decoded, so both reach the slots one cycle after they
+arrive and a response and a hand-back of the same cycle are taken in one
+update. A response frees its credit in its own cycle, before its tag is
+checked, and lands in its slot and the result RAM in the next cycle. A
 response whose tag proves not outstanding takes its credit back in that
 cycle, and a request loaded on that credit is held back from the port until
 a credit is free, so the limit of 256 holds. Samples from the encoder wait in
 a two-entry skid buffer, so the encoder's ready comes from a register and the
-credit check ends at the request register. The sideband and result RAMs hold
-8,192 entries
-each. No request is issued in the first 256 cycles after reset. One
-``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
-update.
+credit check ends at the request register.
 
 A hand-back with terminate sets the slot's dead flag. A dead slot drops its
 valid return-buffer entries from the next index on, a response for it frees
@@ -591,18 +591,20 @@ ray.
 Slots ready for the compositor and slots with an accounted segment each
 raise a flag, and two ``ftb_tagmgr_drain`` instances move the flags one a
 cycle into the 1,024-entry ready queue or onto ``seg_done``. A drain splits
-the slots into 32 groups of 32. Each group holds one taken slot in a register
-and refills it in the cycle it empties, choosing round robin among its
-flags from the slot after the one it took last. A second round robin over the
-32 group registers passes one slot a cycle to a registered output. Every
-choice is 32 wide over registers, and a take is decoded only within its
-group. A group register is emptied within 32 cycles and a flag is taken
-within 32 refills of its group, so a slot leaves the drain at most
-(32 + 1) x 32 = 1,056 cycles after its flag is set. The flag is set by the
-update that makes the slot ready or accounted, which takes a count in the
-cycle it arrives and a response or hand-back one cycle later, so the bound
-from the event is 1,058 cycles. The ready queue and ``seg_done`` always take
-the output, so the bound holds whatever the other slots do.
+the slots into 32 groups of 32. Each group holds up to two taken slots in
+order and takes another while it holds fewer than two, choosing round robin
+among its flags from the slot after the one it took last. A second round
+robin over the groups that hold a slot passes one slot a cycle to a
+registered output. Every choice is 32 wide over registers, a take is decoded
+only within its group, and a group's take does not wait for the choice among
+the groups. A group holding a slot is served within 32 cycles, each service
+lets the group take one more flag, and a flag is taken within 32 takes of its
+group, so a slot leaves the drain at most (32 + 2) x 32 = 1,088 cycles after
+its flag is set. The flag is set by the update that makes the slot ready or
+accounted, which takes a count in the cycle it arrives and a response or
+hand-back one cycle later, so the bound from the event is 1,090 cycles. The
+ready queue and ``seg_done`` always take the output, so the bound holds
+whatever the other slots do.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before
