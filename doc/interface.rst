@@ -248,7 +248,7 @@ starts.
    * - 0x084
      - SEG_TABLE0
      - RW S
-     - 0x44228842
+     - 0x13578882
      - segment length entries 0 to 7, entry k in bits 4k+3:4k
    * - 0x088
      - T_THRESH
@@ -273,12 +273,12 @@ starts.
    * - 0x098
      - SEG_TABLE1
      - RW S
-     - 0x11112222
+     - 0x86428318
      - segment length entries 8 to 15, entry k in bits 4(k-8)+3:4(k-8)
    * - 0x09C
      - CONTACT
      - RW S
-     - 0x2
+     - 0x7
      - bits 3:0, samples a segment takes from its first contact sample, 0 disables the early close
    * - 0x0A0
      - HASH_K0

@@ -64,13 +64,13 @@ REGISTERS = {
     0x048: ("INV_FX", RW, 0, 0xFFFFFF, True),
     0x04C: ("INV_FY", RW, 0, 0xFFFFFF, True),
     0x080: ("DT", RW, 0x000800, 0xFFFFFF, True),
-    0x084: ("SEG_TABLE0", RW, 0x44228842, 0xFFFFFFFF, True),
+    0x084: ("SEG_TABLE0", RW, 0x13578882, 0xFFFFFFFF, True),
     0x088: ("T_THRESH", RW, 0x000347, 0xFFFFFF, True),
     0x08C: ("DEPTH_SCALE", RW, 0x0800, 0xFFFF, True),
     0x090: ("BG_RG", RW, 0, 0xFFFFFFFF, True),
     0x094: ("BG_B", RW, 0, 0xFFFF, True),
-    0x098: ("SEG_TABLE1", RW, 0x11112222, 0xFFFFFFFF, True),
-    0x09C: ("CONTACT", RW, 0x2, 0xF, True),
+    0x098: ("SEG_TABLE1", RW, 0x86428318, 0xFFFFFFFF, True),
+    0x09C: ("CONTACT", RW, 0x7, 0xF, True),
     0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
     0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
     0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
@@ -143,6 +143,10 @@ class Registers:
             return True
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if strobe >> b & 1)
         data &= byte_mask & mask
+        after = (self.values[offset] & ~(byte_mask & mask)) | data
+        size, prod, cons = self.values[0x18C], self.values[0x190], self.values[0x194]
+        if offset in (0x190, 0x194) and after > size or offset == 0x18C and after < max(prod, cons):
+            return True
         if access == W1C:
             self.values[offset] &= ~data
         elif access == RW:

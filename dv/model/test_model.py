@@ -522,9 +522,9 @@ class RegisterTest(unittest.TestCase):
         self.assertEqual(registers.read(0x000), (0x46544201, False))
         self.assertEqual(registers.read(0x0C4), (22 | (1 << 16), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
-        self.assertEqual(registers.read(0x084), (0x44228842, False))
-        self.assertEqual(registers.read(0x098), (0x11112222, False))
-        self.assertEqual(registers.read(0x09C), (0x2, False))
+        self.assertEqual(registers.read(0x084), (0x13578882, False))
+        self.assertEqual(registers.read(0x098), (0x86428318, False))
+        self.assertEqual(registers.read(0x09C), (0x7, False))
         for offset in range(0x100, 0x144, 4):
             self.assertEqual(registers.read(offset), (0, False))
             self.assertTrue(registers.write(offset, 1))
@@ -546,6 +546,17 @@ class RegisterTest(unittest.TestCase):
         registers = ftb_model.Registers()
         self.assertFalse(registers.write(0x184, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x184)[0], 0xFFFFFF00)
+        # the ring indices never exceed DQ_SIZE
+        self.assertTrue(registers.write(0x190, 1))
+        self.assertFalse(registers.write(0x18C, 7))
+        self.assertFalse(registers.write(0x190, 7))
+        self.assertTrue(registers.write(0x194, 8))
+        self.assertFalse(registers.write(0x194, 3))
+        self.assertTrue(registers.write(0x18C, 6))
+        self.assertFalse(registers.write(0x18C, 0x107, strobe=0x2))
+        self.assertEqual(registers.read(0x18C)[0], 7)
+        self.assertFalse(registers.write(0x190, 0))
+        self.assertFalse(registers.write(0x194, 0))
         for offset in (0x188, 0x18C, 0x190, 0x194):
             self.assertFalse(registers.write(offset, 0xFFFF))
             self.assertEqual(registers.read(offset)[0], 0xFF)
@@ -562,10 +573,10 @@ class RegisterTest(unittest.TestCase):
         self.assertIsNone(registers.start_frame())
         self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_QUEUE_BUSY)
         registers.write(0x180, 0)
-        self.assertFalse(registers.write(0x18C, 3))
+        self.assertFalse(registers.write(0x18C, 0x30))
         registers.frame_busy = True
-        self.assertTrue(registers.write(0x18C, 4))
-        self.assertEqual(registers.read(0x18C)[0], 3)
+        self.assertTrue(registers.write(0x18C, 0x40))
+        self.assertEqual(registers.read(0x18C)[0], 0x30)
 
     def test_frame_start_checks(self):
         registers = ftb_model.Registers()
@@ -584,7 +595,7 @@ class RegisterTest(unittest.TestCase):
         registers.write(ftb_model.OFFSETS["DT"], 0x5678)
         self.assertEqual(config.dt, 0x1234)
         self.assertEqual(config.seg_table[8:], [0, 15, 14, 13, 12, 11, 10, 9])
-        self.assertEqual(config.seg_table[:8], [2, 4, 8, 8, 2, 2, 4, 4])
+        self.assertEqual(config.seg_table[:8], [2, 8, 8, 8, 7, 5, 3, 1])
         self.assertEqual([config.segment_length(k) for k in (8, 9, 15)], [8, 8, 8])
         self.assertEqual(config.contact, 5)
         self.assertEqual(registers.start_frame().dt, 0x5678)

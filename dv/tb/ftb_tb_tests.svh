@@ -79,7 +79,8 @@ class ftb_tests;
   // registers
 
   // read-write registers with their reset values and writable bits, without
-  // DQ_CTRL to keep the queue disabled
+  // DQ_CTRL to keep the queue disabled and without the ring indices, whose
+  // writes are checked against DQ_SIZE
   function automatic void reg_table(ref reg_spec_t regs[$]);
     bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
@@ -97,13 +98,13 @@ class ftb_tests;
     for (int i = 0; i < 12; i++)
       regs.push_back('{REG_POSE_BASE + 12'(4 * i), (i % 4 == i / 4) ? 32'h0040_0000 : 32'h0, 32'h00FF_FFFF});
     regs.push_back('{REG_DT,            32'h0000_0800, 32'h00FF_FFFF});
-    regs.push_back('{REG_SEG_TABLE0,    32'h4422_8842, 32'hFFFF_FFFF});
+    regs.push_back('{REG_SEG_TABLE0,    32'h1357_8882, 32'hFFFF_FFFF});
     regs.push_back('{REG_T_THRESH,      32'h0000_0347, 32'h00FF_FFFF});
     regs.push_back('{REG_DEPTH_SCALE,   32'h0000_0800, 32'h0000_FFFF});
     regs.push_back('{REG_BG_RG,         32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_BG_B,          32'h0,        32'h0000_FFFF});
-    regs.push_back('{REG_SEG_TABLE1,    32'h1111_2222, 32'hFFFF_FFFF});
-    regs.push_back('{REG_CONTACT,       32'h0000_0002, 32'h0000_000F});
+    regs.push_back('{REG_SEG_TABLE1,    32'h8642_8318, 32'hFFFF_FFFF});
+    regs.push_back('{REG_CONTACT,       32'h0000_0007, 32'h0000_000F});
     regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
@@ -111,9 +112,6 @@ class ftb_tests;
       regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
     regs.push_back('{REG_DQ_BASE_LO,    32'h0,        32'hFFFF_FF00});
     regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
-    regs.push_back('{REG_DQ_SIZE,       32'h0,        32'h0000_00FF});
-    regs.push_back('{REG_DQ_PROD,       32'h0,        32'h0000_00FF});
-    regs.push_back('{REG_DQ_CONS,       32'h0,        32'h0000_00FF});
   endfunction
 
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
@@ -145,6 +143,9 @@ class ftb_tests;
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL after reset");
+    env.apb.read_expect(REG_DQ_SIZE, 32'h0, '1, "DQ_SIZE after reset");
+    env.apb.read_expect(REG_DQ_PROD, 32'h0, '1, "DQ_PROD after reset");
+    env.apb.read_expect(REG_DQ_CONS, 32'h0, '1, "DQ_CONS after reset");
     foreach (regs[i]) env.apb.read_expect(regs[i].addr, regs[i].reset_value, '1, "reset value");
     for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4)
       env.apb.read_expect(a, 32'h0, '1, $sformatf("PERF 0x%03h after reset", a));
@@ -237,7 +238,7 @@ class ftb_tests;
   // DQ_BASE, DQ_SIZE and DQ_CONS are locked while the queue runs, DQ_PROD never.
   // An empty ring (DQ_PROD = DQ_CONS) keeps the running queue from fetching.
   task automatic check_queue_registers();
-    bit [11:0] locked[4] = '{REG_DQ_BASE_LO, REG_DQ_BASE_HI, REG_DQ_SIZE, REG_DQ_CONS};
+    bit [11:0] locked[4] = '{REG_DQ_BASE_LO, REG_DQ_BASE_HI, REG_DQ_CONS, REG_DQ_SIZE};
     bit [31:0] written[4];
     bit [31:0] data, status;
     bit err;
@@ -249,9 +250,25 @@ class ftb_tests;
     env.apb.write(REG_DQ_CONS, 32'h0000_0005);
     env.apb.write(REG_DQ_PROD, 32'h0000_0005);
     foreach (locked[i]) env.apb.read(locked[i], written[i]);
-    if (written[0] != 32'h1234_5600 || written[1] != 32'h42 || written[2] != 32'h7 || written[3] != 32'h5)
+    if (written[0] != 32'h1234_5600 || written[1] != 32'h42 || written[2] != 32'h5 || written[3] != 32'h7)
       tb_fail($sformatf("queue registers read 0x%08h 0x%02h 0x%02h 0x%02h with the queue disabled",
                         written[0], written[1], written[2], written[3]));
+
+    // ring indices never exceed DQ_SIZE, checked on the value left after the strobes
+    env.apb.xfer(1'b1, REG_DQ_PROD, 32'h8, 4'hF, data, err);
+    if (!err) tb_fail("DQ_PROD above DQ_SIZE completed without PSLVERR");
+    env.apb.xfer(1'b1, REG_DQ_CONS, 32'h8, 4'hF, data, err);
+    if (!err) tb_fail("DQ_CONS above DQ_SIZE completed without PSLVERR");
+    env.apb.xfer(1'b1, REG_DQ_SIZE, 32'h4, 4'hF, data, err);
+    if (!err) tb_fail("DQ_SIZE below DQ_PROD and DQ_CONS completed without PSLVERR");
+    env.apb.xfer(1'b1, REG_DQ_SIZE, 32'h104, 4'h2, data, err);
+    if (err) tb_fail("DQ_SIZE write without byte 0 refused");
+    env.apb.read_expect(REG_DQ_PROD, 32'h5, '1, "DQ_PROD after refused writes");
+    env.apb.read_expect(REG_DQ_CONS, 32'h5, '1, "DQ_CONS after refused writes");
+    env.apb.read_expect(REG_DQ_SIZE, 32'h7, '1, "DQ_SIZE after refused writes");
+    env.apb.xfer(1'b1, REG_DQ_PROD, 32'h7, 4'hF, data, err);
+    if (err) tb_fail("DQ_PROD equal to DQ_SIZE refused");
+    env.apb.write(REG_DQ_PROD, 32'h5);
 
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFF);
     env.apb.read_expect(REG_DQ_CTRL, 32'h1, '1, "DQ_CTRL reserved bits");
@@ -281,12 +298,12 @@ class ftb_tests;
     env.cycles(4);
     env.read_status(status);
     if (status != 32'h8) tb_fail($sformatf("STATUS 0x%02h with the queue disabled again", status));
+    env.apb.write(REG_DQ_PROD, 32'h0);
     foreach (locked[i]) begin
       env.apb.xfer(1'b1, locked[i], 32'h0, 4'hF, data, err);
       if (err) tb_fail($sformatf("write to 0x%03h refused with the queue disabled", locked[i]));
       env.apb.read_expect(locked[i], 32'h0, '1, "queue register written with the queue disabled");
     end
-    env.apb.write(REG_DQ_PROD, 32'h0);
     if (env.axi.ar_count != reads) tb_fail("the empty queue read memory");
   endtask
 
