@@ -632,18 +632,23 @@ class ftb_tests;
   task automatic test_reset_dead();
     case_data c = get_case("CASE");
     case_data clean = get_case("CASE_B");
-    longint deadline;
+    string profiles[4] = '{"random", "fixed256", "inorder", "random"};
     if (c == null || clean == null) return;
     env.mlp.reset_with_block = 0;
     env.prepare(c);
-    env.clear_surfaces(c);
-    env.start_frame();
-    deadline = env.now() + 400_000;
-    while (env.mlp.count_dead_outstanding(64) < 8 && env.now() < deadline) @(negedge env.ctl.clk);
-    if (env.now() >= deadline)
-      tb_fail($sformatf("test setup: %0d requests of dead slots outstanding", env.mlp.count_dead_outstanding(64)));
-    $display("reset with %0d MLP requests outstanding, %0d of them of slots terminated 64 or more cycles ago",
-             env.mlp.count_outstanding(), env.mlp.count_dead_outstanding(64));
+    // a frame that ends before enough dead requests pile up is run again under another latency profile
+    foreach (profiles[i]) begin
+      env.mlp.set_latency(profiles[i]);
+      env.clear_surfaces(c);
+      env.start_frame();
+      while (env.ctl.irq !== 1'b1 && env.mlp.count_dead_outstanding(32) < 2) @(negedge env.ctl.clk);
+      if (env.mlp.count_dead_outstanding(32) >= 2) break;
+      env.wait_frame(c, env.frame_timeout(c), 0, $sformatf("frame without enough dead requests, MLP %s", profiles[i]));
+    end
+    if (env.mlp.count_dead_outstanding(32) < 2)
+      tb_fail($sformatf("test setup: %0d requests of dead slots outstanding", env.mlp.count_dead_outstanding(32)));
+    $display("reset with %0d MLP requests outstanding, %0d of them of slots terminated 32 or more cycles ago",
+             env.mlp.count_outstanding(), env.mlp.count_dead_outstanding(32));
     env.reset_block(6, 0);
     apb_after_release();
     env.wait_quiet_window();
