@@ -46,7 +46,7 @@ test: test-unit test-model test-top test-verilator
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
-	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 raygen-1 raygen-2 binner job_loader \
+	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
 	job_perf
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
@@ -76,6 +76,9 @@ unit-encoder:
 
 unit-compositor-%:
 	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
+
+unit-tagmgr-drain:
+	$(call sim_run,-f dv/unit/tagmgr/files_drain.f,tb_tagmgr_drain,1,$(call sim_random_start,ftb_tagmgr_drain))
 
 unit-tagmgr-%:
 	$(call sim_run,-f dv/unit/tagmgr/files.f,tb_tagmgr,$*,$(call sim_random_start,ftb_tagmgr))
@@ -119,6 +122,7 @@ unit-job_perf:
 	$(call sim_run,-f dv/unit/job/files_perf.f,tb_job_perf,1,$(call sim_random_start,ftb_job_perf))
 
 unit-marcher-%:
+	$(PYTHON) dv/unit/marcher/recip_bound.py
 	$(call sim_run,-f dv/unit/marcher/files.f,tb_marcher,$*,$(call sim_random_start,ftb_marcher))
 
 unit-raytable-%:
@@ -140,15 +144,17 @@ test-model:
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content small empty onebrick miss specials segments
-EXTRA_CASES := axis axis_edge origin_lo origin_hi
+MODEL_CASES := content small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt:
+MODEL_SOURCES := $(wildcard dv/model/*.py)
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES)
 	$(PYTHON) dv/model/run_case.py --case $* --out $(@D)
 
-$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt:
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_extra_cases.py
 	$(PYTHON) dv/tests/cases/ftb_extra_cases.py --case $* --out $(@D)
 
 top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))

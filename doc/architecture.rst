@@ -90,7 +90,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
      - valid/ready
      - slot, index, position, t, delta
    * - ``slot_dead``
-     - tagmgr, encoder
+     - tagmgr, encoder and marcher
      - level
      - one flag per slot
    * - ``squash``
@@ -132,7 +132,7 @@ which are always taken. The payload types are in ``ftb_pkg``.
    * - ``acc_wr``
      - compositor, raytable
      - strobe
-     - slot and accumulators, sent in the cycle of the hand-back
+     - slot, accumulators and terminate, sent in the cycle of the hand-back
    * - ``const_px``
      - raytable, writeback
      - valid/ready per lane
@@ -289,21 +289,134 @@ slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
 win the RAM port, and writes in flight are forwarded. Continuation requests
 wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the 16-entry
-finalize queue when its count is sent to the tag manager, so ``seg_done``
-never has to wait. A slot is freed when finalize reads its accumulators.
-``ftb_raytable_finalize`` computes one pixel a cycle.
+admissions. A segment that ends its ray reserves a place in the finalize
+queue when its count is sent to the tag manager, so ``seg_done`` never has
+to wait. The queue has a place for every slot, because ending segments wait
+for their samples at the tag manager for the MLP latency and a short queue
+would limit them to its depth per round trip. ``ftb_raytable_finalize`` computes one pixel a cycle.
+
+The length of a continuation is looked up when it leaves the queue, from the
+band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
+``since`` count per slot. ``since`` is set to 3 at admission and updated
+when the segment end is taken: it becomes 0 when the end reports a contact
+sample and otherwise counts up to 3.
+
+A slot of a ray that ends normally is freed when finalize reads its
+accumulators, which is after the accounting of its last segment. An
+``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
+a second finalize queue, also as deep as the slot count, so that it can
+never be full. The two queues take turns at the finalize read. From then on the slot
+waits for two events in either order: the ``seg_done`` of its open segment,
+which always follows the marcher's segment end because the count is sent
+only after it, and the finalize read. The second of them frees the slot. A
+terminated slot never requests another segment and never enters the normal
+finalize queue, even when its last segment end reports the ray ended, and
+the place reserved for that segment is released. A finalize read that would
+free a terminated slot waits for one cycle when the accounting side frees
+another slot of the same lane, because each lane takes one free a cycle.
+
+The orderings of termination (T), the segment end (E) and the accounting
+(D) of the open segment are settled as follows. D always comes after E and
+after T, since accounting needs the final hand-back of the segment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - outcome
+   * - T, E, D
+     - the marcher ends the segment early (dead slot), its count is sent, D frees the slot if the finalize read is done
+   * - E, T, D
+     - the count is already out, D requests nothing and frees the slot if the finalize read is done
+   * - E, D, then the finalize read
+     - the read frees the slot
+   * - T on the last sample with E in and the ray not ended
+     - D finds the slot terminated and queues no continuation
+   * - finalize read in the cycle of D
+     - the read frees the slot, D does not
+
+The ray table reports the slots in use each cycle (registered) and one
+segment strobe per count it sends, so every segment end is counted once,
+n = 0 included.
 
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds six thread contexts with a two-cycle step
-loop: a round-robin pick with the add ``t + dt`` in the first cycle and the
-compare with t_far in the second. Samples pass through a four-stage position
-pipeline (``ftb_marcher_pos``) into an eight-entry queue fed against credits.
-Geometry and resume state sit in separate per-lane RAMs. The occupancy
-copies (16 x 256 bits of coarse grid in flops, 1,024 x 256 bits of fine grid
-in a single-port RAM per lane) are written by the loader and not yet read.
+Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
+grid point a cycle. A round-robin pick issues the point of a thread and adds
+dt to its t in the first cycle, and the thread is written back in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The point passes through the four-stage position pipeline
+(``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
+directly, and a select stage, and reaches the decision stage six cycles
+after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
+256 bits, four fine words a row) of each lane are single-port RAMs, written
+by the scene loader while the engine is idle and read once per point. A
+point is occupied when both its coarse bit and its fine bit are set. A
+coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero.
+
+A thread that is walking an occupied coarse cell issues ahead of its
+decisions, up to two points more than the segment can still take. At the
+start of a segment and after a skip it probes, issuing its next point only
+when the previous one has been decided, so a point that lands in an empty
+cell has no issues behind it to waste. The decision stage, in issue order
+per thread, does one of the following:
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - action
+   * - past t_far
+     - close the segment with ended set
+   * - slot dead
+     - close the segment with the samples emitted so far
+   * - occupied
+     - emit the sample, apply the contact limit, look ahead when the limit is reached
+   * - occupied, while looking ahead
+     - close the segment, resuming at this point
+   * - in an occupied coarse cell, fine bit clear
+     - record an unoccupied point
+   * - in an empty coarse cell
+     - drop the thread's later points and start a skip
+
+A segment that has taken its last sample goes on examining the ray, with
+skips, until it finds the next occupied point, which becomes the resume
+point, or passes t_far, in which case the segment end reports the ray
+ended. A ray whose last samples fill a segment therefore needs no further
+segment of n = 0 with its round trip through the tag manager. A thread that
+closes or skips drops its points still in flight. The skip
+takes longer than the pipeline, so when it returns no point of the thread
+is left and the thread issues from the new t at once. An empty cell costs a
+thread 17 cycles. Closed threads retire when their last point has passed,
+writing the resume state (next t and whether the last examined point was
+occupied) before the segment end.
+
+The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+the ray provably stays in the current coarse cell, or block, and moves the
+thread to the first grid point past it. For each axis, with g the distance
+in position units from the point to the face of the cell or block it moves
+towards, less one, the
+position after an offset x grows by less than x |d| 2^-17 + 1, so every
+offset up to ``floor(g b / 2^21)`` stays inside when b is at most
+2^38 / |d|. The bound b is the reciprocal magnitude less its 2^-13 share and
+one, and 2^28 on a parallel axis. An exhaustive check of every magnitude
+from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run by
+``make unit-marcher-1``) shows b |d| below 2^38; the reciprocal of the
+Camera section overestimates by at most 4.5 x 10^-5. The position is
+clamped to the grid, so an axis in an outer cell or block moving outwards
+never leaves it and gives no limit. E is the smallest of the three. The number
+of whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
+cycle whenever DT changes and read as zero until it is done, which is low
+by at most one, so the thread lands one or two steps past it, whichever is
+the first point beyond E. Every rounding makes the jump shorter, and a short
+jump costs one more skip.
+
+Samples enter a 16-entry queue per lane. A credit is taken at every issue
+and returned when the point is dropped or its sample leaves the queue, so
+the pipeline never stalls. The four lanes share the binner port round
+robin, one sample a cycle.
 
 Binner
 ~~~~~~
@@ -406,7 +519,15 @@ Encoder and feature store
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``ftb_encoder`` checks the dead flag in its input stage and sends a squash
-strobe one cycle after the handshake for a dead sample. A live sample takes a
+strobe one cycle after the handshake for a dead sample. A sample that passes
+the check is issued even if its slot terminates on the way, and its response
+is then dropped as squashed. The check never sees the flag of a slot that has
+been freed and given a new ray: the sample is counted in its segment's n and
+is neither composited nor squashed yet, so the segment cannot be accounted,
+the flag cannot be cleared and the slot cannot be freed until the sample has
+passed the tag manager. The tag manager asserts that a squash token always
+finds its slot dead and that no request waits in its output register while
+the accounting of its slot is pending. A live sample takes a
 credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
 instances, which take 10 stages to the buffer.
 
@@ -443,26 +564,80 @@ Tag manager
 ~~~~~~~~~~~
 
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
-credit from the request handshake to the response. A response frees its
-credit in its own cycle. The sideband and result RAMs hold 8,192 entries
-each. One ``ftb_tagmgr_slot`` instance per slot takes every event on the slot
-in one update. Slots to be queued for the compositor or reported accounted
-are collected in pending vectors and drained one a cycle, lowest slot first,
-into the 1,024-entry ready queue or the ``seg_done`` strobe. No request is
-issued in the first 256 cycles after reset.
+credit from the request handshake to the response. No request is issued in
+the first 256 cycles after reset. The sideband and result RAMs hold 8,192
+entries each. One ``ftb_tagmgr_slot`` instance per slot takes every event on
+the slot in one update.
+
+Responses are registered at the port, and hand-backs are registered with
+their slot already decoded, so both reach the slots one cycle after they
+arrive and a response and a hand-back of the same cycle are taken in one
+update. A response frees its credit in its own cycle, before its tag is
+checked, and lands in its slot and the result RAM in the next cycle. A
+response whose tag proves not outstanding takes its credit back in that
+cycle, and a request loaded on that credit is held back from the port until
+a credit is free, so the limit of 256 holds. Samples from the encoder wait in
+a two-entry skid buffer, so the encoder's ready comes from a register and the
+credit check ends at the request register.
+
+A hand-back with terminate sets the slot's dead flag. A dead slot drops its
+valid return-buffer entries from the next index on, a response for it frees
+its credit and is dropped, and a squash token from the encoder adds to its
+count of squashed samples. Each dropped entry, dropped response and token is
+counted once in ``perf_squashed``, which can reach SegMax + 2 in one cycle.
+A segment is accounted when n is known, the slot is not held and the next
+index plus the squashed samples equal n, in whichever update makes that
+true. The accounting clears the dead flag. A terminated ray requests no
+further segment and its slot is freed only after that accounting, so the
+flag covers every sample of the ray and is clear before the slot takes a new
+ray.
+
+Slots ready for the compositor and slots with an accounted segment each
+raise a flag, and two ``ftb_tagmgr_drain`` instances move the flags one a
+cycle into the 1,024-entry ready queue or onto ``seg_done``. A drain splits
+the slots into 32 groups of 32. Each group holds up to two taken slots in
+order and takes another while it holds fewer than two, choosing round robin
+among its flags from the slot after the one it took last. A second round
+robin over the groups that hold a slot passes one slot a cycle to a
+registered output. Every choice is 32 wide over registers, a take is decoded
+only within its group, and a group's take does not wait for the choice among
+the groups. A group holding a slot is served within 32 cycles, each service
+lets the group take one more flag, and a flag is taken within 32 takes of its
+group, so a slot leaves the drain at most (32 + 2) x 32 = 1,088 cycles after
+its flag is set. The flag is set by the update that makes the slot ready or
+accounted, which takes a count in the cycle it arrives and a response or
+hand-back one cycle later, so the bound from the event is 1,090 cycles. The
+ready queue and ``seg_done`` always take the output, so the bound holds
+whatever the other slots do.
+
+``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
+marks a termination on the last sample of a segment whose n arrived before
+or with the hand-back, the case in which the ray table would otherwise
+request the next segment. An assertion checks that the samples issued plus
+the squash tokens equal the samples composited plus those squashed whenever
+the unit is idle.
 
 Compositor
 ~~~~~~~~~~
 
 ``ftb_compositor`` holds 16 contexts. A context issues its next return-buffer
-read when its previous read has returned, three cycles apart. The
-transmittance loop is three cycles (select, two 24 x 12 partial products,
-sum and write back), and the weight is taken as the difference of the old
-and new transmittance less one when the discarded low bits of ``T a`` are
-nonzero, which equals ``(T alpha) >> 23``. An invalid entry, or index
-SegMax, travels down the pipeline behind the samples and triggers the
-accumulator write and the hand-back in one cycle. The threshold comparison
-is built and early termination is off (``EarlyTerm``).
+read one cycle after its previous read has returned, four cycles apart, so
+that its samples reach the transmittance loop at least four cycles apart.
+The loop is four cycles: select, two 24 x 12 partial products, the sum into a
+register, and the write-back with the threshold compare. The weight is taken
+as the difference of the old and new transmittance less one when the
+discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
+An invalid entry, or index SegMax, travels down the pipeline behind the
+samples and triggers the accumulator write and the hand-back in one cycle.
+With every entry present at pick the unit composites 0.98 samples a cycle
+(``make unit-compositor-1``).
+
+A sample is composited unless its context has terminated. A composited
+sample whose new T is below T_THRESH terminates the context, which then
+issues no further read and composites none of the entries already read. Its
+hand-back and accumulator write carry terminate with the accumulators after
+the terminating sample, and the next index and count stop at that sample, so
+the tag manager drops the entries read after it.
 
 Tile writeback
 ~~~~~~~~~~~~~~

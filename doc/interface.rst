@@ -248,7 +248,7 @@ starts.
    * - 0x084
      - SEG_TABLE0
      - RW S
-     - 0x44228842
+     - 0x13578882
      - segment length entries 0 to 7, entry k in bits 4k+3:4k
    * - 0x088
      - T_THRESH
@@ -273,12 +273,12 @@ starts.
    * - 0x098
      - SEG_TABLE1
      - RW S
-     - 0x11112222
+     - 0x86428318
      - segment length entries 8 to 15, entry k in bits 4(k-8)+3:4(k-8)
    * - 0x09C
      - CONTACT
      - RW S
-     - 0x2
+     - 0x7
      - bits 3:0, samples a segment takes from its first contact sample, 0 disables the early close
    * - 0x0A0
      - HASH_K0
@@ -430,9 +430,9 @@ drained, as queued frames can, the late squashes of the previous frame are
 counted in the new one. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
 
-PERF_RAYS and PERF_COMPOSITED depend only on the registers and the scene.
-The other event counters also depend on MLP latency, AXI timing and the
-segment policy.
+PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
+and the scene. The other event counters also depend on MLP latency, AXI
+timing and the segment policy.
 
 Interrupts
 ~~~~~~~~~~
@@ -906,7 +906,7 @@ indices 0 to n - 1. When a segment emits a contact sample as its index j and
 CONTACT is not zero, it closes after ``min(L, j + CONTACT)`` samples, so only
 its first contact sample counts. The segment end reports n, whether the
 segment emitted a contact sample, and whether the ray has ended, which is
-the case when no grid point of the ray is left to examine. A segment with
+the case when no occupied grid point of the ray is left. A segment with
 n = 0 also ends the ray. A ray that ends after one or more segments is
 finalized from its accumulators, even when no sample was composited, and
 then gives the same pixel as a miss.
@@ -1078,7 +1078,7 @@ and the scene image, never on MLP latency or return order or on AXI timing.
    * - compositor pick-up of a slot whose hand-back write has not landed
      - the ray table returns the latest accumulators, forwarding a write made
        in the same cycle as the read or before
-   * - kill token and MLP response for one slot in one cycle
+   * - squash at the encoder input and MLP response for one slot in one cycle
      - both are counted as squashed, each exactly once
    * - MLP response for a slot in the cycle it terminates
      - the response is counted as squashed and never composited
@@ -1087,13 +1087,17 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        all composited or squashed; the slot is freed only after that segment
        end and the accounting of every one of them
    * - count n arriving before, with or after the segment's samples
-     - the segment is accounted when n is known, the slot is not held and the
-       next index equals n, in whichever event makes that true; n = 0 is
-       accounted at once
+     - the segment is accounted when n is known, the slot is not held and its
+       composited plus squashed samples equal n, in whichever event makes that
+       true, before or after a termination; n = 0 is accounted at once
    * - termination on a segment's last sample
      - the pixel is finalized at the termination and no further segment is
        requested; the slot is freed only after both the accounting and the
        marcher's segment end
+   * - a ray ready to composite, or with a finished segment, while other rays
+       keep completing
+     - it is queued for compositing, or its segment is accounted, at most
+       1,090 cycles after the response, hand-back or count that made it so
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write

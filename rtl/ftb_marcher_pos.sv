@@ -3,26 +3,27 @@
 module ftb_marcher_pos
   import ftb_pkg::*;
 #(
+    parameter  int unsigned TagW    = 1,
     localparam int unsigned Latency = 4
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         in_valid_i,
     input  logic [SLOT_W-1:0]            in_slot_i,
-    input  logic [ IDX_W-1:0]            in_idx_i,
+    input  logic [  TagW-1:0]            in_tag_i,
     input  logic [ FIX_W-1:0]            in_t_i,
     input  logic [       2:0][FIX_W-1:0] in_org_i,
     input  logic [       2:0][FIX_W-1:0] in_dir_i,
     output logic                         out_valid_o,
     output logic [SLOT_W-1:0]            out_slot_o,
-    output logic [ IDX_W-1:0]            out_idx_o,
+    output logic [  TagW-1:0]            out_tag_o,
     output logic [ FIX_W-1:0]            out_t_o,
     output logic [       2:0][FIX_W-1:0] out_pos_o
 );
 
-  // t times d is split at bit 12 of d into a signed high and an unsigned low part
-  localparam int unsigned SplitW = 12;
-  localparam int unsigned PartW = FIX_W + SplitW + 1;
+  // t times d is split into three bytes of d, the top one signed, to keep each product short
+  localparam int unsigned SplitW = 8;
+  localparam int unsigned PartW = FIX_W + SplitW + 2;
   localparam int unsigned ProdW = 2 * FIX_W;
   localparam int unsigned ProdShift = 17;
   localparam int unsigned OrgShift = 5;
@@ -31,7 +32,7 @@ module ftb_marcher_pos
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    logic [IDX_W-1:0]  idx;
+    logic [TagW-1:0]   tag;
     logic [FIX_W-1:0]  t;
   } stage_tag_t;
 
@@ -51,7 +52,7 @@ module ftb_marcher_pos
   end
 
   always_ff @(posedge clk_i) begin
-    tag_q[0] <= '{slot: in_slot_i, idx: in_idx_i, t: in_t_i};
+    tag_q[0] <= '{slot: in_slot_i, tag: in_tag_i, t: in_t_i};
     for (int unsigned s = 1; s < Latency; s++) begin
       tag_q[s] <= tag_q[s-1];
     end
@@ -65,10 +66,13 @@ module ftb_marcher_pos
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
     logic signed [FIX_W:0] t_signed;
     logic signed [SplitW-1:0] dir_high;
+    logic signed [SplitW:0] dir_mid;
     logic signed [SplitW:0] dir_low;
     logic signed [PartW-1:0] part_high;
+    logic signed [PartW-1:0] part_mid;
     logic signed [PartW-1:0] part_low;
     logic signed [PartW-1:0] part_high_q;
+    logic signed [PartW-1:0] part_mid_q;
     logic signed [PartW-1:0] part_low_q;
     logic signed [FIX_W-1:0] part_org_q;
     logic signed [ProdW-1:0] prod;
@@ -81,19 +85,23 @@ module ftb_marcher_pos
 
     // partial products
     assign t_signed  = $signed({1'b0, tag_q[0].t});
-    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:SplitW]);
+    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:2*SplitW]);
+    assign dir_mid   = $signed({1'b0, op_dir_q[axis][2*SplitW-1:SplitW]});
     assign dir_low   = $signed({1'b0, op_dir_q[axis][SplitW-1:0]});
     assign part_high = t_signed * dir_high;
+    assign part_mid  = t_signed * dir_mid;
     assign part_low  = t_signed * dir_low;
 
     always_ff @(posedge clk_i) begin
       part_org_q  <= $signed(op_org_q[axis]);
       part_high_q <= part_high;
+      part_mid_q  <= part_mid;
       part_low_q  <= part_low;
     end
 
     // full product
-    assign prod = (ProdW'(part_high_q) <<< SplitW) + ProdW'(part_low_q);
+    assign prod = (ProdW'(part_high_q) <<< (2 * SplitW)) + (ProdW'(part_mid_q) <<< SplitW)
+        + ProdW'(part_low_q);
 
     always_ff @(posedge clk_i) begin
       prod_org_q <= part_org_q;
@@ -123,10 +131,10 @@ module ftb_marcher_pos
 
   assign out_valid_o = valid_q[Latency-1];
   assign out_slot_o  = tag_q[Latency-1].slot;
-  assign out_idx_o   = tag_q[Latency-1].idx;
+  assign out_tag_o   = tag_q[Latency-1].tag;
   assign out_t_o     = tag_q[Latency-1].t;
 
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
-  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_slot_o, out_idx_o, out_t_o, out_pos_o}))
+  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_slot_o, out_tag_o, out_t_o, out_pos_o}))
 
 endmodule

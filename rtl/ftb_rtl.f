@@ -21,6 +21,7 @@ rtl/ftb_level_engine.sv
 rtl/ftb_marcher.sv
 rtl/ftb_marcher_lane.sv
 rtl/ftb_marcher_pos.sv
+rtl/ftb_marcher_skip.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_raygen.sv
@@ -40,6 +41,7 @@ rtl/ftb_rsqrt_seed.sv
 rtl/ftb_rst_sync.sv
 rtl/ftb_tagmgr.sv
 rtl/ftb_tagmgr_slot.sv
+rtl/ftb_tagmgr_drain.sv
 rtl/ftb_writeback.sv
 rtl/ftb_writeback_drain.sv
 rtl/ftb_top.sv

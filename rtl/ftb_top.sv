@@ -188,12 +188,16 @@ module ftb_top
 
   // perf strobes
   logic        [             2:0] perf_rays;
+  logic                           perf_segment;
+  logic        [        SLOT_W:0] perf_slots_in_use;
   logic                           perf_emitted;
   logic                           perf_enc_issue;
   logic                           perf_mlp_issue;
   logic                           perf_mlp_stall;
   logic                           perf_composited;
   logic        [SQUASH_CNT_W-1:0] perf_squashed;
+  logic                           perf_terminated;
+  logic                           perf_term_last;
   logic                           perf_bin_full;
   logic                           perf_bin_aged;
   logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
@@ -205,20 +209,20 @@ module ftb_top
   );
 
   always_comb begin
-    perf_event.rays       = perf_rays;
-    perf_event.emitted    = perf_emitted;
-    perf_event.enc_issue  = perf_enc_issue;
-    perf_event.mlp_issue  = perf_mlp_issue;
-    perf_event.mlp_stall  = perf_mlp_stall;
-    perf_event.composited = perf_composited;
-    perf_event.squashed   = perf_squashed;
-    perf_event.segment        = 1'b0;
-    perf_event.slots_in_use   = '0;
+    perf_event.rays           = perf_rays;
+    perf_event.emitted        = perf_emitted;
+    perf_event.enc_issue      = perf_enc_issue;
+    perf_event.mlp_issue      = perf_mlp_issue;
+    perf_event.mlp_stall      = perf_mlp_stall;
+    perf_event.composited     = perf_composited;
+    perf_event.squashed       = perf_squashed;
+    perf_event.segment        = perf_segment;
+    perf_event.slots_in_use   = perf_slots_in_use;
     perf_event.bin_full       = perf_bin_full;
     perf_event.bin_aged       = perf_bin_aged;
     perf_event.bin_aged_count = perf_bin_aged_count;
-    perf_event.terminated     = 1'b0;
-    perf_event.term_last      = 1'b0;
+    perf_event.terminated     = perf_terminated;
+    perf_event.term_last      = perf_term_last;
   end
 
   ftb_job u_job (
@@ -324,11 +328,6 @@ module ftb_top
       .m_axi_rready_o  (m_axi_rready_o)
   );
 
-  // occupied box of the whole grid until the scene loader drives it
-  occ_box_t occ_box;
-
-  assign occ_box = '{empty: 1'b0, lo: '0, hi: '1};
-
   ftb_raygen u_raygen (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -379,13 +378,16 @@ module ftb_top
       .fin_px_ready_i   (fin_px_ready),
       .fin_px_o         (fin_px),
       .slots_idle_o     (slots_idle),
-      .perf_rays_o      (perf_rays)
+      .perf_rays_o      (perf_rays),
+      .perf_segment_o   (perf_segment),
+      .perf_slots_used_o(perf_slots_in_use)
   );
 
   ftb_marcher u_marcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
       .cfg_i            (cfg),
+      .slot_dead_i      (slot_dead),
       .occ_wr_valid_i   (occ_wr_valid),
       .occ_wr_i         (occ_wr),
       .march_req_valid_i(march_req_valid),
@@ -477,7 +479,9 @@ module ftb_top
       .idle_o           (tagmgr_idle),
       .perf_issue_o     (perf_mlp_issue),
       .perf_stall_o     (perf_mlp_stall),
-      .perf_squashed_o  (perf_squashed)
+      .perf_squashed_o  (perf_squashed),
+      .perf_terminated_o(perf_terminated),
+      .perf_term_last_o (perf_term_last)
   );
 
   ftb_compositor u_compositor (

@@ -8,6 +8,7 @@ localparam bit [39:0] SCENE_C_BASE = 40'h06_0080_0000;
 
 // bits of a shadowed descriptor word that the register keeps
 function automatic bit [31:0] desc_word_mask(int unsigned word);
+  if (word == 10 || word == 12) return 32'hFFFF_FFFF;
   if (word == 11 || word == 13) return 32'h0000_00FF;
   if (word == 16 || word == 35 || word == 37) return 32'h0000_FFFF;
   if (word == 17 || word == 33 || word == 36 || word == 38) return 32'hFFFF_FFFF;
@@ -298,7 +299,7 @@ class ftb_queue_tests extends ftb_tests;
     return count;
   endfunction
 
-  // queue watcher: polls IRQ_STATUS (clearing what it sees), PERF_CYCLES, DQ_CONS and STATUS
+  // queue watcher, polling IRQ_STATUS (clearing what it sees), PERF_CYCLES, DQ_CONS and STATUS
 
   task automatic watch_begin();
     bit [31:0] value;
@@ -401,7 +402,7 @@ class ftb_queue_tests extends ftb_tests;
     if (!status[STATUS_ENGINE_IDLE]) tb_fail($sformatf("%s: engine not idle, STATUS 0x%02h", what, status));
   endtask
 
-  // restart after a halt: ENABLE 0 clears QUEUE_HALTED
+  // ENABLE 0 clears QUEUE_HALTED
   task automatic disable_queue(string what);
     bit [31:0] status;
     env.apb.write(REG_DQ_CTRL, 0);
@@ -610,7 +611,7 @@ class ftb_queue_tests extends ftb_tests;
         tb_fail($sformatf("%s: scene read for a descriptor that was not started", what));
       expect_status(32'h4C, '1, {what, ": STATUS at the halt"});
 
-      // restart: fix the entry in memory, or step DQ_CONS past it
+      // restart by fixing the entry in memory or stepping DQ_CONS past it
       disable_queue(what);
       if (fix) begin
         build_desc(bad);
@@ -721,6 +722,9 @@ class ftb_queue_tests extends ftb_tests;
     case_data fast = get_case("CASE_B");
     int unsigned entry = 3;
     queued_frame f[3];
+    queued_frame late;
+    int unsigned log_mark;
+    longint deadline;
     bit [31:0] status;
     if (good == null || fast == null) return;
     same_scene(good, fast);
@@ -776,6 +780,33 @@ class ftb_queue_tests extends ftb_tests;
     void'(check_frame(f[1], "restart after the failed load"));
     void'(check_frame(f[2], "restart after the failed load"));
     expect_status(32'h2C, '1, "STATUS after the restarted queue");
+
+    // a load that fails after ENABLE was cleared ends as usual but does not halt the queue
+    late = new_frame(good, "frame whose load fails after the queue is disabled", 1, SCENE_C_BASE);
+    put(late, next_entry(entry, 3));
+    env.axi.arm_errors();
+    env.axi.add_err_range(0, SCENE_C_BASE + 40'h8_0000, 32, AXI_RESP_SLVERR);
+    log_mark = env.axi.read_log.size();
+    deadline = env.now() + 100_000;
+    watch_begin();
+    env.apb.write(REG_DQ_PROD, next_entry(entry, 4));
+    while (scene_reads_count_since(log_mark) == 0 && env.now() < deadline) env.cycles(1);
+    env.apb.write(REG_DQ_CTRL, 0);
+    watch(late.entry, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), 0, 200_000,
+          "load failing after the queue is disabled");
+    settle(1000, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_AXI_READ), "load failing after the queue is disabled");
+    if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
+    expect_status(32'h08, '1, "STATUS after a load failing in a disabled queue");
+    check_not_started(late, "load failing after the queue is disabled");
+
+    env.axi.arm_errors();
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry, 4), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+          queue_timeout(3, 1, 1), "entry of the failed load run again");
+    wait_engine_idle("entry of the failed load run again");
+    settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY), "entry of the failed load run again");
+    void'(check_frame(late, "entry of the failed load run again"));
     check_no_stray("failed descriptor load");
   endtask
 
@@ -822,6 +853,9 @@ class ftb_queue_tests extends ftb_tests;
     prepare_queue(good, entry);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
+    // a slow MLP keeps the frames busy through the register checks made in them
+    env.mlp.ready_pct = 10;
+
     // frame start and scene load refused while the queue is enabled, idle or in a frame
     env.apb.write(REG_DQ_CTRL, 1);
     ctrl_refused(32'h1, "frame start with the queue enabled");
@@ -843,9 +877,11 @@ class ftb_queue_tests extends ftb_tests;
     void'(check_frame(f[0], "queued frame with refused requests"));
     entry = next_entry(entry);
 
-    // writes during a fetch that is held on the bus
+    // writes during a fetch held on the bus, whose DECERR must be ignored once the fetch is dropped
     f[1] = new_frame(good, "frame 1, its fetch dropped");
     put(f[1], entry);
+    env.axi.arm_errors();
+    env.axi.add_err_range(0, entry_addr(entry) + 40'(2 * 32), 32, AXI_RESP_DECERR);
     env.axi.r_hold_id = AXI_ID_DESC;
     env.apb.write(REG_DQ_PROD, next_entry(entry));
     while (fetches_of(entry) == 0 && env.now() < 2_000_000) env.cycles(1);
@@ -860,14 +896,16 @@ class ftb_queue_tests extends ftb_tests;
     if (env.axi.reads_out != 0) tb_fail("dropped fetch left reads outstanding");
     check_not_started(f[1], "ENABLE cleared in a fetch");
     env.apb.read_expect(REG_DQ_CONS, entry, '1, "DQ_CONS after the dropped fetch");
-    env.apb.read_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after the dropped fetch");
+    env.apb.read_expect(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after the dropped fetch with DECERR");
+    if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
     if (fetches_of(entry) != 1) tb_fail($sformatf("entry fetched %0d times while disabled", fetches_of(entry)));
+    env.axi.arm_errors();
 
     // idle and disabled, the queue registers take writes
     env.apb.write(REG_DQ_SIZE, RING_SIZE);
     env.apb.write(REG_DQ_CONS, entry);
 
-    // ENABLE cleared in a frame: it ends and advances DQ_CONS, the descriptor behind it is dropped
+    // ENABLE cleared in a frame, which still ends and advances DQ_CONS, and the descriptor behind it dropped
     f[2] = new_frame(fast, "frame 2, not started");
     put(f[2], next_entry(entry));
     env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
@@ -878,6 +916,9 @@ class ftb_queue_tests extends ftb_tests;
     env.apb.write(REG_DQ_CTRL, 0);
     refused_dq_writes("queue disabled in a frame");
     env.apb.write(REG_CTRL, 32'h1);
+    env.read_status(status);
+    if (!status[STATUS_FRAME_BUSY]) tb_fail("test setup: frame 1 ended before the checks made in it");
+    env.mlp.ready_pct = 100;
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
     env.wait_frame(null, env.frame_timeout(good), irq_bit(IRQ_ERR_START_BUSY), "frame after ENABLE was cleared");
     env.cycles(2000);
@@ -1137,9 +1178,9 @@ class ftb_queue_tests extends ftb_tests;
 
   // irq_clear_race
 
-  // the events are ERR_AXI_WRITE from a held write response and FRAME_DONE from a frame's last
-  // response; each is set a fixed number of cycles after its response, measured on irq_o, and a
-  // W1C write of the same bit is placed on that edge, one cycle early and one cycle late
+  // The events are ERR_AXI_WRITE from a held write response and FRAME_DONE from a frame's last
+  // response. Each is set a fixed number of cycles after its response, measured on irq_o, and a
+  // W1C write of the same bit is placed on that edge, one cycle early and one cycle late.
   task automatic test_irq_clear_race();
     case_data c = get_case("CASE");
     int offsets[4] = '{0, 1, -1, 0};
