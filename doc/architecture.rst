@@ -237,7 +237,8 @@ admissions. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue
-would limit them to its depth per round trip. ``ftb_raytable_finalize`` computes one pixel a cycle.
+would limit them to its depth per round trip. ``ftb_raytable_finalize``
+computes one pixel a cycle.
 
 The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
@@ -249,19 +250,20 @@ A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An
 ``acc_wr`` with ``terminate`` set marks the slot terminated and places it in
 a second finalize queue, also as deep as the slot count, so that it can
-never be full. The two queues take turns at the finalize read. From then on the slot
-waits for two events in either order: the ``seg_done`` of its open segment,
-which always follows the marcher's segment end because the count is sent
-only after it, and the finalize read. The second of them frees the slot. A
-terminated slot never requests another segment and never enters the normal
-finalize queue, even when its last segment end reports the ray ended, and
-the place reserved for that segment is released. A finalize read that would
-free a terminated slot waits for one cycle when the accounting side frees
-another slot of the same lane, because each lane takes one free a cycle.
+never be full. The two queues take turns at the finalize read. From then on
+the slot waits for two events in either order: the ``seg_done`` of its open
+segment, which always follows the marcher's segment end because the count is
+sent only after it, and the finalize read. The second of them frees the
+slot. A terminated slot never requests another segment and never enters the
+normal finalize queue, even when its last segment end reports the ray ended,
+and the place reserved for that segment is released. A finalize read that
+would free a terminated slot waits for one cycle when the accounting side
+frees another slot of the same lane, because each lane takes one free a
+cycle.
 
-The orderings of termination (T), the segment end (E) and the accounting
-(D) of the open segment are settled as follows. D always comes after E and
-after T, since accounting needs the final hand-back of the segment.
+The orderings of termination (T), the segment end (E) and the accounting (D)
+of the open segment are settled as follows. D always comes after E and after
+T, since accounting needs the final hand-back of the segment.
 
 .. list-table::
    :header-rows: 1
@@ -289,8 +291,8 @@ Occupancy marcher
 Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
 grid point a cycle. A round-robin pick issues the point of a thread and adds
 dt to its t in the first cycle, and the thread is written back in the
-second, so a thread issues at most every other cycle and the others fill
-the gaps. The point passes through the four-stage position pipeline
+second, so a thread issues at most every other cycle and the others fill the
+gaps. The point passes through the four-stage position pipeline
 (``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
 directly, and a select stage, and reaches the decision stage six cycles
 after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
@@ -298,7 +300,11 @@ after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
 by the scene loader while the engine is idle and read once per point. A
 point is occupied when both its coarse bit and its fine bit are set. A
 coarse cell is empty for skipping when its coarse bit is clear or its fine
-word is zero.
+word is zero. Each lane also keeps one bit per block of 4^3 coarse cells,
+set when any coarse bit of the block is set. It is held as four bits per row
+of the coarse grid, written with the row, and combined over the four rows of
+a block when a point is looked up. Like the grid, these bits are not cleared
+by reset. A skip from a point whose block is empty clears the whole block.
 
 A thread that is walking an occupied coarse cell issues ahead of its
 decisions, up to two points more than the segment can still take. At the
@@ -327,40 +333,39 @@ per thread, does one of the following:
 
 A segment that has taken its last sample goes on examining the ray, with
 skips, until it finds the next occupied point, which becomes the resume
-point, or passes t_far, in which case the segment end reports the ray
-ended. A ray whose last samples fill a segment therefore needs no further
-segment of n = 0 with its round trip through the tag manager. A thread that
-closes or skips drops its points still in flight. The skip
-takes longer than the pipeline, so when it returns no point of the thread
-is left and the thread issues from the new t at once. An empty cell costs a
-thread 17 cycles. Closed threads retire when their last point has passed,
-writing the resume state (next t and whether the last examined point was
-occupied) before the segment end.
+point, or passes t_far, in which case the segment end reports the ray ended.
+A ray whose last samples fill a segment therefore needs no further segment
+of n = 0 with its round trip through the tag manager. A thread that closes
+or skips drops its points still in flight. The skip takes longer than the
+pipeline, so when it returns no point of the thread is left and the thread
+issues from the new t at once. An empty cell costs a thread 17 cycles.
+Closed threads retire when their last point has passed, writing the resume
+state (next t and whether the last examined point was occupied) before the
+segment end.
 
 The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell, or block, and moves the
 thread to the first grid point past it. For each axis, with g the distance
 in position units from the point to the face of the cell or block it moves
-towards, less one, the
-position after an offset x grows by less than x |d| 2^-17 + 1, so every
-offset up to ``floor(g b / 2^21)`` stays inside when b is at most
-2^38 / |d|. The bound b is the reciprocal magnitude less its 2^-13 share and
-one, and 2^28 on a parallel axis. An exhaustive check of every magnitude
-from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run by
-``make unit-marcher-1``) shows b |d| below 2^38; the reciprocal of the
-Camera section overestimates by at most 4.5 x 10^-5. The position is
-clamped to the grid, so an axis in an outer cell or block moving outwards
-never leaves it and gives no limit. E is the smallest of the three. The number
-of whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
-cycle whenever DT changes and read as zero until it is done, which is low
-by at most one, so the thread lands one or two steps past it, whichever is
-the first point beyond E. Every rounding makes the jump shorter, and a short
+towards, less one, the position after an offset x grows by less than x |d|
+2^-17 + 1, so every offset up to ``floor(g b / 2^21)`` stays inside when b
+is at most 2^38 / |d|. The bound b is the reciprocal magnitude less its
+2^-13 share and one, and 2^28 on a parallel axis. An exhaustive check of
+every magnitude from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run
+by ``make unit-marcher-1``) shows b |d| below 2^38. The reciprocal of the
+Camera section overestimates by at most 4.5 x 10^-5. The position is clamped
+to the grid, so an axis in an outer cell or block moving outwards never
+leaves it and gives no limit. E is the smallest of the three. The number of
+whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
+cycle whenever DT changes and read as zero until it is done, which is low by
+at most one, so the thread lands one or two steps past it, whichever is the
+first point beyond E. Every rounding makes the jump shorter, and a short
 jump costs one more skip.
 
 Samples enter a 16-entry queue per lane. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so
-the pipeline never stalls. The four lanes share the binner port round
-robin, one sample a cycle.
+the pipeline never stalls. The four lanes share the binner port round robin,
+one sample a cycle.
 
 Binner
 ~~~~~~
