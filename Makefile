@@ -47,7 +47,7 @@ test: test-unit test-model test-top test-verilator
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
 	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
-	job_perf
+	job_perf job_queue-1 job_queue-2
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
@@ -120,6 +120,9 @@ unit-job_loader:
 
 unit-job_perf:
 	$(call sim_run,-f dv/unit/job/files_perf.f,tb_job_perf,1,$(call sim_random_start,ftb_job_perf))
+
+unit-job_queue-%:
+	$(call sim_run,-f dv/unit/job/files_queue.f,tb_job_queue,$*,$(call sim_random_start,ftb_job))
 
 unit-marcher-%:
 	$(PYTHON) dv/unit/marcher/recip_bound.py

@@ -81,9 +81,9 @@ module ftb_job
   localparam logic [NUM_LEVELS-1:0] LEVEL_DENSE_RESET = 16'h0003;
 
   // segment policy reset values, open to tuning
-  localparam logic [APB_DATA_W-1:0] SEG_TABLE0_RESET = 32'h4422_8842;
-  localparam logic [APB_DATA_W-1:0] SEG_TABLE1_RESET = 32'h1111_2222;
-  localparam logic [3:0] CONTACT_RESET = 4'd2;
+  localparam logic [APB_DATA_W-1:0] SEG_TABLE0_RESET = 32'h1357_8882;
+  localparam logic [APB_DATA_W-1:0] SEG_TABLE1_RESET = 32'h8642_8318;
+  localparam logic [3:0] CONTACT_RESET = 4'd7;
   localparam logic [FIX_W-1:0] POSE_DIAG_RESET = 24'h40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_MIN = -25'sh40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_LIMIT = 25'sh48_0000;
