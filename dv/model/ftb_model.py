@@ -630,8 +630,7 @@ def segments(config, samples, acc):
         consumed[live] += n
         after = np.maximum(offset[live] + consumed[live] - 1, 0)
         ended = (n == 0) | (consumed[live] == limit[live]) & acc["terminated"][live]
-        if len(last):
-            ended |= (consumed[live] == count[live]) & ((n < cap) | last[after])
+        ended |= consumed[live] == count[live]
         trans = acc["trans_after"][after] if len(last) else np.zeros(len(live), dtype=np.int64)
         band[live] = (trans < 0x600000).astype(np.int64) + (trans < 0x400000) + (trans < 0x200000)
         since[live] = np.where(seen, 0, np.minimum(since[live] + 1, 3))

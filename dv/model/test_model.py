@@ -477,10 +477,10 @@ class FrameTest(unittest.TestCase):
         # at sample 11 closes after sample 12.
         histogram, _where = ftb_model.segments(config, samples, acc)
         self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {2: 1, 5: 1, 6: 1})
-        # with the last sample short of the last grid point a segment of n = 0 follows
+        # the marcher looks past a full segment, so no segment of n = 0 follows
         last[12] = False
         histogram, _where = ftb_model.segments(config, samples, acc)
-        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {0: 1, 2: 1, 5: 1, 6: 1})
+        self.assertEqual({n: int(c) for n, c in enumerate(histogram) if c}, {2: 1, 5: 1, 6: 1})
         # a segment that runs out of grid points before its length ends the ray
         samples["count"] = np.array([4])
         histogram, _where = ftb_model.segments(config, samples, acc)
