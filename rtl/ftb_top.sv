@@ -75,131 +75,131 @@ module ftb_top
     output logic irq_o
 );
 
-  logic                           rst_sync_n;
+  logic                                  rst_sync_n;
 
   // job unit
-  frame_cfg_t                     cfg;
-  logic                           frame_start;
-  logic                           tile_done;
-  logic                           pixel_write_error;
-  logic                           mlp_tag_error;
-  logic                           slots_idle;
-  logic                           marcher_idle;
-  logic                           tagmgr_idle;
-  perf_event_t                    perf_event;
+  frame_cfg_t                            cfg;
+  logic                                  frame_start;
+  logic                                  tile_done;
+  logic                                  pixel_write_error;
+  logic                                  mlp_tag_error;
+  logic                                  slots_idle;
+  logic                                  marcher_idle;
+  logic                                  tagmgr_idle;
+  perf_event_t                           perf_event;
 
   // axi clients
-  logic                           desc_ar_valid;
-  logic                           desc_ar_ready;
-  axi_addr_t                      desc_ar;
-  logic                           desc_r_valid;
-  logic                           desc_r_ready;
-  axi_rdata_t                     desc_r;
-  logic                           scene_ar_valid;
-  logic                           scene_ar_ready;
-  axi_addr_t                      scene_ar;
-  logic                           scene_r_valid;
-  logic                           scene_r_ready;
-  axi_rdata_t                     scene_r;
-  logic                           pixel_aw_valid;
-  logic                           pixel_aw_ready;
-  axi_addr_t                      pixel_aw;
-  logic                           pixel_w_valid;
-  logic                           pixel_w_ready;
-  axi_wdata_t                     pixel_w;
-  logic                           pixel_b_valid;
-  logic                           pixel_b_ready;
-  logic        [             1:0] pixel_b_resp;
+  logic                                  desc_ar_valid;
+  logic                                  desc_ar_ready;
+  axi_addr_t                             desc_ar;
+  logic                                  desc_r_valid;
+  logic                                  desc_r_ready;
+  axi_rdata_t                            desc_r;
+  logic                                  scene_ar_valid;
+  logic                                  scene_ar_ready;
+  axi_addr_t                             scene_ar;
+  logic                                  scene_r_valid;
+  logic                                  scene_r_ready;
+  axi_rdata_t                            scene_r;
+  logic                                  pixel_aw_valid;
+  logic                                  pixel_aw_ready;
+  axi_addr_t                             pixel_aw;
+  logic                                  pixel_w_valid;
+  logic                                  pixel_w_ready;
+  axi_wdata_t                            pixel_w;
+  logic                                  pixel_b_valid;
+  logic                                  pixel_b_ready;
+  logic        [                    1:0] pixel_b_resp;
 
   // scene loader writes
-  logic                           occ_wr_valid;
-  occ_wr_t                        occ_wr;
-  logic                           feat_wr_valid;
-  feat_wr_t                       feat_wr;
-  occ_box_t                       occ_box;
+  logic                                  occ_wr_valid;
+  occ_wr_t                               occ_wr;
+  logic                                  feat_wr_valid;
+  feat_wr_t                              feat_wr;
+  occ_box_t                              occ_box;
 
   // ray generation
-  logic                           ctx_grant_valid;
-  logic                           ctx_grant_ready;
-  logic        [       CTX_W-1:0] ctx_grant;
-  logic                           tile_open_valid;
-  tile_open_t                     tile_open;
-  logic                           ray_valid;
-  logic                           ray_ready;
-  ray_t        [   NUM_LANES-1:0] ray;
+  logic                                  ctx_grant_valid;
+  logic                                  ctx_grant_ready;
+  logic        [              CTX_W-1:0] ctx_grant;
+  logic                                  tile_open_valid;
+  tile_open_t                            tile_open;
+  logic                                  ray_valid;
+  logic                                  ray_ready;
+  ray_t        [          NUM_LANES-1:0] ray;
 
   // marching
-  logic        [   NUM_LANES-1:0] march_req_valid;
-  logic        [   NUM_LANES-1:0] march_req_ready;
-  march_req_t  [   NUM_LANES-1:0] march_req;
-  logic        [   NUM_LANES-1:0] seg_end_valid;
-  logic        [   NUM_LANES-1:0] seg_end_ready;
-  seg_end_t    [   NUM_LANES-1:0] seg_end;
-  logic                           march_sample_valid;
-  logic                           march_sample_ready;
-  sample_t                        march_sample;
+  logic        [          NUM_LANES-1:0] march_req_valid;
+  logic        [          NUM_LANES-1:0] march_req_ready;
+  march_req_t  [          NUM_LANES-1:0] march_req;
+  logic        [          NUM_LANES-1:0] seg_end_valid;
+  logic        [          NUM_LANES-1:0] seg_end_ready;
+  seg_end_t    [          NUM_LANES-1:0] seg_end;
+  logic                                  march_sample_valid;
+  logic                                  march_sample_ready;
+  sample_t                               march_sample;
 
   // binner to encoder
-  logic                           bin_sample_valid;
-  logic                           bin_sample_ready;
-  sample_t                        bin_sample;
+  logic                                  bin_sample_valid;
+  logic                                  bin_sample_ready;
+  sample_t                               bin_sample;
 
   // encoder
-  logic        [   NUM_SLOTS-1:0] slot_dead;
-  logic                           squash_valid;
-  tag_t                           squash;
-  logic                           enc_valid;
-  logic                           enc_ready;
-  enc_out_t                       enc;
-  logic                           feat_rd_en;
-  feat_addr_t                     feat_rd_addr;
-  feat_data_t                     feat_rd_data;
+  logic        [          NUM_SLOTS-1:0] slot_dead;
+  logic                                  squash_valid;
+  tag_t                                  squash;
+  logic                                  enc_valid;
+  logic                                  enc_ready;
+  enc_out_t                              enc;
+  logic                                  feat_rd_en;
+  feat_addr_t                            feat_rd_addr;
+  feat_data_t                            feat_rd_data;
 
   // segment accounting
-  logic                           seg_count_valid;
-  seg_count_t                     seg_count;
-  logic                           seg_done_valid;
-  logic        [      SLOT_W-1:0] seg_done_slot;
+  logic                                  seg_count_valid;
+  seg_count_t                            seg_count;
+  logic                                  seg_done_valid;
+  logic        [             SLOT_W-1:0] seg_done_slot;
 
   // compositing
-  logic                           pick_valid;
-  logic                           pick_ready;
-  pick_t                          pick;
-  logic                           rb_rd_valid;
-  tag_t                           rb_rd_tag;
-  rb_entry_t                      rb_rd_entry;
-  logic                           handback_valid;
-  handback_t                      handback;
-  logic                           acc_rd_valid;
-  logic        [      SLOT_W-1:0] acc_rd_slot;
-  acc_t                           acc_rd_data;
-  logic                           acc_wr_valid;
-  acc_wr_t                        acc_wr;
+  logic                                  pick_valid;
+  logic                                  pick_ready;
+  pick_t                                 pick;
+  logic                                  rb_rd_valid;
+  tag_t                                  rb_rd_tag;
+  rb_entry_t                             rb_rd_entry;
+  logic                                  handback_valid;
+  handback_t                             handback;
+  logic                                  acc_rd_valid;
+  logic        [             SLOT_W-1:0] acc_rd_slot;
+  acc_t                                  acc_rd_data;
+  logic                                  acc_wr_valid;
+  acc_wr_t                               acc_wr;
 
   // pixels
-  logic        [   NUM_LANES-1:0] const_px_valid;
-  logic        [   NUM_LANES-1:0] const_px_ready;
-  pixel_t      [   NUM_LANES-1:0] const_px;
-  logic                           fin_px_valid;
-  logic                           fin_px_ready;
-  pixel_t                         fin_px;
-  logic                           ctx_free_valid;
-  logic        [       CTX_W-1:0] ctx_free;
+  logic        [          NUM_LANES-1:0] const_px_valid;
+  logic        [          NUM_LANES-1:0] const_px_ready;
+  pixel_t      [          NUM_LANES-1:0] const_px;
+  logic                                  fin_px_valid;
+  logic                                  fin_px_ready;
+  pixel_t                                fin_px;
+  logic                                  ctx_free_valid;
+  logic        [              CTX_W-1:0] ctx_free;
 
   // perf strobes
-  logic        [             2:0] perf_rays;
-  logic                           perf_segment;
-  logic        [        SLOT_W:0] perf_slots_in_use;
-  logic                           perf_emitted;
-  logic                           perf_enc_issue;
-  logic                           perf_mlp_issue;
-  logic                           perf_mlp_stall;
-  logic                           perf_composited;
-  logic        [SQUASH_CNT_W-1:0] perf_squashed;
-  logic                           perf_terminated;
-  logic                           perf_term_last;
-  logic                           perf_bin_full;
-  logic                           perf_bin_aged;
+  logic        [                    2:0] perf_rays;
+  logic                                  perf_segment;
+  logic        [               SLOT_W:0] perf_slots_in_use;
+  logic                                  perf_emitted;
+  logic                                  perf_enc_issue;
+  logic                                  perf_mlp_issue;
+  logic                                  perf_mlp_stall;
+  logic                                  perf_composited;
+  logic        [       SQUASH_CNT_W-1:0] perf_squashed;
+  logic                                  perf_terminated;
+  logic                                  perf_term_last;
+  logic                                  perf_bin_full;
+  logic                                  perf_bin_aged;
   logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
 
   ftb_rst_sync u_rst_sync (
