@@ -4,7 +4,9 @@ Design review
 The architecture was reviewed against the requirements before design work
 started, by reading concrete cases through it. Each finding below names the
 failing case, its severity, the fix taken into the design and the test or
-run that covers it. A second reading of the plan added the last two rows.
+run that covers it. A second reading of the plan added two rows, and the
+review of occupancy skipping, termination, the binner and the descriptor
+queue added the rows after them.
 
 .. list-table::
    :header-rows: 1
@@ -31,10 +33,11 @@ run that covers it. A second reading of the plan added the last two rows.
      - high
      - A slot is freed only when its segment end has arrived, the segment is
        accounted and the pixel is handed to finalize.
-     - ``unit-raytable-*`` (no new first request for a slot before its
-       final accounting). Early termination is not built, so the case of a
-       ray terminating mid-segment is not yet run, and the formal property is
-       not yet written.
+     - ``unit-raytable-*`` (every order of termination, segment end and
+       accounting, no new first request for a slot before its final
+       accounting), ``unit-marcher-*`` (a slot going dead in mid-segment),
+       ``top-term_first``, ``top-term_middle``, ``top-term_last`` and
+       ``top-reset_dead``. The formal property is not yet written.
    * - The compositor decides to stop on an invalid entry, the entry's
        return lands before the hand-back, and the held slot is never queued
        again.
@@ -58,7 +61,8 @@ run that covers it. A second reading of the plan added the last two rows.
        load while a frame runs and holds one that arrives after frame done
        until the engine is idle. Scene-valid clears when a load starts.
      - ``top-load_busy`` (a load mid-frame is refused, a load at frame done
-       is held). The descriptor path is not built.
+       is held), ``top-queue_scene_load`` (a descriptor's load starts only
+       after the previous frame's last write response)
    * - A camera far outside the box wraps t_near and t_far, and a rounded
        down t_near puts the first sample outside the box.
      - high
@@ -77,9 +81,12 @@ run that covers it. A second reading of the plan added the last two rows.
        first segment starts at the surface shell.
      - medium
      - Segments close early after a programmable count at first contact and
-       grow while the transmittance stays high. Not built yet: this build has
-       the segment length table only.
-     - not yet covered
+       take their length from a table indexed by transmittance band and
+       segments since the last contact.
+     - ``unit-marcher-*`` (contact counts of one and eight, lengths of one and
+       eight), the squash fraction of ``top-frame_content`` printed by
+       ``make test``, ``top-frame_policy`` (the image does not depend on the
+       policy)
    * - Admissions, hand-backs and segment ends oversubscribe the ray table's
        accumulator RAM port.
      - medium
@@ -111,7 +118,8 @@ run that covers it. A second reading of the plan added the last two rows.
      - low
      - The budget is stated in the architecture and the segment policy is
        tuned against it.
-     - not yet covered
+     - peak and mean slots in use and the mean segment length of
+       ``top-frame_content``, printed by ``make test``
    * - ``rst_ni`` falls asynchronously just before a clock edge while the MLP
        keeps running and takes a request, so the request valid drops inside
        the MLP's setup window and can corrupt its state.
@@ -130,5 +138,78 @@ run that covers it. A second reading of the plan added the last two rows.
        free, every marcher thread retired, nothing outstanding at the MLP),
        and a request between frame done and idle is held.
      - ``top-load_busy`` (a load requested at frame done is held as
-       LOAD_PENDING). Early termination is not built, so the terminated-ray
-       case itself cannot occur yet.
+       LOAD_PENDING) and ``top-queue_scene_load``. No test places a load
+       request exactly while a terminated ray's thread is still stepping.
+   * - A ray terminates while two of its samples are still at the MLP. The
+       hand-back carrying the termination goes only to the tag manager, so
+       the ray table either frees the slot at finalize while tags are
+       outstanding or keeps requesting segments for a dead ray.
+     - high
+     - The accumulator write carries the termination. The ray table
+       finalizes through a queue with a place for every slot, requests no
+       further segment, and frees the slot at the later of the segment's
+       accounting and the finalize read.
+     - ``unit-raytable-*`` (each order of the three events),
+       ``top-term_first``, ``top-term_middle``, ``top-term_last``,
+       ``top-reset_dead``
+   * - With an occupied box narrower than the grid, taking the far plane of
+       each axis as the near plane plus the unit box width moves t_near, so
+       every sample of the ray moves.
+     - high
+     - The slab stage forms both planes from the box bounds.
+     - ``unit-raygen-*`` (boxes smaller than the grid, a single cell, an
+       empty box, the whole grid equal to the unit box), ``top-frame_axis``
+   * - ENABLE is cleared and set again while a queued frame runs. Whether the
+       next fetch restarts at DQ_CONS or after the dropped descriptor decides
+       whether a frame runs twice or is lost.
+     - high
+     - The next entry fetched is DQ_CONS, or DQ_CONS + 1 while a frame from
+       the queue is busy, with no other fetch pointer.
+     - ``unit-job_queue-*``, ``top-queue_busy`` (ENABLE cleared in a frame,
+       the descriptor behind it dropped and fetched again)
+   * - Bins of a sparse frame or of a frame's tail fill slowly, so each short
+       segment waits out most of the 512-cycle age limit and the slots turn
+       over slowly.
+     - medium
+     - None in the binner. The flush rule (full or 512 cycles) is the
+       requirement's. Longer segments and the marcher's look-ahead shorten
+       the round trips, and the encoder issue fraction is reported as
+       missed with its measured value. At the full size each brick has at
+       most one open bin, so the 64 bins never run out; at four bins an
+       insert waits for the oldest bin to age out.
+     - the encoder issue fraction of ``top-frame_content``,
+       ``unit-binner`` (every bin open and partly full at four bins)
+   * - DQ_PROD is written beyond DQ_SIZE, so the fetch position never meets
+       it and stale entries run without end.
+     - low
+     - A write that would put DQ_PROD or DQ_CONS above DQ_SIZE, or DQ_SIZE
+       below either, completes with PSLVERR and has no effect.
+     - ``unit-job_queue-*``, ``top-reg_access``
+   * - A prefetched descriptor is malformed or its fetch fails while the
+       previous frame runs. Halting at once blames the entry still running.
+     - low
+     - The fault is held with the descriptor and the queue halts when that
+       descriptor is due to start.
+     - ``unit-job_queue-*``, ``top-queue_malformed``,
+       ``top-queue_err_fetch``
+   * - A response to a request made before a reset arrives after the
+       256-cycle quiet window and is taken for a new sample.
+     - low
+     - The specification requires the MLP neighbor to answer within 256
+       cycles, the bound the quiet window relies on.
+     - ``top-reset_frame``, ``top-reset_dead``
+   * - A queued frame starts before the previous one has drained, and the
+       previous frame's late squashes are counted in the new frame, so the
+       stated counter identity fails.
+     - low
+     - The identity is stated for frames started with the engine idle.
+     - the counter checks after every frame of the top-level tests
+   * - Outcomes left open for a verifier: a register frame ending while the
+       queue is enabled, ENABLE cleared in the cycle a start is taken or
+       during a descriptor's load, a register load pending when the queue
+       reaches a descriptor, address words against register masks,
+       LOAD_PENDING for a descriptor's load.
+     - low
+     - Each outcome is stated in the Descriptor queue section of the
+       interface specification.
+     - ``unit-job_queue-*``, ``top-queue_busy``, ``top-queue_err_load``

@@ -480,7 +480,7 @@ module ftb_raytable
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slots_idle_q <= 1'b0;
+      slots_idle_q <= 1'b1;
     end else begin
       slots_idle_q <= (&lane_idle) && (fin_count == '0) && (fin_reserved_q == '0) && (term_count == '0)
           && !seg_count_valid_q && !done_valid_q && !fin_read_q && !fin_acc_valid_q
