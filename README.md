@@ -6,7 +6,10 @@ of them in flight, marches each in segments of up to eight samples, encodes
 every sample through 16 hash-grid levels held in 1 MiB of on-chip feature
 tables, sends the features to an external MLP over a tagged stream and
 composites the returned density and color front to back in per-ray order.
-Memory is reached through one 256-bit AXI4 manager and software through APB4.
+Empty space is skipped with a two-level occupancy grid, samples are binned by
+brick before encoding, and a ray stops once its transmittance falls below a
+threshold. Memory is reached through one 256-bit AXI4 manager and software
+through APB4, with frames started from registers or from a descriptor queue.
 
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
@@ -25,30 +28,39 @@ units as built and `doc/design_review.rst` the review findings with the tests
 that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
 `sw/gen_regs.py`.
 
-## Features in this build
+## Features
 
 - APB4 registers with shadow copies latched at frame start, interrupt status,
   enable and level interrupt, performance counters.
+- A queue of frame descriptors in a memory ring, fetched over AXI one frame
+  ahead, with scene loads between frames, completion and queue-empty
+  interrupts, checks for malformed descriptors and a halt and restart rule.
 - Scene loading by AXI bursts into every marcher occupancy copy and the
-  feature store, refused during a frame and held until the engine is idle.
+  feature store, held until the engine is idle, with the box of occupied
+  coarse cells recorded during the load.
 - Ray generation at four rays a cycle from a pinhole camera and a fixed-point
   3x4 pose, with reciprocal square root and reciprocal by seed table and
-  Newton steps, and a slab test against the unit box.
-- A 1,024-slot ray table in four lanes with eight tile contexts, segment
-  requests, accumulator forwarding, finalize and the slot free rule.
-- Uniform marching in four multithreaded lanes, one sample a cycle.
+  Newton steps, and a slab test against the occupied box. Rays that miss it
+  take the constant-pixel path.
+- A 1,024-slot ray table in four lanes with eight tile contexts, a segment
+  length table indexed by transmittance band and segments since first
+  contact, accumulator forwarding, finalize at termination and the slot free
+  rule.
+- Occupancy marching in four lanes of sixteen threads over the 16^3 coarse
+  and 64^3 fine grids, skipping empty coarse cells and empty blocks of 4^3
+  coarse cells in one step, with first-contact segment closing and a
+  look-ahead that ends a ray without an empty segment.
+- A spatial binner of 64 bins of 32 samples keyed by brick, with a free list,
+  a brick table, age close in opening order and a drain in close order.
 - A 16-level hash-grid encoder with dense and hashed indexing, FP16 trilinear
-  interpolation and the dead-slot squash path.
+  interpolation and the squash of samples of terminated rays at its input.
 - An MLP tag manager with 256-credit issue counted at the port, return buffer
-  with per-segment reorder, state-based wake-up and a quiet window after reset.
-- An ordered compositor with a piecewise exp2 and 24-bit transmittance, color
-  and depth.
+  with per-segment reorder, squash accounting, state-based wake-up drained by
+  a two-level round robin with a stated bound, and a quiet window after reset.
+- An ordered compositor with a piecewise exp2, 24-bit transmittance, color
+  and depth, and termination at the programmable threshold.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat
   burst per tile.
-
-Not built yet: occupancy skipping and the occupied bounding box, early
-termination and its squash, the segment policy with first contact, the real
-spatial binner and the descriptor queue.
 
 ## Running the checks
 
@@ -62,53 +74,96 @@ register header), `test` (the unit testbenches, the model's own tests and the
 float64 comparison, every top-level test of `dv/tests/ftb_tests.txt`, a
 Verilator build of the same testbench with one test, and the figures below),
 `elab` (the synthesis read of the whole design, which refuses latches, loops
-and undriven or multiply driven nets) and `mutants` (the 30 deliberate test
-bugs of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run
+and undriven or multiply driven nets) and `mutants` (the deliberate test bugs
+of `dv/mutants/mutants.tsv`, each applied to a copy of the tree and run
 against its test). `.ci/run` installs what is missing and runs the same
-command from a clean clone. Which tool runs each step is listed in
+command from a clean clone. `make synth` synthesizes the whole design at the
+slow corner outside CI. Which tool runs each step is listed in
 `tools/README.rst`.
 
 ## Measured results
 
-Every figure is printed by `make test` (the test named in the last column).
+Every figure except the synthesis lines is printed by `make test` (the test
+named in the last column). The content frame is 256x256 pixels with the MLP
+model at one result a cycle and random latency, and the segment policy at its
+reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame (256x256 pixels, MLP one result a cycle, random latency) | at least 0.90 | 0.903 | `top-frame_content` |
-| pixels whose color is within 2^-8 of the float64 model, content frame | at least 99% | 100.0% (largest error 6.2e-4) | `test-model` |
-| empty scene, rays a cycle over the frame | 4 | 0.043 (missed) | `top-frame_empty` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.793 (missed) | `top-frame_content` |
+| squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
+| pixels whose color is within 2^-8 of the float64 model, content frame | at least 99% | 100.0% | `test-model` |
+| empty scene, rays a cycle over the frame | 4 | 3.14 (missed, see known issues) | `top-frame_empty` |
+| empty scene, rays taken a cycle by the ray table while rays arrive | none | 3.23 | `top-frame_empty` |
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
-| all-miss frame of 2x2 tiles, rays a cycle over the frame | none | 2.30 | `top-frame_miss` |
-| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-1` |
-| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.92, bounded by the sample supply (encoder 0.91) | `top-mlp_fixed256` |
-| squashed samples over issued | under 10% | not measured, no early termination in this build | |
+| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-2` |
+| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.75, bounded by the sample supply (encoder 0.53) | `top-mlp_fixed256` |
+| ray table slots in use, content frame, peak and mean | none | 1,023 and 592 | `top-frame_content` |
+| samples per segment, content frame | none | 2.66 | `top-frame_content` |
+| bins closed full and by age, content frame | none | 4,604 and 793 (14.7% by age), 29.2 samples a bin at close, largest aged bin 31 | `top-frame_content` |
+| cycles from one queued frame's last write response to the next frame's start | none | 8 | `top-queue_frames` |
+| clock of 2,083 ps at the slow corner, layout estimate of synthesis | met | missed by 35 ps (encoder level engine, last FP16 add) | `make synth` |
+| worst setup slack reported after synthesis, before buffering | 0 | -902 ps (binner drain, closed-bin queue head to the drain's bin register) | `make synth` |
+| cells, flops, area, macros | none | 1,402,026 cells, 231,471 flops, 761,531 um^2, 477 macros | `make synth` |
 
 ## Known issues
 
-- The empty scene renders at 0.043 rays a cycle against the target of four,
-  because occupancy skipping is not built and every ray is sampled from its
-  near to its far intersection.
-- The frame-level rate of an empty or all-miss frame is bounded by the 256-bit
-  write port at 3.2 pixels a cycle (80 bits a pixel). The all-miss figure
-  above is taken on 2x2 tiles and includes pipeline fill and drain.
-- Not built: occupancy skipping and the occupied bounding box, early
-  termination with its squash (the compositor's termination path exists
-  behind a parameter and has not been simulated), the segment policy with
-  first contact, the real spatial binner and the descriptor queue. The
-  squash target cannot be measured until termination exists.
-- Not run: formal proofs, line and branch coverage, synthesis with timing,
-  place and route, and equivalence checks. The constraints in
-  `syn/ftb_top.sdc` have not been used by a timing run.
-- Mutant m12 survives and is waived as equivalent by reading the code only,
-  not by an equivalence proof.
+- The encoder issues on 79% of cycles after fill on the content frame,
+  against the target of 90%. Two rounds of changes raised it from 0.47 (the
+  segment policy's reset values, then the marcher's look-ahead and the skip
+  of empty 4^3 blocks), and the figure is left as a miss. Two limits remain:
+  every segment's round trip includes its bin's dwell (up to the 512-cycle
+  age limit) and the MLP latency before the ray's next segment is requested,
+  and each marcher lane examines one grid point a cycle, which keeps the
+  lanes 65% to 81% busy on this frame. A lane that examines two points a
+  cycle, or closing the oldest bin when the drain would otherwise idle (a
+  change to the flush rule), are the next steps.
+- The empty scene renders at 3.14 rays a cycle over the frame against the
+  target of four. Every pixel writes 80 bits, so the 256-bit write port
+  bounds a frame at 3.2 pixels a cycle. The ray table takes 4.0 rays a cycle
+  on the all-miss frame.
+- Timing at 480 MHz is not met. The layout estimate of `make synth` misses
+  the 2,083 ps clock by 35 ps in the encoder's level engines (the last FP16
+  add), after two rounds of changes there. The slacks reported after
+  synthesis, before buffering, are negative in the binner (-902 ps, the
+  closed-bin queue head into the drain's bin register and RAM address), the
+  encoder (-288 ps), the ray generator (-279 ps), the tag manager (-278 ps),
+  the marcher (-227 ps), the ray table (-127 ps) and the compositor
+  (-125 ps).
+- Not run: formal proofs, line and branch coverage, place and route, and
+  equivalence checks.
+- Mutants m12 and m24 survive and are waived as equivalent by reading the
+  code only, not by an equivalence proof. Rows m05, m06, m10, m20 and m23
+  left the table because their lines are gone, and m31 to m35 were drawn to
+  replace them and to give the binner its share.
+- PERF_SEGMENTS is only bounded by the top-level tests, not checked exactly,
+  because where a segment closes depends on timing once rays terminate. The
+  identity PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED holds only for a
+  frame started with the engine idle.
+- The top-level test of a reset with requests of terminated rays outstanding
+  at the MLP infers that they are outstanding from the response timing, not
+  from inside the block.
+- The termination cases use a constant-sigma ball, on which 5 of 1,024
+  pixels differ from the float64 model by more than 2^-8 at the edge of the
+  ball. The 99% target is measured on the content frame only, with one seed.
+- The binner's ready depends on the brick of the sample at its input through
+  the brick table, as the insert rule requires, and its opening-order array
+  holds 128 entries of which at most 80 are used.
+- The marcher keeps all thread state in flops (about 63,000 in the marcher).
+  The ray generator's output comes straight from its buffer macro, so the
+  macro's clock-to-output time sits on the ray path into the ray table.
+- `rtl/ftb_job.sv` has about 680 lines, past the split point the house style
+  sets.
+- The tag manager's request valid is a register ANDed with the credit check,
+  and its dead flag is cleared when the slot's last segment is accounted.
+  The wake-up bound is tested by the drain's own testbench; the tag manager
+  testbench's low-slot stream check also passes with a lowest-first drain,
+  and its compositor model holds one slot at a time.
+- The descriptor queue tests use a ring of eight entries only, an AXI model
+  that answers reads in order, and do not cover a malformed descriptor that
+  is dropped without being checked.
 - A mutation of the ray generator's t_near rounding constant by one changes
   about one ray in 65,536 and was not caught by the random ray tests.
-- The marcher tests do not tell round-robin thread selection from fixed
-  priority.
-- The tag manager drains its pending wake-up and accounting vectors lowest
-  slot first, so a high slot can wait under a sustained stream of
-  completions. No bound on that wait has been shown.
-- The tag manager testbench's compositor model holds one slot at a time.
 - The writeback unit test runs one configuration without reset or write
   errors; those are covered by the top-level tests only.
 - The ray table test does not confirm that a finalize read was ever held
@@ -116,11 +171,4 @@ Every figure is printed by `make test` (the test named in the last column).
 - The AXI read-address readies depend combinationally on the clients' own
   valid and length through the round-robin choice, and the AXI slice data
   registers are not reset (their valids are).
-- The 256x256 content frame takes about 7.5 minutes of simulation and the
-  Verilator build about 9, so `.ci/run` took 19 minutes from a clean clone on
-  this machine against the ten minutes aimed at.
-- The tag manager's wake-up and accounting drains use 1,024-wide priority
-  encoders, and the ray generator holds about 31,000 registers. Neither has
-  been through a timing run at 480 MHz.
-- The rule that an interrupt event wins over a clearing write in the same
-  cycle, and DECERR and EXOKAY responses, are not tested at the top level.
+- CI_TIME
