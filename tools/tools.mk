@@ -5,7 +5,7 @@ SYNTH_BIN  ?= gatesyn
 
 # compile and run one simulation: $(call sim_run,files,top,seed,extra)
 # a random two-state start is given to the design under test
-sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) $(4)
+sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --stop-after-errors 20 $(4)
 
 # random start state for the unit named in $(1)
 sim_random_start = --two-state-module $(1)
