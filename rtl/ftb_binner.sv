@@ -460,6 +460,21 @@ module ftb_binner
   end
 
 `ifndef FTB_NO_ASSERT
+  // openings not yet popped from the opening order, kept for the checks only
+  logic [$clog2(OpenDepth+3)-1:0] shadow_order_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_order_q <= '0;
+    end else begin
+      shadow_order_q <= shadow_order_q + $bits(shadow_order_q)'(open_new) -
+          $bits(shadow_order_q)'(oldest_pop);
+    end
+  end
+
+  `FTB_ASSERT(open_order_entries,
+              32'(open_count) + 32'(oldest_valid_q) + 32'(open_push_q) == 32'(shadow_order_q))
+
   // bin ownership, kept for the checks only
   logic [NumBins-1:0] shadow_free_q;
   logic [NumBins-1:0] shadow_open_q;
