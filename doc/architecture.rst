@@ -449,8 +449,8 @@ runs of samples from one region of the grid. The brick of a sample is
    * - opening order (brick, deadline) and oldest-bin register
      - 128 x 16 bits, at most 80 in use
      - ``ftb_fifo``
-   * - closed bins in close order (bin, last index)
-     - 64 x 11 bits
+   * - closed bins in close order (bin, last index) and head register
+     - 64 x 11 bits and 11 bits
      - flops
    * - output buffer
      - 4 x 133 bits
@@ -498,7 +498,12 @@ is read at least BinDepth - 1 cycles after the bin closes, and ``BinDepth``
 must be 2 or more.
 
 Close events are registered and enter the queue of closed bins one cycle
-after the close, the aged bin first. The drain reads one sample a cycle
+after the close, the aged bin first. The head of the queue is held in a
+register, and only the entry behind it is read from the array. The drain
+reads at a bin and index held in registers, together with a copy of the
+store address. They are loaded from the queue head, or directly from a close
+event when the queue is empty, in the cycle that the previous bin issues its
+last read. The drain reads one sample a cycle
 while the 4-entry output buffer has room for it (buffer count plus reads in
 flight below 4). Read data comes out of the store's output register two
 cycles after the read and is presented directly while the buffer is empty,

@@ -115,8 +115,14 @@ module ftb_binner
   logic [BinW-1:0] closed_rd_q;
   logic [BinW-1:0] closed_wr_q;
   logic [ListW-1:0] closed_count_q;
-  closed_entry_t closed_head;
   logic [BinW-1:0] closed_wr_next;
+  closed_entry_t closed_head_q;
+  closed_entry_t closed_second;
+  closed_entry_t push_first;
+  closed_entry_t push_second;
+  closed_entry_t load_entry;
+  closed_entry_t head_next;
+  logic closed_any;
   logic aged_q;
   closed_entry_t aged_entry_q;
   logic [CountW-1:0] aged_count_q;
@@ -128,12 +134,13 @@ module ftb_binner
   logic [BinW-1:0] cur_bin_q;
   logic [IdxW-1:0] cur_idx_q;
   logic [IdxW-1:0] cur_last_q;
+  logic cur_at_last_q;
+  logic [AddrW-1:0] rd_addr_d;
+  logic [AddrW-1:0] rd_addr_q;
   logic read_credit;
   logic rd_issue;
-  logic [BinW-1:0] rd_bin;
-  logic [IdxW-1:0] rd_idx;
-  logic [IdxW-1:0] rd_last;
   logic rd_done;
+  logic cur_free;
   logic closed_pop;
   logic read_q;
   logic read2_q;
@@ -218,9 +225,11 @@ module ftb_binner
     end
   end
 
+  // the address loads every cycle and is used only with wr_valid_q, so that it does not feed
+  // back on itself through the store's address pins
   always_ff @(posedge clk_i) begin
+    wr_addr_q <= join_ok ? AddrW'({in_entry.bin, in_entry.count}) : AddrW'({free_head, IdxW'(0)});
     if (in_take) begin
-      wr_addr_q <= join_ok ? AddrW'({in_entry.bin, in_entry.count}) : AddrW'({free_head, IdxW'(0)});
       wr_data_q <= in_i;
     end
   end
@@ -311,7 +320,6 @@ module ftb_binner
 
   // closed bins, the aged one ahead of the full one of the same cycle
   assign closed_wr_next = next_bin(closed_wr_q);
-  assign closed_head = closed_q[closed_rd_q];
 
   always_ff @(posedge clk_i) begin
     if (aged_q) begin
@@ -340,37 +348,85 @@ module ftb_binner
     end
   end
 
-  // drain, reading ahead against the output buffer
-  assign read_credit = (out_count + OutCountW'(read_q) + OutCountW'(read2_q)) < OutCountW'(OutDepth);
-  assign rd_issue = read_credit && (cur_valid_q || (closed_count_q != '0));
-  assign rd_bin = cur_valid_q ? cur_bin_q : closed_head.bin;
-  assign rd_idx = cur_valid_q ? cur_idx_q : '0;
-  assign rd_last = cur_valid_q ? cur_last_q : closed_head.last;
-  assign rd_done = rd_issue && (rd_idx == rd_last);
-  assign closed_pop = rd_issue && !cur_valid_q;
+  // queue head
+  // the head is kept in a register and only the entry behind it is read from the array, to
+  // keep the array read out of the drain
+  assign push_first  = aged_q ? aged_entry_q : full_entry_q;
+  assign push_second = full_entry_q;
+  assign closed_any  = (closed_count_q != '0) || aged_q || full_q;
+  assign load_entry  = (closed_count_q != '0) ? closed_head_q : push_first;
+
+  always_comb begin
+    if (32'(closed_count_q) >= 2) begin
+      closed_second = closed_q[next_bin(closed_rd_q)];
+    end else if (closed_count_q == ListW'(1)) begin
+      closed_second = push_first;
+    end else begin
+      closed_second = push_second;
+    end
+  end
+
+  assign head_next = closed_pop ? closed_second : load_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q <= 1'b0;
-      cur_bin_q   <= '0;
-      cur_idx_q   <= '0;
-      cur_last_q  <= '0;
-      read_q      <= 1'b0;
-      read2_q     <= 1'b0;
+      closed_head_q <= '0;
     end else begin
-      if (rd_issue) begin
-        cur_valid_q <= !rd_done;
-        cur_bin_q   <= rd_bin;
-        cur_idx_q   <= rd_idx + 1'b1;
-        cur_last_q  <= rd_last;
+      closed_head_q <= head_next;
+    end
+  end
+
+  // drain, reading ahead against the output buffer
+  // the next bin is loaded from the queue head in the cycle the current one issues its last
+  // read, so the store address and the tags come straight from registers
+  assign read_credit = (out_count + OutCountW'(read_q) + OutCountW'(read2_q)) < OutCountW'(OutDepth);
+  assign rd_issue = read_credit && cur_valid_q;
+  assign rd_done = rd_issue && cur_at_last_q;
+  assign cur_free = !cur_valid_q || rd_done;
+  assign closed_pop = cur_free && closed_any;
+
+  // store address, a copy of bin and index
+  // the copy is built from the bin and index registers and updates on other conditions, so
+  // that synthesis keeps it as a separate register that drives only the store
+  always_comb begin
+    rd_addr_d = AddrW'({cur_bin_q, cur_idx_q});
+    if (closed_pop) begin
+      rd_addr_d = AddrW'({load_entry.bin, IdxW'(0)});
+    end else if (rd_issue && !cur_at_last_q) begin
+      rd_addr_d = AddrW'({cur_bin_q, cur_idx_q + 1'b1});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q   <= 1'b0;
+      cur_bin_q     <= '0;
+      cur_idx_q     <= '0;
+      cur_last_q    <= '0;
+      cur_at_last_q <= 1'b0;
+      rd_addr_q     <= '0;
+      read_q        <= 1'b0;
+      read2_q       <= 1'b0;
+    end else begin
+      if (cur_free) begin
+        cur_valid_q   <= closed_any;
+        cur_bin_q     <= load_entry.bin;
+        cur_idx_q     <= '0;
+        cur_last_q    <= load_entry.last;
+        cur_at_last_q <= load_entry.last == '0;
+      end else if (rd_issue) begin
+        cur_valid_q   <= !rd_done;
+        cur_idx_q     <= cur_idx_q + 1'b1;
+        cur_at_last_q <= (cur_idx_q + 1'b1) == cur_last_q;
       end
-      read_q  <= rd_issue;
+      rd_addr_q <= rd_addr_d;
+      read_q <= rd_issue;
       read2_q <= read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    read_tag_q  <= '{last: rd_done, bin: rd_bin};
+    read_tag_q  <= '{last: rd_done, bin: cur_bin_q};
     read_tag2_q <= read_tag_q;
   end
 
@@ -381,7 +437,7 @@ module ftb_binner
   ) u_store (
       .clk_i  (clk_i),
       .re_i   (rd_issue),
-      .raddr_i(AddrW'({rd_bin, rd_idx})),
+      .raddr_i(rd_addr_q),
       .rdata_o(ram_rdata),
       .we_i   (wr_valid_q),
       .waddr_i(wr_addr_q),
@@ -440,7 +496,10 @@ module ftb_binner
   `FTB_ASSERT_KNOWN(idle_known, idle_o)
   `FTB_ASSERT(open_order_room, open_new |-> open_push_ready)
   `FTB_ASSERT(open_order_bound, 32'(open_count) + 32'(oldest_valid_q) <= OpenBound)
-  `FTB_ASSERT(read_after_write, rd_issue && wr_valid_q |-> AddrW'({rd_bin, rd_idx}) != wr_addr_q)
+  `FTB_ASSERT(read_after_write, rd_issue && wr_valid_q |-> rd_addr_q != wr_addr_q)
+  `FTB_ASSERT(rd_addr_match, cur_valid_q |-> rd_addr_q == AddrW'({cur_bin_q, cur_idx_q}))
+  `FTB_ASSERT(closed_head_mirror, closed_count_q != '0 |-> closed_head_q == closed_q[closed_rd_q])
+  `FTB_ASSERT(cur_at_last_match, cur_valid_q |-> cur_at_last_q == (cur_idx_q == cur_last_q))
   `FTB_ASSERT(out_room, out_push |-> out_push_ready)
   `FTB_ASSERT(free_bound, 32'(free_count_q) <= NumBins)
   `FTB_ASSERT(closed_bound, 32'(closed_count_q) <= NumBins)
