@@ -102,9 +102,9 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
 | bins closed full and by age, content frame | none | 4,604 and 793 (14.7% by age), 29.2 samples a bin at close, largest aged bin 31 | `top-frame_content` |
 | cycles from one queued frame's last write response to the next frame's start | none | 8 | `top-queue_frames` |
-| clock of 2,083 ps at the slow corner, layout estimate of synthesis | met | missed by 35 ps (encoder level engine, last FP16 add) | `make synth` |
-| worst setup slack reported after synthesis, before buffering | 0 | -902 ps (binner drain, closed-bin queue head to the drain's bin register) | `make synth` |
-| cells, flops, area, macros | none | 1,402,026 cells, 231,471 flops, 761,531 um^2, 477 macros | `make synth` |
+| clock of 2,083 ps at the slow corner, layout estimate of synthesis | met | missed by 53 ps (encoder level engine, weight product) | `make synth` |
+| worst setup slack reported after synthesis, before buffering | 0 | -346 ps (encoder level engine, weight product) | `make synth` |
+| cells, flops, area, macros | none | 1,400,719 cells, 231,490 flops, 761,434 um^2, 477 macros | `make synth` |
 
 ## Known issues
 
@@ -123,13 +123,13 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
   bounds a frame at 3.2 pixels a cycle. The ray table takes 4.0 rays a cycle
   on the all-miss frame.
 - Timing at 480 MHz is not met. The layout estimate of `make synth` misses
-  the 2,083 ps clock by 35 ps in the encoder's level engines (the last FP16
-  add), after two rounds of changes there. The slacks reported after
-  synthesis, before buffering, are negative in the binner (-902 ps, the
-  closed-bin queue head into the drain's bin register and RAM address), the
-  encoder (-288 ps), the ray generator (-279 ps), the tag manager (-278 ps),
-  the marcher (-227 ps), the ray table (-127 ps) and the compositor
-  (-125 ps).
+  the 2,083 ps clock by 53 ps in the encoder's level engines (the product of
+  a corner weight), after two rounds of changes there. The slacks reported
+  after synthesis, before buffering, are negative in the encoder (-346 ps),
+  the marcher (-276 ps, the position multiply), the ray generator (-240 ps,
+  the reciprocal Newton step), the compositor (-165 ps, the color
+  products), the ray table (-111 ps) and the tag manager (-108 ps). The
+  binner's drain, at -902 ps in the first run, now meets (+16 ps).
 - Not run: formal proofs, line and branch coverage, place and route, and
   equivalence checks.
 - Mutants m12 and m24 survive and are waived as equivalent by reading the
