@@ -171,4 +171,7 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 - The AXI read-address readies depend combinationally on the clients' own
   valid and length through the round-robin choice, and the AXI slice data
   registers are not reset (their valids are).
-- CI_TIME
+- `.ci/run` took 9 minutes 40 seconds from a clean clone with an empty HOME
+  on this machine (eight cores), close to the ten minutes aimed at. The
+  Verilator build of the testbench is made without optimization to keep it
+  short.
