@@ -136,6 +136,19 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_BIN_PEAK = 12'h138;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_TERMINATED = 12'h13C;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_TERM_LAST = 12'h140;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_KILL = 12'h144;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_HELD = 12'h148;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_GAP = 12'h14C;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_OPEN = 12'h150;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_EMPTY = 12'h154;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
+  parameter int unsigned PERF_LANE_STRIDE = 32;
+  parameter int unsigned PERF_LANE_ISSUE = 0;
+  parameter int unsigned PERF_LANE_CREDIT = 4;
+  parameter int unsigned PERF_LANE_NO_ELIGIBLE = 8;
+  parameter int unsigned PERF_LANE_NO_THREAD = 12;
+  parameter int unsigned PERF_LANE_POINTS = 16;
+  parameter int unsigned PERF_LANE_SKIPS = 20;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CTRL = 12'h180;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_LO = 12'h184;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_HI = 12'h188;
@@ -377,6 +390,32 @@ package ftb_pkg;
     AXI_RESP_SLVERR = 2'b10,
     AXI_RESP_DECERR = 2'b11
   } axi_resp_e;
+
+  // what the encoder input did in a cycle of its window, one cause a cycle
+  typedef enum logic [2:0] {
+    ENC_CYCLE_TOOK  = 3'd0,
+    ENC_CYCLE_KILL  = 3'd1,
+    ENC_CYCLE_HELD  = 3'd2,
+    ENC_CYCLE_GAP   = 3'd3,
+    ENC_CYCLE_OPEN  = 3'd4,
+    ENC_CYCLE_EMPTY = 3'd5
+  } enc_cycle_e;
+
+  // what a marcher lane did in a cycle, one state a cycle, with its points and skips
+  typedef enum logic [1:0] {
+    LANE_CYCLE_ISSUE       = 2'd0,
+    LANE_CYCLE_CREDIT      = 2'd1,
+    LANE_CYCLE_NO_ELIGIBLE = 2'd2,
+    LANE_CYCLE_NO_THREAD   = 2'd3
+  } lane_cycle_e;
+
+  parameter int unsigned LANE_EVENT_W = 3;
+
+  typedef struct packed {
+    lane_cycle_e             cycle;
+    logic [LANE_EVENT_W-1:0] points;
+    logic [LANE_EVENT_W-1:0] skips;
+  } lane_perf_t;
 
   // event strobes for the performance counters
   typedef struct packed {
