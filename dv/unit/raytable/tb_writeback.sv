@@ -105,6 +105,11 @@ module tb_writeback;
   bit fin_hold;
   int fin_ctx;
 
+  // reset release and the accesses forced into its first cycle
+  bit release_pending;
+  bit open_now;
+  bit error_now;
+
   function automatic pixel_t make_pixel(int c, int pix);
     pixel_t p;
     p.ctx   = CTX_W'(c);
@@ -138,6 +143,11 @@ module tb_writeback;
       $error("watchdog: cycle limit %0d reached", CycleLimit);
       $finish;
     end
+    if (release_pending) begin
+      rst_n = 1;
+      release_pending = 0;
+      open_now = 1;
+    end
 
     // registered outputs
     if (ctx_free_valid) begin
@@ -155,7 +165,8 @@ module tb_writeback;
 
     // tile open
     tile_open_valid = 0;
-    if (next_tile < Tiles && ($urandom % 4) == 0) begin
+    if (next_tile < Tiles && (open_now || ($urandom % 4) == 0)) begin
+      open_now = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (!ctx_busy[c]) begin
           ctx_busy[c] = 1;
@@ -226,7 +237,8 @@ module tb_writeback;
           w_beat = 0;
           void'(aw_queue.pop_front());
           b_due.push_back(cyc + 1 + $urandom_range(30));
-          b_error.push_back(($urandom % 10) == 0);
+          b_error.push_back(error_now || ($urandom % 10) == 0);
+          error_now = 0;
         end
       end
     end
@@ -235,7 +247,7 @@ module tb_writeback;
       bit e = b_error.pop_front();
       void'(b_due.pop_front());
       b_valid = 1;
-      b_resp  = e ? 2'b10 : 2'b00;
+      b_resp  = e ? 2'($urandom_range(2, 3)) : 2'b00;
       errors_sent += e;
     end
 
@@ -246,14 +258,8 @@ module tb_writeback;
     end
   endtask
 
-  initial begin
-    int seed;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    cfg = '0;
-    cfg.width_tiles = TILES_W'(WidthTiles);
-    cfg.height_tiles = TILES_W'(HeightTiles);
-    cfg.rgba_base = {8'($urandom), $urandom} & ~40'hFFF;
-    cfg.depth_base = {8'($urandom), $urandom} & ~40'hFFF;
+  // a new image and an empty model, as after a reset of the block and its subordinate
+  task automatic clear_model();
     for (int t = 0; t < Tiles; t++) begin
       for (int p = 0; p < TILE_PIXELS; p++) begin
         img_rgba[t][p]  = {$urandom, $urandom};
@@ -261,7 +267,10 @@ module tb_writeback;
       end
       tile_freed[t] = 0;
     end
-    for (int c = 0; c < NUM_CTX; c++) ctx_busy[c] = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctx_busy[c] = 0;
+      ctx_todo[c].delete();
+    end
     for (int k = 0; k < NUM_LANES; k++) const_hold[k] = 0;
     fin_hold = 0;
     next_tile = 0;
@@ -270,8 +279,9 @@ module tb_writeback;
     errors_sent = 0;
     errors_seen = 0;
     w_beat = 0;
-    rst_n = 0;
-    frame_start = 0;
+    aw_queue.delete();
+    b_due.delete();
+    b_error.delete();
     tile_open_valid = 0;
     const_valid = '0;
     fin_valid = 0;
@@ -279,23 +289,78 @@ module tb_writeback;
     w_ready = 0;
     b_valid = 0;
     b_resp = '0;
-    repeat (3) @(negedge clk);
-    rst_n = 1;
+  endtask
+
+  // reset asserted away from the clock edge; no output may show a transfer or an event in reset
+  task automatic reset_block(int cycles);
     @(negedge clk);
-    frame_start = 1;
-    @(negedge clk);
-    frame_start = 0;
+    #2;
+    rst_n = 0;
+    clear_model();
+    repeat (cycles) begin
+      @(negedge clk);
+      cyc++;
+      if (aw_valid || w_valid) fail("AXI valid in reset");
+      if (ctx_free_valid || tile_done || write_error) fail("tile event in reset");
+    end
+  endtask
+
+  // a whole frame after the reset, its first tile opened in the first cycle out of reset
+  task automatic run_frame(string name);
+    release_pending = 1;
+    error_now = 1;
     while (tiles_done < Tiles) begin
       step();
-      if (cyc > 150_000) break;
+      if (cyc > CycleLimit - 1000) break;
     end
     repeat (10) step();
     if (tiles_freed != Tiles || tiles_done != Tiles) begin
-      fail($sformatf("tiles freed %0d done %0d of %0d", tiles_freed, tiles_done, Tiles));
+      fail($sformatf("%s: tiles freed %0d done %0d of %0d", name, tiles_freed, tiles_done, Tiles));
     end
-    if (errors_seen != errors_sent)
-      fail($sformatf("write errors %0d of %0d", errors_seen, errors_sent));
-    $display("tb_writeback: tiles %0d, error responses %0d, cycles %0d", Tiles, errors_sent, cyc);
+    if (errors_sent == 0) fail($sformatf("%s: no error response sent", name));
+    if (errors_seen != errors_sent) begin
+      fail($sformatf("%s: write errors %0d of %0d", name, errors_seen, errors_sent));
+    end
+    $display("tb_writeback: %s: tiles %0d, error responses %0d, cycle %0d", name, Tiles, errors_sent, cyc);
+  endtask
+
+  initial begin
+    int seed;
+    int busy_tiles;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg = '0;
+    cfg.width_tiles = TILES_W'(WidthTiles);
+    cfg.height_tiles = TILES_W'(HeightTiles);
+    cfg.rgba_base = {8'($urandom), $urandom} & ~40'hFFF;
+    cfg.depth_base = {8'($urandom), $urandom} & ~40'hFFF;
+    release_pending = 0;
+    open_now = 0;
+    error_now = 0;
+    frame_start = 0;
+    rst_n = 0;
+    clear_model();
+    repeat (3) @(negedge clk);
+    run_frame("frame");
+
+    // reset with tiles open, bursts issued and responses due
+    frame_start = 1;
+    @(negedge clk);
+    frame_start = 0;
+    clear_model();
+    busy_tiles = 2 + $urandom % (Tiles / 2);
+    release_pending = 1;
+    while (!(tiles_done >= busy_tiles && aw_queue.size() != 0 && b_due.size() != 0)) begin
+      step();
+      if (cyc > CycleLimit / 2) begin
+        fail("no traffic to reset in");
+        break;
+      end
+    end
+    $display("tb_writeback: reset at cycle %0d, %0d tiles done, %0d bursts open, %0d responses due", cyc,
+             tiles_done, aw_queue.size(), b_due.size());
+    reset_block(3 + $urandom % 4);
+    run_frame("frame after reset");
+
     if (errors != 0) $error("tb_writeback: %0d errors", errors);
     else $display("tb_writeback: PASS");
     $finish;
