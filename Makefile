@@ -6,13 +6,14 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator elab synth clean
+	test-top test-verilator coverage elab synth clean
 
 # one step after another, each running its own parts in parallel
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) coverage
 	$(MAKE) mutants
 
 # lint
@@ -169,22 +170,45 @@ top_args = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),+$(firstword $(s
 top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	$(call sim_run,-f $(RTL_F) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$* $(call top_args,$*),tb_top,$(call top_seed,$*),$(call sim_random_start,ftb_top))
 
-# the same testbench built by Verilator, as used for coverage, with one short test run; the
-# model is compiled without optimization because the build, not the short run, dominates CI
-VL_DIR  := $(BUILD)/verilator
-VL_OPT  ?= -O0
-VL_JOBS ?= 4
+# the same testbench built by Verilator with line, branch and user coverage, shared by
+# test-verilator and coverage; the slow paths, which run once, are compiled without optimization
+VL_DIR     := $(BUILD)/verilator
+VL_OPT     ?= -O1
+VL_JOBS    ?= 8
+VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/coverage/*.sv)
 
-test-verilator:
+$(VL_DIR)/vtb: $(VL_SOURCES)
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
-	verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-		--top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb \
-		-j $(VL_JOBS) -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=$(VL_OPT) OPT_GLOBAL=$(VL_OPT)" \
+	verilator --binary --timing --assert --coverage-line --coverage-user --x-initial unique --x-assign unique \
+		-Wno-fatal -Wno-lint -Wno-style --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f \
+		$(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb -j $(VL_JOBS) \
+		-MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VL_OPT)" \
 		> $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
-	$(VL_DIR)/vtb +TEST=reg_access +verilator+seed+101 +verilator+rand+reset+2 > $(VL_DIR)/reg_access.log 2>&1 \
+
+test-verilator: $(VL_DIR)/vtb
+	$(VL_DIR)/vtb +TEST=reg_access +verilator+seed+101 +verilator+rand+reset+2 \
+		+verilator+coverage+file+$(VL_DIR)/reg_access.dat > $(VL_DIR)/reg_access.log 2>&1 \
 		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
 	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
+
+# coverage of the top-level tests run on that build, each from a zero start state; the two
+# longest tests are left out to fit the CI time
+COV_DIR   := $(BUILD)/coverage
+COV_TESTS ?= $(filter-out frame_content frame_orders,$(TOP_TESTS))
+COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt
+
+$(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
+	@mkdir -p $(COV_DIR)
+	@rm -f $@
+	$(VL_DIR)/vtb +TEST=$* $(call top_args,$*) +verilator+seed+$(call top_seed,$*) +verilator+rand+reset+0 \
+		+verilator+coverage+file+$@.part > $(COV_DIR)/$*.log 2>&1 || { tail -30 $(COV_DIR)/$*.log; exit 1; }
+	grep -q "TEST PASSED $*" $(COV_DIR)/$*.log || { tail -30 $(COV_DIR)/$*.log; exit 1; }
+	mv $@.part $@
+
+coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
+	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt \
+		$(filter %.dat,$^) > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
 
 # deliberate test bugs, each applied to a copy of the tree
 mutants:

@@ -117,6 +117,7 @@ module ftb_cover
   logic                 count_before;
   logic                 count_with;
   logic                 count_after;
+  logic [    CNT_W-1:0] count_returned;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     assign return_full[s] = &slot_valid_i[s];
@@ -125,8 +126,15 @@ module ftb_cover
   assign count_before = seg_count_i.count != '0 && slot_reserved_i[seg_count_i.slot] == '0
       && slot_valid_i[seg_count_i.slot] == '0 && slot_next_i[seg_count_i.slot] == '0;
   assign count_with = slot_reserved_i[seg_count_i.slot] != '0;
+  always_comb begin
+    count_returned = '0;
+    for (int i = 0; i < SEG_MAX; i++) begin
+      count_returned = count_returned + CNT_W'(slot_valid_i[seg_count_i.slot][i]);
+    end
+  end
+
   assign count_after = seg_count_i.count != '0 && slot_reserved_i[seg_count_i.slot] == '0
-      && slot_next_i[seg_count_i.slot] == seg_count_i.count;
+      && count_returned == seg_count_i.count;
 
   // one brick per frame, counted from the binner input
   logic               one_brick_q;
@@ -401,7 +409,7 @@ bind ftb_top ftb_cover u_cover (
     .bin_fill_i(u_binner.fill),
     .mlp_rsp_valid_i(mlp_rsp_valid_i),
     .quiet_i(u_tagmgr.quiet_q),
-    .credit_wait_i(u_tagmgr.req_valid_q && !u_tagmgr.mlp_req_valid_o),
+    .credit_wait_i(u_tagmgr.enc_held_valid && (32'(u_tagmgr.outstanding_true) == MLP_MAX_OUT)),
     .outstanding_i(u_tagmgr.outstanding_q != '0),
     .rsp_hit_i(u_tagmgr.rsp_hit),
     .handback_hit_i(u_tagmgr.handback_hit),
