@@ -385,6 +385,61 @@ starts.
      - RO
      - 0
      - terminations on the last sample of a segment whose count n had already arrived
+   * - 0x144
+     - PERF_ENC_KILL
+     - RO
+     - 0
+     - window cycles in which the encoder input took a sample of a dead slot
+   * - 0x148
+     - PERF_ENC_HELD
+     - RO
+     - 0
+     - window cycles in which a sample was offered to the encoder and not taken
+   * - 0x14C
+     - PERF_ENC_GAP
+     - RO
+     - 0
+     - window cycles with no sample offered while a closed bin was queued or draining
+   * - 0x150
+     - PERF_ENC_OPEN
+     - RO
+     - 0
+     - window cycles with no sample offered while the binner held samples in open bins only
+   * - 0x154
+     - PERF_ENC_EMPTY
+     - RO
+     - 0
+     - window cycles with no sample offered and no sample in the binner
+   * - 0x200 + 0x20 k
+     - PERF_LANE_ISSUE[k]
+     - RO
+     - 0
+     - busy cycles in which marcher lane k examined a grid point or took a skip
+   * - 0x204 + 0x20 k
+     - PERF_LANE_CREDIT[k]
+     - RO
+     - 0
+     - busy cycles in which a thread of lane k could advance but the lane was held by its sample credits
+   * - 0x208 + 0x20 k
+     - PERF_LANE_NO_ELIGIBLE[k]
+     - RO
+     - 0
+     - busy cycles in which lane k held a segment but no thread could advance
+   * - 0x20C + 0x20 k
+     - PERF_LANE_NO_THREAD[k]
+     - RO
+     - 0
+     - busy cycles in which lane k held no segment
+   * - 0x210 + 0x20 k
+     - PERF_LANE_POINTS[k]
+     - RO
+     - 0
+     - grid points examined by lane k while busy
+   * - 0x214 + 0x20 k
+     - PERF_LANE_SKIPS[k]
+     - RO
+     - 0
+     - skips taken by lane k while busy, an empty coarse cell or block passed over in one step
    * - 0x180
      - DQ_CTRL
      - RW
@@ -429,6 +484,23 @@ with the engine idle. When a frame starts before the previous one has
 drained, as queued frames can, the late squashes of the previous frame are
 counted in the new one. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
+
+The encoder window is the span that PERF_ENC_WINDOW counts. Every cycle of
+it has exactly one cause, taken in this order: the encoder took a live sample
+(PERF_ENC_ISSUE), it took a sample of a dead slot (KILL), a sample was offered
+and not taken (HELD), or no sample was offered and the binner had a closed bin
+in its close queue or a drain read in flight (GAP), had an open bin (OPEN) or
+held no sample (EMPTY). A bin counts as closed from the cycle after it fills or
+reaches its age limit. The end of the window is known only at the last issue,
+so the five cause counters are updated at each issue with the cycles since the
+previous one, and PERF_ENC_ISSUE plus the five causes equals PERF_ENC_WINDOW
+whenever the counters are read.
+
+The lane counters count while FRAME_BUSY is set, lane k in the block at
+0x200 + 0x20 k, whose offsets 0x18 and 0x1C are not mapped. In every cycle a
+lane is in exactly one of the states ISSUE, CREDIT, NO_ELIGIBLE and NO_THREAD,
+taken in that order, so the four of a lane add up to PERF_CYCLES. POINTS and
+SKIPS add the grid points and skips of each cycle.
 
 PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
 and the scene. The other event counters also depend on MLP latency, AXI

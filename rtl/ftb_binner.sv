@@ -17,6 +17,8 @@ module ftb_binner
     input  logic                 out_ready_i,
     output sample_t              out_o,
     output logic                 idle_o,
+    output logic                 open_held_o,
+    output logic                 draining_o,
     output logic                 perf_full_o,
     output logic                 perf_aged_o,
     output logic    [CountW-1:0] perf_aged_count_o
@@ -484,6 +486,16 @@ module ftb_binner
 
   // the count trails the handshakes by a cycle, which is made up here
   assign idle_o = held_in_q ? (held_out_q && held_q == '0) : (held_q == HeldW'(held_out_q));
+  // status for the encoder cause counters
+  always_comb begin
+    open_held_o = 1'b0;
+    for (int k = 0; k < NUM_BRICKS; k++) begin
+      open_held_o |= brick_q[k].open;
+    end
+  end
+
+  assign draining_o = closed_any || cur_valid_q || read_q || read2_q || out_buffered;
+
   assign perf_full_o = full_q;
   assign perf_aged_o = aged_q;
   assign perf_aged_count_o = aged_count_q;
@@ -494,6 +506,8 @@ module ftb_binner
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown(out_o))
   `FTB_ASSERT_KNOWN(idle_known, idle_o)
+  `FTB_ASSERT_KNOWN(status_known, {open_held_o, draining_o})
+  `FTB_ASSERT(idle_holds_nothing, idle_o |-> !open_held_o && !draining_o)
   `FTB_ASSERT(open_order_room, open_new |-> open_push_ready)
   `FTB_ASSERT(open_order_bound, 32'(open_count) + 32'(oldest_valid_q) <= OpenBound)
   `FTB_ASSERT(read_after_write, rd_issue && wr_valid_q |-> rd_addr_q != wr_addr_q)

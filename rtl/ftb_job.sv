@@ -55,7 +55,8 @@ module ftb_job
 
   localparam int unsigned WORD_W = APB_ADDR_W - 2;
   localparam int unsigned NUM_POSE = 12;
-  localparam int unsigned NUM_PERF = 17;
+  localparam int unsigned NUM_PERF = 22;
+  localparam int unsigned NUM_LANE_PERF = 6;
   localparam int unsigned BASE_LO_W = 20;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned TILE_COUNT_W = 2 * TILES_W;
@@ -115,6 +116,9 @@ module ftb_job
   localparam logic [WORD_W-1:0] W_HASH_K0 = REG_HASH_K0[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_LEVEL_BASE = REG_LEVEL_BASE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_PERF_BASE = REG_PERF_CYCLES[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_LANE_BASE = REG_PERF_LANE_BASE[APB_ADDR_W-1:2];
+  localparam int unsigned LANE_WORDS = PERF_LANE_STRIDE / 4;
+  localparam int unsigned LANE_FIELD_W = $clog2(LANE_WORDS);
   localparam logic [WORD_W-1:0] W_DQ_CTRL = REG_DQ_CTRL[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DQ_BASE_LO = REG_DQ_BASE_LO[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DQ_BASE_HI = REG_DQ_BASE_HI[APB_ADDR_W-1:2];
@@ -196,6 +200,9 @@ module ftb_job
   frame_cfg_t cfg_d;
   frame_cfg_t cfg_q;
   logic [NUM_PERF-1:0][APB_DATA_W-1:0] perf_count;
+  logic [NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count;
+  logic [WORD_W-1:0] lane_word;
+  logic [LANE_FIELD_W-1:0] lane_field;
 
   // descriptor queue
   logic queue_enable;
@@ -225,6 +232,8 @@ module ftb_job
   assign first_access = access && !pready_q;
   assign complete = access && pready_q;
   assign word = paddr_q[APB_ADDR_W-1:2];
+  assign lane_word = word - W_LANE_BASE;
+  assign lane_field = lane_word[LANE_FIELD_W-1:0];
 
   // address and direction from the setup cycle, so that the decode starts from flops;
   // they load without reset to also catch a transfer held through reset
@@ -252,6 +261,16 @@ module ftb_job
       for (int i = 0; i < NUM_PERF; i++) begin
         if (word == W_PERF_BASE + WORD_W'(i)) begin
           read_word = perf_count[i];
+        end
+      end
+    end else if ((word >= W_LANE_BASE) && (word < W_LANE_BASE + WORD_W'(NUM_LANES * LANE_WORDS))
+        && (32'(lane_field) < NUM_LANE_PERF)) begin
+      addr_read_only = 1'b1;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        for (int i = 0; i < NUM_LANE_PERF; i++) begin
+          if (lane_word == WORD_W'(k * LANE_WORDS + i)) begin
+            read_word = lane_count[k][i];
+          end
         end
       end
     end else if ((word >= W_HASH_K0) && (word < W_HASH_K0 + WORD_W'(3))) begin
@@ -582,12 +601,13 @@ module ftb_job
   assign irq_o = |(irq_status_q & irq_enable_q);
 
   ftb_job_perf u_perf (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(frame_accept),
-      .busy_i (frame_busy_q),
-      .event_i(perf_event_i),
-      .count_o(perf_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (frame_accept),
+      .busy_i      (frame_busy_q),
+      .event_i     (perf_event_i),
+      .count_o     (perf_count),
+      .lane_count_o(lane_count)
   );
 
   ftb_job_loader u_loader (

@@ -3,14 +3,16 @@
 module ftb_job_perf
   import ftb_pkg::*;
 #(
-    localparam int unsigned NumCounters = 17
+    localparam int unsigned NumCounters = 22,
+    localparam int unsigned NumLaneCounters = 6
 ) (
-    input  logic                                          clk_i,
-    input  logic                                          rst_ni,
-    input  logic                                          clear_i,
-    input  logic                                          busy_i,
-    input  perf_event_t                                   event_i,
-    output logic        [NumCounters-1:0][APB_DATA_W-1:0] count_o
+    input  logic                                                               clk_i,
+    input  logic                                                               rst_ni,
+    input  logic                                                               clear_i,
+    input  logic                                                               busy_i,
+    input  perf_event_t                                                        event_i,
+    output logic        [NumCounters-1:0][     APB_DATA_W-1:0]                 count_o,
+    output logic        [  NUM_LANES-1:0][NumLaneCounters-1:0][APB_DATA_W-1:0] lane_count_o
 );
 
   typedef enum int unsigned {
@@ -30,8 +32,25 @@ module ftb_job_perf
     PerfBinsAged   = 13,
     PerfBinPeak    = 14,
     PerfTerminated = 15,
-    PerfTermLast   = 16
+    PerfTermLast   = 16,
+    PerfEncKill    = 17,
+    PerfEncHeld    = 18,
+    PerfEncGap     = 19,
+    PerfEncOpen    = 20,
+    PerfEncEmpty   = 21
   } perf_index_e;
+
+  typedef enum int unsigned {
+    LaneIssue      = 0,
+    LaneCredit     = 1,
+    LaneNoEligible = 2,
+    LaneNoThread   = 3,
+    LanePoints     = 4,
+    LaneSkips      = 5
+  } lane_index_e;
+
+  localparam int unsigned NumCauses = 5;
+  localparam int unsigned FirstCause = PerfEncKill;
 
   // events and busy are registered together to keep them aligned
   perf_event_t event_q;
@@ -44,6 +63,10 @@ module ftb_job_perf
   logic [NumCounters-1:0] accumulate;
   logic slots_higher;
   logic bin_higher;
+  logic [NumCauses-1:0][APB_DATA_W-1:0] cause_run_q;
+  logic [NumCauses-1:0] cause_hit;
+  logic [NUM_LANES-1:0][NumLaneCounters-1:0][APB_DATA_W-1:0] lane_count_q;
+  logic [NUM_LANES-1:0][NumLaneCounters-1:0][APB_DATA_W-1:0] lane_increment;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,6 +101,9 @@ module ftb_job_perf
     accumulate[PerfEncWindow] = 1'b0;
     accumulate[PerfSlotsPeak] = 1'b0;
     accumulate[PerfBinPeak]   = 1'b0;
+    for (int c = 0; c < NumCauses; c++) begin
+      accumulate[FirstCause+c] = 1'b0;
+    end
   end
 
   // peaks compare only the low bits, the upper ones of a peak never get set
@@ -98,16 +124,26 @@ module ftb_job_perf
     end
   end
 
+  // encoder causes run on from the first issue and are copied out at each issue, so that the
+  // cycles after the last issue of a frame are never counted
+  always_comb begin
+    for (int c = 0; c < NumCauses; c++) begin
+      cause_hit[c] = enc_seen_q && (event_q.enc_cycle == enc_cycle_e'(c + 1));
+    end
+  end
+
   // cycles count while busy, events from one start to the next
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q       <= '0;
       enc_seen_q    <= 1'b0;
       enc_elapsed_q <= '0;
+      cause_run_q   <= '0;
     end else if (clear_i) begin
       count_q       <= '0;
       enc_seen_q    <= 1'b0;
       enc_elapsed_q <= '0;
+      cause_run_q   <= '0;
     end else begin
       for (int i = 0; i < NumCounters; i++) begin
         if (accumulate[i]) begin
@@ -120,15 +156,50 @@ module ftb_job_perf
       if (bin_higher) begin
         count_q[PerfBinPeak] <= APB_DATA_W'(event_q.bin_aged_count);
       end
+      for (int c = 0; c < NumCauses; c++) begin
+        if (cause_hit[c]) begin
+          cause_run_q[c] <= cause_run_q[c] + 1'b1;
+        end
+      end
       enc_elapsed_q <= enc_elapsed_d;
       if (event_q.enc_issue) begin
         enc_seen_q             <= 1'b1;
         count_q[PerfEncWindow] <= enc_elapsed_d;
+        for (int c = 0; c < NumCauses; c++) begin
+          count_q[FirstCause+c] <= cause_run_q[c];
+        end
+      end
+    end
+  end
+
+  // marcher lanes, counted while busy
+  always_comb begin
+    lane_increment = '0;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (busy_q) begin
+        lane_increment[k][event_q.lane[k].cycle] = APB_DATA_W'(1);
+        lane_increment[k][LanePoints]            = APB_DATA_W'(event_q.lane[k].points);
+        lane_increment[k][LaneSkips]             = APB_DATA_W'(event_q.lane[k].skips);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_count_q <= '0;
+    end else if (clear_i) begin
+      lane_count_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        for (int i = 0; i < NumLaneCounters; i++) begin
+          lane_count_q[k][i] <= lane_count_q[k][i] + lane_increment[k][i];
+        end
       end
     end
   end
 
   assign count_o = count_q;
+  assign lane_count_o = lane_count_q;
 
   `FTB_ASSERT(rays_range, event_i.rays <= 3'(NUM_LANES))
   `FTB_ASSERT(slots_range, 32'(event_i.slots_in_use) <= NUM_SLOTS)
@@ -139,6 +210,8 @@ module ftb_job_perf
   `FTB_ASSERT(
       window_covers_issues,
       count_q[PerfEncWindow] >= count_q[PerfEncIssue] || (count_q[PerfEncIssue] > 32'hFFFF_0000))
+  `FTB_ASSERT(issue_is_took, event_i.enc_issue == (event_i.enc_cycle == ENC_CYCLE_TOOK))
+  `FTB_ASSERT(cause_known, event_i.enc_cycle <= ENC_CYCLE_EMPTY)
   `FTB_ASSERT_KNOWN(event_known, event_i)
 
 endmodule

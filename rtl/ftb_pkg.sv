@@ -433,6 +433,8 @@ package ftb_pkg;
     logic [$clog2(BIN_DEPTH+1)-1:0] bin_aged_count;
     logic                           terminated;
     logic                           term_last;
+    enc_cycle_e                     enc_cycle;
+    lane_perf_t [NUM_LANES-1:0]     lane;
   } perf_event_t;
 
 endpackage

@@ -201,29 +201,15 @@ module ftb_top
   logic                                  perf_bin_full;
   logic                                  perf_bin_aged;
   logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
+  logic                                  bin_open_held;
+  logic                                  bin_draining;
+  enc_cycle_e                            perf_enc_cycle;
 
   ftb_rst_sync u_rst_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_sync_n)
   );
-
-  always_comb begin
-    perf_event.rays           = perf_rays;
-    perf_event.emitted        = perf_emitted;
-    perf_event.enc_issue      = perf_enc_issue;
-    perf_event.mlp_issue      = perf_mlp_issue;
-    perf_event.mlp_stall      = perf_mlp_stall;
-    perf_event.composited     = perf_composited;
-    perf_event.squashed       = perf_squashed;
-    perf_event.segment        = perf_segment;
-    perf_event.slots_in_use   = perf_slots_in_use;
-    perf_event.bin_full       = perf_bin_full;
-    perf_event.bin_aged       = perf_bin_aged;
-    perf_event.bin_aged_count = perf_bin_aged_count;
-    perf_event.terminated     = perf_terminated;
-    perf_event.term_last      = perf_term_last;
-  end
 
   ftb_job u_job (
       .clk_i              (clk_i),
@@ -383,6 +369,9 @@ module ftb_top
       .perf_slots_used_o(perf_slots_in_use)
   );
 
+  lane_perf_t [NUM_LANES-1:0] perf_lane;
+  assign perf_lane = '0;
+
   ftb_marcher u_marcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -413,6 +402,8 @@ module ftb_top
       .out_ready_i      (bin_sample_ready),
       .out_o            (bin_sample),
       .idle_o           (),
+      .open_held_o      (bin_open_held),
+      .draining_o       (bin_draining),
       .perf_full_o      (perf_bin_full),
       .perf_aged_o      (perf_bin_aged),
       .perf_aged_count_o(perf_bin_aged_count)
@@ -531,5 +522,42 @@ module ftb_top
       .b_ready_o        (pixel_b_ready),
       .b_resp_i         (pixel_b_resp)
   );
+
+  // perf strobes
+  always_comb begin
+    perf_event.rays           = perf_rays;
+    perf_event.emitted        = perf_emitted;
+    perf_event.enc_issue      = perf_enc_issue;
+    perf_event.mlp_issue      = perf_mlp_issue;
+    perf_event.mlp_stall      = perf_mlp_stall;
+    perf_event.composited     = perf_composited;
+    perf_event.squashed       = perf_squashed;
+    perf_event.segment        = perf_segment;
+    perf_event.slots_in_use   = perf_slots_in_use;
+    perf_event.bin_full       = perf_bin_full;
+    perf_event.bin_aged       = perf_bin_aged;
+    perf_event.bin_aged_count = perf_bin_aged_count;
+    perf_event.terminated     = perf_terminated;
+    perf_event.term_last      = perf_term_last;
+    perf_event.enc_cycle      = perf_enc_cycle;
+    perf_event.lane           = perf_lane;
+  end
+
+  // encoder input, one cause a cycle
+  always_comb begin
+    if (perf_enc_issue) begin
+      perf_enc_cycle = ENC_CYCLE_TOOK;
+    end else if (bin_sample_valid && bin_sample_ready) begin
+      perf_enc_cycle = ENC_CYCLE_KILL;
+    end else if (bin_sample_valid) begin
+      perf_enc_cycle = ENC_CYCLE_HELD;
+    end else if (bin_draining) begin
+      perf_enc_cycle = ENC_CYCLE_GAP;
+    end else if (bin_open_held) begin
+      perf_enc_cycle = ENC_CYCLE_OPEN;
+    end else begin
+      perf_enc_cycle = ENC_CYCLE_EMPTY;
+    end
+  end
 
 endmodule

@@ -7,27 +7,36 @@ module tb_job_perf;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  localparam int unsigned NumCounters = 17;
+  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumLaneCounters = 6;
+  localparam int unsigned FirstCause = 17;
   localparam int unsigned Cycles = 40000;
 
   logic clear;
   logic busy;
   perf_event_t event_in;
   logic [NumCounters-1:0][APB_DATA_W-1:0] count;
+  logic [NUM_LANES-1:0][NumLaneCounters-1:0][APB_DATA_W-1:0] lane_count;
 
   ftb_job_perf u_dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .clear_i(clear),
       .busy_i (busy),
-      .event_i(event_in),
-      .count_o(count)
+      .event_i     (event_in),
+      .count_o     (count),
+      .lane_count_o(lane_count)
   );
 
   // reference: the strobes of one cycle are counted at the next edge
   perf_event_t event_seen;
   logic busy_seen;
   longint unsigned expected[NumCounters];
+  longint unsigned lane_expected[NUM_LANES][NumLaneCounters];
+  // causes since the last issue, committed at the next one
+  longint unsigned pending[5];
+  longint unsigned windows_checked = 0;
+  longint unsigned causes_seen[6] = '{default: 0};
   longint cycle = 0;
   longint first_issue = -1;
   int unsigned failures = 0;
@@ -38,6 +47,8 @@ module tb_job_perf;
     if (rst_n) begin
       if (clear) begin
         foreach (expected[i]) expected[i] = 0;
+        foreach (lane_expected[k, i]) lane_expected[k][i] = 0;
+        foreach (pending[c]) pending[c] = 0;
         first_issue = -1;
         clears++;
       end else begin
@@ -61,7 +72,17 @@ module tb_job_perf;
         if (event_seen.enc_issue) begin
           if (first_issue < 0) first_issue = cycle;
           expected[7] = cycle - first_issue + 1;
+          foreach (pending[c]) expected[FirstCause+c] += pending[c];
+          foreach (pending[c]) pending[c] = 0;
+        end else if (first_issue >= 0) begin
+          pending[int'(event_seen.enc_cycle)-1]++;
         end
+        if (busy_seen)
+          for (int k = 0; k < NUM_LANES; k++) begin
+            lane_expected[k][int'(event_seen.lane[k].cycle)]++;
+            lane_expected[k][4] += event_seen.lane[k].points;
+            lane_expected[k][5] += event_seen.lane[k].skips;
+          end
       end
       event_seen = event_in;
       busy_seen  = busy;
@@ -70,13 +91,41 @@ module tb_job_perf;
 
   // compare after the edge has settled
   always @(negedge clk) begin
-    if (rst_n)
+    longint unsigned cause_sum;
+    longint unsigned state_sum;
+    if (rst_n) begin
       for (int i = 0; i < NumCounters; i++)
         if (count[i] !== 32'(expected[i])) begin
           failures++;
           if (failures < 20)
             $error("cycle %0d: counter %0d is %0d, expected %0d", cycle, i, count[i], expected[i]);
         end
+      for (int k = 0; k < NUM_LANES; k++)
+        for (int i = 0; i < NumLaneCounters; i++)
+          if (lane_count[k][i] !== 32'(lane_expected[k][i])) begin
+            failures++;
+            if (failures < 20)
+              $error("cycle %0d: lane %0d counter %0d is %0d, expected %0d", cycle, k, i, lane_count[k][i],
+                     lane_expected[k][i]);
+          end
+
+      // the causes and the issues make up the window, the lane states make up the cycles
+      cause_sum = count[6];
+      for (int c = 0; c < 5; c++) cause_sum += count[FirstCause+c];
+      if (32'(cause_sum) !== count[7]) begin
+        failures++;
+        if (failures < 20) $error("cycle %0d: issue and causes %0d, window %0d", cycle, cause_sum, count[7]);
+      end
+      if (count[7] != 0) windows_checked++;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        state_sum = 0;
+        for (int i = 0; i < 4; i++) state_sum += lane_count[k][i];
+        if (32'(state_sum) !== count[0]) begin
+          failures++;
+          if (failures < 20) $error("cycle %0d: lane %0d states %0d, cycles %0d", cycle, k, state_sum, count[0]);
+        end
+      end
+    end
   end
 
   // frames of random length with random strobes, clears only while not busy
@@ -88,7 +137,6 @@ module tb_job_perf;
     event_in                = '0;
     event_in.rays           = 3'($urandom % (NUM_LANES + 1));
     event_in.emitted        = $urandom % 2;
-    event_in.enc_issue      = ($urandom % 3) == 0;
     event_in.mlp_issue      = $urandom % 2;
     event_in.mlp_stall      = ($urandom % 5) == 0;
     event_in.composited     = $urandom % 2;
@@ -101,6 +149,16 @@ module tb_job_perf;
     event_in.bin_aged_count = ($clog2(BIN_DEPTH + 1))'($urandom % (BIN_DEPTH + 1));
     event_in.terminated     = ($urandom % 11) == 0;
     event_in.term_last      = ($urandom % 13) == 0;
+    // issues come in runs and gaps, so that some frames end on a gap
+    event_in.enc_cycle      = ($urandom % 3 == 0) ? ENC_CYCLE_TOOK : enc_cycle_e'(1 + $urandom % 5);
+    if (cycle % 1000 > 700) event_in.enc_cycle = enc_cycle_e'(1 + $urandom % 5);
+    event_in.enc_issue      = event_in.enc_cycle == ENC_CYCLE_TOOK;
+    causes_seen[int'(event_in.enc_cycle)]++;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      event_in.lane[k].cycle  = lane_cycle_e'($urandom % 4);
+      event_in.lane[k].points = LANE_EVENT_W'($urandom);
+      event_in.lane[k].skips  = LANE_EVENT_W'($urandom);
+    end
   end
 
   initial begin
@@ -114,6 +172,8 @@ module tb_job_perf;
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
     if (clears < 5) $error("only %0d frame starts", clears);
+    else if (windows_checked == 0) $error("no encoder window was checked");
+    else if (0 inside {causes_seen}) $error("an encoder cause was never driven");
     else if (failures == 0) $display("PASS tb_job_perf after %0d frame starts", clears);
     else $error("FAIL tb_job_perf: %0d mismatches", failures);
     $finish;
