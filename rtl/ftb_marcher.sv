@@ -24,7 +24,8 @@ module ftb_marcher
     input  logic                       sample_ready_i,
     output sample_t                    sample_o,
     output logic                       idle_o,
-    output logic                       perf_emitted_o
+    output logic                       perf_emitted_o,
+    output lane_perf_t [NUM_LANES-1:0] perf_lane_o
 );
 
   localparam int unsigned RecipExp = 26;
@@ -113,7 +114,8 @@ module ftb_marcher
         .sample_valid_o (lane_valid[lane]),
         .sample_ready_i (lane_pop[lane]),
         .sample_o       (lane_sample[lane]),
-        .busy_o         (lane_busy[lane])
+        .busy_o         (lane_busy[lane]),
+        .perf_o         (perf_lane_o[lane])
     );
   end
 

@@ -35,7 +35,8 @@ module ftb_marcher_lane
     input  logic    sample_ready_i,
     output sample_t sample_o,
 
-    output logic busy_o
+    output logic       busy_o,
+    output lane_perf_t perf_o
 );
 
   localparam int unsigned RayDepth = 1 << RayAddrW;
@@ -823,6 +824,29 @@ module ftb_marcher_lane
   end
 
   assign busy_o = (|alloc_q) || (credit_q != CreditW'(QueueDepth)) || seg_end_valid_o;
+
+  // lane counters
+  lane_perf_t perf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q <= '{cycle: LANE_CYCLE_NO_THREAD, points: '0, skips: '0};
+    end else begin
+      perf_q.points <= LANE_EVENT_W'(issue);
+      perf_q.skips  <= LANE_EVENT_W'(dec_skip);
+      if (issue || dec_skip) begin
+        perf_q.cycle <= LANE_CYCLE_ISSUE;
+      end else if (eligible != '0) begin
+        perf_q.cycle <= LANE_CYCLE_CREDIT;
+      end else if (alloc_q != '0) begin
+        perf_q.cycle <= LANE_CYCLE_NO_ELIGIBLE;
+      end else begin
+        perf_q.cycle <= LANE_CYCLE_NO_THREAD;
+      end
+    end
+  end
+
+  assign perf_o = perf_q;
 
 `ifndef FTB_NO_ASSERT
   logic [RayDepth-1:0] in_flight_q;

@@ -383,6 +383,8 @@ module ftb_top
       .perf_slots_used_o(perf_slots_in_use)
   );
 
+  lane_perf_t [NUM_LANES-1:0] perf_lane;
+
   ftb_marcher u_marcher (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -400,7 +402,8 @@ module ftb_top
       .sample_ready_i   (march_sample_ready),
       .sample_o         (march_sample),
       .idle_o           (marcher_idle),
-      .perf_emitted_o   (perf_emitted)
+      .perf_emitted_o   (perf_emitted),
+      .perf_lane_o      (perf_lane)
   );
 
   ftb_binner u_binner (
