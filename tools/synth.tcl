@@ -59,6 +59,10 @@ foreach macro $macros {
 read_rtl {*}$read_options [list_sources rtl/ftb_macro.f]
 read_sdc syn/ftb_top.sdc
 
+# aim below the period: left at 1, the slack the layout estimate leaves is spent on
+# area and every meeting stage reads negative in report_checks before buffering
+set_layout_estimate -figures {aim 0.93}
+
 synthesize -effort medium
 
 # raw reports
@@ -70,7 +74,7 @@ report_cell_usage -flat > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
-# unit of a flat name is its top-level instance
+# unit of a flat name is its top-level instance, or the top itself
 proc unit_of {name} {
   set dot [string first . $name]
   if {$dot < 0} {
@@ -97,12 +101,15 @@ foreach register [all_registers] {
 # worst path ending in each unit
 set unit_paths [open $out_dir/unit_paths.txt w]
 close $unit_paths
-foreach unit [lsort [dict keys $flops]] {
-  if {$unit eq "top"} {
-    continue
-  }
+set units [lsearch -all -inline -not -exact [lsort [dict keys $flops]] top]
+foreach unit $units {
   set cells [get_cells [string map {\[ \\[ \] \\]} $unit].*]
   report_checks -group_path_count 1 -format full -as_given -to $cells >> $out_dir/unit_paths.txt
+}
+
+# a unit synthesized alone keeps its registers in the top
+if {[llength $units] == 0} {
+  report_checks -group_path_count 1 -format full -as_given >> $out_dir/unit_paths.txt
 }
 
 # summary
