@@ -74,13 +74,14 @@ report_cell_usage -flat > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 
-# unit of a flat name is its top-level instance, or the top itself
+# unit of a flat name is its top-level instance without an index, or the top itself
 proc unit_of {name} {
   set dot [string first . $name]
   if {$dot < 0} {
     return top
   }
-  return [string range $name 0 [expr {$dot - 1}]]
+  regsub {\[[0-9]+\]$} [string range $name 0 [expr {$dot - 1}]] {} unit
+  return $unit
 }
 
 proc read_text {path} {
@@ -103,7 +104,10 @@ set unit_paths [open $out_dir/unit_paths.txt w]
 close $unit_paths
 set units [lsearch -all -inline -not -exact [lsort [dict keys $flops]] top]
 foreach unit $units {
-  set cells [get_cells [string map {\[ \\[ \] \\]} $unit].*]
+  set cells [get_cells -quiet [string map {\[ \\[ \] \\]} $unit].*]
+  if {[llength $cells] == 0} {
+    set cells [get_cells [string map {\[ \\[ \] \\]} $unit]\\\[*]
+  }
   report_checks -group_path_count 1 -format full -as_given -to $cells >> $out_dir/unit_paths.txt
 }
 
