@@ -19,43 +19,25 @@ module ftb_tagmgr_drain #(
   localparam int unsigned IndexW = (Width > 1) ? $clog2(Width) : 1;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
 
-  typedef struct packed {
-    logic              found;
-    logic [IndexW-1:0] index;
-  } local_pick_t;
+  localparam int unsigned PickW = (Width > Groups) ? Width : Groups;
+  localparam int unsigned PickIndexW = (PickW > 1) ? $clog2(PickW) : 1;
 
   typedef struct packed {
-    logic              found;
-    logic [GroupW-1:0] index;
-  } group_pick_t;
+    logic                  found;
+    logic [PickIndexW-1:0] index;
+  } pick_t;
 
-  // first set bit at or after the pointer, wrapping
-  function automatic local_pick_t local_first(logic [Width-1:0] vector, logic [IndexW-1:0] from);
-    local_pick_t upper;
-    local_pick_t any;
+  // first set bit at or after the pointer, wrapping, for the slots and for the groups
+  function automatic pick_t first_set(logic [PickW-1:0] vector, logic [PickIndexW-1:0] from);
+    pick_t upper;
+    pick_t any;
     upper = '0;
     any   = '0;
-    for (int i = Width - 1; i >= 0; i--) begin
+    for (int i = PickW - 1; i >= 0; i--) begin
       if (vector[i]) begin
-        any = '{found: 1'b1, index: IndexW'(i)};
+        any = '{found: 1'b1, index: PickIndexW'(i)};
         if (32'(i) >= 32'(from)) begin
-          upper = '{found: 1'b1, index: IndexW'(i)};
-        end
-      end
-    end
-    return upper.found ? upper : any;
-  endfunction
-
-  function automatic group_pick_t group_first(logic [Groups-1:0] vector, logic [GroupW-1:0] from);
-    group_pick_t upper;
-    group_pick_t any;
-    upper = '0;
-    any   = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      if (vector[g]) begin
-        any = '{found: 1'b1, index: GroupW'(g)};
-        if (32'(g) >= 32'(from)) begin
-          upper = '{found: 1'b1, index: GroupW'(g)};
+          upper = '{found: 1'b1, index: PickIndexW'(i)};
         end
       end
     end
@@ -63,40 +45,42 @@ module ftb_tagmgr_drain #(
   endfunction
 
   function automatic logic [IndexW-1:0] index_after(logic [IndexW-1:0] index);
-    return IndexW'((32'(index) + 1) % Width);
+    return (32'(index) == Width - 1) ? '0 : IndexW'(32'(index) + 1);
   endfunction
 
   function automatic logic [GroupW-1:0] group_after(logic [GroupW-1:0] index);
-    return GroupW'((32'(index) + 1) % Groups);
+    return (32'(index) == Groups - 1) ? '0 : GroupW'(32'(index) + 1);
   endfunction
 
   // two slots held per group, taken from the group's pending flags round robin; a
   // group refills only while it holds fewer than two, so the take does not wait for
   // the choice among the groups
-  logic        [Groups-1:0][       1:0]             hold_count_q;
-  logic        [Groups-1:0]                         hold_head_q;
-  logic        [Groups-1:0][       1:0][IndexW-1:0] hold_index_q;
-  logic        [Groups-1:0][IndexW-1:0]             pointer_q;
-  logic        [Groups-1:0]                         hold_valid;
-  local_pick_t [Groups-1:0]                         candidate;
-  logic        [Groups-1:0]                         load;
-  logic        [Groups-1:0]                         pop;
+  logic  [Groups-1:0][       1:0]             hold_count_q;
+  logic  [Groups-1:0]                         hold_head_q;
+  logic  [Groups-1:0][       1:0][IndexW-1:0] hold_index_q;
+  logic  [Groups-1:0][IndexW-1:0]             pointer_q;
+  logic  [Groups-1:0]                         hold_valid;
+  pick_t [Groups-1:0]                         candidate;
+  logic  [Groups-1:0]                         load;
+  logic  [Groups-1:0]                         pop;
 
   // one held slot a cycle to the output, round robin over the groups
-  group_pick_t                                      grant;
-  logic        [GroupW-1:0]                         group_pointer_q;
-  logic                                             out_valid_q;
-  logic        [ SlotW-1:0]                         out_slot_q;
+  pick_t                                      grant;
+  logic  [GroupW-1:0]                         grant_group;
+  logic  [GroupW-1:0]                         group_pointer_q;
+  logic                                       out_valid_q;
+  logic  [ SlotW-1:0]                         out_slot_q;
 
   for (genvar g = 0; g < Groups; g++) begin : g_valid
     assign hold_valid[g] = hold_count_q[g] != '0;
   end
 
-  assign grant = group_first(hold_valid, group_pointer_q);
+  assign grant       = first_set(PickW'(hold_valid), PickIndexW'(group_pointer_q));
+  assign grant_group = GroupW'(grant.index);
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      candidate[g] = local_first(pending_i[g*Width+:Width], pointer_q[g]);
+      candidate[g] = first_set(PickW'(pending_i[g*Width+:Width]), PickIndexW'(pointer_q[g]));
       pop[g]       = grant.found && 32'(grant.index) == g;
       load[g]      = candidate[g].found && hold_count_q[g] != 2'd2;
       for (int i = 0; i < Width; i++) begin
@@ -121,15 +105,15 @@ module ftb_tagmgr_drain #(
           hold_head_q[g] <= !hold_head_q[g];
         end
         if (load[g]) begin
-          hold_index_q[g][hold_head_q[g]^(hold_count_q[g]!=2'd0)] <= candidate[g].index;
-          pointer_q[g] <= index_after(candidate[g].index);
+          hold_index_q[g][hold_head_q[g]^(hold_count_q[g]!=2'd0)] <= IndexW'(candidate[g].index);
+          pointer_q[g] <= index_after(IndexW'(candidate[g].index));
         end
       end
       out_valid_q <= grant.found;
       if (grant.found) begin
-        out_slot_q <= SlotW'(32'(grant.index) * Width
-            + 32'(hold_index_q[grant.index][hold_head_q[grant.index]]));
-        group_pointer_q <= group_after(grant.index);
+        out_slot_q <= SlotW'(32'(grant_group) * Width
+            + 32'(hold_index_q[grant_group][hold_head_q[grant_group]]));
+        group_pointer_q <= group_after(grant_group);
       end
     end
   end
