@@ -249,27 +249,34 @@ module ftb_raygen
   logic          [     PtrW-1:0]                 done_ptr_q;
   logic          [     PtrW-1:0]                 read_ptr_q;
   logic          [  CreditW-1:0]                 stored_q;
+  logic                                          read_valid_q;
   logic                                          out_valid_q;
   logic                                          buffer_read;
-  logic          [     DirW-1:0]                 out_dir;
-  logic          [     InvW-1:0]                 out_inv;
-  logic          [   RangeW-1:0]                 out_range;
+  logic                                          out_load;
+  logic          [     DirW-1:0]                 buffer_dir;
+  logic          [     InvW-1:0]                 buffer_inv;
+  logic          [   RangeW-1:0]                 buffer_range;
+  logic          [     DirW-1:0]                 out_dir_q;
+  logic          [     InvW-1:0]                 out_inv_q;
+  logic          [   RangeW-1:0]                 out_range_q;
   bundle_range_t                                 out_bundle;
   lane_inv_t     [NUM_LANES-1:0]                 out_lane_inv;
   logic          [NUM_LANES-1:0][2:0][FIX_W-1:0] out_lane_dir;
 
-  // the arrays hold their read data, so the read data is the output and a read is made only
-  // when the output is empty or taken
-  assign buffer_read = (stored_q != '0) && (!out_valid_q || ray_ready_i);
+  // the arrays hold their read data until the output register takes it, and the output
+  // register keeps the macro's clock-to-output time off the ray port
+  assign out_load    = read_valid_q && (!out_valid_q || ray_ready_i);
+  assign buffer_read = (stored_q != '0) && (!read_valid_q || out_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dir_ptr_q   <= '0;
-      inv_ptr_q   <= '0;
-      done_ptr_q  <= '0;
-      read_ptr_q  <= '0;
-      stored_q    <= '0;
-      out_valid_q <= 1'b0;
+      dir_ptr_q    <= '0;
+      inv_ptr_q    <= '0;
+      done_ptr_q   <= '0;
+      read_ptr_q   <= '0;
+      stored_q     <= '0;
+      read_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
     end else begin
       if (dir_valid) begin
         dir_ptr_q <= dir_ptr_q + 1'b1;
@@ -285,6 +292,11 @@ module ftb_raygen
       end
       stored_q <= stored_q + CreditW'(done_valid) - CreditW'(buffer_read);
       if (buffer_read) begin
+        read_valid_q <= 1'b1;
+      end else if (out_load) begin
+        read_valid_q <= 1'b0;
+      end
+      if (out_load) begin
         out_valid_q <= 1'b1;
       end else if (ray_ready_i) begin
         out_valid_q <= 1'b0;
@@ -299,7 +311,7 @@ module ftb_raygen
       .clk_i  (clk_i),
       .re_i   (buffer_read),
       .raddr_i(read_ptr_q),
-      .rdata_o(out_dir),
+      .rdata_o(buffer_dir),
       .we_i   (dir_valid),
       .waddr_i(dir_ptr_q),
       .wdata_i(lane_dir)
@@ -312,7 +324,7 @@ module ftb_raygen
       .clk_i  (clk_i),
       .re_i   (buffer_read),
       .raddr_i(read_ptr_q),
-      .rdata_o(out_inv),
+      .rdata_o(buffer_inv),
       .we_i   (inv_valid),
       .waddr_i(inv_ptr_q),
       .wdata_i(lane_inv)
@@ -325,16 +337,24 @@ module ftb_raygen
       .clk_i  (clk_i),
       .re_i   (buffer_read),
       .raddr_i(read_ptr_q),
-      .rdata_o(out_range),
+      .rdata_o(buffer_range),
       .we_i   (done_valid),
       .waddr_i(done_ptr_q),
       .wdata_i(done_bundle)
   );
 
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_dir_q   <= buffer_dir;
+      out_inv_q   <= buffer_inv;
+      out_range_q <= buffer_range;
+    end
+  end
+
   assign ray_valid_o  = out_valid_q;
-  assign out_bundle   = out_range;
-  assign out_lane_inv = out_inv;
-  assign out_lane_dir = out_dir;
+  assign out_bundle   = out_range_q;
+  assign out_lane_inv = out_inv_q;
+  assign out_lane_dir = out_dir_q;
 
   // the geometry of a miss reads as zeros
   always_comb begin
@@ -387,7 +407,8 @@ module ftb_raygen
   // the lanes read their own copies of the frame constants, which settle two cycles after the start
   `FTB_ASSERT(constants_settled, frame_start_i |=> !issue_valid_q [* 2])
   `FTB_ASSERT(credits_bound, credits_q <= CreditW'(BufferDepth))
-  `FTB_ASSERT(buffer_within_credits, CreditW'(stored_q + CreditW'(out_valid_q)) <= credits_q)
+  `FTB_ASSERT(buffer_within_credits,
+              CreditW'(stored_q + CreditW'(read_valid_q) + CreditW'(out_valid_q)) <= credits_q)
   `FTB_ASSERT(
       buffer_parts_in_order,
       (dir_ptr_q - inv_ptr_q) <= PtrW'(INV_LATENCY - DIR_LATENCY) && (inv_ptr_q - done_ptr_q) <= PtrW'(RAY_LATENCY - INV_LATENCY))
