@@ -251,6 +251,33 @@ def frames(rng):
     f = random_frame(rng, 1, 1, True)
     f["box"] = random_box(rng)
     out.append(f)
+    # t_near one above a multiple of 2^16, which only an odd reciprocal gives
+    out += near_rounding_frames()
+    return out
+
+
+def near_rounding_frames():
+    """Column 7 of row 9 runs along z with an odd reciprocal, and the origin
+    sits k cells of 2^-19 before the entry face, k inv = 1 (mod 2^16), once
+    looking along +z and once along -z."""
+    w = 1 << 20
+    while True:
+        y, j = model.rsqrt(w * w)
+        d = model.sat_s24(model.shift(w * y, 6 - j))
+        if d >= (1 << 22) and model.recip(d) % 2 == 1:
+            break
+        w -= 1
+    inv = model.recip(d)
+    k = pow(inv, -1, 1 << 16)
+    out = []
+    for sign, face in ((1, 0), (-1, 16 * model.CELL)):
+        rot = [[ONE_ROT, 0, 0], [0, ONE_ROT, 0], [0, 0, sign * 4 * w]]
+        eye = [ONE_ORG // 2, ONE_ORG // 3, face - sign * k]
+        f = frame(1, 1, 16 * 7 + 8, 16 * 9 + 8, 1 << 16, 1 << 14, rot, eye)
+        r = model.ray(f, 7, 9)
+        entry = k * abs(r["inv"][2])
+        assert r["hit"] and entry % (1 << 16) == 1 and r["t_near"] == (entry >> 16) + 1
+        out.append(f)
     return out
 
 
