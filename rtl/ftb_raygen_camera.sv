@@ -13,6 +13,7 @@ module ftb_raygen_camera
 
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
   localparam int unsigned RotProdW = FIX_W + HALF_W + 1;
+  localparam int unsigned PartW = 2 * HALF_W + 2;
 
   logic        [        15:0]            cx_q;
   logic        [   FIX_W-1:0]            inv_fx_q;
@@ -22,6 +23,7 @@ module ftb_raygen_camera
   logic signed [   ProdW-1:0]            ux_high_q;
   logic signed [     ProdW:0]            xc_full;
   logic signed [   FIX_W-1:0]            xc_q;
+  logic signed [   PartW-1:0]            rx_part_q [3] [4];
   logic signed [RotProdW-1:0]            rx_low_q  [3];
   logic signed [RotProdW-1:0]            rx_high_q [3];
   logic signed [  TERM_W-1:0]            x_term_q  [3];
@@ -51,11 +53,24 @@ module ftb_raygen_camera
     xc_q <= sat_s24(64'(xc_full));
   end
 
-  // R[i][0] xc in two halves
+  // R[i][0] xc in four parts, then in two halves of the column
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      rx_low_q[i]  <= xc_q * $signed({1'b0, rot_col_q[i][HALF_W-1:0]});
-      rx_high_q[i] <= xc_q * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
+      rx_part_q[i][0] <= $signed(
+          {1'b0, xc_q[HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, rot_col_q[i][HALF_W-1:0]}
+      );
+      rx_part_q[i][1] <= $signed(xc_q[FIX_W-1:HALF_W]) * $signed({1'b0, rot_col_q[i][HALF_W-1:0]});
+      rx_part_q[i][2] <= $signed({1'b0, xc_q[HALF_W-1:0]}) * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
+      rx_part_q[i][3] <= $signed(xc_q[FIX_W-1:HALF_W]) * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      rx_low_q[i]  <= RotProdW'(rx_part_q[i][0]) + (RotProdW'(rx_part_q[i][1]) <<< HALF_W);
+      rx_high_q[i] <= RotProdW'(rx_part_q[i][2]) + (RotProdW'(rx_part_q[i][3]) <<< HALF_W);
     end
   end
 

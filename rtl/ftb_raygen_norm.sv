@@ -12,6 +12,8 @@ module ftb_raygen_norm
   localparam int unsigned SquareProdW = DW_W + SquareSplit + 2;
   localparam int unsigned ScaleSplit = 8;
   localparam int unsigned ScaleProdW = DW_W + ScaleSplit + 1;
+  localparam int unsigned DwSplit = 13;
+  localparam int unsigned ScalePartW = DwSplit + ScaleSplit + 2;
   localparam int unsigned ScaledW = DW_W + SEED_W;
   localparam int unsigned RsqrtLatency = 10;
 
@@ -23,6 +25,8 @@ module ftb_raygen_norm
   logic        [     SEED_W-1:0]            y;
   logic        [   N2_EXP_W-2:0]            j;
   logic        [            2:0][ DW_W-1:0] dw_late;
+  logic signed [ ScalePartW-1:0]            p_part_q [3] [4];
+  logic        [   N2_EXP_W-2:0]            part_j_q;
   logic signed [ ScaleProdW-1:0]            p_low_q  [3];
   logic signed [ ScaleProdW-1:0]            p_high_q [3];
   logic signed [    ScaledW-1:0]            p_q      [3];
@@ -65,13 +69,35 @@ module ftb_raygen_norm
       .out_o(dw_late)
   );
 
-  // dw y in two halves
+  // dw y in four parts, then in two halves of y
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      p_low_q[i]  <= $signed(dw_late[i]) * $signed({1'b0, y[ScaleSplit-1:0]});
-      p_high_q[i] <= $signed(dw_late[i]) * $signed({1'b0, y[SEED_W-1:ScaleSplit]});
+      p_part_q[i][0] <= $signed(
+          {1'b0, dw_late[i][DwSplit-1:0]}
+      ) * $signed(
+          {1'b0, y[ScaleSplit-1:0]}
+      );
+      p_part_q[i][1] <= $signed(dw_late[i][DW_W-1:DwSplit]) * $signed({1'b0, y[ScaleSplit-1:0]});
+      p_part_q[i][2] <= $signed(
+          {1'b0, dw_late[i][DwSplit-1:0]}
+      ) * $signed(
+          {1'b0, y[SEED_W-1:ScaleSplit]}
+      );
+      p_part_q[i][3] <= $signed(
+          dw_late[i][DW_W-1:DwSplit]
+      ) * $signed(
+          {1'b0, y[SEED_W-1:ScaleSplit]}
+      );
     end
-    p_j_q <= j;
+    part_j_q <= j;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      p_low_q[i]  <= ScaleProdW'(p_part_q[i][0]) + (ScaleProdW'(p_part_q[i][1]) <<< DwSplit);
+      p_high_q[i] <= ScaleProdW'(p_part_q[i][2]) + (ScaleProdW'(p_part_q[i][3]) <<< DwSplit);
+    end
+    p_j_q <= part_j_q;
   end
 
   always_ff @(posedge clk_i) begin

@@ -12,6 +12,7 @@ module ftb_raygen_row
 
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
   localparam int unsigned RotProdW = FIX_W + HALF_W + 1;
+  localparam int unsigned PartW = 2 * HALF_W + 2;
 
   logic        [        15:0]                 cy_q;
   logic        [   FIX_W-1:0]                 inv_fy_q;
@@ -21,6 +22,7 @@ module ftb_raygen_row
   logic signed [   ProdW-1:0]                 vy_high_q;
   logic signed [     ProdW:0]                 yc_full;
   logic signed [   FIX_W-1:0]                 yc_q;
+  logic signed [   PartW-1:0]                 ry_part_q [3] [4];
   logic signed [RotProdW-1:0]                 ry_low_q  [3];
   logic signed [RotProdW-1:0]                 ry_high_q [3];
   logic signed [  TERM_W-1:0]                 row_term_q[3];
@@ -52,11 +54,24 @@ module ftb_raygen_row
     yc_q <= sat_s24(64'(yc_full));
   end
 
-  // R[i][1] yc in two halves
+  // R[i][1] yc in four parts, then in two halves of the column
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ry_low_q[i]  <= yc_q * $signed({1'b0, rot_q[i][0][HALF_W-1:0]});
-      ry_high_q[i] <= yc_q * $signed(rot_q[i][0][FIX_W-1:HALF_W]);
+      ry_part_q[i][0] <= $signed(
+          {1'b0, yc_q[HALF_W-1:0]}
+      ) * $signed(
+          {1'b0, rot_q[i][0][HALF_W-1:0]}
+      );
+      ry_part_q[i][1] <= $signed(yc_q[FIX_W-1:HALF_W]) * $signed({1'b0, rot_q[i][0][HALF_W-1:0]});
+      ry_part_q[i][2] <= $signed({1'b0, yc_q[HALF_W-1:0]}) * $signed(rot_q[i][0][FIX_W-1:HALF_W]);
+      ry_part_q[i][3] <= $signed(yc_q[FIX_W-1:HALF_W]) * $signed(rot_q[i][0][FIX_W-1:HALF_W]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      ry_low_q[i]  <= RotProdW'(ry_part_q[i][0]) + (RotProdW'(ry_part_q[i][1]) <<< HALF_W);
+      ry_high_q[i] <= RotProdW'(ry_part_q[i][2]) + (RotProdW'(ry_part_q[i][3]) <<< HALF_W);
     end
   end
 

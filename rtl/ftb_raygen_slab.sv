@@ -18,6 +18,8 @@ module ftb_raygen_slab
   localparam int unsigned OrgSplit = 13;
   localparam int unsigned ProdW = INV_W + OrgSplit + 1;
   localparam int unsigned ExtentProdW = INV_W + EXTENT_W + 1;
+  localparam int unsigned InvSplit = 15;
+  localparam int unsigned PartW = InvSplit + OrgSplit + 2;
   localparam int unsigned CellShift = 15;
   localparam int unsigned FracW = 16;
   localparam int unsigned RawW = SLAB_W - FracW;
@@ -28,6 +30,12 @@ module ftb_raygen_slab
   logic        [            2:0][EXTENT_W-1:0] extent_q;
   logic        [            2:0]               org_inside_q;
   logic                                        box_empty_q;
+  logic signed [      PartW-1:0]               ta_low_part_q   [3] [2];
+  logic signed [      PartW-1:0]               ta_high_part_q  [3] [2];
+  logic signed [      PartW-1:0]               extent_part_q   [3] [2];
+  logic        [            2:0]               part_neg_q;
+  logic        [            2:0]               part_parallel_q;
+  logic                                        part_miss_q;
   logic signed [      ProdW-1:0]               ta_low_q        [3];
   logic signed [      ProdW-1:0]               ta_high_q       [3];
   logic signed [ExtentProdW-1:0]               extent_inv_q    [3];
@@ -56,16 +64,47 @@ module ftb_raygen_slab
     box_empty_q  <= box_empty_i;
   end
 
-  // ta = (box_lo - o) inv in two halves, and the box extent times inv
+  // ta = (box_lo - o) inv in two halves, and the box extent times inv, each from two halves of inv
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ta_low_q[i]     <= $signed(inv_i[i]) * $signed({1'b0, lo_org_q[i][OrgSplit-1:0]});
-      ta_high_q[i]    <= $signed(inv_i[i]) * $signed(lo_org_q[i][ORG_W-1:OrgSplit]);
-      extent_inv_q[i] <= $signed(inv_i[i]) * $signed({1'b0, extent_q[i]});
-      prod_neg_q[i]   <= inv_i[i][INV_W-1];
+      ta_low_part_q[i][0] <= $signed(
+          {1'b0, inv_i[i][InvSplit-1:0]}
+      ) * $signed(
+          {1'b0, lo_org_q[i][OrgSplit-1:0]}
+      );
+      ta_low_part_q[i][1] <= $signed(
+          inv_i[i][INV_W-1:InvSplit]
+      ) * $signed(
+          {1'b0, lo_org_q[i][OrgSplit-1:0]}
+      );
+      ta_high_part_q[i][0] <= $signed(
+          {1'b0, inv_i[i][InvSplit-1:0]}
+      ) * $signed(
+          lo_org_q[i][ORG_W-1:OrgSplit]
+      );
+      ta_high_part_q[i][1] <= $signed(
+          inv_i[i][INV_W-1:InvSplit]
+      ) * $signed(
+          lo_org_q[i][ORG_W-1:OrgSplit]
+      );
+      extent_part_q[i][0] <= $signed({1'b0, inv_i[i][InvSplit-1:0]}) * $signed({1'b0, extent_q[i]});
+      extent_part_q[i][1] <= $signed(inv_i[i][INV_W-1:InvSplit]) * $signed({1'b0, extent_q[i]});
+      part_neg_q[i] <= inv_i[i][INV_W-1];
     end
-    prod_parallel_q <= parallel_i;
-    prod_miss_q     <= miss_i || box_empty_q;
+    part_parallel_q <= parallel_i;
+    part_miss_q     <= miss_i || box_empty_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      ta_low_q[i] <= ProdW'(ta_low_part_q[i][0]) + (ProdW'(ta_low_part_q[i][1]) <<< InvSplit);
+      ta_high_q[i] <= ProdW'(ta_high_part_q[i][0]) + (ProdW'(ta_high_part_q[i][1]) <<< InvSplit);
+      extent_inv_q[i] <= ExtentProdW'(extent_part_q[i][0])
+          + (ExtentProdW'(extent_part_q[i][1]) <<< InvSplit);
+    end
+    prod_neg_q      <= part_neg_q;
+    prod_parallel_q <= part_parallel_q;
+    prod_miss_q     <= part_miss_q;
   end
 
   // tb = (box_hi - o) inv = ta + 2^15 (bhi + 1 - blo) inv
