@@ -257,9 +257,11 @@ check.
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 37 stages (camera 6, normalize 16,
-reciprocal 10, slab 4, hit test 1) behind an issue register, one pixel per
-lane a cycle. Terms shared by a row (the y products and the z term) are
+``ftb_raygen`` runs four lane pipelines of 40 stages (camera 7, normalize 17,
+reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
+lane a cycle. The rotation products of the camera and row stages, the scale
+product of the normalization and the slab products are each formed as two or
+four partial products of at most 16 by 14 bits and summed in the next stage. Terms shared by a row (the y products and the z term) are
 computed once in ``ftb_raygen_row`` and added in each lane's last camera
 stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
@@ -274,11 +276,21 @@ normalization, the reciprocals and parallel flags after the reciprocal
 stage, and the hit flag, t_near, t_far and the bundle tag after the hit
 test. Only the entries of complete bundles are read, and an entry is never
 rewritten before it has been read because issue stays within the credits.
-The buffer's read data is the output, and a new entry is read only when the
-output is empty or taken. At the output the origin is attached to every
-hit, and the geometry of a missing ray reads as zero.
+The arrays hold their read data until it moves into an output register,
+which keeps the macros' clock-to-output time off the ray port. A new entry
+is read whenever the read data is free or moves in the same cycle. After the
+output register the origin is attached to every hit, and the geometry of a
+missing ray reads as zero.
 The next tile's context is requested while the current tile issues,
 through a two-entry tile queue.
+
+Nearly all of the ray generator's flops are pipeline registers, written and
+read in every cycle. Its delay lines stay in flops as well. The largest, the
+direction held across the reciprocal square root (13 stages of 81 bits in
+each lane), is 1,053 bits, which the RAM wrapper would keep in flops. Mapped
+to the register-file macro it would take two 128 x 64 macros of 275 um^2
+each against about 307 um^2 of flops, and one buffer shared by the four
+lanes would take six macros.
 
 Ray table
 ~~~~~~~~~
