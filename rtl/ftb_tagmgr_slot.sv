@@ -59,8 +59,14 @@ module ftb_tagmgr_slot #(
   logic [SegMax-1:0] drop;
   logic [SegMax-1:0] valid_kept;
   logic [  CntW-1:0] drop_count;
+  logic [  CntW-1:0] held_drop;
+  logic              rsp_new;
+  logic              rsp_dropped;
+  logic [  CntW-1:0] squashed_base;
+  logic [  CntW-1:0] squashed_rsp;
   logic [  CntW-1:0] squashed_mid;
-  logic [  SumW-1:0] settled;
+  logic [  SumW-1:0] settled_base;
+  logic [  SumW-1:0] settled_rsp;
   logic              accounted;
   logic              wake;
 
@@ -93,16 +99,26 @@ module ftb_tagmgr_slot #(
     for (int i = 0; i < SegMax; i++) begin
       upper[i] = 32'(i) >= 32'(next_mid);
     end
-    drop       = dead_mid ? (valid_mid & upper) : '0;
-    valid_kept = valid_mid & ~drop;
-    drop_count = '0;
-    for (int i = 0; i < SegMax; i++) begin
-      drop_count = drop_count + CntW'(drop[i]);
-    end
-    squashed_mid = squashed_q + drop_count + CntW'(squash_i);
+    drop        = dead_mid ? (valid_mid & upper) : '0;
+    valid_kept  = valid_mid & ~drop;
 
-    settled = SumW'(next_mid) + SumW'(squashed_mid);
-    accounted = known_mid && !held_mid && (settled == SumW'(count_mid));
+    // the response is counted apart from the entries already held, so that it only
+    // selects between two sums that do not depend on it
+    rsp_new     = rsp_ok && !valid_q[rsp_idx_i];
+    rsp_dropped = dead_mid && rsp_new && upper[rsp_idx_i];
+    held_drop   = '0;
+    for (int i = 0; i < SegMax; i++) begin
+      held_drop = held_drop + CntW'(dead_mid && valid_q[i] && upper[i]);
+    end
+    drop_count = held_drop + CntW'(rsp_dropped);
+    squashed_base = squashed_q + held_drop + CntW'(squash_i);
+    squashed_rsp = squashed_base + 1'b1;
+    squashed_mid = rsp_dropped ? squashed_rsp : squashed_base;
+
+    settled_base = SumW'(next_mid) + SumW'(squashed_base);
+    settled_rsp = SumW'(next_mid) + SumW'(squashed_rsp);
+    accounted    = known_mid && !held_mid
+        && ((rsp_dropped ? settled_rsp : settled_base) == SumW'(count_mid));
 
     wake = !accounted && !held_mid && !queued_mid && !dead_mid
         && (32'(next_mid) < SegMax) && valid_kept[IdxW'(next_mid)];
