@@ -225,7 +225,9 @@ module ftb_compositor
     grant_ctx   = '0;
     for (int offset = NumContexts - 1; offset >= 0; offset--) begin
       logic [CtxW-1:0] candidate;
-      candidate = CtxW'((32'(rr_q) + offset) % NumContexts);
+      int unsigned position;
+      position  = 32'(rr_q) + 32'(offset);
+      candidate = CtxW'((position >= NumContexts) ? position - NumContexts : position);
       if (eligible[candidate]) begin
         grant_valid = 1'b1;
         grant_ctx   = candidate;
@@ -292,7 +294,7 @@ module ftb_compositor
       end
 
       if (grant_valid) begin
-        rr_q <= CtxW'((32'(grant_ctx) + 1) % NumContexts);
+        rr_q <= (32'(grant_ctx) == NumContexts - 1) ? '0 : grant_ctx + 1'b1;
       end
     end
   end
