@@ -84,9 +84,18 @@ module ftb_exp2
     24'd8388608
   };
 
+  // drop to the next segment, a constant table so that no subtract sits before the product
+  typedef logic [Segments-1:0][DiffW-1:0] diff_table_t;
+
+  function automatic diff_table_t diff_table();
+    for (int k = 0; k < Segments; k++) begin
+      diff_table[k] = DiffW'(Exp2Table[k] - Exp2Table[k+1]);
+    end
+  endfunction
+
+  localparam diff_table_t DiffTable = diff_table();
+
   logic [ShiftW-1:0] segment;
-  logic [ShiftW-1:0] segment_next;
-  logic [ FIX_W-1:0] next_base;
   logic [ FracW-1:0] frac;
   logic [ FIX_W-1:0] base;
   logic [ DiffW-1:0] diff;
@@ -97,12 +106,10 @@ module ftb_exp2
   logic [ FIX_W-1:0] a_q;
 
   // table lookup and slope product
-  assign segment      = x_i[FracW+:ShiftW];
-  assign frac         = x_i[FracW-1:0];
-  assign base         = Exp2Table[segment];
-  assign segment_next = segment + 1'b1;
-  assign next_base    = (segment == '1) ? Exp2Table[Segments] : Exp2Table[segment_next];
-  assign diff         = DiffW'(base - next_base);
+  assign segment = x_i[FracW+:ShiftW];
+  assign frac    = x_i[FracW-1:0];
+  assign base    = Exp2Table[segment];
+  assign diff    = DiffTable[segment];
 
   always_ff @(posedge clk_i) begin
     base_q  <= base;
