@@ -554,8 +554,10 @@ instances, which take 10 stages to the buffer.
      - vertex halves and fractions
    * - 4
      - index products and bank addresses, interpolation weights
-   * - 5, 6
-     - feature read, pair weights then corner weights (FP16 multiplies)
+   * - 5
+     - feature read, pair weights (FP16 multiplies)
+   * - 6
+     - feature register, corner weights (FP16 multiplies)
    * - 7
      - corner products (FP16 multiplies)
    * - 8, 9, 10
@@ -568,7 +570,10 @@ feature store is stage 4. The interpolation weights are stored in bank order
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
-32 bits, each a single-port RAM with an output register.
+32 bits, each a single-port RAM without an output register. Each level
+engine registers its eight entries in stage 6 itself, so the bank outputs
+drive no logic before a register and the store's read data needs no budget
+at the encoder's ports.
 
 Tag manager
 ~~~~~~~~~~~

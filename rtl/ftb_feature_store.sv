@@ -25,10 +25,11 @@ module ftb_feature_store
       // writes come only while the engine is idle, so they take the port outright
       assign addr = level_write ? wr_i.index : rd_addr_i[level][bank];
 
+      // read data leaves unregistered, the level engines take it into their own register
       ftb_ram_sp #(
           .Depth    (BANK_ENTRIES),
           .Width    (EntryW),
-          .OutputReg(1)
+          .OutputReg(0)
       ) u_bank (
           .clk_i  (clk_i),
           .req_i  (rd_en_i || level_write),

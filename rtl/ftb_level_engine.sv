@@ -215,6 +215,15 @@ module ftb_level_engine
     end
   end
 
+  // feature entries, registered at the engine so that the bank outputs meet no logic
+  logic [NUM_BANKS-1:0][2*FP16_W-1:0] rd_data_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StData-1]) begin
+      rd_data_q <= rd_data_i;
+    end
+  end
+
   // products in bank order
   logic [NumCorners-1:0][1:0][FP16_W-1:0] product;
   logic [NumCorners-1:0][1:0][FP16_W-1:0] product_q;
@@ -222,7 +231,7 @@ module ftb_level_engine
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_product
     logic [2*FP16_W-1:0] entry;
 
-    assign entry = rd_data_i[bank];
+    assign entry = rd_data_q[bank];
 
     for (genvar feature = 0; feature < 2; feature++) begin : g_feature
       ftb_fp16_mul u_mul (
@@ -288,6 +297,6 @@ module ftb_level_engine
   `FTB_ASSERT(dense_in_range, stage_valid_i[StHalf] && dense_q |-> dense_fits)
   `FTB_ASSERT(known_feat, stage_valid_i[NumStages] |-> !$isunknown(feat_o))
   `FTB_ASSERT(known_addr, stage_valid_i[StAddr] |-> !$isunknown(rd_addr_q))
-  `FTB_ASSERT(known_data, stage_valid_i[StData] |-> !$isunknown(rd_data_i))
+  `FTB_ASSERT(known_data, stage_valid_i[StData-1] |-> !$isunknown(rd_data_i))
 
 endmodule
