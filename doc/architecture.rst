@@ -538,8 +538,12 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer.
+credit of the 22-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 16 stages to the buffer. The buffer holds the pipeline
+depth plus six entries, so a stalled output does not throttle a full stream
+at once. Every FP16 multiply and add takes two stages: the first registers
+the significand product or the aligned sum with the operand classes, the
+second rounds and normalizes.
 
 .. list-table::
    :header-rows: 1
@@ -554,24 +558,25 @@ instances, which take 10 stages to the buffer.
      - vertex halves and fractions
    * - 4
      - index products and bank addresses, interpolation weights
-   * - 5
-     - feature read, pair weights (FP16 multiplies)
-   * - 6
-     - feature register, corner weights (FP16 multiplies)
-   * - 7
+   * - 5, 6
+     - pair weights (FP16 multiplies), bank addresses held until the read in stage 6
+   * - 7, 8
+     - corner weights (FP16 multiplies), feature read and its register in stage 8
+   * - 9, 10
      - corner products (FP16 multiplies)
-   * - 8, 9, 10
-     - FP16 sum tree, the last sum registered as the engine output
+   * - 11 to 16
+     - FP16 sum tree, two stages a level, the last sum registered as the engine output
 
 Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 4. The read enable of the
-feature store is stage 4. The interpolation weights are stored in bank order
+products and the address exclusive-or share stage 4. The addresses wait two
+stages so that the read data and the corner weights meet in stage 8. The
+interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
 32 bits, each a single-port RAM without an output register. Each level
-engine registers its eight entries in stage 6 itself, so the bank outputs
+engine registers its eight entries in stage 8 itself, so the bank outputs
 drive no logic before a register and the store's read data needs no budget
 at the encoder's ports.
 

@@ -1,6 +1,8 @@
 module ftb_fp16_add
   import ftb_pkg::*;
 (
+    input  logic              clk_i,
+    input  logic              en_i,
     input  logic [FP16_W-1:0] a_i,
     input  logic [FP16_W-1:0] b_i,
     output logic [FP16_W-1:0] y_o
@@ -34,39 +36,75 @@ module ftb_fp16_add
   assign a_nan  = (a_exp == ExpMax) && (a_i[ManW-1:0] != '0);
   assign b_nan  = (b_exp == ExpMax) && (b_i[ManW-1:0] != '0);
 
-  // order by magnitude
+  // both orders are aligned and summed beside the magnitude compare, so only a select follows it
   logic swap;
-  logic [FP16_W-1:0] greater;
-  logic [ManW-1:0] lesser;
-  logic [ExpW-1:0] exp_diff;
   logic subtract;
-
-  // both exponent differences are formed beside the compare, so only a select follows it
-  logic [ExpW-1:0] diff_ab;
-  logic [ExpW-1:0] diff_ba;
+  logic [ExpW:0] greater;
 
   assign swap = b_i[14:0] > a_i[14:0];
-  assign greater = swap ? b_i : a_i;
-  assign lesser = swap ? a_i[ManW-1:0] : b_i[ManW-1:0];
-  assign diff_ab = a_exp - b_exp;
-  assign diff_ba = b_exp - a_exp;
-  assign exp_diff = swap ? diff_ba : diff_ab;
   assign subtract = a_i[15] ^ b_i[15];
+  assign greater = swap ? b_i[15:10] : a_i[15:10];
 
-  // align with guard, round and sticky bits
-  logic [LzW-1:0] shift;
-  logic [2*ExtW-1:0] lesser_wide;
-  logic [ExtW-1:0] greater_ext;
-  logic [ExtW-1:0] lesser_ext;
+  // align with guard, round and sticky bits; the order not taken may wrap and is dropped
+  function automatic logic [ExtW-1:0] align(logic [ManW-1:0] mantissa, logic [ExpW-1:0] distance);
+    logic [LzW-1:0] shift;
+    logic [2*ExtW-1:0] wide;
+    shift = (distance > ExpW'(ExtW)) ? LzW'(ExtW) : LzW'(distance);
+    wide  = {1'b1, mantissa, ExtraW'(0), ExtW'(0)} >> shift;
+    return {wide[2*ExtW-1:ExtW+1], wide[ExtW] | (|wide[ExtW-1:0])};
+  endfunction
 
-  assign shift = (exp_diff > ExpW'(ExtW)) ? LzW'(ExtW) : LzW'(exp_diff);
-  assign lesser_wide = {1'b1, lesser, ExtraW'(0), ExtW'(0)} >> shift;
-  assign greater_ext = {1'b1, greater[ManW-1:0], ExtraW'(0)};
-  assign lesser_ext = {lesser_wide[2*ExtW-1:ExtW+1], lesser_wide[ExtW] | (|lesser_wide[ExtW-1:0])};
+  logic [ExtW-1:0] a_ext;
+  logic [ExtW-1:0] b_ext;
+  logic [ExtW-1:0] a_aligned;
+  logic [ExtW-1:0] b_aligned;
+  logic [  ExtW:0] sum_ab;
+  logic [  ExtW:0] sum_ba;
 
-  logic [ExtW:0] sum;
+  assign a_ext = {1'b1, a_i[ManW-1:0], ExtraW'(0)};
+  assign b_ext = {1'b1, b_i[ManW-1:0], ExtraW'(0)};
+  assign b_aligned = align(b_i[ManW-1:0], a_exp - b_exp);
+  assign a_aligned = align(a_i[ManW-1:0], b_exp - a_exp);
+  assign sum_ab = subtract ? {1'b0, a_ext} - {1'b0, b_aligned} : {1'b0, a_ext} + {1'b0, b_aligned};
+  assign sum_ba = subtract ? {1'b0, b_ext} - {1'b0, a_aligned} : {1'b0, b_ext} + {1'b0, a_aligned};
 
-  assign sum = subtract ? {1'b0, greater_ext} - {1'b0, lesser_ext} : {1'b0, greater_ext} + {1'b0, lesser_ext};
+  // specials are settled before the register, the sum and the larger operand cross it
+  logic special;
+  logic [FP16_W-1:0] special_value;
+
+  always_comb begin
+    special = 1'b1;
+    if (a_nan || b_nan || (a_inf && b_inf && subtract)) begin
+      special_value = QuietNan;
+    end else if (a_inf) begin
+      special_value = a_i;
+    end else if (b_inf) begin
+      special_value = b_i;
+    end else if (a_zero && b_zero) begin
+      special_value = {a_i[15] & b_i[15], 15'd0};
+    end else if (a_zero) begin
+      special_value = b_i;
+    end else if (b_zero) begin
+      special_value = a_i;
+    end else begin
+      special = 1'b0;
+      special_value = '0;
+    end
+  end
+
+  logic [ExtW:0] sum_q;
+  logic [ExpW:0] greater_q;
+  logic special_q;
+  logic [FP16_W-1:0] special_value_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      sum_q <= swap ? sum_ba : sum_ab;
+      greater_q <= greater;
+      special_q <= special;
+      special_value_q <= special_value;
+    end
+  end
 
   // normalize
   logic [LzW-1:0] lead_zeros;
@@ -79,25 +117,25 @@ module ftb_fp16_add
   always_comb begin
     lead_zeros = '0;
     for (int unsigned bit_index = 0; bit_index < ExtW; bit_index++) begin
-      if (sum[bit_index]) begin
+      if (sum_q[bit_index]) begin
         lead_zeros = LzW'(ExtW - 1 - bit_index);
       end
     end
   end
 
-  assign shifted = sum[ExtW-1:0] << lead_zeros;
+  assign shifted = sum_q[ExtW-1:0] << lead_zeros;
 
   always_comb begin
-    if (sum[ExtW]) begin
-      keep     = sum[ExtW-:SigW];
-      guard    = sum[ExtraW];
-      sticky   = |sum[ExtraW-1:0];
-      exp_norm = $signed({2'b00, greater[14:10]}) + ExpSW'(1);
+    if (sum_q[ExtW]) begin
+      keep     = sum_q[ExtW-:SigW];
+      guard    = sum_q[ExtraW];
+      sticky   = |sum_q[ExtraW-1:0];
+      exp_norm = $signed({2'b00, greater_q[ExpW-1:0]}) + ExpSW'(1);
     end else begin
       keep     = shifted[ExtW-1-:SigW];
       guard    = shifted[ExtraW-1];
       sticky   = |shifted[ExtraW-2:0];
-      exp_norm = $signed({2'b00, greater[14:10]}) - $signed({2'b00, lead_zeros});
+      exp_norm = $signed({2'b00, greater_q[ExpW-1:0]}) - $signed({2'b00, lead_zeros});
     end
   end
 
@@ -111,26 +149,16 @@ module ftb_fp16_add
   assign exp_final = exp_norm + $signed(ExpSW'(rounded[SigW]));
 
   always_comb begin
-    if (a_nan || b_nan || (a_inf && b_inf && subtract)) begin
-      y_o = QuietNan;
-    end else if (a_inf) begin
-      y_o = a_i;
-    end else if (b_inf) begin
-      y_o = b_i;
-    end else if (a_zero && b_zero) begin
-      y_o = {a_i[15] & b_i[15], 15'd0};
-    end else if (a_zero) begin
-      y_o = b_i;
-    end else if (b_zero) begin
-      y_o = a_i;
-    end else if (sum == '0) begin
+    if (special_q) begin
+      y_o = special_value_q;
+    end else if (sum_q == '0) begin
       y_o = '0;
     end else if (exp_final <= 0) begin
-      y_o = {greater[15], 15'd0};
+      y_o = {greater_q[ExpW], 15'd0};
     end else if (exp_final >= $signed(ExpSW'(ExpMax))) begin
-      y_o = {greater[15], ExpMax, ManW'(0)};
+      y_o = {greater_q[ExpW], ExpMax, ManW'(0)};
     end else begin
-      y_o = {greater[15], exp_final[ExpW-1:0], rounded[ManW-1:0]};
+      y_o = {greater_q[ExpW], exp_final[ExpW-1:0], rounded[ManW-1:0]};
     end
   end
 

@@ -1,6 +1,8 @@
 module ftb_fp16_mul
   import ftb_pkg::*;
 (
+    input  logic              clk_i,
+    input  logic              en_i,
     input  logic [FP16_W-1:0] a_i,
     input  logic [FP16_W-1:0] b_i,
     output logic [FP16_W-1:0] y_o
@@ -14,6 +16,13 @@ module ftb_fp16_mul
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic signed [SumW-1:0] Bias = SumW'(15);
   localparam logic [FP16_W-1:0] QuietNan = 16'h7E00;
+
+  typedef enum logic [1:0] {
+    ClassNormal,
+    ClassNan,
+    ClassInf,
+    ClassZero
+  } class_e;
 
   logic sign;
   logic [ExpW-1:0] a_exp;
@@ -35,49 +44,73 @@ module ftb_fp16_mul
   assign a_nan  = (a_exp == ExpMax) && (a_i[ManW-1:0] != '0);
   assign b_nan  = (b_exp == ExpMax) && (b_i[ManW-1:0] != '0);
 
-  // significand product in [2^20, 2^22)
-  logic [ProdW-1:0] product;
+  // specials, then the significand product in [2^20, 2^22)
+  class_e operand_class;
+
+  always_comb begin
+    if (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf)) begin
+      operand_class = ClassNan;
+    end else if (a_inf || b_inf) begin
+      operand_class = ClassInf;
+    end else if (a_zero || b_zero) begin
+      operand_class = ClassZero;
+    end else begin
+      operand_class = ClassNormal;
+    end
+  end
+
+  logic [ProdW-1:0] product_q;
+  logic signed [SumW-1:0] exp_base_q;
+  logic sign_q;
+  class_e class_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      product_q  <= {1'b1, a_i[ManW-1:0]} * {1'b1, b_i[ManW-1:0]};
+      exp_base_q <= $signed({2'b00, a_exp}) + $signed({2'b00, b_exp}) - Bias;
+      sign_q     <= sign;
+      class_q    <= operand_class;
+    end
+  end
+
+  // round to nearest even
   logic high;
   logic [SigW-1:0] keep;
   logic guard;
   logic sticky;
   logic round_up;
   logic [SigW:0] rounded;
-  logic [ExpW-1:0] exp_sum;
 
-  assign product = {1'b1, a_i[ManW-1:0]} * {1'b1, b_i[ManW-1:0]};
-  assign high = product[ProdW-1];
+  assign high = product_q[ProdW-1];
 
   always_comb begin
     if (high) begin
-      keep   = product[ProdW-1-:SigW];
-      guard  = product[ProdW-1-SigW];
-      sticky = |product[ProdW-2-SigW:0];
+      keep   = product_q[ProdW-1-:SigW];
+      guard  = product_q[ProdW-1-SigW];
+      sticky = |product_q[ProdW-2-SigW:0];
     end else begin
-      keep   = product[ProdW-2-:SigW];
-      guard  = product[ProdW-2-SigW];
-      sticky = |product[ProdW-3-SigW:0];
+      keep   = product_q[ProdW-2-:SigW];
+      guard  = product_q[ProdW-2-SigW];
+      sticky = |product_q[ProdW-3-SigW:0];
     end
   end
 
   assign round_up = guard && (sticky || keep[0]);
   assign rounded  = {1'b0, keep} + (SigW + 1)'(round_up);
 
-  // the exponent and its range checks are formed for each carry beside the product, so only a
-  // select waits for the rounding
-  logic signed [SumW-1:0] exp_base;
+  // the exponent and its range checks are formed for each carry beside the rounding, so only a
+  // select waits for it
   logic [3:0][SumW-1:0] exp_choice;
   logic [3:0] under_choice;
   logic [3:0] over_choice;
   logic [1:0] carry;
+  logic [ExpW-1:0] exp_sum;
   logic under;
   logic over;
 
-  assign exp_base = $signed({2'b00, a_exp}) + $signed({2'b00, b_exp}) - Bias;
-
   always_comb begin
     for (int step = 0; step < 4; step++) begin
-      exp_choice[step]   = exp_base + SumW'(step);
+      exp_choice[step]   = exp_base_q + SumW'(step);
       under_choice[step] = $signed(exp_choice[step]) <= 0;
       over_choice[step]  = $signed(exp_choice[step]) >= $signed(SumW'(ExpMax));
     end
@@ -90,19 +123,20 @@ module ftb_fp16_mul
 
   // specials, then flush and overflow
   always_comb begin
-    if (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf)) begin
-      y_o = QuietNan;
-    end else if (a_inf || b_inf) begin
-      y_o = {sign, ExpMax, ManW'(0)};
-    end else if (a_zero || b_zero) begin
-      y_o = {sign, 15'd0};
-    end else if (under) begin
-      y_o = {sign, 15'd0};
-    end else if (over) begin
-      y_o = {sign, ExpMax, ManW'(0)};
-    end else begin
-      y_o = {sign, exp_sum[ExpW-1:0], rounded[ManW-1:0]};
-    end
+    unique case (class_q)
+      ClassNan:  y_o = QuietNan;
+      ClassInf:  y_o = {sign_q, ExpMax, ManW'(0)};
+      ClassZero: y_o = {sign_q, 15'd0};
+      default: begin
+        if (under) begin
+          y_o = {sign_q, 15'd0};
+        end else if (over) begin
+          y_o = {sign_q, ExpMax, ManW'(0)};
+        end else begin
+          y_o = {sign_q, exp_sum, rounded[ManW-1:0]};
+        end
+      end
+    endcase
   end
 
 endmodule

@@ -3,7 +3,7 @@
 module ftb_level_engine
   import ftb_pkg::*;
 #(
-    localparam int unsigned NumStages = 10
+    localparam int unsigned NumStages = 16
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -27,18 +27,20 @@ module ftb_level_engine
   localparam int unsigned PlaneW = 2 * SideW;
   localparam int unsigned ProductW = FIX_W + RES_W;
 
-  // stage numbers, a register of stage n holds the sample in cycle n after the input handshake
+  // stage numbers, a register of stage n holds the sample in cycle n after the input handshake;
+  // every FP16 operation takes two stages
   localparam int unsigned StScaled = 2;
   localparam int unsigned StHalf = 3;
   localparam int unsigned StWeight = 4;
   localparam int unsigned StAddr = 4;
-  localparam int unsigned StPair = 5;
-  localparam int unsigned StCornerWeight = 6;
-  localparam int unsigned StData = 6;
-  localparam int unsigned StProduct = 7;
-  localparam int unsigned StSumPair = 8;
-  localparam int unsigned StSumQuad = 9;
-  localparam int unsigned StFeature = 10;
+  localparam int unsigned StRead = 6;
+  localparam int unsigned StPair = 6;
+  localparam int unsigned StCornerWeight = 8;
+  localparam int unsigned StData = 8;
+  localparam int unsigned StProduct = 10;
+  localparam int unsigned StSumPair = 12;
+  localparam int unsigned StSumQuad = 14;
+  localparam int unsigned StFeature = 16;
 
   // level constants trail cfg_i by a cycle, which is safe because cfg_i only changes between frames
   logic [RES_W-1:0] scale_q;
@@ -143,7 +145,24 @@ module ftb_level_engine
     end
   end
 
-  assign rd_addr_o = rd_addr_q;
+  // the read waits for the corner weights, which take two FP16 multiplies
+  logic [StRead-StAddr:1][NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_line_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StAddr]) begin
+      rd_addr_line_q[1] <= rd_addr_q;
+    end
+  end
+
+  for (genvar stage = 2; stage <= StRead - StAddr; stage++) begin : g_addr_line
+    always_ff @(posedge clk_i) begin
+      if (stage_valid_i[StAddr+stage-1]) begin
+        rd_addr_line_q[stage] <= rd_addr_line_q[stage-1];
+      end
+    end
+  end
+
+  assign rd_addr_o = rd_addr_line_q[StRead-StAddr];
 
   // interpolation weights, index 0 for the lower vertex
   logic [NumAxes-1:0][1:0][FP16_W-1:0] weight;
@@ -182,30 +201,38 @@ module ftb_level_engine
   // corner weights, mul(mul(wx, wy), wz)
   logic [3:0][FP16_W-1:0] pair_weight;
   logic [3:0][FP16_W-1:0] pair_weight_q;
+  logic [1:0][FP16_W-1:0] z_delay_q;
   logic [1:0][FP16_W-1:0] z_weight_q;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight_q;
 
   for (genvar pair = 0; pair < 4; pair++) begin : g_pair
     ftb_fp16_mul u_mul (
-        .a_i(weight_q[0][pair&1]),
-        .b_i(weight_q[1][(pair>>1)&1]),
-        .y_o(pair_weight[pair])
+        .clk_i(clk_i),
+        .en_i (stage_valid_i[StWeight]),
+        .a_i  (weight_q[0][pair&1]),
+        .b_i  (weight_q[1][(pair>>1)&1]),
+        .y_o  (pair_weight[pair])
     );
   end
 
   always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StWeight]) begin
+      z_delay_q <= weight_q[2];
+    end
     if (stage_valid_i[StPair-1]) begin
       pair_weight_q <= pair_weight;
-      z_weight_q    <= weight_q[2];
+      z_weight_q    <= z_delay_q;
     end
   end
 
   for (genvar corner = 0; corner < NumCorners; corner++) begin : g_corner_weight
     ftb_fp16_mul u_mul (
-        .a_i(pair_weight_q[corner&3]),
-        .b_i(z_weight_q[(corner>>2)&1]),
-        .y_o(corner_weight[corner])
+        .clk_i(clk_i),
+        .en_i (stage_valid_i[StPair]),
+        .a_i  (pair_weight_q[corner&3]),
+        .b_i  (z_weight_q[(corner>>2)&1]),
+        .y_o  (corner_weight[corner])
     );
   end
 
@@ -235,9 +262,11 @@ module ftb_level_engine
 
     for (genvar feature = 0; feature < 2; feature++) begin : g_feature
       ftb_fp16_mul u_mul (
-          .a_i(corner_weight_q[bank]),
-          .b_i(entry[feature*FP16_W+:FP16_W]),
-          .y_o(product[bank][feature])
+          .clk_i(clk_i),
+          .en_i (stage_valid_i[StData]),
+          .a_i  (corner_weight_q[bank]),
+          .b_i  (entry[feature*FP16_W+:FP16_W]),
+          .y_o  (product[bank][feature])
       );
     end
   end
@@ -248,7 +277,7 @@ module ftb_level_engine
     end
   end
 
-  // sum tree ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7)), the last add registered
+  // sum tree ((p0 + p1) + (p2 + p3)) + ((p4 + p5) + (p6 + p7))
   logic [3:0][1:0][FP16_W-1:0] sum_pair;
   logic [3:0][1:0][FP16_W-1:0] sum_pair_q;
   logic [1:0][1:0][FP16_W-1:0] sum_quad;
@@ -259,24 +288,30 @@ module ftb_level_engine
   for (genvar feature = 0; feature < 2; feature++) begin : g_tree
     for (genvar pair = 0; pair < 4; pair++) begin : g_pair_add
       ftb_fp16_add u_add (
-          .a_i(product_q[2*pair][feature]),
-          .b_i(product_q[2*pair+1][feature]),
-          .y_o(sum_pair[pair][feature])
+          .clk_i(clk_i),
+          .en_i (stage_valid_i[StProduct]),
+          .a_i  (product_q[2*pair][feature]),
+          .b_i  (product_q[2*pair+1][feature]),
+          .y_o  (sum_pair[pair][feature])
       );
     end
 
     for (genvar quad = 0; quad < 2; quad++) begin : g_quad_add
       ftb_fp16_add u_add (
-          .a_i(sum_pair_q[2*quad][feature]),
-          .b_i(sum_pair_q[2*quad+1][feature]),
-          .y_o(sum_quad[quad][feature])
+          .clk_i(clk_i),
+          .en_i (stage_valid_i[StSumPair]),
+          .a_i  (sum_pair_q[2*quad][feature]),
+          .b_i  (sum_pair_q[2*quad+1][feature]),
+          .y_o  (sum_quad[quad][feature])
       );
     end
 
     ftb_fp16_add u_add (
-        .a_i(sum_quad_q[0][feature]),
-        .b_i(sum_quad_q[1][feature]),
-        .y_o(total[feature])
+        .clk_i(clk_i),
+        .en_i (stage_valid_i[StSumQuad]),
+        .a_i  (sum_quad_q[0][feature]),
+        .b_i  (sum_quad_q[1][feature]),
+        .y_o  (total[feature])
     );
   end
 
@@ -296,7 +331,7 @@ module ftb_level_engine
 
   `FTB_ASSERT(dense_in_range, stage_valid_i[StHalf] && dense_q |-> dense_fits)
   `FTB_ASSERT(known_feat, stage_valid_i[NumStages] |-> !$isunknown(feat_o))
-  `FTB_ASSERT(known_addr, stage_valid_i[StAddr] |-> !$isunknown(rd_addr_q))
+  `FTB_ASSERT(known_addr, stage_valid_i[StRead] |-> !$isunknown(rd_addr_o))
   `FTB_ASSERT(known_data, stage_valid_i[StData-1] |-> !$isunknown(rd_data_i))
 
 endmodule

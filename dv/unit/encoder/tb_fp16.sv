@@ -15,16 +15,22 @@ module tb_fp16;
   logic [FP16_W-1:0] mul_y;
   logic [FP16_W-1:0] add_y;
 
+  // both operations register their operands' partial result, so each vector is driven on a
+  // falling edge and checked one cycle later
   ftb_fp16_mul u_mul (
-      .a_i(a),
-      .b_i(b),
-      .y_o(mul_y)
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (a),
+      .b_i  (b),
+      .y_o  (mul_y)
   );
 
   ftb_fp16_add u_add (
-      .a_i(a),
-      .b_i(b),
-      .y_o(add_y)
+      .clk_i(clk_i),
+      .en_i (1'b1),
+      .a_i  (a),
+      .b_i  (b),
+      .y_o  (add_y)
   );
 
   // conversions, one instance per parameter set
@@ -120,9 +126,10 @@ module tb_fp16;
     if ($isunknown(binary_vec[0]) || count == 0 || count >= MaxVectors) begin
       $fatal(1, "binary vectors missing or unreadable");
     end
+    @(negedge clk_i);
     for (int unsigned i = 1; i <= count; i++) begin
       {a, b} = binary_vec[i][63:32];
-      @(posedge clk_i);
+      @(negedge clk_i);
       check("mul", a, b, mul_y, binary_vec[i][31:16]);
       check("add", a, b, add_y, binary_vec[i][15:0]);
     end
