@@ -287,9 +287,19 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded. Continuation requests
-wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the finalize
+win the RAM port, and writes in flight are forwarded.
+
+A hit ray is taken whenever its lane has a free slot. Its first-segment
+request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
+admitted rays, and accounted segments that continue wait in a second
+per-lane queue of slot indices. Both queues are as deep as the lane's slots,
+so neither can be full while a slot is free, and a lane whose marcher is
+busy never holds the ray generator until it runs out of slots. The request
+stage takes at most one request a cycle into a four-entry queue towards the
+marcher, a continuation ahead of a first segment. Continuations go first
+because their rays already hold a slot and samples in flight, and finishing
+them returns slots, while a waiting first segment only delays a ray that has
+not started. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue

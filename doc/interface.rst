@@ -1181,6 +1181,10 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the start takes effect, as if ENABLE had been cleared after it
    * - reset during a descriptor fetch or a queued frame
      - everything is cleared as for any reset, including the queue registers
+   * - continuation and first segment waiting in one lane
+     - the continuation is sent to the marcher first, and a first segment
+       is sent only in a cycle with no continuation of its lane waiting;
+       a hit ray is taken whenever its lane has a free slot
    * - admission and free in one lane in one cycle
      - both take effect; the freed slot can be granted from the next cycle
    * - scene load requested mid-frame

@@ -291,7 +291,38 @@ module ftb_raytable_lane
       .count_o    (cont_count)
   );
 
-  // request stage, continuations ahead of admissions
+  // first segments of admitted rays, one entry per slot so that a free slot always has room
+  typedef struct packed {
+    logic [IndexW-1:0] index;
+    logic [FIX_W-1:0]  t_near;
+    geom_t             geom;
+  } first_req_t;
+
+  first_req_t first_in;
+  first_req_t first_head;
+  logic first_valid;
+  logic first_in_ready;
+  logic first_take;
+  logic [UsedW-1:0] first_count;
+
+  assign first_in = '{index: alloc_index_o, t_near: ray_i.t_near, geom: ray_i.geom};
+
+  ftb_fifo #(
+      .Width($bits(first_req_t)),
+      .Depth(LaneSlots)
+  ) u_first_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (admit_hit),
+      .in_ready_o (first_in_ready),
+      .in_i       (first_in),
+      .out_valid_o(first_valid),
+      .out_ready_i(first_take),
+      .out_o      (first_head),
+      .count_o    (first_count)
+  );
+
+  // request stage, continuations ahead of first segments
   logic out_valid;
   logic out_in_ready;
   logic [OutCountW-1:0] out_count;
@@ -303,25 +334,26 @@ module ftb_raytable_lane
 
   assign out_credit = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
   assign cont_take  = cont_valid && out_credit;
-  assign hit_ok_o   = slot_available && out_credit && !cont_valid;
+  assign first_take = first_valid && out_credit && !cont_valid;
+  assign hit_ok_o   = slot_available;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_first_q <= 1'b0;
     end else begin
-      stage_valid_q <= cont_take || admit_hit;
-      stage_first_q <= admit_hit;
+      stage_valid_q <= cont_take || first_take;
+      stage_first_q <= first_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (admit_hit) begin
-      stage_q.slot    <= global_slot(alloc_index_o);
+    if (first_take) begin
+      stage_q.slot    <= global_slot(first_head.index);
       stage_q.first   <= 1'b1;
       stage_q.len     <= seg_length(seg_table_i[SEG_SINCE_MAX]);
-      stage_q.t_start <= ray_i.t_near;
-      stage_q.geom    <= ray_i.geom;
+      stage_q.t_start <= first_head.t_near;
+      stage_q.geom    <= first_head.geom;
     end else if (cont_take) begin
       stage_q.slot    <= global_slot(cont_index);
       stage_q.first   <= 1'b0;
@@ -453,7 +485,7 @@ module ftb_raytable_lane
   assign miss_ok_o = const_in_ready;
 
   assign idle_o = (used_q == free_count) && !count_valid_o && (cont_count == '0)
-      && !stage_valid_q && (out_count == '0) && (const_count == '0);
+      && (first_count == '0) && !stage_valid_q && (out_count == '0) && (const_count == '0);
 
   // checks
   `FTB_ASSERT_HS(march_req_hs, march_req_valid_o, march_req_ready_i, march_req_o)
@@ -462,6 +494,9 @@ module ftb_raytable_lane
   `FTB_ASSERT(admit_miss_has_room, admit_miss |-> miss_ok_o)
   `FTB_ASSERT(free_list_room, free_valid_i |-> free_in_ready)
   `FTB_ASSERT(cont_room, cont_push |-> cont_in_ready)
+  `FTB_ASSERT(first_room, admit_hit |-> first_in_ready)
+  `FTB_ASSERT(first_within_slots, 32'(first_count) <= 32'(used_q) - 32'(free_count))
+  `FTB_ASSERT(one_request_a_cycle, !(cont_take && first_take))
   `FTB_ASSERT(stage_room, stage_valid_q |-> out_in_ready)
   `FTB_ASSERT(free_count_bound, free_count <= used_q)
   `FTB_ASSERT(seg_end_in_lane, seg_end_valid_i |-> (32'(seg_end_i.slot) % NumLanes) == Lane)

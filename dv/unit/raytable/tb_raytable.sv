@@ -10,6 +10,8 @@ module tb_raytable;
   localparam int unsigned ResetCycle = TrafficCycles / 3;
   localparam longint CycleLimit = 400_000;
   localparam int unsigned Keys = NUM_CTX * TILE_PIXELS;
+  localparam int unsigned LaneSlots = Slots / NUM_LANES;
+  localparam int unsigned HeldLane = 1;
 
   logic clk;
   logic rst_n;
@@ -115,6 +117,10 @@ module tb_raytable;
   int band_high = 0;
   int slots_peak = 0;
   int term_percent;
+  int fin_held_by_read = 0;
+  int held_with_room = 0;
+  int held_lane_admits = 0;
+  bit hold_lane = 0;
 
   task automatic fail(string what);
     errors++;
@@ -480,7 +486,7 @@ module tb_raytable;
 
   task automatic drive_marcher();
     for (int k = 0; k < NUM_LANES; k++) begin
-      req_ready[k] = ($urandom % 100) < req_ready_percent;
+      req_ready[k] = (($urandom % 100) < req_ready_percent) && !(hold_lane && k == HeldLane);
       if (req_valid[k] && req_ready[k]) begin
         take_request(k, req[k]);
       end
@@ -604,7 +610,20 @@ module tb_raytable;
   endtask
 
   task automatic settle_rays();
+    bit all_hit = 1;
+    bit room = 1;
     perf_sum += int'(perf_rays);
+    // a bundle of hit rays is taken whenever every lane has a free slot, however full the
+    // request queues are
+    for (int k = 0; k < NUM_LANES; k++) begin
+      all_hit &= ray[k].hit;
+      room &= 32'(dut.lane_allocated[k]) < LaneSlots;
+    end
+    if (ray_valid && all_hit && room && !ray_ready) begin
+      held_with_room++;
+      fail("hit rays held while every lane has a free slot");
+    end
+    if (ray_valid && ray_ready && hold_lane && ray[HeldLane].hit) held_lane_admits++;
     if (ray_valid && ray_ready) begin
       for (int k = 0; k < NUM_LANES; k++) begin
         int key = {ray[k].ctx, ray[k].pix};
@@ -637,6 +656,11 @@ module tb_raytable;
     #1;
     settle_marcher();
     settle_rays();
+    // a finalize read that waits for a compositor read of its bank
+    if (dut.fin_port_busy && (dut.fin_valid || dut.term_valid) && dut.fin_credit
+        && !dut.fin_free_busy) begin
+      fin_held_by_read++;
+    end
   endtask
 
   int live_rays;
@@ -729,16 +753,42 @@ module tb_raytable;
     end
     drain("traffic");
 
+    // one lane's marcher takes nothing: rays keep coming until that lane has no free slot,
+    // far past its request queue, and the lane's rays all complete once it takes again
+    hit_percent = 100;
+    term_percent = 10;
+    offer_percent = 100;
+    req_ready_percent = 100;
+    end_percent = 4;
+    px_ready_percent = 100;
+    read_percent = 100;
+    hold_lane = 1;
+    held_lane_admits = 0;
+    generate_rays = 1;
+    begin
+      automatic longint start = cyc;
+      while (32'(dut.lane_allocated[HeldLane]) < LaneSlots && cyc - start < 20_000) step();
+      repeat (20) step();
+      if (held_lane_admits != LaneSlots) begin
+        fail($sformatf("held lane took %0d rays, expected all of its %0d slots", held_lane_admits,
+                       LaneSlots));
+      end
+      if (ray_ready || !ray_valid) fail("rays still taken with the held lane out of slots");
+      if (req_valid[HeldLane] !== 1'b1) fail("held lane shows no request");
+    end
+    hold_lane = 0;
+    drain("held lane");
+
     if (perf_sum != rays_admitted) fail($sformatf("perf rays %0d of %0d", perf_sum, rays_admitted));
     if (rays_finished == 0 || pixels_fin == 0 || forward_same == 0 || forward_next == 0
         || fresh_reads == 0 || slot_reuses == 0) begin
       fail("traffic did not reach every case");
     end
     if (term_before_end == 0 || term_after_end == 0 || term_last == 0 || term_reused == 0
-        || since_zero == 0 || band_high == 0) begin
-      fail($sformatf("termination or policy case not reached: %0d %0d %0d %0d %0d %0d",
+        || since_zero == 0 || band_high == 0 || fin_held_by_read == 0) begin
+      fail($sformatf("termination, policy or port case not reached: %0d %0d %0d %0d %0d %0d %0d",
                      term_before_end, term_after_end, term_last, term_reused, since_zero,
-                     band_high));
+                     band_high, fin_held_by_read));
     end
     if (perf_slots_used != 0) fail($sformatf("%0d slots in use after the drain", perf_slots_used));
     $display("tb_raytable: slots %0d, rays %0d, finished %0d, fin %0d, const %0d", Slots,
@@ -748,6 +798,8 @@ module tb_raytable;
     $display("tb_raytable: terminations before the end %0d, after it %0d, on the last sample %0d",
              term_before_end, term_after_end, term_last);
     $display("tb_raytable: slots in use at most %0d", slots_peak);
+    $display("tb_raytable: finalize reads held by a compositor read %0d cycles, held lane took %0d rays",
+             fin_held_by_read, held_lane_admits);
     if (errors != 0) begin
       $error("tb_raytable: %0d errors", errors);
     end else begin
