@@ -187,7 +187,9 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state. The address and direction are
+``ftb_job`` holds frame control, scene load control and the interrupt
+status, and ``ftb_job_regs`` the APB decode, the register file and the
+shadow copies. ``ftb_job_regs`` decodes APB with one wait state. The address and direction are
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
@@ -199,7 +201,7 @@ cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
-``ftb_job``.
+``ftb_job_regs``.
 
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
@@ -226,7 +228,10 @@ reads clear.
 
 ``ftb_job_perf`` registers the event strobes before counting, so a read sees
 the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
-every other counter runs from one frame start to the next.
+every other counter runs from one frame start to the next. The encoder cause
+counters are shadowed by running counts from the first issue of the frame,
+copied out at every issue, so that the cycles after the last issue never
+reach them. The lane counters add while FRAME_BUSY is set, as registered.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it

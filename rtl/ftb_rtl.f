@@ -17,6 +17,7 @@ rtl/ftb_job.sv
 rtl/ftb_job_loader.sv
 rtl/ftb_job_perf.sv
 rtl/ftb_job_queue.sv
+rtl/ftb_job_regs.sv
 rtl/ftb_level_engine.sv
 rtl/ftb_marcher.sv
 rtl/ftb_marcher_lane.sv

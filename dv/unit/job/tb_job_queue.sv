@@ -40,6 +40,13 @@ module tb_job_queue;
   occ_box_t occ_box;
   logic irq;
 
+  // no events; an encoder cycle of '0 would read as an issue
+  perf_event_t perf_idle;
+  always_comb begin
+    perf_idle = '0;
+    perf_idle.enc_cycle = ENC_CYCLE_EMPTY;
+  end
+
   ftb_job u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -61,7 +68,7 @@ module tb_job_queue;
       .slots_idle_i       (slots_idle),
       .marcher_idle_i     (1'b1),
       .tagmgr_idle_i      (1'b1),
-      .perf_event_i       ('0),
+      .perf_event_i       (perf_idle),
       .desc_ar_valid_o    (desc_ar_valid),
       .desc_ar_ready_i    (desc_ar_ready),
       .desc_ar_o          (desc_ar),
