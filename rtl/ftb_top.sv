@@ -370,7 +370,6 @@ module ftb_top
   );
 
   lane_perf_t [NUM_LANES-1:0] perf_lane;
-  assign perf_lane = '0;
 
   ftb_marcher u_marcher (
       .clk_i            (clk_i),
@@ -389,7 +388,8 @@ module ftb_top
       .sample_ready_i   (march_sample_ready),
       .sample_o         (march_sample),
       .idle_o           (marcher_idle),
-      .perf_emitted_o   (perf_emitted)
+      .perf_emitted_o   (perf_emitted),
+      .perf_lane_o      (perf_lane)
   );
 
   ftb_binner u_binner (
