@@ -2,3 +2,4 @@
 dv/tb/ftb_tb_if.sv
 dv/tb/ftb_tb_pkg.sv
 dv/tb/tb_top.sv
+dv/tb/ftb_tb_roundtrip.sv
