@@ -187,7 +187,9 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state. The address and direction are
+``ftb_job`` holds frame control, scene load control and the interrupt
+status, and ``ftb_job_regs`` the APB decode, the register file and the
+shadow copies. ``ftb_job_regs`` decodes APB with one wait state. The address and direction are
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
@@ -199,7 +201,7 @@ cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
-``ftb_job``.
+``ftb_job_regs``.
 
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
@@ -226,7 +228,10 @@ reads clear.
 
 ``ftb_job_perf`` registers the event strobes before counting, so a read sees
 the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
-every other counter runs from one frame start to the next.
+every other counter runs from one frame start to the next. The encoder cause
+counters are shadowed by running counts from the first issue of the frame,
+copied out at every issue, so that the cycles after the last issue never
+reach them. The lane counters add while FRAME_BUSY is set, as registered.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -299,9 +304,19 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded. Continuation requests
-wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the finalize
+win the RAM port, and writes in flight are forwarded.
+
+A hit ray is taken whenever its lane has a free slot. Its first-segment
+request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
+admitted rays, and accounted segments that continue wait in a second
+per-lane queue of slot indices. Both queues are as deep as the lane's slots,
+so neither can be full while a slot is free, and a lane whose marcher is
+busy never holds the ray generator until it runs out of slots. The request
+stage takes at most one request a cycle into a four-entry queue towards the
+marcher, a continuation ahead of a first segment. Continuations go first
+because their rays already hold a slot and samples in flight, and finishing
+them returns slots, while a waiting first segment only delays a ray that has
+not started. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue
