@@ -578,7 +578,7 @@ second rounds and normalizes.
    * - stage
      - level engine
    * - 1
-     - input register of the encoder
+     - input registers, the position copied into every level engine
    * - 2
      - resolution multiply
    * - 3
@@ -678,6 +678,17 @@ An invalid entry, or index SegMax, travels down the pipeline behind the
 samples and triggers the accumulator write and the hand-back in one cycle.
 With every entry present at pick the unit composites 0.98 samples a cycle
 (``make unit-compositor-1``).
+
+All contexts share one return-buffer read a cycle. A pick-up of S samples
+takes S reads and, unless it reaches index SegMax, one more read that finds
+the next entry invalid and ends it, so the unit composites at most S / (S + 1)
+samples a cycle however many contexts it has. A context reads at most every
+four cycles (the loop latency). It waits one cycle from the pick to its first
+read and 18 cycles from its last read until it is free again, 19 cycles of
+overhead a pick-up. One sample a cycle therefore needs
+contexts >= 4 x (1 + 4.75 / S), which is 8.7 at the content frame's 4.07
+samples a pick-up, so 16 contexts leave margin and the shared read is the
+limit.
 
 A sample is composited unless its context has terminated. A composited
 sample whose new T is below T_THRESH terminates the context, which then

@@ -74,9 +74,8 @@ module ftb_encoder
     logic [FIX_W-1:0] delta;
   } side_t;
 
-  logic [NumStages:1] valid_q;
+  logic  [NumStages:1] valid_q;
   side_t [NumStages:1] side_q;
-  logic [2:0][FIX_W-1:0] pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -89,7 +88,6 @@ module ftb_encoder
   always_ff @(posedge clk_i) begin
     if (issue) begin
       side_q[1] <= '{tag: '{slot: in_i.slot, idx: in_i.idx}, t: in_i.t, delta: in_i.delta};
-      pos_q     <= in_i.pos;
     end
   end
 
@@ -110,8 +108,8 @@ module ftb_encoder
         .rst_ni       (rst_ni),
         .cfg_i        (cfg_i.level[level]),
         .hash_k_i     (cfg_i.hash_k),
-        .stage_valid_i(valid_q),
-        .pos_i        (pos_q),
+        .stage_valid_i({valid_q, issue}),
+        .pos_i        (in_i.pos),
         .rd_addr_o    (feat_rd_addr_o[level]),
         .rd_data_i    (feat_rd_data_i[level]),
         .feat_o       (feat[2*level+:2])

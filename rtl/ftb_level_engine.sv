@@ -9,7 +9,7 @@ module ftb_level_engine
     input  logic                                        rst_ni,
     input  level_cfg_t                                  cfg_i,
     input  logic       [          2:0][     HASH_W-1:0] hash_k_i,
-    input  logic       [  NumStages:1]                  stage_valid_i,
+    input  logic       [  NumStages:0]                  stage_valid_i,
     input  logic       [          2:0][      FIX_W-1:0] pos_i,
     output logic       [NUM_BANKS-1:0][BANK_ADDR_W-1:0] rd_addr_o,
     input  logic       [NUM_BANKS-1:0][   2*FP16_W-1:0] rd_data_i,
@@ -67,13 +67,23 @@ module ftb_level_engine
     end
   end
 
+  // each engine takes its own copy of the position at the input handshake, so that the
+  // resolution multiply starts from a local register
+  logic [NumAxes-1:0][FIX_W-1:0] pos_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[0]) begin
+      pos_q <= pos_i;
+    end
+  end
+
   // scale the position
   logic [NumAxes-1:0][ScaledW-1:0] scaled_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StScaled-1]) begin
       for (int axis = 0; axis < NumAxes; axis++) begin
-        scaled_q[axis] <= ScaledW'((ProductW'(pos_i[axis]) * ProductW'(scale_q)) >> 8);
+        scaled_q[axis] <= ScaledW'((ProductW'(pos_q[axis]) * ProductW'(scale_q)) >> 8);
       end
     end
   end
