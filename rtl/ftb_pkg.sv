@@ -331,6 +331,7 @@ package ftb_pkg;
   // return buffer entry as read by the compositor
   typedef struct packed {
     logic             valid;
+    logic             next_valid;
     mlp_result_t      result;
     logic [FIX_W-1:0] t;
     logic [FIX_W-1:0] delta;

@@ -140,7 +140,9 @@ module ftb_tagmgr
   // return buffer read
   logic                                     rb_read_q;
   logic                                     rb_valid_q;
+  logic                                     rb_next_q;
   logic                                     rb_entry_valid_q;
+  logic                                     rb_entry_next_q;
   mlp_result_t                              rb_entry_result_q;
   logic        [     SideW-1:0]             rb_entry_side_q;
   mlp_result_t                              result_rdata;
@@ -430,10 +432,13 @@ module ftb_tagmgr
     if (!rst_ni) begin
       rb_read_q  <= 1'b0;
       rb_valid_q <= 1'b0;
+      rb_next_q  <= 1'b0;
     end else begin
       rb_read_q <= rb_rd_valid_i;
       if (rb_rd_valid_i) begin
         rb_valid_q <= slot_valid[SlotW'(rb_rd_tag_i.slot)][IdxW'(rb_rd_tag_i.idx)];
+        rb_next_q <= (32'(rb_rd_tag_i.idx) + 1 < SegMax)
+            && slot_valid[SlotW'(rb_rd_tag_i.slot)][IdxW'(32'(rb_rd_tag_i.idx) + 1)];
       end
     end
   end
@@ -441,8 +446,10 @@ module ftb_tagmgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rb_entry_valid_q <= 1'b0;
+      rb_entry_next_q  <= 1'b0;
     end else if (rb_read_q) begin
       rb_entry_valid_q <= rb_valid_q;
+      rb_entry_next_q  <= rb_next_q;
     end
   end
 
@@ -454,10 +461,11 @@ module ftb_tagmgr
   end
 
   always_comb begin
-    rb_rd_entry_o.valid  = rb_entry_valid_q;
-    rb_rd_entry_o.result = rb_entry_result_q;
-    rb_rd_entry_o.t      = rb_entry_side_q[FIX_W+:FIX_W];
-    rb_rd_entry_o.delta  = rb_entry_side_q[FIX_W-1:0];
+    rb_rd_entry_o.valid      = rb_entry_valid_q;
+    rb_rd_entry_o.next_valid = rb_entry_next_q;
+    rb_rd_entry_o.result     = rb_entry_result_q;
+    rb_rd_entry_o.t          = rb_entry_side_q[FIX_W+:FIX_W];
+    rb_rd_entry_o.delta      = rb_entry_side_q[FIX_W-1:0];
   end
 
   // squashed samples: the token plus entries dropped at the hand-back and response slots
