@@ -674,21 +674,23 @@ The loop is four cycles: select, two 24 x 12 partial products, the sum into a
 register, and the write-back with the threshold compare. The weight is taken
 as the difference of the old and new transmittance less one when the
 discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
-An invalid entry, or index SegMax, travels down the pipeline behind the
-samples and triggers the accumulator write and the hand-back in one cycle.
-With every entry present at pick the unit composites 0.98 samples a cycle
-(``make unit-compositor-1``).
+Each return-buffer read also returns whether the segment's next entry was
+valid at the time of the read. The sample at index SegMax - 1, or a sample
+whose next entry was not valid, carries the hand-back itself. An entry that
+arrives after that read is taken by a later pick-up, because the tag manager
+queues a slot whenever its next entry is valid. A read that finds an invalid
+entry, or a grant to a context with nothing left to read (terminated, or at
+index SegMax), sends a token without a sample down the pipeline, which
+triggers the accumulator write and the hand-back in one cycle. With every entry present at pick the
+unit composites 0.98 samples a cycle (``make unit-compositor-1``).
 
-All contexts share one return-buffer read a cycle. A pick-up of S samples
-takes S reads and, unless it reaches index SegMax, one more read that finds
-the next entry invalid and ends it, so the unit composites at most S / (S + 1)
-samples a cycle however many contexts it has. A context reads at most every
-four cycles (the loop latency). It waits one cycle from the pick to its first
-read and 18 cycles from its last read until it is free again, 19 cycles of
-overhead a pick-up. One sample a cycle therefore needs
-contexts >= 4 x (1 + 4.75 / S), which is 8.7 at the content frame's 4.07
-samples a pick-up, so 16 contexts leave margin and the shared read is the
-limit.
+All contexts share one return-buffer read a cycle, and a pick-up of S
+samples takes S reads. A context reads at most every four cycles (the loop
+latency). It waits one cycle from the pick to its first read and 18 cycles
+from its last read until it is free again, 15 cycles of overhead a pick-up
+beyond its reads. One sample a cycle therefore needs
+contexts >= 4 x (1 + 3.75 / S), which is 7.7 at the content frame's 4.07
+samples a pick-up, so the 16 contexts leave a factor of two.
 
 A sample is composited unless its context has terminated. A composited
 sample whose new T is below T_THRESH terminates the context, which then

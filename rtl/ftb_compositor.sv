@@ -211,8 +211,10 @@ module ftb_compositor
   assign returned_sample = returned.valid && returned.read && rb_rd_entry_i.valid
       && !term_q[returned.ctx];
 
-  // the sample at the last index carries the hand-back itself
-  assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SegMax);
+  // the sample at the last index, or before an entry that was not valid at its read, carries the
+  // hand-back itself, so that no read is spent on finding the end
+  assign returned_last = returned_sample
+      && (32'(read_idx_q[returned.ctx]) == SegMax || !rb_rd_entry_i.next_valid);
 
   // one entry read or hand-back token a cycle, round robin; a context waits one
   // cycle after its read returns so that its samples reach the four-cycle

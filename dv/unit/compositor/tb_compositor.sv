@@ -399,6 +399,7 @@ module tb_compositor;
           errors++;
         end else begin
           e.valid = ent_valid[slot][idx];
+          e.next_valid = idx + 1 < 8 && ent_valid[slot][idx+1];
           e.result.sigma = smp[slot][idx].sigma;
           e.result.red = smp[slot][idx].rgb[0];
           e.result.green = smp[slot][idx].rgb[1];
@@ -407,7 +408,7 @@ module tb_compositor;
           e.delta = smp[slot][idx].delta;
           read_next[slot]++;
           if (e.valid) read_good[slot]++;
-          else read_stop[slot] = 1'b1;
+          if (!e.valid || !e.next_valid) read_stop[slot] = 1'b1;
           rb_s1 <= e;
         end
       end
