@@ -142,12 +142,16 @@ test-model:
 	mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/check_float.py --case content > $(BUILD)/model/float_check.log
 	cat $(BUILD)/model/float_check.log
+	$(PYTHON) dv/model/check_float.py --case content_b > $(BUILD)/model/float_check_content_b.log
+	cat $(BUILD)/model/float_check_content_b.log
+	$(PYTHON) dv/model/check_float.py --case term_first > $(BUILD)/model/float_check_term_first.log
+	cat $(BUILD)/model/float_check_term_first.log
 
 # top-level tests, each a line of the test list: name, seed, case plusargs
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))

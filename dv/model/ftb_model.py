@@ -593,9 +593,9 @@ def segments(config, samples, acc):
 
     The run is the idealized one: every segment is requested after the
     previous one is composited in full and a termination stops the marcher at
-    once, so no sample is ever squashed. In the block the band of a segment
-    can see an older transmittance and the segment holding the termination can
-    run on, so the histogram and the segment count depend on timing.
+    once, so no sample is ever squashed. In the block the segment holding the
+    termination can run on, which changes its n and so the histogram, but not
+    the segment count.
     """
     count, offset = samples["count"], samples["offset"]
     contact, last = samples["contact"], samples["last"]

@@ -70,7 +70,7 @@ def write_case(name, out, seed=scene.SEED):
     with open(os.path.join(out, "counts.txt"), "w") as handle:
         for key in COUNT_FILE_KEYS:
             handle.write(f"{key} {counts[key]:x}\n")
-    summary = dict(case=name, seed=seed, tiles=[config.width, config.height],
+    summary = dict(case=name, seed=scene.case_seed(name, seed), tiles=[config.width, config.height],
                    model_seconds=round(elapsed, 2), **counts)
     with open(os.path.join(out, "model.json"), "w") as handle:
         json.dump(summary, handle, indent=2)

@@ -382,6 +382,7 @@ def case_term_nan(rng):
 
 CASES = {
     "content": case_content,
+    "content_b": case_content,
     "small": case_small,
     "empty": case_empty,
     "onebrick": case_onebrick,
@@ -397,9 +398,17 @@ CASES = {
 }
 
 
+# cases that take their own seed: the content scene drawn a second time
+CASE_SEEDS = {"content_b": 61027}
+
+
+def case_seed(name, seed=SEED):
+    return CASE_SEEDS.get(name, seed)
+
+
 def build(name, seed=SEED):
     """scene image bytes and the register writes (offset, value) of a case"""
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng(case_seed(name, seed))
     image, regs = CASES[name](rng)
     writes = []
     for reg, value in regs:
