@@ -430,8 +430,15 @@ drained, as queued frames can, the late squashes of the previous frame are
 counted in the new one. The counters wrap at 2^32 and
 PERF_SLOTS_PEAK and PERF_BIN_PEAK hold their largest value.
 
-PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
-and the scene. The other event counters also depend on MLP latency, AXI
+PERF_SEGMENTS counts one for every segment end, n = 0 included. A ray takes
+the segments that the rules of Marching give it, up to the one that ends
+the ray or holds its terminating sample, and no further one is requested
+after a termination. Where the marcher ends a segment after a termination
+changes that segment's n but not the count.
+
+PERF_RAYS, PERF_COMPOSITED, PERF_TERMINATED and PERF_SEGMENTS depend only
+on the registers and the scene, PERF_SEGMENTS for a frame started with the
+engine idle. The other event counters also depend on MLP latency, AXI
 timing and the segment policy.
 
 Interrupts
@@ -899,6 +906,15 @@ How the marcher skips empty cells is not visible: the samples of a ray
 depend only on the ray, DT and the scene image. An emitted sample is a
 contact sample when it is grid point 0 or when grid point k - 1 was not
 occupied.
+
+Because ``inv[i]`` only approximates ``1 / d[i]``, grid point 0 of a ray can
+lie slightly on either side of the face through which the ray enters the
+box. Where that face cuts occupied fine cells, whether grid point 0 is
+occupied follows these roundings, and a ray can gain or lose its first
+sample against an exact computation, which puts the point on the face. The
+cell outside the face is empty by construction of the box, so the point is
+dropped when it falls there, except on a face of the unit box, where the
+clamp puts it back into the face cell.
 
 The samples are taken in segments, one segment of a ray at a time. A
 segment of length L emits the ray's next samples, at most L of them, with
