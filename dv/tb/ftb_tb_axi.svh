@@ -69,6 +69,10 @@ class axi_mem;
   bit [1:0]       wr_resp_at[int unsigned];
   axi_err_range_t err_ranges[$];
 
+  // Reads of different IDs are answered in any order and their beats
+  // interleave; r_switch_pct is the chance of leaving a burst between beats.
+  int unsigned r_switch_pct = 30;
+
   // read data of one ID held back, and write responses held for a timed release
   int          r_hold_id = -1;
   bit          b_hold;
@@ -94,9 +98,12 @@ class axi_mem;
   bit          w_last_q;
   bit [31:0]   w_strb_q;
   bit          r_drv, b_drv;
+  bit [3:0]    r_drv_id;
+  int          r_last_id = -1;
 
   // statistics
   int unsigned ar_count, aw_count, r_beats, w_beats, b_count;
+  int unsigned r_interleaved, r_overtaken;
   int unsigned max_reads_out, max_writes_out;
   axi_write_log_t write_log[$];
   axi_read_log_t  read_log[$];
@@ -209,6 +216,7 @@ class axi_mem;
     aw_wait = 0;
     w_wait = 0;
     r_drv = 0;
+    r_last_id = -1;
     b_drv = 0;
     b_hold = 0;
     b_free = 0;
@@ -240,23 +248,26 @@ class axi_mem;
     vif.wready  = chance(w_ready_pct);
 
     // read data, held until taken
-    if (!r_drv && rd_q.size() > 0 && rd_q[0].due <= cyc + 1 && int'(rd_q[0].id) != r_hold_id &&
-        chance(r_valid_pct)) begin
-      bit [39:0] addr = rd_q[0].addr + 40'(32 * rd_q[0].beat);
-      bit [1:0] resp = range_resp(1'b0, addr);
-      if (rd_err_beat.exists(rd_beats_since_arm)) resp = 2'b10;
-      if (rd_resp_at.exists(rd_beats_since_arm)) resp = rd_resp_at[rd_beats_since_arm];
-      vif.rvalid = 1'b1;
-      vif.rid    = rd_q[0].id;
-      vif.rdata  = read_beat(addr);
-      vif.rresp  = resp;
-      vif.rlast  = (rd_q[0].beat == rd_q[0].len);
-      r_drv = 1'b1;
-    end else if (!r_drv) begin
-      vif.rvalid = 1'b0;
-      vif.rdata  = {8{32'($urandom())}};
-      vif.rresp  = 2'($urandom());
-      vif.rlast  = 1'($urandom());
+    if (!r_drv) begin
+      int pick = pick_read();
+      if (pick >= 0) begin
+        bit [39:0] addr = rd_q[pick].addr + 40'(32 * rd_q[pick].beat);
+        bit [1:0] resp = range_resp(1'b0, addr);
+        if (rd_err_beat.exists(rd_beats_since_arm)) resp = 2'b10;
+        if (rd_resp_at.exists(rd_beats_since_arm)) resp = rd_resp_at[rd_beats_since_arm];
+        vif.rvalid = 1'b1;
+        vif.rid    = rd_q[pick].id;
+        vif.rdata  = read_beat(addr);
+        vif.rresp  = resp;
+        vif.rlast  = (rd_q[pick].beat == rd_q[pick].len);
+        r_drv      = 1'b1;
+        r_drv_id   = rd_q[pick].id;
+      end else begin
+        vif.rvalid = 1'b0;
+        vif.rdata  = {8{32'($urandom())}};
+        vif.rresp  = 2'($urandom());
+        vif.rlast  = 1'($urandom());
+      end
     end
 
     // write response, held until taken
@@ -316,15 +327,25 @@ class axi_mem;
     if (vif.wvalid && aw_q.size() == 0 && !aw_hs)
       tb_fail("W valid before its AW handshake");
 
-    // read data
-    if (r_hs && rd_q.size() > 0) begin
-      rd_q[0].beat++;
-      r_beats++;
-      if (vif.rresp != 2'b00) rd_errors_sent++;
-      rd_beats_since_arm++;
-      if (vif.rlast) begin
-        void'(rd_q.pop_front());
-        reads_out--;
+    // read data, to the oldest burst of its ID
+    if (r_hs) begin
+      int index = oldest_read(vif.rid);
+      if (index < 0 || vif.rid != r_drv_id) begin
+        tb_fail($sformatf("R beat of ID %0d that the memory did not drive", vif.rid));
+      end else begin
+        if (r_last_id >= 0 && int'(vif.rid) != r_last_id && oldest_read(4'(r_last_id)) >= 0 &&
+            rd_q[oldest_read(4'(r_last_id))].beat > 0)
+          r_interleaved++;
+        rd_q[index].beat++;
+        r_beats++;
+        if (vif.rresp != 2'b00) rd_errors_sent++;
+        rd_beats_since_arm++;
+        r_last_id = vif.rid;
+        if (vif.rlast) begin
+          if (index > 0) r_overtaken++;
+          rd_q.delete(index);
+          reads_out--;
+        end
       end
       r_drv = 1'b0;
     end
@@ -440,6 +461,27 @@ class axi_mem;
     w_last_q   = vif.wlast;
     w_strb_q   = vif.wstrb;
   endtask
+
+  function automatic int oldest_read(bit [3:0] id);
+    foreach (rd_q[i]) if (rd_q[i].id == id) return i;
+    return -1;
+  endfunction
+
+  // Choose the burst that sends the next read beat, or -1 for a gap. Only the
+  // oldest burst of each ID may send, so one ID's data stays in order.
+  function automatic int pick_read();
+    int ready[$];
+    if (!chance(r_valid_pct)) return -1;
+    foreach (rd_q[i])
+      if (rd_q[i].due <= cyc + 1 && int'(rd_q[i].id) != r_hold_id && oldest_read(rd_q[i].id) == i)
+        ready.push_back(i);
+    if (ready.size() == 0) return -1;
+    // mostly stay on a burst that has started
+    foreach (ready[k])
+      if (int'(rd_q[ready[k]].id) == r_last_id && rd_q[ready[k]].beat > 0 && !chance(r_switch_pct))
+        return ready[k];
+    return ready[$urandom_range(ready.size() - 1, 0)];
+  endfunction
 
   function automatic void check_addr(string ch, bit [3:0] id, bit [39:0] addr, bit [7:0] len,
                                      bit [2:0] size, bit [1:0] burst, bit lock, bit [3:0] cache,

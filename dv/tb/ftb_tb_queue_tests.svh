@@ -51,6 +51,7 @@ class ftb_queue_tests extends ftb_tests;
 
   int unsigned surfaces_used;
   queued_frame frames[$];
+  int unsigned ring_size = RING_SIZE;
 
   // what the queue watcher saw
   bit [31:0]   irq_seen;
@@ -76,6 +77,8 @@ class ftb_queue_tests extends ftb_tests;
       "queue_err_load":   test_queue_err_load();
       "queue_busy":       test_queue_busy();
       "queue_reset":      test_queue_reset();
+      "queue_ring_ends":  test_queue_ring_ends();
+      "queue_drop_bad":   test_queue_drop_bad();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -89,7 +92,7 @@ class ftb_queue_tests extends ftb_tests;
   endfunction
 
   function automatic int unsigned next_entry(int unsigned entry, int unsigned steps = 1);
-    return (entry + steps) % (RING_SIZE + 1);
+    return (entry + steps) % (ring_size + 1);
   endfunction
 
   function automatic void reset_window(ref bit [31:0] words[64]);
@@ -165,12 +168,12 @@ class ftb_queue_tests extends ftb_tests;
   task automatic setup_ring(int unsigned first);
     env.apb.write(REG_DQ_BASE_LO, RING_BASE[31:0] | 32'hFF);
     env.apb.write(REG_DQ_BASE_HI, {24'h0, RING_BASE[39:32]});
-    env.apb.write(REG_DQ_SIZE, RING_SIZE);
+    env.apb.write(REG_DQ_SIZE, ring_size);
     env.apb.write(REG_DQ_CONS, first);
     env.apb.write(REG_DQ_PROD, first);
     env.apb.read_expect(REG_DQ_BASE_LO, RING_BASE[31:0], '1, "DQ_BASE_LO, bits 7:0 read 0");
     env.apb.read_expect(REG_DQ_BASE_HI, {24'h0, RING_BASE[39:32]}, '1, "DQ_BASE_HI");
-    env.apb.read_expect(REG_DQ_SIZE, RING_SIZE, '1, "DQ_SIZE");
+    env.apb.read_expect(REG_DQ_SIZE, ring_size, '1, "DQ_SIZE");
     env.apb.read_expect(REG_DQ_CONS, first, '1, "DQ_CONS");
     env.apb.read_expect(REG_DQ_PROD, first, '1, "DQ_PROD");
   endtask
@@ -425,7 +428,7 @@ class ftb_queue_tests extends ftb_tests;
     case_data cases[4];
     string plusargs[4] = '{"CASE", "CASE_B", "CASE_C", "CASE_D"};
     queued_frame f[4];
-    int unsigned first = RING_SIZE - 1;
+    int unsigned first = ring_size - 1;
     longint gaps[$];
     longint gap_sum = 0, gap_max = 0;
     foreach (plusargs[i]) begin
@@ -902,7 +905,7 @@ class ftb_queue_tests extends ftb_tests;
     env.axi.arm_errors();
 
     // idle and disabled, the queue registers take writes
-    env.apb.write(REG_DQ_SIZE, RING_SIZE);
+    env.apb.write(REG_DQ_SIZE, ring_size);
     env.apb.write(REG_DQ_CONS, entry);
 
     // ENABLE cleared in a frame, which still ends and advances DQ_CONS, and the descriptor behind it dropped
@@ -1000,6 +1003,158 @@ class ftb_queue_tests extends ftb_tests;
     env.expect_irq(irq_bit(IRQ_QUEUE_EMPTY) | irq_bit(IRQ_FRAME_DONE), "last appended frame");
     void'(check_frame(extra, "last appended frame"));
     env.apb.read_expect(REG_DQ_CONS, next_entry(entry), '1, "DQ_CONS after the races");
+  endtask
+
+  // queue_ring_ends
+
+  function automatic int unsigned fetches_since(int unsigned entry, int unsigned log_before);
+    int unsigned count = 0;
+    foreach (env.axi.read_log[i])
+      if (i >= log_before && env.axi.read_log[i].id == AXI_ID_DESC && env.axi.read_log[i].addr == entry_addr(entry))
+        count++;
+    return count;
+  endfunction
+
+  // a disabled, idle queue given another size; indices go to 0 first, as neither may exceed DQ_SIZE
+  task automatic resize_ring(int unsigned size, int unsigned first);
+    env.apb.write(REG_DQ_CONS, 0);
+    env.apb.write(REG_DQ_PROD, 0);
+    ring_size = size;
+    setup_ring(first);
+  endtask
+
+  task automatic prod_refused(bit [31:0] value, bit [31:0] held, string what);
+    bit [31:0] rdata;
+    bit err;
+    env.apb.xfer(1'b1, REG_DQ_PROD, value, 4'hF, rdata, err);
+    if (!err) tb_fail($sformatf("%s: DQ_PROD = %0d completed without PSLVERR", what, value));
+    env.apb.read_expect(REG_DQ_PROD, held, '1, {what, ": DQ_PROD after the refused write"});
+  endtask
+
+  task automatic test_queue_ring_ends();
+    case_data good = get_case("CASE");
+    case_data fast = get_case("CASE_B");
+    queued_frame f;
+    int unsigned entry, log_before;
+    if (good == null || fast == null) return;
+    same_scene(good, fast);
+    prepare_queue(good, 0);
+
+    // a ring of one entry is always empty, so DQ_PROD cannot leave 0
+    resize_ring(0, 0);
+    prod_refused(1, 0, "ring of one entry");
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    expect_status(32'h2C, '1, "enabled ring of one entry");
+    settle(300, 0, "ring of one entry");
+    if (desc_reads() != 0) tb_fail("a ring of one entry was fetched from");
+    disable_queue("ring of one entry");
+
+    // two entries hold one descriptor at a time, both indices wrap from 1 to 0
+    resize_ring(1, 1);
+    env.apb.write(REG_DQ_CTRL, 1);
+    entry = 1;
+    for (int i = 0; i < 3; i++) begin
+      string what = $sformatf("ring of two entries, frame %0d at entry %0d", i, entry);
+      f = new_frame(i == 1 ? good : fast, $sformatf("frame %0d", i));
+      put(f, entry);
+      watch_begin();
+      env.apb.write(REG_DQ_PROD, next_entry(entry));
+      if (i == 0) prod_refused(2, next_entry(entry), "ring of two entries");
+      watch(next_entry(entry), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+            queue_timeout(frames.size() - 1, 1), what);
+      wait_engine_idle(what);
+      settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), what);
+      expect_count(IRQ_FRAME_DONE, 1, what);
+      expect_count(IRQ_QUEUE_EMPTY, 1, what);
+      void'(check_frame(f, what));
+      if (desc_reads() != i + 1) tb_fail($sformatf("%s: %0d descriptor reads in all", what, desc_reads()));
+      entry = next_entry(entry);
+    end
+    disable_queue("ring of two entries");
+
+    // 256 entries: the races of DQ_PROD with the advance of DQ_CONS run across the end of the ring
+    resize_ring(255, 253);
+    env.apb.write(REG_IRQ_STATUS, IRQ_ALL);
+    log_before = env.axi.read_log.size();
+    f = new_frame(fast, "first frame");
+    put(f, 253);
+    env.apb.write(REG_DQ_PROD, 254);
+    prod_race(253, f, fast);
+    for (int k = 0; k < 6; k++) begin
+      int unsigned e = next_entry(253, k);
+      if (fetches_since(e, log_before) != 1)
+        tb_fail($sformatf("ring of 256 entries: entry %0d fetched %0d times", e, fetches_since(e, log_before)));
+    end
+    env.apb.read_expect(REG_DQ_CONS, 3, '1, "DQ_CONS after the ring of 256 entries wrapped");
+    check_no_stray("ring sizes");
+  endtask
+
+  // queue_drop_bad
+
+  task automatic test_queue_drop_bad();
+    case_data good = get_case("CASE");
+    case_data fast = get_case("CASE_B");
+    queued_frame first, prior, bad;
+    int unsigned log_before;
+    longint deadline;
+    bit [31:0] status;
+    if (good == null || fast == null) return;
+    same_scene(good, fast);
+    prepare_queue(good, 3);
+
+    // a fetch beside a scene load requested through CTRL before ENABLE, its beats interleaved with the load's
+    first = new_frame(fast, "frame queued behind a register scene load");
+    put(first, 3);
+    env.apb.write(REG_DQ_PROD, 4);
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(4, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+          queue_timeout(0, 1, 1), "queued frame behind a register scene load");
+    wait_engine_idle("queued frame behind a register scene load");
+    void'(check_frame(first, "queued frame behind a register scene load"));
+    $display("read bursts overtaken %0d, read beats interleaved %0d", env.axi.r_overtaken, env.axi.r_interleaved);
+    if (env.axi.r_overtaken == 0 && env.axi.r_interleaved == 0)
+      tb_fail("the descriptor fetch neither overtook nor interleaved with the scene load");
+
+    // a malformed descriptor fetched while the frame before it runs, then dropped by clearing ENABLE
+    env.mlp.ready_pct = 10;
+    prior = new_frame(good, "frame running while the next descriptor is dropped");
+    bad = new_frame(good, "zero-width frame, dropped");
+    bad.words[16][7:0] = 0;
+    put(prior, 4);
+    put(bad, 5);
+    log_before = env.axi.read_log.size();
+    watch_begin();
+    env.apb.write(REG_DQ_PROD, 6);
+    deadline = env.now() + 200_000;
+    while ((fetches_since(5, log_before) == 0 || env.axi.reads_out != 0) && env.now() < deadline) env.cycles(1);
+    env.read_status(status);
+    if (fetches_since(5, log_before) != 1 || !status[STATUS_FRAME_BUSY])
+      tb_fail($sformatf("test setup: %0d fetches of the malformed entry, STATUS 0x%02h", fetches_since(5, log_before),
+                        status));
+    env.apb.write(REG_DQ_CTRL, 0);
+    env.mlp.ready_pct = 100;
+    watch(5, irq_bit(IRQ_FRAME_DONE), 0, queue_timeout(frames.size() - 2, 1), "malformed descriptor dropped");
+    wait_engine_idle("malformed descriptor dropped");
+    settle(2000, irq_bit(IRQ_FRAME_DONE), "malformed descriptor dropped");
+    void'(check_frame(prior, "malformed descriptor dropped"));
+    check_not_started(bad, "malformed descriptor dropped");
+    expect_status(32'h0C, '1, "malformed descriptor dropped, queue disabled and not halted");
+
+    // enabled again, the entry is fetched again and now checked
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(5, irq_bit(IRQ_ERR_DESC_BAD), 1, 20_000, "malformed descriptor fetched again");
+    settle(1000, irq_bit(IRQ_ERR_DESC_BAD), "malformed descriptor fetched again");
+    check_halt(5, "malformed descriptor fetched again");
+    if (fetches_since(5, log_before) != 2)
+      tb_fail($sformatf("malformed entry fetched %0d times, expected twice", fetches_since(5, log_before)));
+    check_not_started(bad, "malformed descriptor fetched again");
+    disable_queue("malformed descriptor fetched again");
+    env.apb.write(REG_DQ_CONS, 6);
+    check_no_stray("dropped malformed descriptor");
   endtask
 
   // timed transfers
