@@ -8,8 +8,11 @@ import sys
 # name, target, direction, what it measures
 TARGETS = [
     ("content_enc_issue_fraction", 0.90, ">=", "encoder issue fraction after fill, content frame"),
+    ("content_b_enc_issue_fraction", 0.90, ">=", "encoder issue fraction after fill, second content seed"),
     ("content_squash_fraction", 0.10, "<", "squashed over emitted samples, content frame"),
+    ("content_b_squash_fraction", 0.10, "<", "squashed over emitted samples, second content seed"),
     ("content_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, content frame"),
+    ("content_b_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, second content seed"),
     ("empty_frame_rays_per_cycle", 4.0, ">=", "empty scene, rays per cycle, frame level"),
     ("miss_ray_table_rays_per_cycle", 4.0, ">=", "rays per cycle on the ray path, all-miss frame"),
     ("mlp_fixed256_unit_issue_rate", 1.0, ">=", "MLP issues per cycle at a fixed 256-cycle latency, tag manager alone"),
@@ -19,6 +22,11 @@ TARGETS = [
 COMPANIONS = [
     ("empty_ray_table_rays_per_cycle", "empty scene, rays taken by the ray table per cycle while rays arrive"),
     ("empty_ray_path_rays_per_cycle", "empty scene, rays per cycle from the start to the last tile's write"),
+    ("content_enc_window_lowest", "content frame, lowest issue fraction of a 4,000-cycle window"),
+    ("content_enc_window_highest", "content frame, highest issue fraction of a 4,000-cycle window"),
+    ("content_b_enc_window_lowest", "second content seed, lowest issue fraction of a 4,000-cycle window"),
+    ("content_b_enc_window_highest", "second content seed, highest issue fraction of a 4,000-cycle window"),
+    ("term_first_float_agreement", "constant-sigma ball, pixels within 2^-8 of the float64 model"),
     ("content_slots_peak", "content frame, peak ray table slots in use"),
     ("content_slots_mean", "content frame, mean ray table slots in use"),
     ("content_segment_mean_length", "content frame, samples emitted per segment"),
@@ -28,39 +36,62 @@ COMPANIONS = [
 ]
 
 
+def make_target(log, build):
+    """the make target whose log this is"""
+    parts = log.relative_to(build).parts
+    if len(parts) == 2 and parts[0] in ("top", "unit"):
+        return f"{parts[0]}-{log.stem}"
+    if parts[0] == "model":
+        return "test-model"
+    return str(log.relative_to(build))
+
+
 def main():
     build = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build")
     found = {}
     notes = []
+    problems = []
     for log in sorted(build.rglob("*.log")):
         text = log.read_text(errors="replace")
-        test = log.stem
-        for match in re.finditer(r"^METRIC (\S+) (\S+)$", text, re.M):
-            found[match.group(1)] = (float(match.group(2)), test)
+        test = make_target(log, build)
+        failed = "TEST FAILED" in text
+        for match in re.finditer(r"^METRIC (.*)$", text, re.M):
+            fields = match.group(1).split()
+            try:
+                value = float(fields[1]) if len(fields) == 2 else None
+            except ValueError:
+                value = None
+            if value is None or value != value:
+                problems.append(f"unreadable line in {log}: METRIC {match.group(1)}")
+                continue
+            found[fields[0]] = (value, test, failed)
         for match in re.finditer(r"^NOTE (\S+) (.*)$", text, re.M):
             notes.append((match.group(1), match.group(2), test))
-    missing = [name for name, *_ in TARGETS if name not in found]
-    print("measured figures (name, value, target, test that measured it)")
+
+    print("measured figures (name, value, target, make target that measured it)")
     for name, target, direction, text in TARGETS:
         if name not in found:
             print(f"  {name:34s} {'absent':>9s}  target {direction} {target}  ({text})")
+            problems.append(f"{name} absent from the test logs")
             continue
-        value, test = found[name]
+        value, test, failed = found[name]
         met = value >= target if direction == ">=" else value < target
         print(f"  {name:34s} {value:9.4f}  target {direction} {target}  {'met' if met else 'MISSED'}"
-              f"  [{test}]  ({text})")
+              f"  [{test}{', test failed' if failed else ''}]  ({text})")
+        if failed:
+            problems.append(f"{name} comes from a failed run of {test}")
     for name, text in COMPANIONS:
         if name in found:
-            value, test = found[name]
-            print(f"  {name:34s} {value:9.4f}  [{test}]  ({text})")
+            value, test, failed = found[name]
+            print(f"  {name:34s} {value:9.4f}  [{test}{', test failed' if failed else ''}]  ({text})")
     for name, text, test in notes:
         print(f"  {name:34s} {text}  [{test}]")
     shown = {t[0] for t in TARGETS} | {c[0] for c in COMPANIONS}
     for name in sorted(set(found) - shown):
-        value, test = found[name]
-        print(f"  {name:34s} {value:9.4f}  [{test}]")
-    if missing:
-        sys.exit("figures absent from the test logs: " + ", ".join(missing))
+        value, test, failed = found[name]
+        print(f"  {name:34s} {value:9.4f}  [{test}{', test failed' if failed else ''}]")
+    if problems:
+        sys.exit("report incomplete:\n  " + "\n  ".join(problems))
 
 
 if __name__ == "__main__":

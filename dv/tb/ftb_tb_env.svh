@@ -348,8 +348,9 @@ class ftb_env;
 
   // counters against the model and against each other, once the engine is idle
   function automatic void check_counts(case_data c, string what);
-    string exact[3] = '{"rays", "composited", "terminated"};
-    string needed[6] = '{"rays", "composited", "terminated", "occupied", "hits", "term_last"};
+    // check_counts runs only on frames started with the engine idle, which makes segments exact
+    string exact[4] = '{"rays", "composited", "terminated", "segments"};
+    string needed[7] = '{"rays", "composited", "terminated", "segments", "occupied", "hits", "term_last"};
     longint unsigned closed, emitted, lowest, highest;
     foreach (needed[i])
       if (!c.counts.exists(needed[i])) begin
@@ -386,12 +387,7 @@ class ftb_env;
       tb_fail($sformatf("%s: PERF cycles %0d, frame took at most %0d", what, perf["cycles"],
                         frame_done_cycle - frame_start_cycle));
 
-    // segments and slots
-    if (perf["segments"] < 32'(c.counts["hits"]))
-      tb_fail($sformatf("%s: PERF segments %0d below the %0d rays that hit", what, perf["segments"], c.counts["hits"]));
-    if (perf["segments"] > perf["emitted"] + 32'(c.counts["hits"]))
-      tb_fail($sformatf("%s: PERF segments %0d above emitted %0d plus hits %0d", what, perf["segments"],
-                        perf["emitted"], c.counts["hits"]));
+    // slots
     if (perf["slots_peak"] > NUM_SLOTS || (c.counts["rays"] > 0 && perf["slots_peak"] == 0 && c.counts["hits"] > 0))
       tb_fail($sformatf("%s: PERF slots_peak %0d", what, perf["slots_peak"]));
     if (longint'(perf["slot_cycles"]) > longint'(perf["slots_peak"]) * (now() - frame_start_cycle))
@@ -460,6 +456,111 @@ class ftb_env;
              what, perf["segments"], perf["slot_cycles"], perf["slots_peak"], perf["bins_full"],
              perf["bins_aged"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
   endfunction
+
+  // encoder cause and marcher lane counters, read once the engine is idle
+  task automatic read_cause_perf();
+    foreach (ENC_CAUSE_NAMES[i]) begin
+      bit [31:0] value;
+      apb.read(REG_PERF_ENC_KILL + 12'(4 * i), value);
+      perf[ENC_CAUSE_NAMES[i]] = value;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      foreach (LANE_FIELD_NAMES[i]) begin
+        bit [31:0] value;
+        apb.read(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i), value);
+        perf[$sformatf("lane%0d_%s", lane, LANE_FIELD_NAMES[i])] = value;
+      end
+  endtask
+
+  // one encoder cause a cycle over the encoder window, one lane state a cycle while busy
+  function automatic void check_cause_perf(string what);
+    longint unsigned causes = perf["enc_issue"];
+    longint unsigned points = 0;
+    foreach (ENC_CAUSE_NAMES[i]) causes += perf[ENC_CAUSE_NAMES[i]];
+    if (causes != perf["enc_window"])
+      tb_fail($sformatf("%s: PERF enc_issue %0d kill %0d held %0d gap %0d open %0d empty %0d sum to %0d, enc_window %0d",
+                        what, perf["enc_issue"], perf["enc_kill"], perf["enc_held"], perf["enc_gap"],
+                        perf["enc_open"], perf["enc_empty"], causes, perf["enc_window"]));
+    if (perf["enc_kill"] > perf["squashed"])
+      tb_fail($sformatf("%s: PERF enc_kill %0d above squashed %0d", what, perf["enc_kill"], perf["squashed"]));
+
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      string name = $sformatf("lane%0d", lane);
+      longint unsigned states = 0;
+      longint unsigned steps = longint'(perf[{name, "_points"}]) + perf[{name, "_skips"}];
+      for (int i = 0; i < LANE_STATES; i++) states += perf[{name, "_", LANE_FIELD_NAMES[i]}];
+      if (states != perf["cycles"])
+        tb_fail($sformatf("%s: PERF %s issue %0d credit %0d no_eligible %0d no_thread %0d sum to %0d, cycles %0d",
+                          what, name, perf[{name, "_issue"}], perf[{name, "_credit"}],
+                          perf[{name, "_no_eligible"}], perf[{name, "_no_thread"}], states, perf["cycles"]));
+      // an issue cycle examines a point or takes a skip
+      if (perf[{name, "_issue"}] > steps || (steps > 0) != (perf[{name, "_issue"}] > 0))
+        tb_fail($sformatf("%s: PERF %s issue %0d cycles for %0d points and %0d skips", what, name,
+                          perf[{name, "_issue"}], perf[{name, "_points"}], perf[{name, "_skips"}]));
+      points += perf[{name, "_points"}];
+    end
+    // every emitted sample is a grid point that a lane examined
+    if (points < perf["emitted"])
+      tb_fail($sformatf("%s: %0d grid points examined by the lanes, %0d samples emitted", what, points,
+                        perf["emitted"]));
+  endfunction
+
+  function automatic void report_cause_perf(string what);
+    $display("%s: PERF enc_window %0d issue %0d kill %0d held %0d gap %0d open %0d empty %0d", what,
+             perf["enc_window"], perf["enc_issue"], perf["enc_kill"], perf["enc_held"], perf["enc_gap"],
+             perf["enc_open"], perf["enc_empty"]);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      string name = $sformatf("lane%0d", lane);
+      $display("%s: PERF %s issue %0d credit %0d no_eligible %0d no_thread %0d points %0d skips %0d", what, name,
+               perf[{name, "_issue"}], perf[{name, "_credit"}], perf[{name, "_no_eligible"}],
+               perf[{name, "_no_thread"}], perf[{name, "_points"}], perf[{name, "_skips"}]);
+    end
+  endfunction
+
+  // Read PERF_ENC_WINDOW, then PERF_ENC_ISSUE, every ENC_WINDOW_CYCLES until the
+  // interrupt and print each window's issues per cycle. PERF_ENC_WINDOW only
+  // grows at an issue, so a window counts as filled once it had grown before
+  // the window began. The reads run in the thread that waits for FRAME_DONE,
+  // so no other APB access overlaps them.
+  task automatic sample_enc_windows(string what, output real lowest, output real highest,
+                                    output int unsigned full_windows);
+    longint next = frame_start_cycle + ENC_WINDOW_CYCLES;
+    longint last_cycle = frame_start_cycle;
+    bit [31:0] last_issue = 0, last_window = 0;
+    int unsigned index = 0;
+    lowest = 1.0;
+    highest = 0.0;
+    full_windows = 0;
+    while (ctl.irq !== 1'b1) begin
+      if (now() >= next) begin
+        bit [31:0] window, issue;
+        longint cycle;
+        real fraction;
+        apb.read(REG_PERF_ENC_WINDOW, window);
+        apb.read(REG_PERF_ENC_ISSUE, issue);
+        cycle = apb.done_cycle;
+        fraction = real'(issue - last_issue) / real'(cycle - last_cycle);
+        $display("%s: window %0d, cycles %0d to %0d, %0d issues, PERF_ENC_WINDOW grew by %0d, issue fraction %0.3f",
+                 what, index, last_cycle - frame_start_cycle, cycle - frame_start_cycle, issue - last_issue,
+                 window - last_window, fraction);
+        if (last_window > 0) begin
+          full_windows++;
+          if (fraction < lowest) lowest = fraction;
+          if (fraction > highest) highest = fraction;
+        end
+        last_issue = issue;
+        last_window = window;
+        last_cycle = cycle;
+        next += ENC_WINDOW_CYCLES;
+        index++;
+      end
+      @(negedge ctl.clk);
+    end
+    if (full_windows == 0) begin
+      lowest = 0.0;
+      highest = 0.0;
+    end
+  endtask
 
   // rays over the cycles from the start write to the last tile's first write address
   function automatic real ray_path_rate(case_data c);

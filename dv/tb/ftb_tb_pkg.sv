@@ -17,6 +17,16 @@ package ftb_tb_pkg;
     "terminated", "term_last"
   };
 
+  // encoder cause counters from 0x144 on, which sum with PERF_ENC_ISSUE to PERF_ENC_WINDOW
+  localparam string ENC_CAUSE_NAMES[5] = '{"enc_kill", "enc_held", "enc_gap", "enc_open", "enc_empty"};
+
+  // marcher lane counters, a block of six a lane; the first four sum to PERF_CYCLES
+  localparam string LANE_FIELD_NAMES[6] = '{"issue", "credit", "no_eligible", "no_thread", "points", "skips"};
+  localparam int unsigned LANE_STATES = 4;
+
+  // cycles per window of the encoder issue fraction read during a frame
+  localparam int unsigned ENC_WINDOW_CYCLES = 4000;
+
   int unsigned fail_count;
   string fail_first;
 

@@ -37,7 +37,8 @@ class ftb_tests;
     case (name)
       "reg_access":      test_reg_access();
       "frame_small":     test_frame_small();
-      "frame_content":   test_frame_content();
+      "frame_content":   test_frame_content("content");
+      "frame_content_b": test_frame_content("content_b");
       "frame_orders":    test_frame_orders();
       "frame_miss":      test_frame_miss();
       "frame_empty":     test_frame_empty();
@@ -359,18 +360,38 @@ class ftb_tests;
     $display("NOTE %s_policy SEG_TABLE0 0x%08h SEG_TABLE1 0x%08h CONTACT %0d", prefix, table0, table1, contact);
   endtask
 
-  task automatic test_frame_content();
+  // a frame with the encoder issue fraction read in windows, then the cause and lane counters
+  task automatic render_counted(case_data c, string what, string prefix);
+    real lowest, highest;
+    int unsigned windows;
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.sample_enc_windows(what, lowest, highest, windows);
+    env.wait_frame(c, env.frame_timeout(c), 0, what);
+    void'(env.sb.compare(c, what));
+    env.report_frame(what);
+    env.apb.read_expect(REG_STATUS, 32'hC, '1, {what, ": STATUS after the frame"});
+    env.metric({prefix, "_enc_issue_fraction"}, env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    env.metric({prefix, "_enc_windows_full"}, real'(windows));
+    env.metric({prefix, "_enc_window_lowest"}, lowest);
+    env.metric({prefix, "_enc_window_highest"}, highest);
+    env.read_cause_perf();
+    env.report_cause_perf(what);
+    env.check_cause_perf(what);
+  endtask
+
+  task automatic test_frame_content(string prefix);
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "content frame");
-    env.metric("content_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
-    env.metric("content_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
-    env.metric("content_mlp_steady_issue_rate", env.mlp.steady_rate());
-    env.metric("content_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
-    env.metric("content_frame_cycles", real'(env.perf["cycles"]));
-    pipeline_metrics("content");
-    print_policy("content");
+    render_counted(c, {prefix, " frame"}, prefix);
+    env.metric({prefix, "_mlp_issue_per_cycle"}, env.ratio(env.perf["issued"], env.perf["cycles"]));
+    env.metric({prefix, "_mlp_steady_issue_rate"}, env.mlp.steady_rate());
+    env.metric({prefix, "_rays_per_cycle"}, env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric({prefix, "_frame_cycles"}, real'(env.perf["cycles"]));
+    pipeline_metrics(prefix);
+    print_policy(prefix);
   endtask
 
   // The image depends on nothing but the registers and the scene. The second
@@ -470,7 +491,7 @@ class ftb_tests;
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "sparse frame");
+    render_counted(c, "sparse frame", "sparse");
     env.metric("sparse_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("sparse_frame_cycles", real'(env.perf["cycles"]));
   endtask
