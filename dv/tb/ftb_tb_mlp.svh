@@ -4,6 +4,7 @@ typedef struct {
   longint    due;
   longint    issued;
   bit        stale;
+  bit        dead;
 } mlp_rsp_t;
 
 class mlp_model;
@@ -49,6 +50,9 @@ class mlp_model;
   longint      hs_mark[$];
   int unsigned stale_left;
   int unsigned stale_in_window;
+  int unsigned stale_dead;
+  int unsigned stale_dead_delivered;
+  int unsigned dead_age = 32;
   longint      last_stale_delivery;
   longint unsigned lat_sum;
   int unsigned lat_peak;
@@ -90,14 +94,15 @@ class mlp_model;
   // age cycles ago, after the request was issued. The slot cannot have been
   // freed and reused in between, so with a threshold that ends every ray at
   // its first sample these requests belong to dead slots.
+  function automatic bit is_dead(bit [12:0] tag, int unsigned age);
+    bit [12:0] first = {tag[12:3], 3'd0};
+    return tag[2:0] != 0 && outstanding.exists(tag) && delivered_at.exists(first) &&
+           delivered_at[first] >= issued_at[tag] && delivered_at[first] + age <= cyc;
+  endfunction
+
   function automatic int unsigned count_dead_outstanding(int unsigned age);
     int unsigned dead = 0;
-    foreach (outstanding[tag]) begin
-      bit [12:0] first = {tag[12:3], 3'd0};
-      if (tag[2:0] != 0 && delivered_at.exists(first) && delivered_at[first] >= issued_at[tag] &&
-          delivered_at[first] + age <= cyc)
-        dead++;
-    end
+    foreach (outstanding[tag]) if (is_dead(tag, age)) dead++;
     return dead;
   endfunction
 
@@ -111,8 +116,17 @@ class mlp_model;
     return real'((hi - lo) * MARK_EVERY) / real'(hs_mark[hi] - hs_mark[lo]);
   endfunction
 
-  // every response not yet delivered now belongs to a sample issued before the reset
+  // every response not yet delivered now belongs to a sample issued before the
+  // reset; those of dead slots are counted as they are delivered
   function automatic void mark_stale();
+    if (stale_left == 0 && pending.size() > 0) begin
+      stale_dead = 0;
+      stale_dead_delivered = 0;
+      foreach (pending[i]) begin
+        pending[i].dead = is_dead(pending[i].tag, dead_age);
+        if (pending[i].dead) stale_dead++;
+      end
+    end
     foreach (pending[i]) pending[i].stale = 1;
     stale_left = pending.size();
   endfunction
@@ -167,7 +181,10 @@ class mlp_model;
       delivering_stale = pending[pick].stale;
       if (pending[pick].stale) begin
         stale_left--;
-        if (ctl.rst_n === 1'b1 && ctl.since_reset >= RELEASE_SAMPLES) stale_in_window++;
+        if (ctl.rst_n === 1'b1 && ctl.since_reset >= RELEASE_SAMPLES) begin
+          stale_in_window++;
+          if (pending[pick].dead) stale_dead_delivered++;
+        end
         last_stale_delivery = cyc + 1;
       end else begin
         int unsigned latency = int'(cyc + 1 - pending[pick].issued);
@@ -229,6 +246,7 @@ class mlp_model;
       rsp.due    = cyc + pick_range(lat_min, lat_max);
       rsp.issued = cyc;
       rsp.stale  = 0;
+      rsp.dead   = 0;
       pending.push_back(rsp);
       if (handshakes == 0) first_hs = cyc;
       last_hs = cyc;

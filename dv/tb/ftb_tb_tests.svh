@@ -654,6 +654,7 @@ class ftb_tests;
     case_data c = get_case("CASE");
     case_data clean = get_case("CASE_B");
     string profiles[4] = '{"random", "fixed256", "inorder", "random"};
+    bit [31:0] terminated, composited;
     if (c == null || clean == null) return;
     env.mlp.reset_with_block = 0;
     env.prepare(c);
@@ -662,12 +663,17 @@ class ftb_tests;
       env.mlp.set_latency(profiles[i]);
       env.clear_surfaces(c);
       env.start_frame();
-      while (env.ctl.irq !== 1'b1 && env.mlp.count_dead_outstanding(32) < 2) @(negedge env.ctl.clk);
-      if (env.mlp.count_dead_outstanding(32) >= 2) break;
+      while (env.ctl.irq !== 1'b1 && env.mlp.count_dead_outstanding(32) < 4) @(negedge env.ctl.clk);
+      if (env.mlp.count_dead_outstanding(32) >= 4) break;
       env.wait_frame(c, env.frame_timeout(c), 0, $sformatf("frame without enough dead requests, MLP %s", profiles[i]));
     end
     if (env.mlp.count_dead_outstanding(32) < 2)
       tb_fail($sformatf("test setup: %0d requests of dead slots outstanding", env.mlp.count_dead_outstanding(32)));
+    // a threshold above 1.0 ends every ray at its first composited sample
+    env.apb.read(REG_PERF_TERMINATED, terminated);
+    env.apb.read(REG_PERF_COMPOSITED, composited);
+    if (terminated == 0 || composited < terminated)
+      tb_fail($sformatf("before the reset: PERF terminated %0d composited %0d", terminated, composited));
     $display("reset with %0d MLP requests outstanding, %0d of them of slots terminated 32 or more cycles ago",
              env.mlp.count_outstanding(), env.mlp.count_dead_outstanding(32));
     env.reset_block(6, 0);
@@ -677,6 +683,11 @@ class ftb_tests;
       tb_fail($sformatf("test setup: %0d stale MLP responses left after the quiet window", env.mlp.stale_left));
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "stale responses of dead slots in the quiet window");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset with dead slots");
+    $display("MLP model: %0d requests of dead slots outstanding at the reset, %0d of their responses delivered after the release",
+             env.mlp.stale_dead, env.mlp.stale_dead_delivered);
+    if (env.mlp.stale_dead_delivered < 2)
+      tb_fail($sformatf("test setup: %0d responses of dead slots delivered after the release",
+                        env.mlp.stale_dead_delivered));
 
     env.write_case_regs(c);
     env.scene_load();
