@@ -152,7 +152,7 @@ test-model:
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
 MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
-EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
+EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 

@@ -39,6 +39,7 @@ class ftb_tests;
       "frame_small":     test_frame_small();
       "frame_content":   test_frame_content("content");
       "frame_content_b": test_frame_content("content_b");
+      "lane_walk":       test_lane_walk();
       "frame_orders":    test_frame_orders();
       "frame_miss":      test_frame_miss();
       "frame_empty":     test_frame_empty();
@@ -494,6 +495,29 @@ class ftb_tests;
     render_counted(c, "sparse frame", "sparse");
     env.metric("sparse_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("sparse_frame_cycles", real'(env.perf["cycles"]));
+  endtask
+
+  // Every ray that walks through occupied coarse cells is in lane 0, so lane 0
+  // holds far more rays than its threads while the ray table has free slots.
+  task automatic test_lane_walk();
+    longint unsigned others = 0;
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.render(c, "lane walk frame");
+    env.read_cause_perf();
+    env.report_cause_perf("lane walk frame");
+    env.check_cause_perf("lane walk frame");
+    for (int lane = 1; lane < NUM_LANES; lane++)
+      if (env.perf[$sformatf("lane%0d_points", lane)] > others) others = env.perf[$sformatf("lane%0d_points", lane)];
+    if (env.perf["lane0_points"] <= 4 * others || env.perf["lane0_points"] < env.perf["emitted"])
+      tb_fail($sformatf("lane walk frame: lane 0 examined %0d grid points, another lane %0d, %0d samples emitted",
+                        env.perf["lane0_points"], others, env.perf["emitted"]));
+    if (env.perf["slots_peak"] >= NUM_SLOTS)
+      tb_fail($sformatf("lane walk frame: PERF slots_peak %0d, the ray table filled", env.perf["slots_peak"]));
+    env.metric("lane_walk_lane0_held_share", 1.0 - env.ratio(env.perf["lane0_no_thread"], env.perf["cycles"]));
+    env.metric("lane_walk_slots_peak", real'(env.perf["slots_peak"]));
+    env.metric("lane_walk_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
   endtask
 
   // every sample in one brick, so bins of that brick close full one after another

@@ -85,6 +85,44 @@ def case_thresh_max(rng):
     return small_with(rng, [("T_THRESH", 0xFFFFFF)])
 
 
+# Columns of coarse cells at x = 4, 8 and 12, occupied on the coarse grid but
+# holding fine points only in their last layer along z. A camera looking down z
+# from far away with one pixel column per coarse cell puts them in front of
+# columns 12, 16 and 20, all in marcher lane 0, whose rays then examine every
+# grid point through the box while the rays of the other lanes skip. Every
+# ray of lane 0 that hits has 16 samples at the far end.
+WALK_COLUMNS = (4, 8, 12)
+
+
+def walk_grids():
+    coarse = np.zeros(4096, dtype=bool)
+    words = np.zeros(4096, dtype=np.uint64)
+    for cx in WALK_COLUMNS:
+        for cy in range(16):
+            for cz in range(16):
+                cell = cx + 16 * cy + 256 * cz
+                coarse[cell] = True
+                if cz == 15:
+                    words[cell] = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
+    packed = np.packbits(coarse.reshape(512, 8), axis=1, bitorder="little")
+    return packed.tobytes(), words.astype("<u8").tobytes()
+
+
+def case_lane_walk(rng):
+    field = scene.Field([((0.5, 0.5, 0.97), 0.6, 0.7, -0.3)])
+    image = bytearray(scene.scene_image(field, scene.effective_levels(scene.reset_levels()),
+                                        scene.HASH_RESET, rng, opacity=0.5))
+    coarse, fine = walk_grids()
+    image[0:len(coarse)] = coarse
+    image[0x1000:0x1000 + len(fine)] = fine
+    regs = scene.content_registers(2, 4)
+    regs += scene.camera_registers(2, 4, (0.5, 0.5, -7.5), (0.5, 0.5, 0.5), np.arctan(0.125))
+    # rows at half the column pitch, so twice the rays enter each column of cells
+    inv_f = dict(regs)["INV_FX"]
+    regs += [("INV_FY", inv_f // 2), ("DT", 0x800)]
+    return bytes(image), regs
+
+
 EXTRA = {
     "origin_lo": case_origin_lo,
     "origin_hi": case_origin_hi,
@@ -93,6 +131,7 @@ EXTRA = {
     "small_policy": case_small_policy,
     "thresh_zero": case_thresh_zero,
     "thresh_max": case_thresh_max,
+    "lane_walk": case_lane_walk,
 }
 
 
