@@ -116,6 +116,14 @@ class ftb_tests;
     regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
   endfunction
 
+  // every counter register: the frame counters, the encoder causes and the marcher lane blocks
+  function automatic void perf_addresses(ref bit [11:0] addrs[$]);
+    addrs.delete();
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_ENC_EMPTY; a += 4) addrs.push_back(a);
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
+  endfunction
+
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -136,8 +144,10 @@ class ftb_tests;
     bit err;
     bit [11:0] bad_addr[$];
     bit [11:0] read_only[$];
+    bit [11:0] counters[$];
 
     reg_table(regs);
+    perf_addresses(counters);
 
     // reset values
     env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID");
@@ -149,8 +159,7 @@ class ftb_tests;
     env.apb.read_expect(REG_DQ_PROD, 32'h0, '1, "DQ_PROD after reset");
     env.apb.read_expect(REG_DQ_CONS, 32'h0, '1, "DQ_CONS after reset");
     foreach (regs[i]) env.apb.read_expect(regs[i].addr, regs[i].reset_value, '1, "reset value");
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4)
-      env.apb.read_expect(a, 32'h0, '1, $sformatf("PERF 0x%03h after reset", a));
+    foreach (counters[i]) env.apb.read_expect(counters[i], 32'h0, '1, $sformatf("PERF 0x%03h after reset", counters[i]));
 
     // read-write with random data and strobes, reserved bits read zero
     foreach (regs[i]) shadow.push_back(regs[i].reset_value);
@@ -169,11 +178,11 @@ class ftb_tests;
 
     // PSLVERR cases, nothing may change
     bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0B0, 12'h0BC,
-                 12'h144, 12'h148, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h200, 12'h800, 12'hFFC,
+                 12'h158, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
                  12'h181, 12'h196};
     read_only = '{REG_ID, REG_STATUS};
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4) read_only.push_back(a);
+    foreach (counters[i]) read_only.push_back(counters[i]);
     read_all(regs, regs_before);
     foreach (bad_addr[i]) begin
       env.apb.xfer(1'b1, bad_addr[i], 32'hFFFF_FFFF, 4'hF, data, err);
