@@ -176,6 +176,12 @@ class axi_mem;
         r_valid_pct = 100; b_valid_pct = 100;
         r_lat_min = 1; r_lat_max = 1; b_lat_min = 1; b_lat_max = 1;
       end
+      // short latency that still leaves gaps and backpressure on every channel
+      "quick": begin
+        ar_ready_pct = 90; aw_ready_pct = 90; w_ready_pct = 95;
+        r_valid_pct = 90; b_valid_pct = 90;
+        r_lat_min = 1; r_lat_max = 4; b_lat_min = 1; b_lat_max = 4;
+      end
       "late_b": begin
         ar_ready_pct = 70; aw_ready_pct = 60; w_ready_pct = 75;
         r_valid_pct = 80; b_valid_pct = 90;

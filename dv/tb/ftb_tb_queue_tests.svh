@@ -514,7 +514,7 @@ class ftb_queue_tests extends ftb_tests;
     int unsigned first = 2;
     bit [31:0] status;
     if (a == null || b == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     prepare_queue(a, first);
     place_scene(b, SCENE_B_BASE);
 
@@ -575,7 +575,7 @@ class ftb_queue_tests extends ftb_tests;
     int unsigned entry = 0;
     if (good == null || busy == null) return;
     same_scene(good, busy);
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     prepare_queue(good, entry);
     place_scene(good, SCENE_C_BASE);
 
@@ -731,7 +731,7 @@ class ftb_queue_tests extends ftb_tests;
     bit [31:0] status;
     if (good == null || fast == null) return;
     same_scene(good, fast);
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     prepare_queue(good, entry);
     place_scene(good, SCENE_C_BASE);
 
@@ -1439,7 +1439,7 @@ class ftb_queue_tests extends ftb_tests;
     string names[2] = '{"DECERR", "EXOKAY"};
     bit [31:0] irq, status;
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.load_scene_image(c);
     env.write_case_regs(c);
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE));

@@ -408,7 +408,7 @@ class ftb_tests;
   // case ends rays mid-segment, which squashes samples at every stage.
   task automatic test_frame_orders();
     string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
-    string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
+    string axi_profiles[5] = '{"default", "quick", "slow", "default", "late_b"};
     int unsigned ready_pct[5] = '{100, 100, 60, 85, 40};
     string plusargs[2] = '{"CASE", "CASE_B"};
     foreach (plusargs[k]) begin
