@@ -85,12 +85,13 @@ def case_thresh_max(rng):
     return small_with(rng, [("T_THRESH", 0xFFFFFF)])
 
 
-# Columns of coarse cells at x = 4, 8 and 12, occupied on the coarse grid but
-# holding fine points only in their last layer along z. A camera looking down z
-# from far away with one pixel column per coarse cell puts them in front of
-# columns 12, 16 and 20, all in marcher lane 0, whose rays then examine every
-# grid point through the box while the rays of the other lanes skip. Every
-# ray of lane 0 that hits has 16 samples at the far end.
+# Columns of coarse cells at x = 4, 8 and 12, full in their last layer along z
+# and elsewhere occupied only in the fine cells of the highest x quarter, which
+# no ray crosses before that layer. A camera looking down z from far away with
+# one pixel column per coarse cell puts them in front of columns 12, 16 and 20,
+# all in marcher lane 0, whose rays then examine every grid point through the
+# box while the rays of the other lanes skip empty coarse cells. Every ray of
+# lane 0 that hits has 16 samples, all at the far end.
 WALK_COLUMNS = (4, 8, 12)
 
 
@@ -102,8 +103,7 @@ def walk_grids():
             for cz in range(16):
                 cell = cx + 16 * cy + 256 * cz
                 coarse[cell] = True
-                if cz == 15:
-                    words[cell] = np.uint64(0xFFFF_FFFF_FFFF_FFFF)
+                words[cell] = np.uint64(0xFFFF_FFFF_FFFF_FFFF if cz == 15 else 0x8888_8888_8888_8888)
     packed = np.packbits(coarse.reshape(512, 8), axis=1, bitorder="little")
     return packed.tobytes(), words.astype("<u8").tobytes()
 
