@@ -508,15 +508,31 @@ class ftb_tests;
 
   // Every ray that walks through occupied coarse cells is in lane 0, so lane 0
   // holds far more rays than its threads while the ray table has free slots.
+  // A hit ray is taken whenever its lane has a free slot, and lane 0 has more
+  // slots than rays that hit, so every ray is taken long before lane 0 has
+  // walked them: within a quarter of the cycles that its grid points need at
+  // two points a cycle.
   task automatic test_lane_walk();
     longint unsigned others = 0;
+    longint taken_at = -1;
+    bit [31:0] rays;
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "lane walk frame");
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    env.clear_surfaces(c);
+    env.start_frame();
+    while (env.ctl.irq !== 1'b1 && taken_at < 0) begin
+      env.apb.read(REG_PERF_RAYS, rays);
+      if (rays == 32'(c.counts["rays"])) taken_at = env.apb.done_cycle - env.frame_start_cycle;
+    end
+    env.wait_frame(c, env.frame_timeout(c), 0, "lane walk frame");
+    void'(env.sb.compare(c, "lane walk frame"));
+    env.report_frame("lane walk frame");
     env.read_cause_perf();
     env.report_cause_perf("lane walk frame");
     env.check_cause_perf("lane walk frame");
+
     for (int lane = 1; lane < NUM_LANES; lane++)
       if (env.perf[$sformatf("lane%0d_points", lane)] > others) others = env.perf[$sformatf("lane%0d_points", lane)];
     if (env.perf["lane0_points"] <= 4 * others || env.perf["lane0_points"] < env.perf["emitted"])
@@ -524,9 +540,15 @@ class ftb_tests;
                         env.perf["lane0_points"], others, env.perf["emitted"]));
     if (env.perf["slots_peak"] >= NUM_SLOTS)
       tb_fail($sformatf("lane walk frame: PERF slots_peak %0d, the ray table filled", env.perf["slots_peak"]));
+    $display("lane walk frame: every ray taken %0d cycles after the start, lane 0 examined %0d grid points",
+             taken_at, env.perf["lane0_points"]);
+    if (taken_at < 0 || taken_at > longint'(env.perf["lane0_points"]) / 8)
+      tb_fail($sformatf("lane walk frame: rays taken by cycle %0d, later than %0d, an eighth of lane 0's grid points",
+                        taken_at, env.perf["lane0_points"] / 8));
+    env.metric("lane_walk_rays_taken_cycles", real'(taken_at));
     env.metric("lane_walk_lane0_held_share", 1.0 - env.ratio(env.perf["lane0_no_thread"], env.perf["cycles"]));
     env.metric("lane_walk_slots_peak", real'(env.perf["slots_peak"]));
-    env.metric("lane_walk_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric("lane_walk_frame_cycles", real'(env.perf["cycles"]));
   endtask
 
   // every sample in one brick, so bins of that brick close full one after another
