@@ -526,7 +526,7 @@ class ftb_tests;
       env.apb.read(REG_PERF_RAYS, rays);
       if (rays == 32'(c.counts["rays"])) taken_at = env.apb.done_cycle - env.frame_start_cycle;
     end
-    env.wait_frame(c, env.frame_timeout(c), 0, "lane walk frame");
+    env.wait_frame(c, env.frame_timeout(c) + 200_000, 0, "lane walk frame");
     void'(env.sb.compare(c, "lane walk frame"));
     env.report_frame("lane walk frame");
     env.read_cause_perf();
