@@ -907,14 +907,14 @@ depend only on the ray, DT and the scene image. An emitted sample is a
 contact sample when it is grid point 0 or when grid point k - 1 was not
 occupied.
 
-Because ``inv[i]`` only approximates ``1 / d[i]`` and t_near and t_far are
-rounded inward, grid point 0 of a ray can lie slightly on either side of
-the face through which the ray enters the box, and the last grid point of
-an exact computation can fall just beyond t_far. Where such a face cuts
-occupied fine cells, a ray can therefore gain or lose its first or last
-sample against an exact computation. The cell outside a face is empty by
-construction of the box, so a point is dropped when it falls there, except
-on a face of the unit box, where the clamp puts it back into the face cell.
+Because ``inv[i]`` only approximates ``1 / d[i]`` and t_near is rounded up,
+the positions of grid points differ from exact ones by a few units, and a
+point that close to a face of a fine cell can fall in the cell on the other
+side. A ray can therefore gain or lose a sample against an exact
+computation. Grid point 0 meets this most often, because it lies on the face
+through which the ray enters the box. The cell outside that face is empty by
+construction of the box, except on a face of the unit box, where the clamp
+puts the point back into the face cell.
 
 The samples are taken in segments, one segment of a ray at a time. A
 segment of length L emits the ray's next samples, at most L of them, with
