@@ -518,17 +518,19 @@ class ftb_env;
   endfunction
 
   // Read PERF_ENC_WINDOW, then PERF_ENC_ISSUE, every ENC_WINDOW_CYCLES until the
-  // interrupt and print each window's issues per cycle. PERF_ENC_WINDOW only
-  // grows at an issue, so a window counts as filled once it had grown before
-  // the window began. The reads run in the thread that waits for FRAME_DONE,
-  // so no other APB access overlaps them.
+  // interrupt and print each window's issues per cycle. PERF_ENC_WINDOW grows
+  // only at an issue, so the windows that lie wholly inside the encoder window
+  // are those after the first and before the last in which it grew. The reads
+  // run in the thread that waits for FRAME_DONE, so no other APB access
+  // overlaps them.
   task automatic sample_enc_windows(string what, output real lowest, output real highest,
                                     output int unsigned full_windows);
     longint next = frame_start_cycle + ENC_WINDOW_CYCLES;
     longint last_cycle = frame_start_cycle;
     bit [31:0] last_issue = 0, last_window = 0;
-    int unsigned index = 0;
-    lowest = 1.0;
+    real fractions[$];
+    int first_grown = -1, last_grown = -1;
+    lowest = 0.0;
     highest = 0.0;
     full_windows = 0;
     while (ctl.irq !== 1'b1) begin
@@ -541,24 +543,24 @@ class ftb_env;
         cycle = apb.done_cycle;
         fraction = real'(issue - last_issue) / real'(cycle - last_cycle);
         $display("%s: window %0d, cycles %0d to %0d, %0d issues, PERF_ENC_WINDOW grew by %0d, issue fraction %0.3f",
-                 what, index, last_cycle - frame_start_cycle, cycle - frame_start_cycle, issue - last_issue,
-                 window - last_window, fraction);
-        if (last_window > 0) begin
-          full_windows++;
-          if (fraction < lowest) lowest = fraction;
-          if (fraction > highest) highest = fraction;
+                 what, fractions.size(), last_cycle - frame_start_cycle, cycle - frame_start_cycle,
+                 issue - last_issue, window - last_window, fraction);
+        if (window != last_window) begin
+          if (first_grown < 0) first_grown = fractions.size();
+          last_grown = fractions.size();
         end
+        fractions.push_back(fraction);
         last_issue = issue;
         last_window = window;
         last_cycle = cycle;
         next += ENC_WINDOW_CYCLES;
-        index++;
       end
       @(negedge ctl.clk);
     end
-    if (full_windows == 0) begin
-      lowest = 0.0;
-      highest = 0.0;
+    for (int i = first_grown + 1; first_grown >= 0 && i < last_grown; i++) begin
+      if (full_windows == 0 || fractions[i] < lowest) lowest = fractions[i];
+      if (full_windows == 0 || fractions[i] > highest) highest = fractions[i];
+      full_windows++;
     end
   endtask
 
