@@ -502,8 +502,15 @@ lane is in exactly one of the states ISSUE, CREDIT, NO_ELIGIBLE and NO_THREAD,
 taken in that order, so the four of a lane add up to PERF_CYCLES. POINTS and
 SKIPS add the grid points and skips of each cycle.
 
-PERF_RAYS, PERF_COMPOSITED and PERF_TERMINATED depend only on the registers
-and the scene. The other event counters also depend on MLP latency, AXI
+PERF_SEGMENTS counts one for every segment end, n = 0 included. A ray takes
+the segments that the rules of Marching give it, up to the one that ends
+the ray or holds its terminating sample, and no further one is requested
+after a termination. Where the marcher ends a segment after a termination
+changes that segment's n but not the count.
+
+PERF_RAYS, PERF_COMPOSITED, PERF_TERMINATED and PERF_SEGMENTS depend only
+on the registers and the scene, PERF_SEGMENTS for a frame started with the
+engine idle. The other event counters also depend on MLP latency, AXI
 timing and the segment policy.
 
 Interrupts
@@ -971,6 +978,15 @@ How the marcher skips empty cells is not visible: the samples of a ray
 depend only on the ray, DT and the scene image. An emitted sample is a
 contact sample when it is grid point 0 or when grid point k - 1 was not
 occupied.
+
+Because ``inv[i]`` only approximates ``1 / d[i]`` and t_near is rounded up,
+the positions of grid points differ from exact ones by a few units, and a
+point that close to a face of a fine cell can fall in the cell on the other
+side. A ray can therefore gain or lose a sample against an exact
+computation. Grid point 0 meets this most often, because it lies on the face
+through which the ray enters the box. The cell outside that face is empty by
+construction of the box, except on a face of the unit box, where the clamp
+puts the point back into the face cell.
 
 The samples are taken in segments, one segment of a ray at a time. A
 segment of length L emits the ray's next samples, at most L of them, with
