@@ -20,6 +20,8 @@ rtl/ftb_job_queue.sv
 rtl/ftb_level_engine.sv
 rtl/ftb_marcher.sv
 rtl/ftb_marcher_lane.sv
+rtl/ftb_marcher_walk.sv
+rtl/ftb_marcher_occ.sv
 rtl/ftb_marcher_pos.sv
 rtl/ftb_marcher_skip.sv
 rtl/ftb_ram_1r1w.sv

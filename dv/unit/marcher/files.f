@@ -6,6 +6,8 @@ rtl/ftb_fifo.sv
 rtl/ftb_marcher_pos.sv
 rtl/ftb_marcher_skip.sv
 rtl/ftb_marcher_lane.sv
+rtl/ftb_marcher_walk.sv
+rtl/ftb_marcher_occ.sv
 rtl/ftb_marcher.sv
 dv/unit/marcher/marcher_ref_pkg.sv
 dv/unit/marcher/tb_marcher.sv

@@ -1,3 +1,14 @@
+// walker internals, one lane and walker each
+`define TB_WALK(lane, walker) dut.g_lane[lane].u_lane.g_walker[walker].u_walk
+`define TB_THREAD_ISSUES(lane, walker) \
+  thread_issues[lane][walker*WalkThreads+th] += `TB_WALK(lane, walker).issue \
+      && `TB_WALK(lane, walker).step_thread[th];
+`define TB_SKIP(lane, walker) int'(`TB_WALK(lane, walker).dec_skip)
+`define TB_BLOCK_SKIP(lane, walker) \
+  int'(`TB_WALK(lane, walker).dec_skip && `TB_WALK(lane, walker).dec_block_empty_q)
+`define TB_COARSE_MATCH(lane, walker, beat) \
+  (`TB_WALK(lane, walker).u_occ.u_coarse_ram.g_array.mem[beat] === grid.coarse_beat(beat))
+
 module tb_marcher;
 
   import ftb_pkg::*;
@@ -8,7 +19,9 @@ module tb_marcher;
   localparam int unsigned RateWarmup = 400;
   localparam int unsigned RateWindow = 4000;
   localparam int unsigned RandomPhases = 40;
-  localparam int unsigned LaneThreads = 16;
+  localparam int unsigned LaneWalkers = 2;
+  localparam int unsigned WalkThreads = 16;
+  localparam int unsigned LaneThreads = LaneWalkers * WalkThreads;
   // a lane alone on full segments of eight loses one issue a segment to the look-ahead that
   // finds the next occupied point, and a few to points dropped at the close
   localparam int unsigned LaneRateFloor = 85;
@@ -115,6 +128,7 @@ module tb_marcher;
   longint kills;
   longint kills_cut;
   longint skips_seen;
+  int lane_skips;
   longint block_skips;
   longint len_one;
 
@@ -153,8 +167,8 @@ module tb_marcher;
       geom.dir[axis] = rand_dir();
     end
     count = long_rays ? $urandom_range(64, 200) : $urandom_range(1, 30);
-    span = count * dt;
-    near = $urandom_range(0, 32'(TLimit));
+    span  = count * dt;
+    near  = $urandom_range(0, 32'(TLimit));
     if (near + span > TLimit) begin
       near = (TLimit > span) ? TLimit - span : 0;
     end
@@ -184,7 +198,9 @@ module tb_marcher;
   function automatic logic [FIX_W-1:0] face_org();
     longint value;
     value = longint'($urandom_range(0, 63)) << 13;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: value += 0;
       1: value += 1;
       2: value -= 1;
@@ -195,7 +211,9 @@ module tb_marcher;
   endfunction
 
   function automatic logic [FIX_W-1:0] box_dir();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return '0;
       1: return FIX_W'($urandom_range(0, 1023));
       2: return FIX_W'(-$urandom_range(0, 1023));
@@ -230,7 +248,7 @@ module tb_marcher;
       end
     end
     near = $urandom_range(0, 1 << 17);
-    far = near + $urandom_range(0, 1 << 20);
+    far  = near + $urandom_range(0, 1 << 20);
     if ($urandom_range(0, 3) == 0) begin
       far = near + $urandom_range(0, 1 << 15);
     end
@@ -266,7 +284,7 @@ module tb_marcher;
       ray_waiting[slot] = 1'b0;
     end
     outstanding = 0;
-    dead_model = '0;
+    dead_model  = '0;
   endtask
 
   task automatic check_sample(sample_t got);
@@ -324,8 +342,8 @@ module tb_marcher;
       seen = total_received[got.slot] - seg_base[got.slot];
       if (seen < 0) seen = 0;
       if ((int'(got.count) > int'(want.count)) || (longint'(got.count) < seen)) begin
-        error_msg($sformatf("dead slot %0d: n %0d outside %0d..%0d", got.slot, got.count, seen,
-                            want.count));
+        error_msg($sformatf(
+                  "dead slot %0d: n %0d outside %0d..%0d", got.slot, got.count, seen, want.count));
       end else begin
         while (total_pushed[got.slot] > seg_base[got.slot] + longint'(got.count)) begin
           void'(exp_samples[got.slot].pop_back());
@@ -378,15 +396,24 @@ module tb_marcher;
     if (taken.first) begin
       ray_prev_occ[slot] = 1'b0;
     end
-    seg = ref_march(grid, taken.slot, ray_geom[slot], taken.t_start, ray_prev_occ[slot],
-                    int'(taken.len), int'(cfg.contact), cfg.dt);
+    seg = ref_march(
+        grid,
+        taken.slot,
+        ray_geom[slot],
+        taken.t_start,
+        ray_prev_occ[slot],
+        int'(taken.len),
+        int'(cfg.contact),
+        cfg.dt
+    );
     // with every cell occupied the samples are exactly the uniform grid points
     if (full_grid) begin
       int uniform;
       uniform = ref_uniform_count(ray_geom[slot], taken.t_start, cfg.dt);
       if ((seg.samples.size() > uniform) || (!seg.seg_end.ended && seg.samples.size() == 0)) begin
-        error_msg($sformatf("reference: full grid gives %0d of %0d uniform points",
-                            seg.samples.size(), uniform));
+        error_msg(
+            $sformatf(
+            "reference: full grid gives %0d of %0d uniform points", seg.samples.size(), uniform));
       end
       foreach (seg.samples[i]) begin
         if (longint'(seg.samples[i].t) != longint'(taken.t_start) + i * eff_dt()) begin
@@ -408,11 +435,16 @@ module tb_marcher;
     outstanding += seg.samples.size() + 1;
   endtask
 
-  // pick a slot of the lane and build its next request
+  // pick a slot of the lane and build its next request; like the ray table, a slot is continued
+  // or reused only once every sample of its last segment has arrived, because a segment end may
+  // leave the marcher ahead of its samples
   function automatic bit build_req(int lane, output march_req_t built);
     for (int attempt = 0; attempt < 8; attempt++) begin
       int slot;
       slot = 4 * $urandom_range(0, slots_per_lane - 1) + lane;
+      if (exp_samples[slot].size() != 0) begin
+        continue;
+      end
       built.slot = SLOT_W'(slot);
       built.len = (fixed_len != 0) ? CNT_W'(fixed_len) :
           full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
@@ -523,24 +555,50 @@ module tb_marcher;
         end
       end
       if (rate_on) begin
-        for (int th = 0; th < LaneThreads; th++) begin
-          thread_issues[0][th] += dut.g_lane[0].u_lane.issue && dut.g_lane[0].u_lane.step_thread[th];
-          thread_issues[1][th] += dut.g_lane[1].u_lane.issue && dut.g_lane[1].u_lane.step_thread[th];
-          thread_issues[2][th] += dut.g_lane[2].u_lane.issue && dut.g_lane[2].u_lane.step_thread[th];
-          thread_issues[3][th] += dut.g_lane[3].u_lane.issue && dut.g_lane[3].u_lane.step_thread[th];
+        for (int th = 0; th < WalkThreads; th++) begin
+          `TB_THREAD_ISSUES(0, 0)
+          `TB_THREAD_ISSUES(0, 1)
+          `TB_THREAD_ISSUES(1, 0)
+          `TB_THREAD_ISSUES(1, 1)
+          `TB_THREAD_ISSUES(2, 0)
+          `TB_THREAD_ISSUES(2, 1)
+          `TB_THREAD_ISSUES(3, 0)
+          `TB_THREAD_ISSUES(3, 1)
         end
       end
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        case (lane)
-          0: block_skips += dut.g_lane[0].u_lane.dec_skip && dut.g_lane[0].u_lane.dec_block_empty_q;
-          1: block_skips += dut.g_lane[1].u_lane.dec_skip && dut.g_lane[1].u_lane.dec_block_empty_q;
-          2: block_skips += dut.g_lane[2].u_lane.dec_skip && dut.g_lane[2].u_lane.dec_block_empty_q;
-          default:
-          block_skips += dut.g_lane[3].u_lane.dec_skip && dut.g_lane[3].u_lane.dec_block_empty_q;
-        endcase
-      end
-      if (dut.g_lane[0].u_lane.dec_skip || dut.g_lane[1].u_lane.dec_skip
-          || dut.g_lane[2].u_lane.dec_skip || dut.g_lane[3].u_lane.dec_skip) begin
+      lane_skips =
+      `TB_SKIP(0, 0)
+      +
+      `TB_SKIP(0, 1)
+      +
+      `TB_SKIP(1, 0)
+      +
+      `TB_SKIP(1, 1)
+      +
+      `TB_SKIP(2, 0)
+      +
+      `TB_SKIP(2, 1)
+      +
+      `TB_SKIP(3, 0)
+      +
+      `TB_SKIP(3, 1);
+      block_skips +=
+      `TB_BLOCK_SKIP(0, 0)
+      +
+      `TB_BLOCK_SKIP(0, 1)
+      +
+      `TB_BLOCK_SKIP(1, 0)
+      +
+      `TB_BLOCK_SKIP(1, 1)
+      +
+      `TB_BLOCK_SKIP(2, 0)
+      +
+      `TB_BLOCK_SKIP(2, 1)
+      +
+      `TB_BLOCK_SKIP(3, 0)
+      +
+      `TB_BLOCK_SKIP(3, 1);
+      if (lane_skips != 0) begin
         skips_seen++;
       end
       slot_dead <= dead_model;
@@ -662,7 +720,9 @@ module tb_marcher;
       GridSparse: begin
         for (int c = 0; c < 4096; c++) begin
           grid.coarse[c] = $urandom_range(0, 99) < 25;
-          case ($urandom_range(0, 5))
+          case ($urandom_range(
+              0, 5
+          ))
             0: grid.fine[c] = '0;
             1: grid.fine[c] = '1;
             2: grid.fine[c] = 64'(1) << $urandom_range(0, 63);
@@ -689,7 +749,7 @@ module tb_marcher;
           grid.fine[c]   = 64'h6996_9669_9669_6996;
         end
       end
-      default: ;
+      default:   ;
     endcase
     full_grid = kind == GridFull;
   endfunction
@@ -714,11 +774,23 @@ module tb_marcher;
     @(negedge clk);
 `ifndef FTB_ASAP7_MACROS
     for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
-      if ((dut.g_lane[0].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[1].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[2].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[3].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat)))
-          begin
+      if (!
+          `TB_COARSE_MATCH(0, 0, beat)
+          || !
+          `TB_COARSE_MATCH(0, 1, beat)
+          || !
+          `TB_COARSE_MATCH(1, 0, beat)
+          || !
+          `TB_COARSE_MATCH(1, 1, beat)
+          || !
+          `TB_COARSE_MATCH(2, 0, beat)
+          || !
+          `TB_COARSE_MATCH(2, 1, beat)
+          || !
+          `TB_COARSE_MATCH(3, 0, beat)
+          || !
+          `TB_COARSE_MATCH(3, 1, beat)
+          ) begin
         error_msg($sformatf("coarse occupancy word %0d not written into every copy", beat));
       end
     end
@@ -856,26 +928,26 @@ module tb_marcher;
       set_dt(FIX_W'($urandom_range(64, 8192)));
       case (round % 4)
         0: begin
-          fixed_len = 1;
+          fixed_len   = 1;
           cfg.contact = 4'($urandom_range(0, 8));
         end
         1: begin
-          fixed_len = 8;
+          fixed_len   = 8;
           cfg.contact = 4'd1;
         end
         2: begin
-          fixed_len = 8;
+          fixed_len   = 8;
           cfg.contact = 4'd8;
         end
         default: begin
-          fixed_len = 0;
+          fixed_len   = 0;
           cfg.contact = 4'($urandom_range(0, 15));
         end
       endcase
       start_phase($urandom_range(30, 80), $urandom_range(1, 64), $urandom_range(30, 100),
                   $urandom_range(20, 100), $urandom_range(20, 100));
-      finish_phase($sformatf("grid round %0d, length %0d, contact %0d", round, fixed_len,
-                             cfg.contact));
+      finish_phase($sformatf(
+                   "grid round %0d, length %0d, contact %0d", round, fixed_len, cfg.contact));
     end
     fixed_len = 0;
 
@@ -883,7 +955,7 @@ module tb_marcher;
     occupancy_load(GridSparse);
     ray_mode = 1;
     set_dt(FIX_W'(12'h400));
-    cfg.contact = 4'd2;
+    cfg.contact  = 4'd2;
     kill_percent = 40;
     start_phase(150, 32, 100, 60, 60);
     finish_phase("dead slots");
@@ -933,8 +1005,10 @@ module tb_marcher;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int th = 0; th < LaneThreads; th++) begin
         if (thread_issues[lane][th] < RateWindow / NUM_LANES / LaneThreads / 2) begin
-          error_msg($sformatf("rate: lane %0d thread %0d issued only %0d points", lane, th,
-                              thread_issues[lane][th]));
+          error_msg(
+              $sformatf(
+              "rate: lane %0d thread %0d issued only %0d points", lane, th, thread_issues[lane][th]
+              ));
         end
       end
     end
