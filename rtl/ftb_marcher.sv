@@ -3,6 +3,7 @@
 module ftb_marcher
   import ftb_pkg::*;
 #(
+    parameter int unsigned NumWalkers = 2,
     parameter int unsigned NumThreads = 16,
     parameter int unsigned QueueDepth = 16
 ) (
@@ -92,6 +93,7 @@ module ftb_marcher
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     ftb_marcher_lane #(
         .Lane      (lane),
+        .NumWalkers(NumWalkers),
         .NumThreads(NumThreads),
         .QueueDepth(QueueDepth),
         .RecipW    (RecipW),

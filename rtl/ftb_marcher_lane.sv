@@ -52,8 +52,30 @@ module ftb_marcher_lane
     logic [FIX_W-1:0] t;
   } resume_t;
 
-  if (NumWalkers != 2) begin : g_walker_check
-    $fatal(1, "NumWalkers must be 2");
+  // first walker at or after the turn that asks
+  function automatic logic [WalkerW-1:0] next_walker(logic [NumWalkers-1:0] request,
+                                                     logic [WalkerW-1:0] turn);
+    logic [WalkerW-1:0] pick;
+    pick = turn;
+    for (int offset = NumWalkers - 1; offset >= 0; offset--) begin
+      logic [WalkerW:0] candidate;
+      candidate = (WalkerW + 1)'(turn) + (WalkerW + 1)'(offset);
+      if (candidate >= (WalkerW + 1)'(NumWalkers)) begin
+        candidate -= (WalkerW + 1)'(NumWalkers);
+      end
+      if (request[candidate[WalkerW-1:0]]) begin
+        pick = candidate[WalkerW-1:0];
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic logic [WalkerW-1:0] after(logic [WalkerW-1:0] walker);
+    return (32'(walker) == NumWalkers - 1) ? '0 : walker + 1'b1;
+  endfunction
+
+  if (NumWalkers < 2) begin : g_walker_check
+    $fatal(1, "NumWalkers must be at least 2");
   end
 
   // walker ports
@@ -80,7 +102,7 @@ module ftb_marcher_lane
   // request intake, taking turns between walkers that have a free thread
   logic accept;
   logic [NumWalkers-1:0] walk_has_free;
-  logic intake_turn_q;
+  logic [WalkerW-1:0] intake_turn_q;
   logic [WalkerW-1:0] intake_walker;
   logic [NumThreads-1:0] free_thread;
   logic [RayAddrW-1:0] req_addr;
@@ -89,7 +111,7 @@ module ftb_marcher_lane
     assign walk_has_free[walker] = walk_free[walker] != '0;
   end
 
-  assign intake_walker = walk_has_free[intake_turn_q] ? intake_turn_q : !intake_turn_q;
+  assign intake_walker = next_walker(walk_has_free, intake_turn_q);
   assign free_thread = walk_free[intake_walker];
   assign req_ready_o = walk_has_free != '0;
   assign accept = req_valid_i && req_ready_o;
@@ -102,9 +124,9 @@ module ftb_marcher_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      intake_turn_q <= 1'b0;
+      intake_turn_q <= '0;
     end else if (accept) begin
-      intake_turn_q <= !intake_walker;
+      intake_turn_q <= after(intake_walker);
     end
   end
 
@@ -233,7 +255,7 @@ module ftb_marcher_lane
   assign load_far_less = (TW + 1)'(load_far_q) - (TW + 1)'(dt_i);
 
   // retirement, one thread a cycle, taking turns between walkers
-  logic retire_turn_q;
+  logic [WalkerW-1:0] retire_turn_q;
   logic [WalkerW-1:0] retire_walker;
   logic seg_fifo_ready;
   logic [SegCountW-1:0] unused_seg_count;
@@ -241,7 +263,7 @@ module ftb_marcher_lane
   logic [TW-1:0] retire_t;
   logic [CNT_W-1:0] retire_count;
 
-  assign retire_walker = (walk_retire_valid == '1) ? retire_turn_q : walk_retire_valid[1];
+  assign retire_walker = next_walker(walk_retire_valid, retire_turn_q);
   assign retire = (walk_retire_valid != '0) && seg_fifo_ready;
   assign retire_slot = walk_retire_slot[retire_walker];
   assign retire_t = walk_retire_t[retire_walker];
@@ -254,9 +276,9 @@ module ftb_marcher_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_turn_q <= 1'b0;
+      retire_turn_q <= '0;
     end else if (retire) begin
-      retire_turn_q <= !retire_walker;
+      retire_turn_q <= after(retire_walker);
     end
   end
 
@@ -337,9 +359,9 @@ module ftb_marcher_lane
   end
 
   // sample output, taking turns between walkers; a sample shown and not taken stays shown
-  logic out_turn_q;
+  logic [WalkerW-1:0] out_turn_q;
   logic out_shown_q;
-  logic out_pick_q;
+  logic [WalkerW-1:0] out_pick_q;
   logic [WalkerW-1:0] out_walker;
   logic queue_pop;
   sample_t queue_out;
@@ -347,10 +369,8 @@ module ftb_marcher_lane
   always_comb begin
     if (out_shown_q) begin
       out_walker = out_pick_q;
-    end else if (walk_sample_valid == '1) begin
-      out_walker = out_turn_q;
     end else begin
-      out_walker = walk_sample_valid[1];
+      out_walker = next_walker(walk_sample_valid, out_turn_q);
     end
   end
 
@@ -365,14 +385,14 @@ module ftb_marcher_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_turn_q  <= 1'b0;
+      out_turn_q  <= '0;
       out_shown_q <= 1'b0;
-      out_pick_q  <= 1'b0;
+      out_pick_q  <= '0;
     end else begin
       out_shown_q <= sample_valid_o && !sample_ready_i;
       out_pick_q  <= out_walker;
       if (queue_pop) begin
-        out_turn_q <= !out_walker;
+        out_turn_q <= after(out_walker);
       end
     end
   end

@@ -4,7 +4,7 @@ module ftb_marcher_pos
   import ftb_pkg::*;
 #(
     parameter  int unsigned TagW    = 1,
-    localparam int unsigned Latency = 4
+    localparam int unsigned Latency = 5
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -21,9 +21,11 @@ module ftb_marcher_pos
     output logic [       2:0][FIX_W-1:0] out_pos_o
 );
 
-  // t times d is split into three bytes of d, the top one signed, to keep each product short
+  // t times d is split into two halves of t and three pieces of d, so that each partial
+  // product is short
   localparam int unsigned SplitW = 8;
-  localparam int unsigned PartW = FIX_W + SplitW + 2;
+  localparam int unsigned TLowW = 13;
+  localparam int unsigned RowW = TLowW + FIX_W + 1;
   localparam int unsigned ProdW = 2 * FIX_W;
   localparam int unsigned ProdShift = 17;
   localparam int unsigned OrgShift = 5;
@@ -64,57 +66,59 @@ module ftb_marcher_pos
   end
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
-    logic signed [FIX_W:0] t_signed;
-    logic signed [SplitW-1:0] dir_high;
-    logic signed [SplitW:0] dir_mid;
-    logic signed [SplitW:0] dir_low;
-    logic signed [PartW-1:0] part_high;
-    logic signed [PartW-1:0] part_mid;
-    logic signed [PartW-1:0] part_low;
-    logic signed [PartW-1:0] part_high_q;
-    logic signed [PartW-1:0] part_mid_q;
-    logic signed [PartW-1:0] part_low_q;
+    logic [1:0][TLowW-1:0] t_half;
+    logic [1:0][TLowW+SplitW-2:0] part_high_q;
+    logic [1:0][TLowW+SplitW-1:0] part_mid_q;
+    logic [1:0][TLowW+SplitW-1:0] part_low_q;
+    logic [1:0][TLowW-1:0] part_t_q;
+    logic part_negative_q;
     logic signed [FIX_W-1:0] part_org_q;
-    logic signed [ProdW-1:0] prod;
+    logic [1:0][RowW-1:0] row_q;
+    logic signed [FIX_W-1:0] row_org_q;
     logic signed [ProdW-1:0] prod_q;
     logic signed [FIX_W-1:0] prod_org_q;
     logic signed [SumW-1:0] org_scaled;
     logic signed [SumW-1:0] prod_scaled;
-    logic signed [SumW-1:0] sum;
     logic signed [SumW-1:0] sum_q;
 
-    // partial products
-    assign t_signed  = $signed({1'b0, tag_q[0].t});
-    assign dir_high  = $signed(op_dir_q[axis][FIX_W-1:2*SplitW]);
-    assign dir_mid   = $signed({1'b0, op_dir_q[axis][2*SplitW-1:SplitW]});
-    assign dir_low   = $signed({1'b0, op_dir_q[axis][SplitW-1:0]});
-    assign part_high = t_signed * dir_high;
-    assign part_mid  = t_signed * dir_mid;
-    assign part_low  = t_signed * dir_low;
+    // partial products of the magnitude bits of d, all unsigned; the sign bit of d is taken
+    // back as a subtraction in the row, which keeps it off the multipliers
+    assign t_half[0] = tag_q[0].t[TLowW-1:0];
+    assign t_half[1] = TLowW'(tag_q[0].t[FIX_W-1:TLowW]);
 
     always_ff @(posedge clk_i) begin
-      part_org_q  <= $signed(op_org_q[axis]);
-      part_high_q <= part_high;
-      part_mid_q  <= part_mid;
-      part_low_q  <= part_low;
+      part_org_q      <= $signed(op_org_q[axis]);
+      part_negative_q <= op_dir_q[axis][FIX_W-1];
+      for (int half = 0; half < 2; half++) begin
+        part_t_q[half]    <= t_half[half];
+        part_high_q[half] <= t_half[half] * op_dir_q[axis][FIX_W-2:2*SplitW];
+        part_mid_q[half]  <= t_half[half] * op_dir_q[axis][2*SplitW-1:SplitW];
+        part_low_q[half]  <= t_half[half] * op_dir_q[axis][SplitW-1:0];
+      end
+    end
+
+    // one row per half of t, taken modulo 2^RowW
+    always_ff @(posedge clk_i) begin
+      row_org_q <= part_org_q;
+      for (int half = 0; half < 2; half++) begin
+        row_q[half] <= (RowW'(part_high_q[half]) << (2 * SplitW))
+            + (RowW'(part_mid_q[half]) << SplitW) + RowW'(part_low_q[half])
+            - (part_negative_q ? (RowW'(part_t_q[half]) << (FIX_W - 1)) : '0);
+      end
     end
 
     // full product
-    assign prod = (ProdW'(part_high_q) <<< (2 * SplitW)) + (ProdW'(part_mid_q) <<< SplitW)
-        + ProdW'(part_low_q);
-
     always_ff @(posedge clk_i) begin
-      prod_org_q <= part_org_q;
-      prod_q     <= prod;
+      prod_org_q <= row_org_q;
+      prod_q     <= (ProdW'($signed(row_q[1])) <<< TLowW) + ProdW'($signed(row_q[0]));
     end
 
     // origin add
-    assign org_scaled = SumW'(prod_org_q) <<< OrgShift;
+    assign org_scaled  = SumW'(prod_org_q) <<< OrgShift;
     assign prod_scaled = SumW'(prod_q >>> ProdShift);
-    assign sum = org_scaled + prod_scaled;
 
     always_ff @(posedge clk_i) begin
-      sum_q <= sum;
+      sum_q <= org_scaled + prod_scaled;
     end
 
     // clamp into the box

@@ -8,7 +8,7 @@ module ftb_marcher_skip
     parameter  int unsigned RecipExp = 26,
     localparam int unsigned TW       = FIX_W + 1,
     localparam int unsigned BoundW   = 29,
-    localparam int unsigned Latency  = 9
+    localparam int unsigned Latency  = 12
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -37,6 +37,9 @@ module ftb_marcher_skip
   localparam int unsigned DtLoW = 12;
   localparam int unsigned DtHiW = FIX_W - DtLoW;
   localparam int unsigned SumW = TW + 2;
+  localparam int unsigned PieceW = 9;
+  localparam int unsigned Pieces = 3;
+  localparam int unsigned PaddedW = PieceW * Pieces;
   localparam logic [TW-1:0] TMax = '1;
 
   logic [Latency-1:0] valid_q;
@@ -67,6 +70,7 @@ module ftb_marcher_skip
   logic [2:0][BoundW-1:0] bound_q;
   logic [2:0] outer_q;
   logic [2:0] outer_q2;
+  logic [2:0] outer_q3;
 
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < 3; axis++) begin
@@ -87,16 +91,35 @@ module ftb_marcher_skip
       end
     end
     outer_q2 <= outer_q;
+    outer_q3 <= outer_q2;
   end
 
-  // gap times the reciprocal bound, two partial products
+  // gap times the reciprocal bound, each operand in pieces
   logic [2:0][GapW+BoundHiW-1:0] cross_hi_q;
   logic [2:0][GapW+BoundLoW-1:0] cross_lo_q;
 
+  logic [2:0][Pieces-1:0][PieceW+BoundHiW-1:0] cross_part_hi_q;
+  logic [2:0][Pieces-1:0][PieceW+BoundLoW-1:0] cross_part_lo_q;
+
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < 3; axis++) begin
-      cross_hi_q[axis] <= gap_q[axis] * bound_q[axis][BoundW-1:BoundLoW];
-      cross_lo_q[axis] <= gap_q[axis] * bound_q[axis][BoundLoW-1:0];
+      logic [PaddedW-1:0] gap;
+      gap = PaddedW'(gap_q[axis]);
+      for (int piece = 0; piece < Pieces; piece++) begin
+        cross_part_hi_q[axis][piece] <= gap[PieceW*piece+:PieceW] * bound_q[axis][BoundW-1:BoundLoW];
+        cross_part_lo_q[axis][piece] <= gap[PieceW*piece+:PieceW] * bound_q[axis][BoundLoW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int axis = 0; axis < 3; axis++) begin
+      cross_hi_q[axis] <= ((GapW + BoundHiW)'(cross_part_hi_q[axis][2]) << (2 * PieceW))
+          + ((GapW + BoundHiW)'(cross_part_hi_q[axis][1]) << PieceW)
+          + (GapW + BoundHiW)'(cross_part_hi_q[axis][0]);
+      cross_lo_q[axis] <= ((GapW + BoundLoW)'(cross_part_lo_q[axis][2]) << (2 * PieceW))
+          + ((GapW + BoundLoW)'(cross_part_lo_q[axis][1]) << PieceW)
+          + (GapW + BoundLoW)'(cross_part_lo_q[axis][0]);
     end
   end
 
@@ -108,7 +131,7 @@ module ftb_marcher_skip
       logic [GapW+BoundW-TimeShift:0] whole;
       whole = (GapW + BoundW - TimeShift + 1)'((((GapW + BoundW + 1)'(cross_hi_q[axis]) << BoundLoW)
           + (GapW + BoundW + 1)'(cross_lo_q[axis])) >> TimeShift);
-      if (outer_q2[axis] || (whole > (GapW + BoundW - TimeShift + 1)'(TMax))) begin
+      if (outer_q3[axis] || (whole > (GapW + BoundW - TimeShift + 1)'(TMax))) begin
         reach_q[axis] <= TMax;
       end else begin
         reach_q[axis] <= TW'(whole);
@@ -130,10 +153,26 @@ module ftb_marcher_skip
   logic [TW+RecipLoW-1:0] steps_lo_q;
   logic [TW-1:0] reach_q5;
 
+  logic [Pieces-1:0][PieceW+RecipHiW-1:0] steps_part_hi_q;
+  logic [Pieces-1:0][PieceW+RecipLoW-1:0] steps_part_lo_q;
+  logic [TW-1:0] reach_q4;
+
   always_ff @(posedge clk_i) begin
-    steps_hi_q <= reach_min_q * recip_i[RecipW-1:RecipLoW];
-    steps_lo_q <= reach_min_q * recip_i[RecipLoW-1:0];
-    reach_q5   <= reach_min_q;
+    logic [PaddedW-1:0] reach;
+    reach = PaddedW'(reach_min_q);
+    for (int piece = 0; piece < Pieces; piece++) begin
+      steps_part_hi_q[piece] <= reach[PieceW*piece+:PieceW] * recip_i[RecipW-1:RecipLoW];
+      steps_part_lo_q[piece] <= reach[PieceW*piece+:PieceW] * recip_i[RecipLoW-1:0];
+    end
+    reach_q4 <= reach_min_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    steps_hi_q <= ((TW + RecipHiW)'(steps_part_hi_q[2]) << (2 * PieceW))
+        + ((TW + RecipHiW)'(steps_part_hi_q[1]) << PieceW) + (TW + RecipHiW)'(steps_part_hi_q[0]);
+    steps_lo_q <= ((TW + RecipLoW)'(steps_part_lo_q[2]) << (2 * PieceW))
+        + ((TW + RecipLoW)'(steps_part_lo_q[1]) << PieceW) + (TW + RecipLoW)'(steps_part_lo_q[0]);
+    reach_q5 <= reach_q4;
   end
 
   logic [  TW-1:0] steps_q;
@@ -151,10 +190,26 @@ module ftb_marcher_skip
   logic [TW+DtLoW-1:0] span_lo_q;
   logic [SumW-1:0] reach_less_q;
 
+  logic [Pieces-1:0][PieceW+DtHiW-1:0] span_part_hi_q;
+  logic [Pieces-1:0][PieceW+DtLoW-1:0] span_part_lo_q;
+  logic [SumW-1:0] reach_less_q6;
+
   always_ff @(posedge clk_i) begin
-    span_hi_q    <= steps_q * dt_i[FIX_W-1:DtLoW];
-    span_lo_q    <= steps_q * dt_i[DtLoW-1:0];
-    reach_less_q <= reach_q6 - SumW'(dt_i);
+    logic [PaddedW-1:0] steps;
+    steps = PaddedW'(steps_q);
+    for (int piece = 0; piece < Pieces; piece++) begin
+      span_part_hi_q[piece] <= steps[PieceW*piece+:PieceW] * dt_i[FIX_W-1:DtLoW];
+      span_part_lo_q[piece] <= steps[PieceW*piece+:PieceW] * dt_i[DtLoW-1:0];
+    end
+    reach_less_q6 <= reach_q6 - SumW'(dt_i);
+  end
+
+  always_ff @(posedge clk_i) begin
+    span_hi_q <= ((TW + DtHiW)'(span_part_hi_q[2]) << (2 * PieceW))
+        + ((TW + DtHiW)'(span_part_hi_q[1]) << PieceW) + (TW + DtHiW)'(span_part_hi_q[0]);
+    span_lo_q <= ((TW + DtLoW)'(span_part_lo_q[2]) << (2 * PieceW))
+        + ((TW + DtLoW)'(span_part_lo_q[1]) << PieceW) + (TW + DtLoW)'(span_part_lo_q[0]);
+    reach_less_q <= reach_less_q6;
   end
 
   logic [SumW-1:0] span_q;

@@ -57,7 +57,7 @@ module ftb_marcher_walk
 );
 
   localparam int unsigned ThreadW = (NumThreads > 1) ? $clog2(NumThreads) : 1;
-  localparam int unsigned PipeDepth = 6;
+  localparam int unsigned PipeDepth = 7;
   localparam int unsigned FlightW = $clog2(PipeDepth + 2);
   localparam int unsigned SpecAhead = 2;
 
@@ -110,6 +110,9 @@ module ftb_marcher_walk
   logic [NumThreads-1:0][TW-1:0] t_q;
   logic [NumThreads-1:0][FIX_W-1:0] far_q;
   logic [NumThreads-1:0][TW:0] far_less_q;
+  logic [NumThreads-1:0][TW-1:0] t_next_q;
+  logic [NumThreads-1:0] beyond_q;
+  logic [NumThreads-1:0] last_q;
   logic [NumThreads-1:0][2:0][FIX_W-1:0] org_q;
   logic [NumThreads-1:0][2:0][FIX_W-1:0] dir_q;
   logic [NumThreads-1:0][2:0][BoundW-1:0] bound_q;
@@ -142,6 +145,9 @@ module ftb_marcher_walk
   logic issue;
   logic [SLOT_W-1:0] step_slot;
   logic [TW-1:0] step_t;
+  logic [TW-1:0] step_t_next;
+  logic step_beyond;
+  logic step_last;
   logic [FIX_W-1:0] step_far;
   logic [TW:0] step_far_less;
   logic [2:0][FIX_W-1:0] step_org;
@@ -177,6 +183,9 @@ module ftb_marcher_walk
   always_comb begin
     step_slot     = '0;
     step_t        = '0;
+    step_t_next   = '0;
+    step_beyond   = 1'b0;
+    step_last     = 1'b0;
     step_far      = '0;
     step_far_less = '0;
     step_org      = '0;
@@ -185,6 +194,9 @@ module ftb_marcher_walk
       if (step_thread[th]) begin
         step_slot |= slot_q[th];
         step_t |= t_q[th];
+        step_t_next |= t_next_q[th];
+        step_beyond |= beyond_q[th];
+        step_last |= last_q[th];
         step_far |= far_q[th];
         step_far_less |= far_less_q[th];
         step_org |= org_q[th];
@@ -195,15 +207,17 @@ module ftb_marcher_walk
 
   // a point past t_far is still issued, as the marker that ends the ray
   assign step_tag.thread = encode(step_thread);
-  assign step_tag.beyond = step_t > TW'(step_far);
-  assign step_tag.last   = $signed({1'b0, step_t}) > $signed(step_far_less);
-  assign step_tag.t_next = step_t + TW'(dt_i);
+  assign step_tag.beyond = step_beyond;
+  assign step_tag.last   = step_last;
+  assign step_tag.t_next = step_t_next;
 
   // step write-back, one cycle after the issue
   logic step_valid_q;
   logic [NumThreads-1:0] step_thread_q;
   logic [TW-1:0] step_t_q;
   logic step_beyond_q;
+  logic [FIX_W-1:0] step_far_q;
+  logic [TW:0] step_far_less_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,9 +233,11 @@ module ftb_marcher_walk
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      step_thread_q <= step_thread;
-      step_t_q      <= step_tag.t_next;
-      step_beyond_q <= step_tag.beyond;
+      step_thread_q   <= step_thread;
+      step_t_q        <= step_tag.t_next;
+      step_beyond_q   <= step_tag.beyond;
+      step_far_q      <= step_far;
+      step_far_less_q <= step_far_less;
     end
   end
 
@@ -497,6 +513,43 @@ module ftb_marcher_walk
     end
   end
 
+  // next t and the far tests of a thread's next point, formed where its t is written so that
+  // the issue stage only selects them
+  logic [TW-1:0] load_t_next;
+  logic load_beyond;
+  logic load_last;
+  logic [TW-1:0] back_t_next;
+  logic back_beyond;
+  logic back_last;
+  logic [FIX_W-1:0] skip_far;
+  logic [TW:0] skip_far_less;
+  logic [TW-1:0] skip_t_next;
+  logic skip_beyond;
+  logic skip_last;
+
+  assign load_t_next = TW'(load_t_i) + TW'(dt_i);
+  assign load_beyond = TW'(load_t_i) > TW'(load_far_i);
+  assign load_last   = $signed({2'b0, load_t_i}) > $signed(load_far_less_i);
+
+  assign back_t_next = step_t_q + TW'(dt_i);
+  assign back_beyond = step_t_q > TW'(step_far_q);
+  assign back_last   = $signed({1'b0, step_t_q}) > $signed(step_far_less_q);
+
+  always_comb begin
+    skip_far      = '0;
+    skip_far_less = '0;
+    for (int th = 0; th < NumThreads; th++) begin
+      if (skip_thread == ThreadW'(th)) begin
+        skip_far |= far_q[th];
+        skip_far_less |= far_less_q[th];
+      end
+    end
+  end
+
+  assign skip_t_next = skip_t + TW'(dt_i);
+  assign skip_beyond = skip_t > TW'(skip_far);
+  assign skip_last   = $signed({1'b0, skip_t}) > $signed(skip_far_less);
+
   // thread state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -563,6 +616,9 @@ module ftb_marcher_walk
       if (load_valid_i && load_thread_i[th]) begin
         slot_q[th]      <= load_slot_i;
         t_q[th]         <= TW'(load_t_i);
+        t_next_q[th]    <= load_t_next;
+        beyond_q[th]    <= load_beyond;
+        last_q[th]      <= load_last;
         far_q[th]       <= load_far_i;
         far_less_q[th]  <= load_far_less_i;
         org_q[th]       <= load_org_i;
@@ -577,10 +633,16 @@ module ftb_marcher_walk
         end_ended_q[th] <= 1'b0;
       end
       if (step_valid_q && step_thread_q[th]) begin
-        t_q[th] <= step_t_q;
+        t_q[th]      <= step_t_q;
+        t_next_q[th] <= back_t_next;
+        beyond_q[th] <= back_beyond;
+        last_q[th]   <= back_last;
       end
       if (skip_valid && (skip_thread == ThreadW'(th))) begin
-        t_q[th] <= skip_t;
+        t_q[th]      <= skip_t;
+        t_next_q[th] <= skip_t_next;
+        beyond_q[th] <= skip_beyond;
+        last_q[th]   <= skip_last;
       end
       if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_found) begin
         prev_occ_q[th] <= dec_occupied_q;

@@ -6,6 +6,9 @@
 `define TB_SKIP(lane, walker) int'(`TB_WALK(lane, walker).dec_skip)
 `define TB_BLOCK_SKIP(lane, walker) \
   int'(`TB_WALK(lane, walker).dec_skip && `TB_WALK(lane, walker).dec_block_empty_q)
+`define TB_LANE_BOTH(lane, name) int'(dut.g_lane[lane].u_lane.name == '1)
+`define TB_LANE_SPLIT(lane) \
+  int'(dut.g_lane[lane].u_lane.accept && (dut.g_lane[lane].u_lane.walk_has_free != '1))
 `define TB_COARSE_MATCH(lane, walker, beat) \
   (`TB_WALK(lane, walker).u_occ.u_coarse_ram.g_array.mem[beat] === grid.coarse_beat(beat))
 
@@ -130,6 +133,14 @@ module tb_marcher;
   longint skips_seen;
   int lane_skips;
   longint block_skips;
+  longint face_samples;
+  int one_cell;
+  int one_fine;
+  int corner;
+  longint corner_samples[8];
+  longint both_retire;
+  longint both_shown;
+  longint one_walker_full;
   longint len_one;
 
   function automatic logic [FIX_W-1:0] rand_fix();
@@ -257,11 +268,28 @@ module tb_marcher;
     t_near = FIX_W'(near);
   endfunction
 
+  // along x through the middle of the occupied cell of GridFace; with DT 0x1000 every eighth
+  // point lies on a coarse face, so the skip over the empty cells must end exactly on one
+  function automatic void gen_ray_face(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    bit negative;
+    negative = $urandom_range(0, 1) == 1;
+    geom.org[0] = negative ? FIX_W'((1 << 19) - 1) : '0;
+    geom.org[1] = FIX_W'((((one_cell / 16) % 16) << 15) + (1 << 14));
+    geom.org[2] = FIX_W'(((one_cell / 256) << 15) + (1 << 14));
+    geom.dir[0] = negative ? 24'hC00000 : 24'h400000;
+    geom.dir[1] = '0;
+    geom.dir[2] = '0;
+    geom.t_far = FIX_W'((1 << 19) - 1);
+    t_near = '0;
+  endfunction
+
   function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
     if (ray_mode == 0) begin
       gen_ray_t(geom, t_near);
     end else if (ray_mode == 2) begin
       gen_ray_aimed(geom, t_near);
+    end else if (ray_mode == 3) begin
+      gen_ray_face(geom, t_near);
     end else begin
       gen_ray_box(geom, t_near);
     end
@@ -315,6 +343,8 @@ module tb_marcher;
                 want.pos[2]
                 ));
     end
+    if ((ray_mode == 3) && (want.pos[0][19:0] == '0)) face_samples++;
+    if ((ray_mode == 2) && (corner < 8)) corner_samples[corner]++;
     for (int axis = 0; axis < 3; axis++) begin
       if (want.pos[axis] == '0) pos_low++;
       if (want.pos[axis] == '1) pos_high++;
@@ -601,6 +631,30 @@ module tb_marcher;
       if (lane_skips != 0) begin
         skips_seen++;
       end
+      both_retire +=
+      `TB_LANE_BOTH(0, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(1, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(2, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(3, walk_retire_valid);
+      both_shown +=
+      `TB_LANE_BOTH(0, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(1, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(2, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(3, walk_sample_valid);
+      one_walker_full +=
+      `TB_LANE_SPLIT(0)
+      +
+      `TB_LANE_SPLIT(1)
+      +
+      `TB_LANE_SPLIT(2)
+      +
+      `TB_LANE_SPLIT(3);
       slot_dead <= dead_model;
       sample_ready <= $urandom_range(0, 99) < sample_ready_percent;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -692,11 +746,11 @@ module tb_marcher;
     GridOneFine,
     GridSparse,
     GridChecker,
-    GridBlocks
+    GridBlocks,
+    GridCorner,
+    GridFace
   } grid_kind_e;
 
-  int one_cell;
-  int one_fine;
 
   function automatic void make_grid(grid_kind_e kind);
     grid.clear();
@@ -716,6 +770,19 @@ module tb_marcher;
         // a fine word with no coarse bit and a coarse bit with no fine word stay empty
         grid.fine[(one_cell+1)%4096] = '1;
         grid.coarse[(one_cell+7)%4096] = 1'b1;
+      end
+      // one fine cell at the given corner of its coarse cell
+      GridCorner: begin
+        one_cell = $urandom_range(0, 4095);
+        one_fine = 3 * (corner & 1) + 12 * ((corner >> 1) & 1) + 48 * ((corner >> 2) & 1);
+        grid.coarse[one_cell] = 1'b1;
+        grid.fine[one_cell][one_fine] = 1'b1;
+      end
+      // one occupied coarse cell far from the origin face, for rays along x
+      GridFace: begin
+        one_cell = 12 + 16 * $urandom_range(0, 15) + 256 * $urandom_range(0, 15);
+        grid.coarse[one_cell] = 1'b1;
+        grid.fine[one_cell] = '1;
       end
       GridSparse: begin
         for (int c = 0; c < 4096; c++) begin
@@ -860,6 +927,12 @@ module tb_marcher;
     kills_cut = 0;
     skips_seen = 0;
     block_skips = 0;
+    face_samples = 0;
+    corner = 8;
+    corner_samples = '{default: 0};
+    both_retire = 0;
+    both_shown = 0;
+    one_walker_full = 0;
     len_one = 0;
     kill_percent = 0;
     ray_mode = 0;
@@ -920,6 +993,24 @@ module tb_marcher;
       start_phase(60, 32, 100, 100, 100);
       finish_phase($sformatf("one fine cell, ray mode %0d", ray_mode));
     end
+
+    // one fine cell at each corner of its coarse cell
+    for (corner = 0; corner < 8; corner++) begin
+      occupancy_load(GridCorner);
+      ray_mode = 2;
+      set_dt(FIX_W'($urandom_range(256, 1024)));
+      cfg.contact = 4'($urandom_range(0, 3));
+      start_phase(24, 32, 100, 100, 100);
+      finish_phase($sformatf("fine cell at corner %0d", corner));
+    end
+
+    // skips over empty blocks and cells that end on a coarse face
+    occupancy_load(GridFace);
+    ray_mode = 3;
+    set_dt(FIX_W'(16'h1000));
+    cfg.contact = 4'd2;
+    start_phase(60, 32, 100, 100, 100);
+    finish_phase("skip onto a face");
 
     // sparse and checkered grids, face and axis-parallel rays, segment lengths and contact counts
     for (int round = 0; round < 12; round++) begin
@@ -1065,6 +1156,14 @@ module tb_marcher;
     corner_check("empty cell skipped", skips_seen);
     corner_check("empty block skipped", block_skips);
     corner_check("slot killed in mid-segment", kills_cut);
+    corner_check("sample on a coarse face after a skip", face_samples);
+    for (int index = 0; index < 8; index++) begin
+      corner_check($sformatf("sample in the fine cell at corner %0d", index),
+                   corner_samples[index]);
+    end
+    corner_check("both walkers of a lane retiring", both_retire);
+    corner_check("both walkers of a lane holding a sample", both_shown);
+    corner_check("request taken while one walker is full", one_walker_full);
     $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
              rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
     if (errors == 0) begin
