@@ -344,19 +344,41 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
-grid point a cycle. A round-robin pick issues the point of a thread and adds
-dt to its t in the first cycle, and the thread is written back in the
-second, so a thread issues at most every other cycle and the others fill the
-gaps. The point passes through the four-stage position pipeline
+Each ``ftb_marcher_lane`` contains two walkers (``ftb_marcher_walk``), so
+a lane examines up to two grid points a cycle and the marcher up to eight.
+A walker holds sixteen thread contexts, one segment each, and has its own
+position pipeline, occupancy copy, decision stage, skip unit, sample queue
+and credits. The lane keeps what is done once per segment: the request
+intake, the ray geometry and resume RAMs, retirement with the segment-end
+FIFO, and the sample output. A request is taken when either walker has a
+free thread, and the two walkers are offered the requests in turn, so they
+fill evenly. Retirement takes one thread a cycle and alternates between
+the walkers when both have one finished. The lane shows the head of one
+walker's sample queue at a time, in turn when both have one, and keeps
+showing it until it is taken. The samples of one segment come from one
+thread, so they stay in order. A segment end can leave the lane while
+samples of its segment still wait in the queue, which the ray table allows
+because it requests a slot's next segment only once the segment is
+accounted.
+
+Within a walker a round-robin pick issues the point of a thread in the first
+cycle, and the thread is written back with its t advanced by dt in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The next t of each thread and whether its point lies past t_far,
+or past t_far less dt, are formed when its t is written (at the load, the
+write-back and the end of a skip), so the issue stage only selects them.
+The point passes through the five-stage position pipeline
 (``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
-directly, and a select stage, and reaches the decision stage six cycles
-after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
-256 bits, four fine words a row) of each lane are single-port RAMs, written
-by the scene loader while the engine is idle and read once per point. A
-point is occupied when both its coarse bit and its fine bit are set. A
-coarse cell is empty for skipping when its coarse bit is clear or its fine
-word is zero. Each lane also keeps one bit per block of 4^3 coarse cells,
+directly (``ftb_marcher_occ``), and a select stage, and reaches the decision
+stage seven cycles after its issue. The position pipeline forms t times d
+from six partial products of a half of t and a byte of d, adds them in two
+rows and then the rows, and adds the origin in a stage of its own. The
+coarse grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine
+words a row) of each walker are single-port RAMs, written by the scene
+loader while the engine is idle and read once per point, so the scene load
+writes all eight copies at once. A point is occupied when both its coarse
+bit and its fine bit are set. A coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero. Each walker also keeps one bit per block of 4^3 coarse cells,
 set when any coarse bit of the block is set. It is held as four bits per row
 of the coarse grid, written with the row, and combined over the four rows of
 a block when a point is looked up. Like the grid, these bits are not cleared
@@ -394,12 +416,12 @@ A ray whose last samples fill a segment therefore needs no further segment
 of n = 0 with its round trip through the tag manager. A thread that closes
 or skips drops its points still in flight. The skip takes longer than the
 pipeline, so when it returns no point of the thread is left and the thread
-issues from the new t at once. An empty cell costs a thread 17 cycles.
+issues from the new t at once. An empty cell costs a thread 21 cycles.
 Closed threads retire when their last point has passed, writing the resume
 state (next t and whether the last examined point was occupied) before the
 segment end.
 
-The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+The skip (``ftb_marcher_skip``, thirteen stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell, or block, and moves the
 thread to the first grid point past it. For each axis, with g the distance
 in position units from the point to the face of the cell or block it moves
@@ -418,10 +440,32 @@ at most one, so the thread lands one or two steps past it, whichever is the
 first point beyond E. Every rounding makes the jump shorter, and a short
 jump costs one more skip.
 
-Samples enter a 16-entry queue per lane. A credit is taken at every issue
+Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so
 the pipeline never stalls. The four lanes share the binner port round robin,
 one sample a cycle.
+
+The thread contexts stay in flops. Each array of a walker has sixteen
+entries and at most 87 bits, below the 4,096 bits from which the RAM
+wrappers use macros, and the issue stage and the decision stage read the
+contexts of two different threads in the same cycle, which a
+one-read-one-write file would serve only as two copies.
+
+Each lane reports a counter event every cycle (``perf_lane_o``, registered).
+The cycle counts as an issue when a walker examined a point or decided a
+skip, as held by credits when a walker had a thread ready and no credit,
+as no eligible thread when a thread is allocated and none could issue, and
+otherwise as no thread. The points and skips of both walkers are summed.
+
+Walkers and threads were chosen on the content frame
+(``make build/top/frame_content.pass``) with temporary probes on a copy of
+the design. The encoder issue fraction after fill was 0.793 with one walker
+of sixteen threads, 0.792 with two walkers of eight, 0.820 with two walkers
+of sixteen, 0.821 with two walkers of 32 and 0.820 with four walkers of
+eight. Beyond two walkers of sixteen the lanes are no longer what bounds
+the encoder. In 4,000-cycle windows the remaining losses fall about evenly
+into stretches where nearly all 1,024 slots are in use and the marcher has
+no request waiting, and light stretches where hit rays wait for a thread.
 
 Binner
 ~~~~~~
