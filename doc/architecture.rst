@@ -187,7 +187,9 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state. The address and direction are
+``ftb_job`` holds frame control, scene load control and the interrupt
+status, and ``ftb_job_regs`` the APB decode, the register file and the
+shadow copies. ``ftb_job_regs`` decodes APB with one wait state. The address and direction are
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
@@ -199,7 +201,7 @@ cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
-``ftb_job``.
+``ftb_job_regs``.
 
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
@@ -226,7 +228,10 @@ reads clear.
 
 ``ftb_job_perf`` registers the event strobes before counting, so a read sees
 the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
-every other counter runs from one frame start to the next.
+every other counter runs from one frame start to the next. The encoder cause
+counters are shadowed by running counts from the first issue of the frame,
+copied out at every issue, so that the cycles after the last issue never
+reach them. The lane counters add while FRAME_BUSY is set, as registered.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -257,9 +262,11 @@ check.
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 37 stages (camera 6, normalize 16,
-reciprocal 10, slab 4, hit test 1) behind an issue register, one pixel per
-lane a cycle. Terms shared by a row (the y products and the z term) are
+``ftb_raygen`` runs four lane pipelines of 40 stages (camera 7, normalize 17,
+reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
+lane a cycle. The rotation products of the camera and row stages, the scale
+product of the normalization and the slab products are each formed as two or
+four partial products of at most 16 by 14 bits and summed in the next stage. Terms shared by a row (the y products and the z term) are
 computed once in ``ftb_raygen_row`` and added in each lane's last camera
 stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
@@ -274,11 +281,21 @@ normalization, the reciprocals and parallel flags after the reciprocal
 stage, and the hit flag, t_near, t_far and the bundle tag after the hit
 test. Only the entries of complete bundles are read, and an entry is never
 rewritten before it has been read because issue stays within the credits.
-The buffer's read data is the output, and a new entry is read only when the
-output is empty or taken. At the output the origin is attached to every
-hit, and the geometry of a missing ray reads as zero.
+The arrays hold their read data until it moves into an output register,
+which keeps the macros' clock-to-output time off the ray port. A new entry
+is read whenever the read data is free or moves in the same cycle. After the
+output register the origin is attached to every hit, and the geometry of a
+missing ray reads as zero.
 The next tile's context is requested while the current tile issues,
 through a two-entry tile queue.
+
+Nearly all of the ray generator's flops are pipeline registers, written and
+read in every cycle. Its delay lines stay in flops as well. The largest, the
+direction held across the reciprocal square root (13 stages of 81 bits in
+each lane), is 1,053 bits, which the RAM wrapper would keep in flops. Mapped
+to the register-file macro it would take two 128 x 64 macros of 275 um^2
+each against about 307 um^2 of flops, and one buffer shared by the four
+lanes would take six macros.
 
 Ray table
 ~~~~~~~~~
@@ -287,9 +304,19 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded. Continuation requests
-wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the finalize
+win the RAM port, and writes in flight are forwarded.
+
+A hit ray is taken whenever its lane has a free slot. Its first-segment
+request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
+admitted rays, and accounted segments that continue wait in a second
+per-lane queue of slot indices. Both queues are as deep as the lane's slots,
+so neither can be full while a slot is free, and a lane whose marcher is
+busy never holds the ray generator until it runs out of slots. The request
+stage takes at most one request a cycle into a four-entry queue towards the
+marcher, a continuation ahead of a first segment. Continuations go first
+because their rays already hold a slot and samples in flight, and finishing
+them returns slots, while a waiting first segment only delays a ray that has
+not started. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue
@@ -582,8 +609,12 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer.
+credit of the 22-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 16 stages to the buffer. The buffer holds the pipeline
+depth plus six entries, so a stalled output does not throttle a full stream
+at once. Every FP16 multiply and add takes two stages: the first registers
+the significand product or the aligned sum with the operand classes, the
+second rounds and normalizes.
 
 .. list-table::
    :header-rows: 1
@@ -599,20 +630,26 @@ instances, which take 10 stages to the buffer.
    * - 4
      - index products and bank addresses, interpolation weights
    * - 5, 6
-     - feature read, pair weights then corner weights (FP16 multiplies)
-   * - 7
+     - pair weights (FP16 multiplies), bank addresses held until the read in stage 6
+   * - 7, 8
+     - corner weights (FP16 multiplies), feature read and its register in stage 8
+   * - 9, 10
      - corner products (FP16 multiplies)
-   * - 8, 9, 10
-     - FP16 sum tree, the last sum registered as the engine output
+   * - 11 to 16
+     - FP16 sum tree, two stages a level, the last sum registered as the engine output
 
 Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 4. The read enable of the
-feature store is stage 4. The interpolation weights are stored in bank order
+products and the address exclusive-or share stage 4. The addresses wait two
+stages so that the read data and the corner weights meet in stage 8. The
+interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
-32 bits, each a single-port RAM with an output register.
+32 bits, each a single-port RAM without an output register. Each level
+engine registers its eight entries in stage 8 itself, so the bank outputs
+drive no logic before a register and the store's read data needs no budget
+at the encoder's ports.
 
 Tag manager
 ~~~~~~~~~~~
