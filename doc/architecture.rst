@@ -485,14 +485,15 @@ as no eligible thread when a thread is allocated and none could issue, and
 otherwise as no thread. The points and skips of both walkers are summed.
 
 Walkers and threads were chosen on the content frame
-(``make build/top/frame_content.pass``) with temporary probes on a copy of
-the design. The encoder issue fraction after fill was 0.793 with one walker
-of sixteen threads, 0.792 with two walkers of eight, 0.820 with two walkers
-of sixteen, 0.821 with two walkers of 32 and 0.820 with four walkers of
-eight. Beyond two walkers of sixteen the lanes are no longer what bounds
-the encoder. In 4,000-cycle windows the remaining losses fall about evenly
-into stretches where nearly all 1,024 slots are in use and the marcher has
-no request waiting, and light stretches where hit rays wait for a thread.
+(``make build/top/frame_content.pass``) with temporary probes on copies of
+the design. With the ray table's queue of admitted rays, the encoder issue
+fraction after fill is 0.802 with one walker of sixteen threads, 0.822 with
+two walkers of sixteen, 0.820 with two walkers of 32 and 0.824 with four
+walkers of sixteen. Before that queue, two walkers of eight gave 0.792, no
+more than one walker of sixteen, so both the second walker and the added
+threads are needed. Past two walkers of sixteen the lanes no longer bound
+the encoder, whose window then loses most of its cycles (about 16 % of it)
+with samples held in open bins only.
 
 Binner
 ~~~~~~
