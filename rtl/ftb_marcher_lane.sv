@@ -447,6 +447,31 @@ module ftb_marcher_lane
     end
   end
 
+  // samples of a slot still in the walker queues, raised by the count of its segment end and
+  // lowered as they leave, so it may go below zero until the end is out; a segment end can
+  // overtake its samples, and it is the ray table's wait for accounting that keeps a slot
+  // from being requested while any of them is still here
+  logic signed [RayDepth-1:0][CNT_W+1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      for (int addr = 0; addr < RayDepth; addr++) begin
+        logic signed [CNT_W+1:0] change;
+        change = '0;
+        if (retire && (retire_slot[SLOT_W-1:LANE_W] == RayAddrW'(addr))) begin
+          change += (CNT_W + 2)'(retire_count);
+        end
+        if (queue_pop && (sample_o.slot[SLOT_W-1:LANE_W] == RayAddrW'(addr))) begin
+          change -= (CNT_W + 2)'(1);
+        end
+        queued_q[addr] <= queued_q[addr] + change;
+      end
+    end
+  end
+
+  `FTB_ASSERT(req_no_queued_sample, accept |-> queued_q[req_addr] == '0)
   `FTB_ASSERT(req_lane, req_valid_i |-> (32'(req_i.slot[LANE_W-1:0]) == Lane))
   `FTB_ASSERT(req_len_range, req_valid_i |-> (req_i.len != '0) && (32'(req_i.len) <= SEG_MAX))
   `FTB_ASSERT(req_one_per_slot, accept |-> !in_flight_q[req_addr])

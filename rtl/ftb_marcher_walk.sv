@@ -440,6 +440,7 @@ module ftb_marcher_walk
   logic queue_pop;
   queue_entry_t queue_in;
   queue_entry_t queue_head;
+  logic [CreditW-1:0] queue_count;
 
   always_comb begin
     queue_in.slot = dec_slot_q;
@@ -460,7 +461,7 @@ module ftb_marcher_walk
       .out_valid_o(sample_valid_o),
       .out_ready_i(sample_ready_i),
       .out_o      (queue_head),
-      .count_o    ()
+      .count_o    (queue_count)
   );
 
   assign queue_pop = sample_valid_o && sample_ready_i;
@@ -663,10 +664,21 @@ module ftb_marcher_walk
 
   assign busy_o = (|alloc_q) || (credit_q != CreditW'(QueueDepth));
 
-  assign perf_point_o = issue;
-  assign perf_skip_o = dec_skip;
+  // every credit is free, held by a point between issue and decision, or held by a queued
+  // sample, so a decided sample always finds room in the queue
+  function automatic int unsigned points_in_flight(logic [NumThreads-1:0][FlightW-1:0] flight);
+    int unsigned total;
+    total = 0;
+    for (int th = 0; th < NumThreads; th++) begin
+      total += 32'(flight[th]);
+    end
+    return total;
+  endfunction
+
+  assign perf_point_o  = issue;
+  assign perf_skip_o   = dec_skip;
   assign perf_credit_o = eligible != '0;
-  assign perf_held_o = alloc_q != '0;
+  assign perf_held_o   = alloc_q != '0;
 
   `FTB_ASSERT(thread_loaded_allocated, (loaded_q & ~alloc_q) == '0)
   `FTB_ASSERT(thread_one_stepping, $countones(stepping_q) <= 1)
@@ -678,6 +690,8 @@ module ftb_marcher_walk
   `FTB_ASSERT(count_bound, dec_emit |-> dec_count < dec_limit)
   `FTB_ASSERT(limit_bound, dec_valid_q |-> dec_limit <= dec_len)
   `FTB_ASSERT(credit_bound, 32'(credit_q) <= QueueDepth)
+  `FTB_ASSERT(credit_conserved, 32'(credit_q) + points_in_flight(flight_q
+              ) + 32'(queue_count) == QueueDepth)
   `FTB_ASSERT(queue_no_overflow, dec_emit |-> queue_ready)
   `FTB_ASSERT(scout_full, dec_valid_q && dec_scouting |-> dec_count == dec_limit)
   `FTB_ASSERT_HS(sample_stable, sample_valid_o, sample_ready_i, sample_o)
