@@ -6,7 +6,8 @@ started, by reading concrete cases through it. Each finding below names the
 failing case, its severity, the fix taken into the design and the test or
 run that covers it. A second reading of the plan added two rows, and the
 review of occupancy skipping, termination, the binner and the descriptor
-queue added the rows after them.
+queue added the rows after them. The review of the marcher's two walkers a
+lane added the last four.
 
 .. list-table::
    :header-rows: 1
@@ -213,3 +214,44 @@ queue added the rows after them.
      - Each outcome is stated in the Descriptor queue section of the
        interface specification.
      - ``unit-job_queue-*``, ``top-queue_busy``, ``top-queue_err_load``
+   * - A marcher segment end leaves ahead of samples still in a walker's
+       queue. The ray terminates, the slot is freed and given to a new ray
+       whose request goes to the other walker, and the stale sample then
+       leaves as a sample of the new ray.
+     - high
+     - None needed in the marcher. The segment end does overtake its
+       samples, but n counts every queued sample, a segment is accounted
+       only once all n are composited or squashed at the encoder input, and
+       the ray table requests a segment or frees the slot only after that
+       accounting. The lane asserts that no request arrives for a slot with
+       a sample still queued.
+     - ``req_no_queued_sample`` in every ``unit-marcher-*`` and top-level
+       test, ``unit-marcher-*`` (slots killed in mid-segment)
+   * - Sample credits sized to the pipeline plus the queue exceed the queue,
+       so with the binner port stalled a decided sample finds the queue full.
+     - high
+     - None needed in the design as built. Each walker has exactly as many
+       credits as queue entries, taken at issue and returned when the point
+       is dropped or its sample leaves the queue, so the pipeline depth
+       never adds credits. The walker asserts that free credits, points in
+       flight and queued samples always add up to the queue depth.
+     - ``credit_conserved`` and ``queue_no_overflow`` in every
+       ``unit-marcher-*`` and top-level test
+   * - A thread in empty space takes a probe and a skip per cell, so the
+       longer pipeline lowers a walker's rate there, and eight threads a
+       walker fall below the rate of one walker of sixteen.
+     - medium
+     - Each walker has sixteen threads. An empty cell costs a thread 21
+       cycles, so a lane examines at most 32/21 points a cycle in empty
+       space. Two walkers of eight measured 0.792 on the content frame
+       against 0.822 for two of sixteen.
+     - the encoder issue fraction of ``top-frame_content``
+   * - A ray through an empty scene needs four probes and four skips, so the
+       threads bound an empty frame well below four rays a cycle.
+     - medium
+     - None needed. A ray that misses the occupied box takes the constant
+       path and never enters the marcher, so an empty scene does not use the
+       threads. A ray that crosses the occupied box through empty blocks
+       only is marched and ends with n = 0.
+     - ``top-frame_empty`` (rate), ``unit-marcher-*`` (empty grid, skips
+       onto a face)
