@@ -327,10 +327,11 @@ segment, which always follows the marcher's segment end because the count is
 sent only after it, and the finalize read. The second of them frees the
 slot. A terminated slot never requests another segment and never enters the
 normal finalize queue, even when its last segment end reports the ray ended,
-and the place reserved for that segment is released. A finalize read that
-would free a terminated slot waits for one cycle when the accounting side
-frees another slot of the same lane, because each lane takes one free a
-cycle.
+and the place reserved for that segment is released. Each lane takes one
+free a cycle, so a finalize read waits for one cycle while the accounting
+side takes a segment of the same lane. A freed slot is written into its free
+list one cycle after the free, to keep the slot lookups of both sides out of
+the list's write path.
 
 The orderings of termination (T), the segment end (E) and the accounting (D)
 of the open segment are settled as follows. D always comes after E and after

@@ -1186,7 +1186,8 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        is sent only in a cycle with no continuation of its lane waiting;
        a hit ray is taken whenever its lane has a free slot
    * - admission and free in one lane in one cycle
-     - both take effect; the freed slot can be granted from the next cycle
+     - both take effect; the freed slot can be granted from the second cycle
+       after the free
    * - scene load requested mid-frame
      - refused with ERR_LOAD_BUSY; after frame done and before the engine is
        idle it is held as LOAD_PENDING

@@ -172,6 +172,8 @@ module ftb_raytable
   logic [NUM_LANES-1:0] term_read_free;
   logic [NUM_LANES-1:0] free_valid;
   logic [NUM_LANES-1:0][IndexW-1:0] free_index;
+  logic [NUM_LANES-1:0] free_push_q;
+  logic [NUM_LANES-1:0][IndexW-1:0] free_push_index_q;
   logic [NUM_LANES-1:0] rd_valid;
   logic [NUM_LANES-1:0][IndexW-1:0] rd_index;
   acc_t [NUM_LANES-1:0] rd_acc;
@@ -259,8 +261,8 @@ module ftb_raytable
         .term_read_i      (term_read[k]),
         .term_read_index_i(index_of(fin_head)),
         .term_read_free_o (term_read_free[k]),
-        .free_valid_i     (free_valid[k]),
-        .free_index_i     (free_index[k]),
+        .free_valid_i     (free_push_q[k]),
+        .free_index_i     (free_push_index_q[k]),
         .rd_valid_i       (rd_valid[k]),
         .rd_index_i       (rd_index[k]),
         .rd_acc_o         (rd_acc[k]),
@@ -276,6 +278,24 @@ module ftb_raytable
         .idle_o           (lane_idle[k]),
         .allocated_o      (lane_allocated[k])
     );
+  end
+
+  // freed slots reach the free lists a cycle later, to keep the slot lookups of the
+  // accounting and finalize sides out of the list's write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_push_q <= '0;
+    end else begin
+      free_push_q <= free_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (free_valid[k]) begin
+        free_push_index_q[k] <= free_index[k];
+      end
+    end
   end
 
   // segment counts, round robin over the lanes; a segment that ends its ray
@@ -410,9 +430,9 @@ module ftb_raytable
   end
 
   // the read takes the bank port and may return the slot, so it waits while the compositor
-  // reads that bank or a terminated slot of that lane returns from the accounting side
+  // reads that bank or the accounting side takes a segment of that lane, which may return one
   assign fin_port_busy = acc_rd_valid_i && (lane_of(acc_rd_slot_i) == lane_of(fin_head));
-  assign fin_free_busy = done_free[lane_of(fin_head)];
+  assign fin_free_busy = done_valid_q && (lane_of(done_slot_q) == lane_of(fin_head));
   assign fin_issue = (fin_valid || term_valid) && fin_credit && !fin_port_busy && !fin_free_busy;
 
   // accumulator reads, two cycles
@@ -571,8 +591,8 @@ module ftb_raytable
         end
       end
       for (int k = 0; k < NUM_LANES; k++) begin
-        if (free_valid[k]) begin
-          allocated_q[SlotW'({free_index[k], LaneW'(k)})] <= 1'b0;
+        if (free_push_q[k]) begin
+          allocated_q[SlotW'({free_push_index_q[k], LaneW'(k)})] <= 1'b0;
         end
       end
       if (seg_count_valid_o) begin

@@ -26,9 +26,10 @@ module ftb_raytable_finalize
 
   localparam int unsigned OutDepth = 8;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
-  localparam int unsigned HalfW = FIX_W / 2;
+  localparam int unsigned NumParts = 4;
+  localparam int unsigned SliceW = FIX_W / NumParts;
   localparam int unsigned BgW = 16;
-  localparam int unsigned PartW = HalfW + BgW;
+  localparam int unsigned PartW = SliceW + BgW;
   localparam int unsigned ProdW = FIX_W + BgW;
   localparam int unsigned ColorShift = 15;
   localparam int unsigned DepthShift = 19;
@@ -63,12 +64,10 @@ module ftb_raytable_finalize
     depth_scale_q <= depth_scale_i;
   end
 
-  // partial products
+  // partial products of 6-bit slices, so that each multiply has few rows
   logic p1_valid_q;
-  logic [2:0][PartW-1:0] p1_color_hi_q;
-  logic [2:0][PartW-1:0] p1_color_lo_q;
-  logic [PartW-1:0] p1_depth_hi_q;
-  logic [PartW-1:0] p1_depth_lo_q;
+  logic [2:0][NumParts-1:0][PartW-1:0] p1_color_part_q;
+  logic [NumParts-1:0][PartW-1:0] p1_depth_part_q;
   logic [2:0][FIX_W-1:0] p1_color_q;
   logic [FIX_W-1:0] p1_alpha_q;
   logic [CTX_W-1:0] p1_ctx_q;
@@ -84,17 +83,19 @@ module ftb_raytable_finalize
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i) begin
-      for (int ch = 0; ch < 3; ch++) begin
-        p1_color_hi_q[ch] <= PartW'(in_acc_i.trans[FIX_W-1:HalfW]) * PartW'(bg_clamped_q[ch]);
-        p1_color_lo_q[ch] <= PartW'(in_acc_i.trans[HalfW-1:0]) * PartW'(bg_clamped_q[ch]);
+      for (int part = 0; part < NumParts; part++) begin
+        for (int ch = 0; ch < 3; ch++) begin
+          p1_color_part_q[ch][part] <= PartW'(in_acc_i.trans[SliceW*part+:SliceW])
+              * PartW'(bg_clamped_q[ch]);
+        end
+        p1_depth_part_q[part] <= PartW'(in_acc_i.depth[SliceW*part+:SliceW])
+            * PartW'(depth_scale_q);
       end
-      p1_depth_hi_q <= PartW'(in_acc_i.depth[FIX_W-1:HalfW]) * PartW'(depth_scale_q);
-      p1_depth_lo_q <= PartW'(in_acc_i.depth[HalfW-1:0]) * PartW'(depth_scale_q);
-      p1_color_q    <= in_acc_i.color;
+      p1_color_q <= in_acc_i.color;
       // a transmittance above one gives alpha zero instead of wrapping
-      p1_alpha_q    <= (in_acc_i.trans >= ONE_Q1_23) ? '0 : ONE_Q1_23 - in_acc_i.trans;
-      p1_ctx_q      <= in_ctx_i;
-      p1_pix_q      <= in_pix_i;
+      p1_alpha_q <= (in_acc_i.trans >= ONE_Q1_23) ? '0 : ONE_Q1_23 - in_acc_i.trans;
+      p1_ctx_q   <= in_ctx_i;
+      p1_pix_q   <= in_pix_i;
     end
   end
 
@@ -111,9 +112,15 @@ module ftb_raytable_finalize
 
   always_comb begin
     for (int ch = 0; ch < 3; ch++) begin
-      color_product[ch] = (ProdW'(p1_color_hi_q[ch]) << HalfW) + ProdW'(p1_color_lo_q[ch]);
+      color_product[ch] = '0;
+      for (int part = 0; part < NumParts; part++) begin
+        color_product[ch] += ProdW'(p1_color_part_q[ch][part]) << (SliceW * part);
+      end
     end
-    depth_product = (ProdW'(p1_depth_hi_q) << HalfW) + ProdW'(p1_depth_lo_q);
+    depth_product = '0;
+    for (int part = 0; part < NumParts; part++) begin
+      depth_product += ProdW'(p1_depth_part_q[part]) << (SliceW * part);
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,13 +144,31 @@ module ftb_raytable_finalize
     end
   end
 
-  // color sums and depth clamp
+  // alpha is converted a stage ahead of the colors, which still need their sums
+  logic [FP16_W-1:0] alpha_fp16;
+
+  ftb_fp16_from_fixed #(
+      .InWidth(FIX_W),
+      .Frac   (23)
+  ) u_alpha_to_fp16 (
+      .x_i(p2_alpha_q),
+      .y_o(alpha_fp16)
+  );
+
+  // color sums and clamps
+  logic [2:0][SumW-1:0] color_sum;
   logic p3_valid_q;
-  logic [2:0][SumW-1:0] p3_sum_q;
+  logic [2:0][FIX_W-1:0] p3_color_q;
   logic [DEPTH_W-1:0] p3_depth_q;
-  logic [FIX_W-1:0] p3_alpha_q;
+  logic [FP16_W-1:0] p3_alpha_q;
   logic [CTX_W-1:0] p3_ctx_q;
   logic [PIX_W-1:0] p3_pix_q;
+
+  always_comb begin
+    for (int ch = 0; ch < 3; ch++) begin
+      color_sum[ch] = SumW'(p2_color_q[ch]) + SumW'(p2_bg_term_q[ch]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,47 +181,52 @@ module ftb_raytable_finalize
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
       for (int ch = 0; ch < 3; ch++) begin
-        p3_sum_q[ch] <= SumW'(p2_color_q[ch]) + SumW'(p2_bg_term_q[ch]);
+        p3_color_q[ch] <= (color_sum[ch] >= SumW'(ONE_Q1_23)) ? ONE_Q1_23 : FIX_W'(color_sum[ch]);
       end
       p3_depth_q <= (p2_depth_q > DepthSumW'({DEPTH_W{1'b1}})) ? {DEPTH_W{1'b1}}
           : DEPTH_W'(p2_depth_q);
-      p3_alpha_q <= p2_alpha_q;
+      p3_alpha_q <= alpha_fp16;
       p3_ctx_q <= p2_ctx_q;
       p3_pix_q <= p2_pix_q;
     end
   end
 
   // conversion
-  logic [2:0][FIX_W-1:0] color_clamped;
   pixel_t pixel;
-
-  always_comb begin
-    for (int ch = 0; ch < 3; ch++) begin
-      color_clamped[ch] = (p3_sum_q[ch] >= SumW'(ONE_Q1_23)) ? ONE_Q1_23 : FIX_W'(p3_sum_q[ch]);
-    end
-  end
 
   for (genvar ch = 0; ch < 3; ch++) begin : g_color
     ftb_fp16_from_fixed #(
         .InWidth(FIX_W),
         .Frac   (23)
     ) u_to_fp16 (
-        .x_i(color_clamped[ch]),
+        .x_i(p3_color_q[ch]),
         .y_o(pixel.rgba[ch])
     );
   end
 
-  ftb_fp16_from_fixed #(
-      .InWidth(FIX_W),
-      .Frac   (23)
-  ) u_alpha_to_fp16 (
-      .x_i(p3_alpha_q),
-      .y_o(pixel.rgba[3])
-  );
+  assign pixel.rgba[3] = p3_alpha_q;
 
-  assign pixel.ctx   = p3_ctx_q;
-  assign pixel.pix   = p3_pix_q;
+  assign pixel.ctx = p3_ctx_q;
+  assign pixel.pix = p3_pix_q;
   assign pixel.depth = p3_depth_q;
+
+  // converted pixel, registered ahead of the output queue
+  logic   p4_valid_q;
+  pixel_t p4_pixel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q) begin
+      p4_pixel_q <= pixel;
+    end
+  end
 
   logic out_in_ready;
 
@@ -206,20 +236,21 @@ module ftb_raytable_finalize
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (p3_valid_q),
+      .in_valid_i (p4_valid_q),
       .in_ready_o (out_in_ready),
-      .in_i       (pixel),
+      .in_i       (p4_pixel_q),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
       .out_o      (out_o),
       .count_o    ()
   );
 
-  assign idle_o = (32'(credit_q) == OutDepth) && !p1_valid_q && !p2_valid_q && !p3_valid_q;
+  assign idle_o = (32'(credit_q) == OutDepth) && !p1_valid_q && !p2_valid_q && !p3_valid_q
+      && !p4_valid_q;
 
   `FTB_ASSERT(issue_with_credit, issue_i |-> credit_o)
   `FTB_ASSERT(credit_bound, 32'(credit_q) <= OutDepth)
-  `FTB_ASSERT(out_room, p3_valid_q |-> out_in_ready)
+  `FTB_ASSERT(out_room, p4_valid_q |-> out_in_ready)
   `FTB_ASSERT_HS(out_hs, out_valid_o, out_ready_i, out_o)
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
 
