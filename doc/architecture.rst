@@ -299,7 +299,9 @@ request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
 admitted rays, and accounted segments that continue wait in a second
 per-lane queue of slot indices. Both queues are as deep as the lane's slots,
 so neither can be full while a slot is free, and a lane whose marcher is
-busy never holds the ray generator until it runs out of slots. The request
+busy never holds the ray generator until it runs out of slots. The queue of
+admitted rays is a one-read one-write RAM of 256 x 293 bits per lane, ten
+register files of 128 x 64 in the macro build. The request
 stage takes at most one request a cycle into a four-entry queue towards the
 marcher, a continuation ahead of a first segment. Continuations go first
 because their rays already hold a slot and samples in flight, and finishing
