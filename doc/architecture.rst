@@ -311,7 +311,9 @@ request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
 admitted rays, and accounted segments that continue wait in a second
 per-lane queue of slot indices. Both queues are as deep as the lane's slots,
 so neither can be full while a slot is free, and a lane whose marcher is
-busy never holds the ray generator until it runs out of slots. The request
+busy never holds the ray generator until it runs out of slots. The queue of
+admitted rays is a one-read one-write RAM of 256 x 293 bits per lane, ten
+register files of 128 x 64 in the macro build. The request
 stage takes at most one request a cycle into a four-entry queue towards the
 marcher, a continuation ahead of a first segment. Continuations go first
 because their rays already hold a slot and samples in flight, and finishing
@@ -339,10 +341,11 @@ segment, which always follows the marcher's segment end because the count is
 sent only after it, and the finalize read. The second of them frees the
 slot. A terminated slot never requests another segment and never enters the
 normal finalize queue, even when its last segment end reports the ray ended,
-and the place reserved for that segment is released. A finalize read that
-would free a terminated slot waits for one cycle when the accounting side
-frees another slot of the same lane, because each lane takes one free a
-cycle.
+and the place reserved for that segment is released. Each lane takes one
+free a cycle, so a finalize read waits for one cycle while the accounting
+side takes a segment of the same lane. A freed slot is written into its free
+list one cycle after the free, to keep the slot lookups of both sides out of
+the list's write path.
 
 The orderings of termination (T), the segment end (E) and the accounting (D)
 of the open segment are settled as follows. D always comes after E and after
