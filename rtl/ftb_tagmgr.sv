@@ -127,7 +127,8 @@ module ftb_tagmgr
   logic                                     queue_out_ready;
   logic        [     SlotW-1:0]             queue_out;
   logic        [       SlotW:0]             queue_count;
-  logic                                     pick_valid_q;
+  logic                                     pick_valid;
+  pick_t                                    queue_pick;
   pick_t                                    pick_q;
   logic                                     pick_take;
 
@@ -313,7 +314,7 @@ module ftb_tagmgr
   end
 
   // slot event decode
-  assign pick_take = pick_valid_q && pick_ready_i;
+  assign pick_take = pick_valid && pick_ready_i;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -389,23 +390,26 @@ module ftb_tagmgr
       .count_o    (queue_count)
   );
 
-  // the next index is stable while the slot is queued
-  assign queue_out_ready = !pick_valid_q || pick_ready_i;
+  // the next index is stable while the slot is queued, which it stays until the pick is
+  // taken; the pick leaves through a skid buffer so that the queue's pop does not wait
+  // on pick_ready_i
+  assign queue_pick.slot = SLOT_W'(queue_out);
+  assign queue_pick.idx  = CNT_W'(slot_next[queue_out]);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_q       <= '0;
-    end else if (queue_out_ready) begin
-      pick_valid_q <= queue_out_valid;
-      if (queue_out_valid) begin
-        pick_q.slot <= SLOT_W'(queue_out);
-        pick_q.idx  <= CNT_W'(slot_next[queue_out]);
-      end
-    end
-  end
+  ftb_axi_slice #(
+      .Width($bits(pick_t))
+  ) u_pick_slice (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (queue_out_valid),
+      .in_ready_o (queue_out_ready),
+      .in_i       (queue_pick),
+      .out_valid_o(pick_valid),
+      .out_ready_i(pick_ready_i),
+      .out_o      (pick_q)
+  );
 
-  assign pick_valid_o = pick_valid_q;
+  assign pick_valid_o = pick_valid;
   assign pick_o       = pick_q;
 
   // accounted segments, one strobe a cycle
