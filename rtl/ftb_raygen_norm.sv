@@ -9,7 +9,7 @@ module ftb_raygen_norm
 );
 
   localparam int unsigned SquareSplit = 13;
-  localparam int unsigned SquareProdW = DW_W + SquareSplit + 2;
+  localparam int unsigned SquarePartW = 2 * SquareSplit + 2;
   localparam int unsigned ScaleSplit = 8;
   localparam int unsigned ScaleProdW = DW_W + ScaleSplit + 1;
   localparam int unsigned DwSplit = 13;
@@ -17,35 +17,48 @@ module ftb_raygen_norm
   localparam int unsigned ScaledW = DW_W + SEED_W;
   localparam int unsigned RsqrtLatency = 10;
 
-  logic signed [SquareProdW-1:0]            sq_low_q [3];
-  logic signed [SquareProdW-1:0]            sq_high_q[3];
-  logic        [       N2_W-1:0]            sq_q     [3];
-  logic        [       N2_W-1:0]            n2_q;
-  logic                                     zero_q;
-  logic        [     SEED_W-1:0]            y;
-  logic        [   N2_EXP_W-2:0]            j;
-  logic        [            2:0][ DW_W-1:0] dw_late;
-  logic signed [ ScalePartW-1:0]            p_part_q [3] [4];
-  logic        [   N2_EXP_W-2:0]            part_j_q;
-  logic signed [ ScaleProdW-1:0]            p_low_q  [3];
-  logic signed [ ScaleProdW-1:0]            p_high_q [3];
-  logic signed [    ScaledW-1:0]            p_q      [3];
-  logic        [   N2_EXP_W-2:0]            p_j_q;
-  logic        [   N2_EXP_W-2:0]            sum_j_q;
-  logic        [            2:0][FIX_W-1:0] dir_q;
+  logic signed [     SquarePartW-1:0]            sq_ll_q  [3];
+  logic signed [     SquarePartW-1:0]            sq_lh_q  [3];
+  logic signed [     SquarePartW-1:0]            sq_hh_q  [3];
+  logic        [            N2_W-1:0]            sq_q     [3];
+  logic        [            N2_W-1:0]            n2_q;
+  logic                                          zero_q;
+  logic        [          SEED_W-1:0]            y;
+  logic        [        N2_EXP_W-2:0]            j;
+  logic        [                 2:0][ DW_W-1:0] dw_late;
+  logic signed [      ScalePartW-1:0]            p_part_q [3] [4];
+  logic        [        N2_EXP_W-2:0]            part_j_q;
+  logic signed [      ScaleProdW-1:0]            p_low_q  [3];
+  logic signed [      ScaleProdW-1:0]            p_high_q [3];
+  logic signed [         ScaledW-1:0]            p_q      [3];
+  logic        [        N2_EXP_W-2:0]            p_j_q;
+  logic        [        N2_EXP_W-2:0]            sum_j_q;
+  logic        [                 2:0][FIX_W-1:0] dir_q;
 
-  // squares in two halves
+  // squares from the low and high parts of dw, dw^2 = ll + 2^14 lh + 2^26 hh
+  logic signed [       SquareSplit:0]            dw_low   [3];
+  logic signed [DW_W-SquareSplit-1:0]            dw_high  [3];
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      dw_low[i]  = $signed({1'b0, dw_i[i][SquareSplit-1:0]});
+      dw_high[i] = $signed(dw_i[i][DW_W-1:SquareSplit]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      sq_low_q[i]  <= $signed(dw_i[i]) * $signed({1'b0, dw_i[i][SquareSplit-1:0]});
-      sq_high_q[i] <= $signed(dw_i[i]) * $signed(dw_i[i][DW_W-1:SquareSplit]);
+      sq_ll_q[i] <= dw_low[i] * dw_low[i];
+      sq_lh_q[i] <= dw_low[i] * dw_high[i];
+      sq_hh_q[i] <= dw_high[i] * dw_high[i];
     end
     zero_q <= dw_i == '0;
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      sq_q[i] <= N2_W'(N2_W'(sq_low_q[i]) + (N2_W'(sq_high_q[i]) << SquareSplit));
+      sq_q[i] <= N2_W'(sq_ll_q[i]) + (N2_W'(sq_lh_q[i]) << (SquareSplit + 1))
+          + (N2_W'(sq_hh_q[i]) << (2 * SquareSplit));
     end
   end
 
