@@ -22,36 +22,36 @@ module ftb_tagmgr_drain #(
   localparam int unsigned PickW = (Width > Groups) ? Width : Groups;
   localparam int unsigned PickIndexW = (PickW > 1) ? $clog2(PickW) : 1;
 
-  // first set bit at or after the pointer, wrapping, as a one-hot vector, for the slots
-  // and for the groups
-  function automatic logic [PickW-1:0] first_set(logic [PickW-1:0] vector,
-                                                 logic [PickIndexW-1:0] from);
-    logic [PickW-1:0] upper;
-    logic [PickW-1:0] upper_first;
-    logic [PickW-1:0] any_first;
-    logic             upper_seen;
-    logic             any_seen;
-    upper      = vector & ({PickW{1'b1}} << from);
-    upper_seen = 1'b0;
-    any_seen   = 1'b0;
-    for (int i = 0; i < PickW; i++) begin
-      upper_first[i] = upper[i] && !upper_seen;
-      any_first[i]   = vector[i] && !any_seen;
-      upper_seen     = upper_seen || upper[i];
-      any_seen       = any_seen || vector[i];
-    end
-    return upper_seen ? upper_first : any_first;
-  endfunction
-
-  function automatic logic [PickIndexW-1:0] index_of(logic [PickW-1:0] one_hot);
+  typedef struct packed {
+    logic                  found;
     logic [PickIndexW-1:0] index;
-    index = '0;
-    for (int i = 0; i < PickW; i++) begin
-      if (one_hot[i]) begin
-        index = index | PickIndexW'(i);
+    logic [PickW-1:0]      one_hot;
+  } pick_t;
+
+  // first set bit at or after the pointer, wrapping, for the slots and for the groups. The
+  // index and the one-hot form are built side by side, so neither waits on the other.
+  function automatic pick_t first_set(logic [PickW-1:0] vector, logic [PickIndexW-1:0] from);
+    pick_t             upper;
+    pick_t             any;
+    logic  [PickW-1:0] upper_flags;
+    upper       = '0;
+    any         = '0;
+    upper_flags = vector & ({PickW{1'b1}} << from);
+    for (int i = PickW - 1; i >= 0; i--) begin
+      if (vector[i]) begin
+        any.found = 1'b1;
+        any.index = PickIndexW'(i);
+      end
+      if (upper_flags[i]) begin
+        upper.found = 1'b1;
+        upper.index = PickIndexW'(i);
       end
     end
-    return index;
+    for (int i = 0; i < PickW; i++) begin
+      upper.one_hot[i] = upper_flags[i] && (upper_flags & ((PickW'(1) << i) - 1'b1)) == '0;
+      any.one_hot[i]   = vector[i] && (vector & ((PickW'(1) << i) - 1'b1)) == '0;
+    end
+    return upper.found ? upper : any;
   endfunction
 
   function automatic logic [IndexW-1:0] index_after(logic [IndexW-1:0] index);
@@ -65,36 +65,35 @@ module ftb_tagmgr_drain #(
   // two slots held per group, taken from the group's pending flags round robin; a
   // group refills only while it holds fewer than two, so the take does not wait for
   // the choice among the groups
-  logic [Groups-1:0][       1:0]             hold_count_q;
-  logic [Groups-1:0]                         hold_head_q;
-  logic [Groups-1:0][       1:0][IndexW-1:0] hold_index_q;
-  logic [Groups-1:0][IndexW-1:0]             pointer_q;
-  logic [Groups-1:0]                         hold_valid;
-  logic [Groups-1:0][ PickW-1:0]             candidate;
-  logic [Groups-1:0][IndexW-1:0]             candidate_index;
-  logic [Groups-1:0]                         load;
-  logic [Groups-1:0]                         pop;
+  logic  [Groups-1:0][       1:0]             hold_count_q;
+  logic  [Groups-1:0]                         hold_head_q;
+  logic  [Groups-1:0][       1:0][IndexW-1:0] hold_index_q;
+  logic  [Groups-1:0][IndexW-1:0]             pointer_q;
+  logic  [Groups-1:0]                         hold_valid;
+  pick_t [Groups-1:0]                         candidate;
+  logic  [Groups-1:0]                         load;
+  logic  [Groups-1:0]                         pop;
 
   // one held slot a cycle to the output, round robin over the groups
-  logic [ PickW-1:0]                         grant;
-  logic [GroupW-1:0]                         grant_group;
-  logic [ SlotW-1:0]                         grant_slot;
-  logic [GroupW-1:0]                         group_pointer_q;
-  logic                                      out_valid_q;
-  logic [ SlotW-1:0]                         out_slot_q;
+  pick_t                                      grant;
+  logic  [GroupW-1:0]                         grant_group;
+  logic  [ SlotW-1:0]                         grant_slot;
+  logic  [GroupW-1:0]                         group_pointer_q;
+  logic                                       out_valid_q;
+  logic  [ SlotW-1:0]                         out_slot_q;
 
   for (genvar g = 0; g < Groups; g++) begin : g_valid
     assign hold_valid[g] = hold_count_q[g] != '0;
   end
 
   assign grant       = first_set(PickW'(hold_valid), PickIndexW'(group_pointer_q));
-  assign grant_group = GroupW'(index_of(grant));
+  assign grant_group = GroupW'(grant.index);
 
   // the held slot is selected by the one-hot grant, so no index is decoded again
   always_comb begin
     grant_slot = '0;
     for (int g = 0; g < Groups; g++) begin
-      if (grant[g]) begin
+      if (grant.one_hot[g]) begin
         grant_slot = grant_slot | SlotW'(g * Width + 32'(hold_index_q[g][hold_head_q[g]]));
       end
     end
@@ -102,12 +101,11 @@ module ftb_tagmgr_drain #(
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      candidate[g]       = first_set(PickW'(pending_i[g*Width+:Width]), PickIndexW'(pointer_q[g]));
-      candidate_index[g] = IndexW'(index_of(candidate[g]));
-      pop[g]             = grant[g];
-      load[g]            = (pending_i[g*Width+:Width] != '0) && hold_count_q[g] != 2'd2;
+      candidate[g] = first_set(PickW'(pending_i[g*Width+:Width]), PickIndexW'(pointer_q[g]));
+      pop[g]       = grant.one_hot[g];
+      load[g]      = candidate[g].found && hold_count_q[g] != 2'd2;
       for (int i = 0; i < Width; i++) begin
-        take_o[g*Width+i] = load[g] && candidate[g][i];
+        take_o[g*Width+i] = load[g] && candidate[g].one_hot[i];
       end
     end
   end
@@ -128,12 +126,12 @@ module ftb_tagmgr_drain #(
           hold_head_q[g] <= !hold_head_q[g];
         end
         if (load[g]) begin
-          hold_index_q[g][hold_head_q[g]^(hold_count_q[g]!=2'd0)] <= candidate_index[g];
-          pointer_q[g] <= index_after(candidate_index[g]);
+          hold_index_q[g][hold_head_q[g]^(hold_count_q[g]!=2'd0)] <= IndexW'(candidate[g].index);
+          pointer_q[g] <= index_after(IndexW'(candidate[g].index));
         end
       end
-      out_valid_q <= hold_valid != '0;
-      if (hold_valid != '0) begin
+      out_valid_q <= grant.found;
+      if (grant.found) begin
         out_slot_q      <= grant_slot;
         group_pointer_q <= group_after(grant_group);
       end

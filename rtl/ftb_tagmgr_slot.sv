@@ -63,10 +63,10 @@ module ftb_tagmgr_slot #(
   logic              rsp_new;
   logic              rsp_dropped;
   logic [  CntW-1:0] squashed_base;
-  logic [  CntW-1:0] squashed_rsp;
+  logic [       1:0] late_count;
+  logic [  CntW-1:0] squashed_late [3];
+  logic [  SumW-1:0] settled_late  [3];
   logic [  CntW-1:0] squashed_mid;
-  logic [  SumW-1:0] settled_base;
-  logic [  SumW-1:0] settled_rsp;
   logic              accounted;
   logic              wake;
 
@@ -102,8 +102,8 @@ module ftb_tagmgr_slot #(
     drop        = dead_mid ? (valid_mid & upper) : '0;
     valid_kept  = valid_mid & ~drop;
 
-    // the response is counted apart from the entries already held, so that it only
-    // selects between two sums that do not depend on it
+    // the response and the squash token are counted apart from the entries already
+    // held, so that they only select among three sums that do not depend on them
     rsp_new     = rsp_ok && !valid_q[rsp_idx_i];
     rsp_dropped = dead_mid && rsp_new && upper[rsp_idx_i];
     held_drop   = '0;
@@ -111,14 +111,14 @@ module ftb_tagmgr_slot #(
       held_drop = held_drop + CntW'(dead_mid && valid_q[i] && upper[i]);
     end
     drop_count = held_drop + CntW'(rsp_dropped);
-    squashed_base = squashed_q + held_drop + CntW'(squash_i);
-    squashed_rsp = squashed_base + 1'b1;
-    squashed_mid = rsp_dropped ? squashed_rsp : squashed_base;
-
-    settled_base = SumW'(next_mid) + SumW'(squashed_base);
-    settled_rsp = SumW'(next_mid) + SumW'(squashed_rsp);
-    accounted    = known_mid && !held_mid
-        && ((rsp_dropped ? settled_rsp : settled_base) == SumW'(count_mid));
+    squashed_base = squashed_q + held_drop;
+    for (int k = 0; k < 3; k++) begin
+      squashed_late[k] = squashed_base + CntW'(k);
+      settled_late[k]  = SumW'(next_mid) + SumW'(squashed_late[k]);
+    end
+    late_count = 2'(rsp_dropped) + 2'(squash_i);
+    squashed_mid = squashed_late[late_count];
+    accounted = known_mid && !held_mid && (settled_late[late_count] == SumW'(count_mid));
 
     wake = !accounted && !held_mid && !queued_mid && !dead_mid
         && (32'(next_mid) < SegMax) && valid_kept[IdxW'(next_mid)];
