@@ -252,7 +252,10 @@ their AW handshake. AR, AW and W each pass through a two-entry skid buffer
 (``ftb_axi_slice``), so the readies returned to the clients and the valids at
 the port come from registers. The read-address readies still depend on the
 clients' own valid and length through the round-robin choice and the room
-check.
+check. They are kept that way because the path meets the clock with the port
+delays of the constraints when the unit is synthesized alone: the descriptor
+length to ``desc_ar_ready_o`` has 128 ps of slack after synthesis and 70 ps
+in the layout estimate (``make synth SYNTH_TOP=ftb_axi``).
 
 Ray generator
 ~~~~~~~~~~~~~
@@ -261,7 +264,9 @@ Ray generator
 reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
 lane a cycle. The rotation products of the camera and row stages, the scale
 product of the normalization and the slab products are each formed as two or
-four partial products of at most 16 by 14 bits and summed in the next stage. Terms shared by a row (the y products and the z term) are
+four partial products of at most 16 by 14 bits and summed in the next stage.
+The squares of the normalization are taken from the low 13 bits and the high
+14 bits of each component, as three products that the next stage sums. Terms shared by a row (the y products and the z term) are
 computed once in ``ftb_raygen_row`` and added in each lane's last camera
 stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
@@ -621,16 +626,19 @@ the slots into 32 groups of 32. Each group holds up to two taken slots in
 order and takes another while it holds fewer than two, choosing round robin
 among its flags from the slot after the one it took last. A second round
 robin over the groups that hold a slot passes one slot a cycle to a
-registered output. Every choice is 32 wide over registers, a take is decoded
-only within its group, and a group's take does not wait for the choice among
-the groups. A group holding a slot is served within 32 cycles, each service
+registered output. Every choice is 32 wide over registers and gives both an
+index and a one-hot vector. A take is decoded only within its group, the held
+slot is selected by the one-hot group choice, and a group's take does not
+wait for the choice among the groups. A group holding a slot is served within 32 cycles, each service
 lets the group take one more flag, and a flag is taken within 32 takes of its
 group, so a slot leaves the drain at most (32 + 2) x 32 = 1,088 cycles after
 its flag is set. The flag is set by the update that makes the slot ready or
 accounted, which takes a count in the cycle it arrives and a response or
 hand-back one cycle later, so the bound from the event is 1,090 cycles. The
 ready queue and ``seg_done`` always take the output, so the bound holds
-whatever the other slots do.
+whatever the other slots do. The head of the ready queue reaches
+``pick_o`` through a two-entry skid buffer, so the queue's pop does not wait
+for ``pick_ready``.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before
