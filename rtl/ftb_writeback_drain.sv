@@ -60,11 +60,17 @@ module ftb_writeback_drain
     AwDepth
   } aw_state_e;
 
-  // tile number
+  // tile number, from a registered copy of the frame width, which is held for the whole
+  // frame and first read long after the start
   logic prep_valid_q;
   logic [CTX_W-1:0] prep_ctx_q;
   logic [TileNumW-1:0] prep_num_q;
+  logic [TILES_W-1:0] width_tiles_q;
   logic start;
+
+  always_ff @(posedge clk_i) begin
+    width_tiles_q <= width_tiles_i;
+  end
 
   assign ready_pop_o = ready_valid_i && (!prep_valid_q || start);
 
@@ -77,7 +83,7 @@ module ftb_writeback_drain
       if (ready_pop_o) begin
         prep_valid_q <= 1'b1;
         prep_ctx_q <= ready_ctx_i;
-        prep_num_q   <= TileNumW'(width_tiles_i) * TileNumW'(ready_tile_y_i)
+        prep_num_q   <= TileNumW'(width_tiles_q) * TileNumW'(ready_tile_y_i)
             + TileNumW'(ready_tile_x_i);
       end else if (start) begin
         prep_valid_q <= 1'b0;
