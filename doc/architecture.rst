@@ -187,7 +187,9 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state. The address and direction are
+``ftb_job`` holds frame control, scene load control and the interrupt
+status, and ``ftb_job_regs`` the APB decode, the register file and the
+shadow copies. ``ftb_job_regs`` decodes APB with one wait state. The address and direction are
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
@@ -199,7 +201,7 @@ cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
-``ftb_job``.
+``ftb_job_regs``.
 
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
@@ -226,7 +228,10 @@ reads clear.
 
 ``ftb_job_perf`` registers the event strobes before counting, so a read sees
 the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
-every other counter runs from one frame start to the next.
+every other counter runs from one frame start to the next. The encoder cause
+counters are shadowed by running counts from the first issue of the frame,
+copied out at every issue, so that the cycles after the last issue never
+reach them. The lane counters add while FRAME_BUSY is set, as registered.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -304,9 +309,19 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded. Continuation requests
-wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the finalize
+win the RAM port, and writes in flight are forwarded.
+
+A hit ray is taken whenever its lane has a free slot. Its first-segment
+request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
+admitted rays, and accounted segments that continue wait in a second
+per-lane queue of slot indices. Both queues are as deep as the lane's slots,
+so neither can be full while a slot is free, and a lane whose marcher is
+busy never holds the ray generator until it runs out of slots. The request
+stage takes at most one request a cycle into a four-entry queue towards the
+marcher, a continuation ahead of a first segment. Continuations go first
+because their rays already hold a slot and samples in flight, and finishing
+them returns slots, while a waiting first segment only delays a ray that has
+not started. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue
@@ -555,8 +570,12 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer.
+credit of the 22-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 16 stages to the buffer. The buffer holds the pipeline
+depth plus six entries, so a stalled output does not throttle a full stream
+at once. Every FP16 multiply and add takes two stages: the first registers
+the significand product or the aligned sum with the operand classes, the
+second rounds and normalizes.
 
 .. list-table::
    :header-rows: 1
@@ -572,20 +591,26 @@ instances, which take 10 stages to the buffer.
    * - 4
      - index products and bank addresses, interpolation weights
    * - 5, 6
-     - feature read, pair weights then corner weights (FP16 multiplies)
-   * - 7
+     - pair weights (FP16 multiplies), bank addresses held until the read in stage 6
+   * - 7, 8
+     - corner weights (FP16 multiplies), feature read and its register in stage 8
+   * - 9, 10
      - corner products (FP16 multiplies)
-   * - 8, 9, 10
-     - FP16 sum tree, the last sum registered as the engine output
+   * - 11 to 16
+     - FP16 sum tree, two stages a level, the last sum registered as the engine output
 
 Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 4. The read enable of the
-feature store is stage 4. The interpolation weights are stored in bank order
+products and the address exclusive-or share stage 4. The addresses wait two
+stages so that the read data and the corner weights meet in stage 8. The
+interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
-32 bits, each a single-port RAM with an output register.
+32 bits, each a single-port RAM without an output register. Each level
+engine registers its eight entries in stage 8 itself, so the bank outputs
+drive no logic before a register and the store's read data needs no budget
+at the encoder's ports.
 
 Tag manager
 ~~~~~~~~~~~
