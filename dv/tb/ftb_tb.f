@@ -1,4 +1,5 @@
 -Idv/tb
 dv/tb/ftb_tb_if.sv
 dv/tb/ftb_tb_pkg.sv
+dv/formal/ftb_props.sv
 dv/tb/tb_top.sv
