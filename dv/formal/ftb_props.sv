@@ -51,6 +51,7 @@ module ftb_props
   logic [    FIX_W-1:0]                         handback_first_t;
   logic [    FIX_W-1:0]                         handback_last_t;
   logic [NUM_LANES-1:0]                         first_take;
+  logic [NUM_SLOTS-1:0][SEG_MAX-1:0]            settle;
 
   assign sample_take = march_sample_valid && march_sample_ready;
   assign sample_tag = '{slot: march_sample.slot, idx: march_sample.idx};
@@ -76,6 +77,22 @@ module ftb_props
     end
   end
 
+  // a token, a hand-back and drops can settle samples of one slot in the same cycle
+  logic [NUM_SLOTS-1:0][SEG_MAX-1:0] token_mask;
+  logic [NUM_SLOTS-1:0][SEG_MAX-1:0] handback_mask;
+
+  always_comb begin
+    token_mask    = '0;
+    handback_mask = '0;
+    if (squash_valid) begin
+      token_mask[squash.slot][squash.idx] = 1'b1;
+    end
+    if (handback_valid) begin
+      handback_mask[handback.slot] = handback_range;
+    end
+    settle = dropped | token_mask | handback_mask;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sent_q       <= '0;
@@ -89,9 +106,6 @@ module ftb_props
         sent_q[sample_tag.slot][sample_tag.idx] <= 1'b1;
         t_q[sample_tag.slot][sample_tag.idx]    <= march_sample.t;
       end
-      if (squash_valid) begin
-        settled_q[squash.slot][squash.idx] <= 1'b1;
-      end
       if (mlp_req_valid_o && mlp_req_ready_i) begin
         at_mlp_q[issue_tag.slot][issue_tag.idx] <= 1'b1;
       end
@@ -102,16 +116,11 @@ module ftb_props
         count_q[seg_count.slot] <= seg_count.count;
         known_q[seg_count.slot] <= 1'b1;
       end
+      settled_q <= settled_q | settle;
       if (handback_valid) begin
-        settled_q[handback.slot] <= settled_q[handback.slot] | handback_range;
         if (handback.composited != '0) begin
           last_t_q[handback.slot]     <= handback_last_t;
           last_valid_q[handback.slot] <= 1'b1;
-        end
-      end
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (dropped[s] != '0) begin
-          settled_q[s] <= settled_q[s] | dropped[s];
         end
       end
       if (seg_done_valid) begin
@@ -141,6 +150,8 @@ module ftb_props
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     `FTB_ASSERT(drop_once, (dropped[s] & (settled_q[s] | ~sent_q[s])) == '0)
+    `FTB_ASSERT(settle_disjoint, ((dropped[s] | token_mask[s]) & handback_mask[s]) == '0
+                                 && (dropped[s] & token_mask[s]) == '0)
 
     // no slot is reallocated while a tag for it is outstanding
     `FTB_ASSERT(done_nothing_out, seg_done_valid && seg_done_slot == SLOT_W'(s) |-> at_mlp_q[s] == '0)
