@@ -5,7 +5,7 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-.PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
+.PHONY: formal formal-runs formal-prove mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator elab synth clean
 
 # one step after another, each running its own parts in parallel
@@ -13,6 +13,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) formal
 	$(MAKE) mutants
 
 # lint
@@ -189,6 +190,30 @@ test-verilator:
 # deliberate test bugs, each applied to a copy of the tree
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
+
+# proofs at the small sizes, two at a time; only a check that sby reports as passed counts
+FORMAL_DIR    := $(BUILD)/formal
+FORMAL_UNITS  := tagmgr compositor binner
+FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j2 -k formal-runs
+
+formal-prove:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j2 -k formal-runs FORMAL_TASKS="$(addsuffix _prove,$(FORMAL_UNITS))"
+
+formal-runs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .pass,$(FORMAL_TASKS)))
+
+$(FORMAL_DIR)/%.pass: FORCE
+	@rm -f $@
+	@echo "formal $*"
+	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby --prefix $(FORMAL_DIR)/$(firstword $(subst _, ,$*)) \
+		$(lastword $(subst _, ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; \
+		status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*/status 2> /dev/null); \
+		if [ "$$status" = PASS ]; then touch $@; else tail -5 $(FORMAL_DIR)/$*.log; \
+		echo "FAIL formal $*: $${status:-no status}"; exit 1; fi
 
 top-regs: top-reg_access
 top-small: top-frame_small

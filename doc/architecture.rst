@@ -658,3 +658,121 @@ the order they fill, one 64-beat color burst followed by one 16-beat depth
 burst assembled from the depths read with the color beats. A context is freed
 when its last W beat is accepted and the tile is reported done after its
 second B response.
+
+Formal proofs
+-------------
+
+The ordering and ownership rules of the tag manager, the compositor and the
+binner are checked with SymbiYosys at small sizes: 8 slots, 2-sample segments,
+4 compositor contexts, an MLP limit of 4 outstanding with a 2-cycle quiet
+window, and a binner of 4 bins of 4 samples with an age limit of 4 cycles.
+The harnesses elaborate the unit RTL with these parameters only. Each harness in
+``dv/formal`` starts from reset, drives the unit from free inputs restricted
+by the rules below, and states every property as a one-expression assertion
+over helper registers. Reset is applied in the first cycle only. ``make
+formal`` runs a bounded check and a cover run for each harness, two at a
+time, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
+passes only when SymbiYosys reports it as passed, so a failure, a time-out
+of its 300 s limit or an undecided result fails the target.
+
+The tag manager and the compositor are checked separately, each against a
+model of the other that allows everything the other unit's own check
+guarantees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - assumed by
+     - checked in
+   * - a slot is picked only while the compositor does not hold it, and the
+       picked index is at most SegMax
+     - compositor
+     - ``ftb_formal_tagmgr`` (``pick_unheld``, ``pick_in_range``)
+   * - the valid entries of a held slot stay valid until its hand-back
+     - compositor
+     - ``ftb_formal_tagmgr`` (``held_valid_kept``)
+   * - one hand-back per pick, for a held slot, composited from the picked
+       index over a run of valid entries, ending at most at SegMax, and
+       terminating only after a composite
+     - tag manager
+     - ``ftb_formal_compositor`` (``handback_*``,
+       ``terminate_after_composite``)
+
+The tag manager harness stands in for the marcher, binner, encoder and ray
+table as follows. A segment opens on a free slot with a count n of at most
+SegMax. Each of its samples reaches the tag manager exactly once, either as a
+live sample held on the encoder handshake until taken, or as a squash token
+while the slot's dead flag is set. The count reaches the tag manager once, at
+any time while the segment is open. The slot is free again at its
+``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
+only tags it holds, in any order and after any delay. The compositor harness
+returns each entry two cycles after its read with the valid bit as at the
+read and any payload. The transmittance after each sample is cut free in the
+compositor proof, so termination may fall on any composited sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - harness
+   * - every issued sample is composited or squashed exactly once
+     - ``composite_once``, ``composite_returned``, ``drop_once``,
+       ``drop_sent``, ``done_settled``
+     - tag manager
+   * - each ray's samples are composited in increasing t
+     - ``composite_in_order``, ``read_in_order``
+     - tag manager, compositor
+   * - no slot is reallocated while a tag for it is outstanding
+     - ``done_nothing_out``, ``done_settled``
+     - tag manager
+   * - every bin flushes within its age bound
+     - ``bin_age``
+     - binner
+
+Samples are emitted by the marcher in increasing t within a ray, so the order
+properties are stated on indices: every hand-back continues from the
+previous one's next index, and a context reads its entries in increasing
+index from the pick. The binner property follows one brick, chosen freely at
+reset, and counts the cycles since its bin opened. The ray table is in no
+harness, so its share of slot ownership (a new first segment only for a slot
+whose samples and tags are all settled) is checked only in simulation.
+
+The checks are bounded. Each depth is chosen to exceed the step at which
+the harness's cover run reaches its deepest case, so that every bounded
+check contains at least one whole segment from its first sample to its
+accounting, or one bin from its opening to its close by age. This shows that
+the interesting cases fall inside the depth, not that no longer history
+reaches a failing state. The unbounded proofs have not concluded. The
+depths and steps below were measured by ``make formal`` and the last column
+by ``make formal-prove``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - bounded depth
+     - deepest cover reached
+     - unbounded proof
+   * - ``ftb_formal_tagmgr``
+     - 24
+     - step 18 (a segment with samples accounted), a full segment at step
+       14 and a drop at step 15
+     - not concluded in 300 s
+   * - ``ftb_formal_compositor``
+     - 28
+     - step 26 (both samples of a segment composited), a termination and a
+       resumed segment at step 22
+     - not concluded in 300 s
+   * - ``ftb_formal_binner``
+     - 16
+     - step 6 (a bin closed by age at the limit)
+     - not concluded in 300 s
+
+Every property is also written as a concurrent assertion in
+``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every
+top-level test. There the per-tag history covers all 1,024 slots, the
+marcher's t values and the ray table's first segment requests
+(``admit_slot_clear``), and the bin age is checked for all 64 bricks at the
+full age limit.

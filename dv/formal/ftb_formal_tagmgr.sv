@@ -1,0 +1,394 @@
+module ftb_formal_tagmgr
+  import ftb_pkg::*;
+#(
+    parameter int unsigned NumSlots    = 8,
+    parameter int unsigned SegMax      = 2,
+    parameter int unsigned MaxOut      = 4,
+    parameter int unsigned QuietCycles = 2
+) (
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 open_valid_i,
+    input logic [   SLOT_W-1:0] open_slot_i,
+    input logic [    CNT_W-1:0] open_count_i,
+    input logic                 sample_valid_i,
+    input tag_t                 sample_tag_i,
+    input logic [    FIX_W-1:0] sample_t_i,
+    input logic                 token_valid_i,
+    input tag_t                 token_tag_i,
+    input logic                 count_valid_i,
+    input logic [   SLOT_W-1:0] count_slot_i,
+    input logic                 mlp_req_ready_i,
+    input logic                 mlp_rsp_valid_i,
+    input tag_t                 mlp_rsp_tag_i,
+    input logic [MLP_RSP_W-1:0] mlp_rsp_data_i,
+    input logic                 pick_ready_i,
+    input logic                 back_valid_i,
+    input logic [   SLOT_W-1:0] back_slot_i,
+    input logic [    CNT_W-1:0] back_count_i,
+    input logic                 back_terminate_i
+);
+
+  localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned IdxW = (SegMax > 1) ? $clog2(SegMax) : 1;
+  localparam int unsigned CntW = $clog2(SegMax + 1);
+
+  // unit under proof
+  logic                      enc_valid;
+  logic                      enc_ready;
+  enc_out_t                  enc;
+  logic                      squash_valid;
+  tag_t                      squash;
+  logic       [NumSlots-1:0] slot_dead;
+  logic                      mlp_req_valid;
+  logic       [   TAG_W-1:0] mlp_req_tag;
+  logic                      seg_count_valid;
+  seg_count_t                seg_count;
+  logic                      seg_done_valid;
+  logic       [  SLOT_W-1:0] seg_done_slot;
+  logic                      pick_valid;
+  logic                      pick_ready;
+  pick_t                     pick;
+  logic                      handback_valid;
+  handback_t                 handback;
+
+  ftb_tagmgr #(
+      .NumSlots   (NumSlots),
+      .SegMax     (SegMax),
+      .MaxOut     (MaxOut),
+      .QuietCycles(QuietCycles)
+  ) u_tagmgr (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enc_valid_i      (enc_valid),
+      .enc_ready_o      (enc_ready),
+      .enc_i            (enc),
+      .squash_valid_i   (squash_valid),
+      .squash_i         (squash),
+      .slot_dead_o      (slot_dead),
+      .mlp_req_valid_o  (mlp_req_valid),
+      .mlp_req_ready_i  (mlp_req_ready_i),
+      .mlp_req_tag_o    (mlp_req_tag),
+      .mlp_req_feat_o   (),
+      .mlp_rsp_valid_i  (mlp_rsp_valid_i),
+      .mlp_rsp_tag_i    (mlp_rsp_tag_i),
+      .mlp_rsp_data_i   (mlp_rsp_data_i),
+      .seg_count_valid_i(seg_count_valid),
+      .seg_count_i      (seg_count),
+      .seg_done_valid_o (seg_done_valid),
+      .seg_done_slot_o  (seg_done_slot),
+      .pick_valid_o     (pick_valid),
+      .pick_ready_i     (pick_ready),
+      .pick_o           (pick),
+      .rb_rd_valid_i    (1'b0),
+      .rb_rd_tag_i      ('0),
+      .rb_rd_entry_o    (),
+      .handback_valid_i (handback_valid),
+      .handback_i       (handback),
+      .tag_error_o      (),
+      .idle_o           (),
+      .perf_issue_o     (),
+      .perf_stall_o     (),
+      .perf_squashed_o  (),
+      .perf_terminated_o(),
+      .perf_term_last_o ()
+  );
+
+  // the compositor as its proof leaves it: a picked slot is held until one hand-back,
+  // which composites a run of valid entries from the picked index and terminates only
+  // after a composite
+  logic [NumSlots-1:0]             held_q;
+  logic [NumSlots-1:0][  CntW-1:0] start_q;
+  logic [NumSlots-1:0][SegMax-1:0] valid_last_q;
+  logic [NumSlots-1:0][SegMax-1:0] slot_valid;
+  logic                            pick_take;
+  logic [  SegMax-1:0]             back_range;
+  logic [     CNT_W:0]             back_next;
+
+  assign pick_ready = pick_ready_i;
+  assign pick_take  = pick_valid && pick_ready;
+  assign back_next  = (CNT_W + 1)'(start_q[SlotW'(back_slot_i)]) + (CNT_W + 1)'(back_count_i);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_valid
+    assign slot_valid[s] = u_tagmgr.slot_valid[s];
+  end
+
+  always_comb begin
+    for (int i = 0; i < SegMax; i++) begin
+      back_range[i] = 32'(i) >= 32'(start_q[SlotW'(back_slot_i)]) && 32'(i) < 32'(back_next);
+    end
+  end
+
+  assign handback_valid = back_valid_i && 32'(back_slot_i) < NumSlots && held_q[SlotW'(back_slot_i)]
+      && 32'(back_next) <= SegMax && (back_range & ~slot_valid[SlotW'(back_slot_i)]) == '0
+      && (!back_terminate_i || back_count_i != '0);
+
+  always_comb begin
+    handback            = '0;
+    handback.slot       = back_slot_i;
+    handback.next_idx   = CNT_W'(back_next);
+    handback.composited = back_count_i;
+    handback.terminate  = back_terminate_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      start_q      <= '0;
+      valid_last_q <= '0;
+    end else begin
+      valid_last_q <= slot_valid;
+      if (handback_valid) begin
+        held_q[SlotW'(back_slot_i)] <= 1'b0;
+      end
+      if (pick_take) begin
+        held_q[SlotW'(pick.slot)]  <= 1'b1;
+        start_q[SlotW'(pick.slot)] <= CntW'(pick.idx);
+      end
+    end
+  end
+
+  // what the compositor's proof assumes of the tag manager
+  pick_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pick_take || !held_q[SlotW'(pick.slot)]);
+  pick_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pick_valid || 32'(pick.idx) <= SegMax);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_held
+    held_valid_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !held_q[s] || (valid_last_q[s] & ~slot_valid[s]) == '0);
+  end
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // segments in flight, one a slot, opened on a free slot and freed at its done strobe
+  logic [NumSlots-1:0]             seg_open_q;
+  logic [NumSlots-1:0][  CntW-1:0] seg_n_q;
+  logic [NumSlots-1:0]             seg_known_q;
+  logic [NumSlots-1:0][SegMax-1:0] sent_q;
+  logic [NumSlots-1:0][SegMax-1:0] settled_q;
+  logic [NumSlots-1:0][SegMax-1:0] at_mlp_q;
+  logic [NumSlots-1:0][SegMax-1:0] returned_q;
+  logic [NumSlots-1:0][  CntW-1:0] next_q;
+
+  logic                            open_take;
+  logic                            sample_load;
+  logic                            token_take;
+  logic                            count_take;
+  logic                            rsp_take;
+  logic                            issue;
+  logic                            hold_valid_q;
+  tag_t                            hold_tag_q;
+  logic [   FIX_W-1:0]             hold_t_q;
+
+  function automatic logic sample_free(logic [NumSlots-1:0] open, logic [NumSlots-1:0][CntW-1:0] n,
+                                       logic [NumSlots-1:0][SegMax-1:0] sent, tag_t tag);
+    return 32'(tag.slot) < NumSlots && 32'(tag.idx) < SegMax && open[SlotW'(tag.slot)]
+        && 32'(tag.idx) < 32'(n[SlotW'(tag.slot)]) && !sent[SlotW'(tag.slot)][IdxW'(tag.idx)];
+  endfunction
+
+  // the source holds a sample until the tag manager takes it, and a token is sent
+  // only for a slot whose dead flag is seen, as at the encoder input
+  assign open_take = open_valid_i && 32'(open_slot_i) < NumSlots && !seg_open_q[SlotW'(open_slot_i)]
+      && 32'(open_count_i) <= SegMax;
+  assign sample_load = (!hold_valid_q || enc_ready) && sample_valid_i && sample_free(
+      seg_open_q, seg_n_q, sent_q, sample_tag_i
+  );
+  assign token_take = token_valid_i && sample_free(
+      seg_open_q, seg_n_q, sent_q, token_tag_i
+  ) && slot_dead[SlotW'(token_tag_i.slot)] && !(sample_load && token_tag_i == sample_tag_i);
+  assign count_take = count_valid_i && 32'(count_slot_i) < NumSlots
+      && seg_open_q[SlotW'(count_slot_i)] && !seg_known_q[SlotW'(count_slot_i)];
+
+  always_comb begin
+    enc       = '0;
+    enc.tag   = hold_tag_q;
+    enc.t     = hold_t_q;
+    enc_valid = hold_valid_q;
+  end
+
+  assign squash_valid    = token_take;
+  assign squash          = token_tag_i;
+  assign seg_count_valid = count_take;
+  always_comb begin
+    seg_count       = '0;
+    seg_count.slot  = count_slot_i;
+    seg_count.count = seg_n_q[SlotW'(count_slot_i)];
+  end
+
+  // the MLP answers only tags it holds, in any order and after any delay
+  tag_t issue_tag;
+
+  assign issue     = mlp_req_valid && mlp_req_ready_i;
+  assign issue_tag = tag_t'(mlp_req_tag);
+  assign rsp_take  = mlp_rsp_valid_i;
+
+  always_comb begin
+    if (mlp_rsp_valid_i) begin
+      assume (32'(mlp_rsp_tag_i.slot) < NumSlots && 32'(mlp_rsp_tag_i.idx) < SegMax);
+      assume (at_mlp_q[SlotW'(mlp_rsp_tag_i.slot)][IdxW'(mlp_rsp_tag_i.idx)]);
+    end
+  end
+
+  // samples composited by a hand-back: the indices from its start to its next index
+  logic [SegMax-1:0] handback_range;
+  logic [CntW-1:0] handback_start;
+  logic [NumSlots-1:0][SegMax-1:0] dropped;
+
+  assign handback_start = CntW'(handback.next_idx) - CntW'(handback.composited);
+
+  always_comb begin
+    for (int i = 0; i < SegMax; i++) begin
+      handback_range[i] = 32'(i) >= 32'(handback_start) && 32'(i) < 32'(handback.next_idx);
+    end
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_drop
+    assign dropped[s] = u_tagmgr.g_slot[s].u_slot.drop;
+  end
+
+  // a token, a hand-back and drops can settle samples of one slot in the same cycle
+  logic [NumSlots-1:0][SegMax-1:0] settle;
+
+  logic [NumSlots-1:0][SegMax-1:0] token_mask;
+  logic [NumSlots-1:0][SegMax-1:0] handback_mask;
+
+  always_comb begin
+    token_mask    = '0;
+    handback_mask = '0;
+    if (token_take) begin
+      token_mask[SlotW'(token_tag_i.slot)][IdxW'(token_tag_i.idx)] = 1'b1;
+    end
+    if (handback_valid) begin
+      handback_mask[SlotW'(handback.slot)] = handback_range;
+    end
+    settle = dropped | token_mask | handback_mask;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= 1'b0;
+      hold_tag_q   <= '0;
+      hold_t_q     <= '0;
+      seg_open_q   <= '0;
+      seg_n_q      <= '0;
+      seg_known_q  <= '0;
+      sent_q       <= '0;
+      settled_q    <= '0;
+      at_mlp_q     <= '0;
+      returned_q   <= '0;
+      next_q       <= '0;
+    end else begin
+      if (sample_load) begin
+        hold_valid_q                                               <= 1'b1;
+        hold_tag_q                                                 <= sample_tag_i;
+        hold_t_q                                                   <= sample_t_i;
+        sent_q[SlotW'(sample_tag_i.slot)][IdxW'(sample_tag_i.idx)] <= 1'b1;
+      end else if (enc_ready) begin
+        hold_valid_q <= 1'b0;
+      end
+      if (token_take) begin
+        sent_q[SlotW'(token_tag_i.slot)][IdxW'(token_tag_i.idx)] <= 1'b1;
+      end
+      if (count_take) begin
+        seg_known_q[SlotW'(count_slot_i)] <= 1'b1;
+      end
+      if (issue) begin
+        at_mlp_q[SlotW'(issue_tag.slot)][IdxW'(issue_tag.idx)] <= 1'b1;
+      end
+      if (rsp_take) begin
+        at_mlp_q[SlotW'(mlp_rsp_tag_i.slot)][IdxW'(mlp_rsp_tag_i.idx)]   <= 1'b0;
+        returned_q[SlotW'(mlp_rsp_tag_i.slot)][IdxW'(mlp_rsp_tag_i.idx)] <= 1'b1;
+      end
+      settled_q <= settled_q | settle;
+      if (handback_valid) begin
+        next_q[SlotW'(handback.slot)] <= CntW'(handback.next_idx);
+      end
+      if (seg_done_valid) begin
+        seg_open_q[SlotW'(seg_done_slot)]  <= 1'b0;
+        seg_known_q[SlotW'(seg_done_slot)] <= 1'b0;
+        sent_q[SlotW'(seg_done_slot)]      <= '0;
+        settled_q[SlotW'(seg_done_slot)]   <= '0;
+        returned_q[SlotW'(seg_done_slot)]  <= '0;
+        next_q[SlotW'(seg_done_slot)]      <= '0;
+      end
+      if (open_take) begin
+        seg_open_q[SlotW'(open_slot_i)] <= 1'b1;
+        seg_n_q[SlotW'(open_slot_i)]    <= CntW'(open_count_i);
+      end
+    end
+  end
+
+  // every issued sample is composited or squashed exactly once
+  composite_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !handback_valid || (settled_q[SlotW'(handback.slot)] & handback_range) == '0);
+  composite_returned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !handback_valid || (handback_range & ~returned_q[SlotW'(handback.slot)]) == '0);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot
+    drop_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q[s] & dropped[s]) == '0);
+    settle_disjoint :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((dropped[s] | token_mask[s]) & handback_mask[s]) == '0 && (dropped[s] & token_mask[s]) == '0);
+    drop_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (dropped[s] & ~sent_q[s]) == '0);
+    done_settled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(seg_done_valid && 32'(seg_done_slot) == s) || (seg_known_q[s]
+        && (sent_q[s] & ~settled_q[s]) == '0 && 32'($countones(
+        sent_q[s]
+    )) == 32'(seg_n_q[s])));
+    // no slot is reallocated while a tag for it is outstanding
+    done_nothing_out :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(seg_done_valid && 32'(seg_done_slot) == s) || (at_mlp_q[s] == '0
+        && !(hold_valid_q && 32'(hold_tag_q.slot) == s)));
+  end
+
+  // each ray's samples are composited in increasing t, which the marcher gives in
+  // increasing index, so every hand-back continues from the previous one
+  composite_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !handback_valid || handback_start == next_q[SlotW'(handback.slot)]);
+  handback_of_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !handback_valid || seg_open_q[SlotW'(handback.slot)]);
+
+
+  // reachability of the cases above
+  logic [NumSlots-1:0] any_drop;
+  for (genvar s = 0; s < NumSlots; s++) begin : g_any_drop
+    assign any_drop[s] = dropped[s] != '0;
+  end
+
+  reach_handback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) handback_valid);
+  reach_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      seg_done_valid && sent_q[SlotW'(seg_done_slot)] != '0);
+  reach_full_segment :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      handback_valid && CntW'(handback.composited) == CntW'(SegMax));
+  reach_terminate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      handback_valid && handback.terminate && CntW'(handback.next_idx) == 1);
+  reach_drop :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |any_drop);
+
+endmodule

@@ -1,0 +1,28 @@
+[tasks]
+bmc
+cover
+prove
+
+[options]
+bmc: mode bmc
+bmc: depth 24
+prove: mode prove
+cover: mode cover
+cover: depth 20
+timeout 300
+
+[engines]
+bmc: smtbmc bitwuzla
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FTB_NO_ASSERT -I rtl rtl/ftb_pkg.sv rtl/ftb_axi_slice.sv rtl/ftb_ram_1r1w.sv rtl/ftb_fifo.sv rtl/ftb_tagmgr_slot.sv rtl/ftb_tagmgr_drain.sv rtl/ftb_tagmgr.sv ftb_formal_tagmgr.sv --top ftb_formal_tagmgr
+prep -top ftb_formal_tagmgr
+flatten
+memory_map
+opt -full
+
+[files]
+rtl rtl
+ftb_formal_tagmgr.sv dv/formal/ftb_formal_tagmgr.sv
