@@ -3,27 +3,27 @@
 module ftb_props
   import ftb_pkg::*;
 (
-    input logic                             clk_i,
-    input logic                             rst_sync_n,
-    input logic                             march_sample_valid,
-    input logic                             march_sample_ready,
-    input sample_t                          march_sample,
-    input logic                             squash_valid,
-    input tag_t                             squash,
-    input logic                             mlp_req_valid_o,
-    input logic                             mlp_req_ready_i,
-    input logic       [        TAG_W-1:0]   mlp_req_tag_o,
-    input logic                             mlp_rsp_valid_i,
-    input logic       [        TAG_W-1:0]   mlp_rsp_tag_i,
-    input logic                             seg_count_valid,
-    input seg_count_t                       seg_count,
-    input logic                             seg_done_valid,
-    input logic       [       SLOT_W-1:0]   seg_done_slot,
-    input logic                             handback_valid,
-    input handback_t                        handback,
-    input logic       [    NUM_LANES-1:0]   march_req_valid,
-    input logic       [    NUM_LANES-1:0]   march_req_ready,
-    input march_req_t [    NUM_LANES-1:0]   march_req
+    input logic                       clk_i,
+    input logic                       rst_sync_n,
+    input logic                       march_sample_valid,
+    input logic                       march_sample_ready,
+    input sample_t                    march_sample,
+    input logic                       squash_valid,
+    input tag_t                       squash,
+    input logic                       mlp_req_valid_o,
+    input logic                       mlp_req_ready_i,
+    input logic       [    TAG_W-1:0] mlp_req_tag_o,
+    input logic                       mlp_rsp_valid_i,
+    input logic       [    TAG_W-1:0] mlp_rsp_tag_i,
+    input logic                       seg_count_valid,
+    input seg_count_t                 seg_count,
+    input logic                       seg_done_valid,
+    input logic       [   SLOT_W-1:0] seg_done_slot,
+    input logic                       handback_valid,
+    input handback_t                  handback,
+    input logic       [NUM_LANES-1:0] march_req_valid,
+    input logic       [NUM_LANES-1:0] march_req_ready,
+    input march_req_t [NUM_LANES-1:0] march_req
 );
 
   logic rst_ni;
@@ -138,23 +138,26 @@ module ftb_props
 
   // every issued sample is composited or squashed exactly once
   `FTB_ASSERT(sample_once, sample_take |-> !sent_q[sample_tag.slot][sample_tag.idx])
-  `FTB_ASSERT(squash_once,
-              squash_valid |-> sent_q[squash.slot][squash.idx] && !settled_q[squash.slot][squash.idx])
-  `FTB_ASSERT(composite_once,
-              handback_valid |-> (handback_range & ~sent_q[handback.slot]) == '0
-                                 && (handback_range & settled_q[handback.slot]) == '0)
-  `FTB_ASSERT(done_all_settled,
-              seg_done_valid |-> known_q[seg_done_slot]
-                                 && sent_q[seg_done_slot] == settled_q[seg_done_slot]
-                                 && $countones(sent_q[seg_done_slot]) == 32'(count_q[seg_done_slot]))
+  `FTB_ASSERT(
+      squash_once,
+      squash_valid |-> sent_q[squash.slot][squash.idx] && !settled_q[squash.slot][squash.idx])
+  `FTB_ASSERT(
+      composite_once,
+      handback_valid |-> (handback_range & ~sent_q[handback.slot]) == '0 && (handback_range & settled_q[handback.slot]) == '0)
+  `FTB_ASSERT(
+      done_all_settled,
+      seg_done_valid |-> known_q[seg_done_slot] && sent_q[seg_done_slot] == settled_q[seg_done_slot] && $countones
+      (sent_q[seg_done_slot]) == 32'(count_q[seg_done_slot]))
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     `FTB_ASSERT(drop_once, (dropped[s] & (settled_q[s] | ~sent_q[s])) == '0)
-    `FTB_ASSERT(settle_disjoint, ((dropped[s] | token_mask[s]) & handback_mask[s]) == '0
+    `FTB_ASSERT(settle_disjoint,
+                ((dropped[s] | token_mask[s]) & handback_mask[s]) == '0
                                  && (dropped[s] & token_mask[s]) == '0)
 
     // no slot is reallocated while a tag for it is outstanding
-    `FTB_ASSERT(done_nothing_out, seg_done_valid && seg_done_slot == SLOT_W'(s) |-> at_mlp_q[s] == '0)
+    `FTB_ASSERT(done_nothing_out,
+                seg_done_valid && seg_done_slot == SLOT_W'(s) |-> at_mlp_q[s] == '0)
     for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
       `FTB_ASSERT(admit_slot_clear,
                   first_take[k] && march_req[k].slot == SLOT_W'(s)
@@ -164,9 +167,9 @@ module ftb_props
 
   // each ray's samples are composited in increasing t
   `FTB_ASSERT(composite_from_next, handback_valid |-> handback_start <= handback.next_idx)
-  `FTB_ASSERT(composite_after_last,
-              handback_valid && handback.composited != '0 && last_valid_q[handback.slot]
-              |-> handback_first_t > last_t_q[handback.slot])
+  `FTB_ASSERT(
+      composite_after_last,
+      handback_valid && handback.composited != '0 && last_valid_q[handback.slot] |-> handback_first_t > last_t_q[handback.slot])
   for (genvar i = 1; i < SEG_MAX; i++) begin : g_order
     `FTB_ASSERT(composite_increasing,
                 handback_valid && handback_range[i] && handback_range[i-1]
