@@ -5,7 +5,7 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-.PHONY: formal formal-runs formal-prove mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
+.PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator elab synth clean
 
 # one step after another, each running its own parts in parallel
@@ -190,6 +190,10 @@ test-verilator:
 # deliberate test bugs, each applied to a copy of the tree
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
+
+# equivalence proofs of the waived survivors, outside CI until they pass
+mutants-equiv:
+	BUILD=$(BUILD) JOBS=2 dv/mutants/equiv.sh
 
 # proofs at the small sizes, two at a time; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
