@@ -5,7 +5,7 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-.PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
+.PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator coverage elab synth clean
 
 # one step after another, each running its own parts in parallel
@@ -14,6 +14,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) coverage
+	$(MAKE) formal
 	$(MAKE) mutants
 
 # lint
@@ -143,13 +144,17 @@ test-model:
 	mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/check_float.py --case content > $(BUILD)/model/float_check.log
 	cat $(BUILD)/model/float_check.log
+	$(PYTHON) dv/model/check_float.py --case content_b > $(BUILD)/model/float_check_content_b.log
+	cat $(BUILD)/model/float_check_content_b.log
+	$(PYTHON) dv/model/check_float.py --case term_first > $(BUILD)/model/float_check_term_first.log
+	cat $(BUILD)/model/float_check_term_first.log
 
 # top-level tests, each a line of the test list: name, seed, case plusargs
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
-EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max
+MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
@@ -175,7 +180,7 @@ top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt
 VL_DIR     := $(BUILD)/verilator
 VL_OPT     ?= -O1
 VL_JOBS    ?= 8
-VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/coverage/*.sv)
+VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv)
 
 $(VL_DIR)/vtb: $(VL_SOURCES)
 	@mkdir -p $(VL_DIR)
@@ -192,10 +197,10 @@ test-verilator: $(VL_DIR)/vtb
 		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
 	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
 
-# coverage of the top-level tests run on that build, each from a zero start state; the two
+# coverage of the top-level tests run on that build, each from a zero start state; the three
 # longest tests are left out to fit the CI time
 COV_DIR   := $(BUILD)/coverage
-COV_TESTS ?= $(filter-out frame_content frame_orders,$(TOP_TESTS))
+COV_TESTS ?= $(filter-out frame_content frame_content_b frame_orders,$(TOP_TESTS))
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
@@ -213,6 +218,34 @@ coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
 # deliberate test bugs, each applied to a copy of the tree
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
+
+# equivalence proofs of the waived survivors, outside CI until they pass
+mutants-equiv:
+	BUILD=$(BUILD) JOBS=2 dv/mutants/equiv.sh
+
+# proofs at the small sizes, two at a time; only a check that sby reports as passed counts
+FORMAL_DIR    := $(BUILD)/formal
+FORMAL_UNITS  := tagmgr compositor binner
+FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j2 -k formal-runs
+
+formal-prove:
+	@mkdir -p $(FORMAL_DIR)
+	@$(MAKE) --no-print-directory -j2 -k formal-runs FORMAL_TASKS="$(addsuffix _prove,$(FORMAL_UNITS))"
+
+formal-runs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .pass,$(FORMAL_TASKS)))
+
+$(FORMAL_DIR)/%.pass: FORCE
+	@rm -f $@
+	@echo "formal $*"
+	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby --prefix $(FORMAL_DIR)/$(firstword $(subst _, ,$*)) \
+		$(lastword $(subst _, ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; \
+		status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*/status 2> /dev/null); \
+		if [ "$$status" = PASS ]; then touch $@; else tail -5 $(FORMAL_DIR)/$*.log; \
+		echo "FAIL formal $*: $${status:-no status}"; exit 1; fi
 
 top-regs: top-reg_access
 top-small: top-frame_small
