@@ -197,10 +197,12 @@ test-verilator: $(VL_DIR)/vtb
 		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
 	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
 
-# coverage of the top-level tests run on that build, each from a zero start state; the three
-# longest tests are left out to fit the CI time
+# coverage of the top-level tests run on that build, each from a zero start state; the set is
+# cut down to fit the CI time, see dv/tb/README.rst
 COV_DIR   := $(BUILD)/coverage
-COV_TESTS ?= $(filter-out frame_content frame_content_b frame_orders,$(TOP_TESTS))
+COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
+	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
+	queue_reset
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
