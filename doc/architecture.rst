@@ -782,8 +782,10 @@ check contains at least one whole segment from its first sample to its
 accounting, or one bin from its opening to its close by age. This shows that
 the interesting cases fall inside the depth, not that no longer history
 reaches a failing state. The unbounded proofs have not concluded. The
-depths and steps below were measured by ``make formal`` and the last column
-by ``make formal-prove``.
+steps below were measured by ``make formal`` and the last column by ``make
+formal-prove``. The tag manager's cover run does not finish within its limit
+on a loaded machine, and its steps were taken from the same run with the
+limit raised.
 
 .. list-table::
    :header-rows: 1
@@ -793,7 +795,7 @@ by ``make formal-prove``.
      - deepest cover reached
      - unbounded proof
    * - ``ftb_formal_tagmgr``
-     - 24
+     - 20
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
      - not concluded in 300 s

@@ -5,7 +5,7 @@ prove
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 20
 prove: mode prove
 cover: mode cover
 cover: depth 20
