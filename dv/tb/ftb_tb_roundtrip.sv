@@ -69,7 +69,7 @@ module ftb_tb_roundtrip
       "reorder wait",
       "compositor, pick-up to hand-back",
       "hand-back to next request",
-      "segment, request to next request"
+      "segment, marcher take to next request"
   };
 
   longint unsigned part_count[NumParts];
@@ -84,7 +84,6 @@ module ftb_tb_roundtrip
   longint seg_ended[NUM_SLOTS];
   longint last_handback[NUM_SLOTS];
   longint picked[NUM_SLOTS];
-  longint seg_start[NUM_SLOTS];
   longint bin_entered[NumTags];
   longint enc_entered[NumTags];
   longint mlp_issued[NumTags];
@@ -114,7 +113,6 @@ module ftb_tb_roundtrip
       seg_ended[s] = -1;
       last_handback[s] = -1;
       picked[s] = -1;
-      seg_start[s] = -1;
     end
     foreach (bin_entered[t]) begin
       bin_entered[t] = -1;
@@ -144,15 +142,13 @@ module ftb_tb_roundtrip
         if (admit_i[k]) begin
           automatic int s = slot_of(k, admit_index_i[k]);
           req_made[s] = cycle;
-          seg_start[s] = cycle;
         end
         if (cont_i[k]) begin
           automatic int s = slot_of(k, cont_index_i[k]);
           automatic longint ready = (seg_ended[s] > last_handback[s]) ? seg_ended[s] : last_handback[s];
           record(PartHandBack, ready);
-          record(PartSegment, seg_start[s]);
+          record(PartSegment, req_taken[s]);
           req_made[s] = cycle;
-          seg_start[s] = cycle;
         end
         if (req_valid_i[k] && req_ready_i[k]) begin
           automatic int s = int'(req_i[k].slot);
