@@ -25,21 +25,31 @@ module ftb_tagmgr_drain #(
   typedef struct packed {
     logic                  found;
     logic [PickIndexW-1:0] index;
+    logic [PickW-1:0]      one_hot;
   } pick_t;
 
-  // first set bit at or after the pointer, wrapping, for the slots and for the groups
+  // first set bit at or after the pointer, wrapping, for the slots and for the groups. The
+  // index and the one-hot form are built side by side, so neither waits on the other.
   function automatic pick_t first_set(logic [PickW-1:0] vector, logic [PickIndexW-1:0] from);
-    pick_t upper;
-    pick_t any;
-    upper = '0;
-    any   = '0;
+    pick_t             upper;
+    pick_t             any;
+    logic  [PickW-1:0] upper_flags;
+    upper       = '0;
+    any         = '0;
+    upper_flags = vector & ({PickW{1'b1}} << from);
     for (int i = PickW - 1; i >= 0; i--) begin
       if (vector[i]) begin
-        any = '{found: 1'b1, index: PickIndexW'(i)};
-        if (32'(i) >= 32'(from)) begin
-          upper = '{found: 1'b1, index: PickIndexW'(i)};
-        end
+        any.found = 1'b1;
+        any.index = PickIndexW'(i);
       end
+      if (upper_flags[i]) begin
+        upper.found = 1'b1;
+        upper.index = PickIndexW'(i);
+      end
+    end
+    for (int i = 0; i < PickW; i++) begin
+      upper.one_hot[i] = upper_flags[i] && (upper_flags & ((PickW'(1) << i) - 1'b1)) == '0;
+      any.one_hot[i]   = vector[i] && (vector & ((PickW'(1) << i) - 1'b1)) == '0;
     end
     return upper.found ? upper : any;
   endfunction
@@ -67,6 +77,7 @@ module ftb_tagmgr_drain #(
   // one held slot a cycle to the output, round robin over the groups
   pick_t                                      grant;
   logic  [GroupW-1:0]                         grant_group;
+  logic  [ SlotW-1:0]                         grant_slot;
   logic  [GroupW-1:0]                         group_pointer_q;
   logic                                       out_valid_q;
   logic  [ SlotW-1:0]                         out_slot_q;
@@ -78,13 +89,23 @@ module ftb_tagmgr_drain #(
   assign grant       = first_set(PickW'(hold_valid), PickIndexW'(group_pointer_q));
   assign grant_group = GroupW'(grant.index);
 
+  // the held slot is selected by the one-hot grant, so no index is decoded again
+  always_comb begin
+    grant_slot = '0;
+    for (int g = 0; g < Groups; g++) begin
+      if (grant.one_hot[g]) begin
+        grant_slot = grant_slot | SlotW'(g * Width + 32'(hold_index_q[g][hold_head_q[g]]));
+      end
+    end
+  end
+
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
       candidate[g] = first_set(PickW'(pending_i[g*Width+:Width]), PickIndexW'(pointer_q[g]));
-      pop[g]       = grant.found && 32'(grant.index) == g;
+      pop[g]       = grant.one_hot[g];
       load[g]      = candidate[g].found && hold_count_q[g] != 2'd2;
       for (int i = 0; i < Width; i++) begin
-        take_o[g*Width+i] = load[g] && 32'(candidate[g].index) == i;
+        take_o[g*Width+i] = load[g] && candidate[g].one_hot[i];
       end
     end
   end
@@ -111,8 +132,7 @@ module ftb_tagmgr_drain #(
       end
       out_valid_q <= grant.found;
       if (grant.found) begin
-        out_slot_q <= SlotW'(32'(grant_group) * Width
-            + 32'(hold_index_q[grant_group][hold_head_q[grant_group]]));
+        out_slot_q      <= grant_slot;
         group_pointer_q <= group_after(grant_group);
       end
     end
