@@ -81,6 +81,8 @@ module ftb_formal_compositor
   logic                            pick_take;
   logic [         1:0]             read_q;
   logic [         1:0]             read_valid_q;
+  logic [         1:0]             read_after_q;
+  logic                            next_valid;
   logic [  SegMax-1:0]             handback_range;
   logic [     CNT_W:0]             handback_start;
 
@@ -99,6 +101,7 @@ module ftb_formal_compositor
       valid_q      <= '0;
       read_q       <= '0;
       read_valid_q <= '0;
+      read_after_q <= '0;
     end else begin
       if (pick_load) begin
         pick_valid_q <= 1'b1;
@@ -123,16 +126,21 @@ module ftb_formal_compositor
       end
       read_q       <= {read_q[0], rb_rd_valid};
       read_valid_q <= {read_valid_q[0], valid_q[SlotW'(rb_rd_tag.slot)][IdxW'(rb_rd_tag.idx)]};
+      read_after_q <= {read_after_q[0], next_valid};
     end
   end
 
-  // the entry as read, with its valid bit as at the read and any payload
+  assign next_valid = 32'(rb_rd_tag.idx) + 1 < SegMax
+      && valid_q[SlotW'(rb_rd_tag.slot)][IdxW'(32'(rb_rd_tag.idx) + 1)];
+
+  // the entry as read, with its valid bits as at the read and any payload
   always_comb begin
-    rb_rd_entry        = '0;
-    rb_rd_entry.valid  = read_valid_q[1];
-    rb_rd_entry.result = result_i;
-    rb_rd_entry.t      = t_i;
-    rb_rd_entry.delta  = delta_i;
+    rb_rd_entry            = '0;
+    rb_rd_entry.valid      = read_valid_q[1];
+    rb_rd_entry.next_valid = read_after_q[1];
+    rb_rd_entry.result     = result_i;
+    rb_rd_entry.t          = t_i;
+    rb_rd_entry.delta      = delta_i;
   end
 
   assign handback_start = (CNT_W + 1)'(handback.next_idx) - (CNT_W + 1)'(handback.composited);
