@@ -813,8 +813,8 @@ while the slot's dead flag is set. The count reaches the tag manager once, at
 any time while the segment is open. The slot is free again at its
 ``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
 only tags it holds, in any order and after any delay. The compositor harness
-returns each entry two cycles after its read with the valid bit as at the
-read and any payload. The transmittance after each sample is cut free in the
+returns each entry two cycles after its read with its own valid bit and the
+next entry's as at the read, and any payload. The transmittance after each sample is cut free in the
 compositor proof, so termination may fall on any composited sample.
 
 .. list-table::
