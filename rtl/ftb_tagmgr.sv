@@ -56,6 +56,9 @@ module ftb_tagmgr
   localparam logic signed [CountW-1:0] MaxCount = CountW'(MaxOut);
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
   localparam int unsigned SideW = 2 * FIX_W;
+  localparam int unsigned SideBankW = (Entries >= 8192) ? 3 : 0;
+  localparam int unsigned SideBanks = 2 ** SideBankW;
+  localparam int unsigned SideAddrW = LocalTagW - SideBankW;
 
   function automatic logic tag_in_range(tag_t tag);
     return (32'(tag.slot) < NumSlots) && (32'(tag.idx) < SegMax);
@@ -63,6 +66,10 @@ module ftb_tagmgr
 
   function automatic logic [LocalTagW-1:0] local_tag(tag_t tag);
     return {SlotW'(tag.slot), IdxW'(tag.idx)};
+  endfunction
+
+  function automatic int unsigned side_bank(tag_t tag);
+    return 32'(local_tag(tag)) >> SideAddrW;
   endfunction
 
   // quiet window
@@ -73,8 +80,7 @@ module ftb_tagmgr
   logic                                     req_valid_q;
   tag_t                                     req_tag_q;
   logic        [MLP_FEAT_W-1:0]             req_feat_q;
-  logic        [     FIX_W-1:0]             req_t_q;
-  logic        [     FIX_W-1:0]             req_delta_q;
+  logic        [ SideBanks-1:0][ SideW-1:0] side_wdata_q;
   logic signed [    CountW-1:0]             outstanding_q;
   logic signed [    CountW-1:0]             outstanding_true;
   logic signed [    CountW-1:0]             outstanding_next;
@@ -255,28 +261,51 @@ module ftb_tagmgr
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      req_feat_q  <= enc_held.feat;
-      req_t_q     <= enc_held.t;
-      req_delta_q <= enc_held.delta;
+      req_feat_q <= enc_held.feat;
     end
   end
 
   assign mlp_req_tag_o  = req_tag_q;
   assign mlp_req_feat_o = req_feat_q;
 
-  // t and delta at issue, results at response
-  ftb_ram_1r1w #(
-      .Depth(Entries),
-      .Width(SideW)
-  ) u_side_ram (
-      .clk_i  (clk_i),
-      .re_i   (rb_rd_valid_i),
-      .raddr_i(local_tag(rb_rd_tag_i)),
-      .rdata_o(side_rdata),
-      .we_i   (issue),
-      .waddr_i(local_tag(req_tag_q)),
-      .wdata_i({req_t_q, req_delta_q})
-  );
+  // t and delta at issue, results at response. The side RAM is split into banks, each
+  // written from its own copy of t and delta loaded with the request, because one write
+  // register would drive the data pins of all 64 macros.
+  logic [SideBanks-1:0][SideW-1:0] side_bank_rdata;
+  logic [  SideBankW:0]            side_read_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < SideBanks; b++) begin
+      if (load && side_bank(enc_held.tag) == b) begin
+        side_wdata_q[b] <= {enc_held.t, enc_held.delta};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_read_bank_q <= '0;
+    end else if (rb_rd_valid_i) begin
+      side_read_bank_q <= (SideBankW + 1)'(side_bank(rb_rd_tag_i));
+    end
+  end
+
+  for (genvar b = 0; b < SideBanks; b++) begin : g_side_bank
+    ftb_ram_1r1w #(
+        .Depth(Entries / SideBanks),
+        .Width(SideW)
+    ) u_side_ram (
+        .clk_i  (clk_i),
+        .re_i   (rb_rd_valid_i && side_bank(rb_rd_tag_i) == b),
+        .raddr_i(SideAddrW'(local_tag(rb_rd_tag_i))),
+        .rdata_o(side_bank_rdata[b]),
+        .we_i   (issue && side_bank(req_tag_q) == b),
+        .waddr_i(SideAddrW'(local_tag(req_tag_q))),
+        .wdata_i(side_wdata_q[b])
+    );
+  end
+
+  assign side_rdata = side_bank_rdata[side_read_bank_q];
 
   ftb_ram_1r1w #(
       .Depth(Entries),
