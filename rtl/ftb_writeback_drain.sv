@@ -60,16 +60,20 @@ module ftb_writeback_drain
     AwDepth
   } aw_state_e;
 
-  // tile number, from a registered copy of the frame width, which is held for the whole
-  // frame and first read long after the start
+  // tile number and addresses, from registered copies of the frame width and bases, which
+  // are held for the whole frame and first read long after the start
   logic prep_valid_q;
   logic [CTX_W-1:0] prep_ctx_q;
   logic [TileNumW-1:0] prep_num_q;
   logic [TILES_W-1:0] width_tiles_q;
+  logic [AXI_ADDR_W-1:0] rgba_base_q;
+  logic [AXI_ADDR_W-1:0] depth_base_q;
   logic start;
 
   always_ff @(posedge clk_i) begin
     width_tiles_q <= width_tiles_i;
+    rgba_base_q   <= rgba_base_i;
+    depth_base_q  <= depth_base_i;
   end
 
   assign ready_pop_o = ready_valid_i && (!prep_valid_q || start);
@@ -112,7 +116,7 @@ module ftb_writeback_drain
         AwIdle: begin
           if (start) begin
             aw_state_q <= AwRgba;
-            aw_q.addr  <= rgba_base_i + (AXI_ADDR_W'(prep_num_q) << RgbaShift);
+            aw_q.addr  <= rgba_base_q + (AXI_ADDR_W'(prep_num_q) << RgbaShift);
             aw_q.len   <= AXI_LEN_W'(RGBA_TILE_BEATS - 1);
             tile_num_q <= prep_num_q;
           end
@@ -120,7 +124,7 @@ module ftb_writeback_drain
         AwRgba: begin
           if (aw_take) begin
             aw_state_q <= AwDepth;
-            aw_q.addr  <= depth_base_i + (AXI_ADDR_W'(tile_num_q) << DepthShift);
+            aw_q.addr  <= depth_base_q + (AXI_ADDR_W'(tile_num_q) << DepthShift);
             aw_q.len   <= AXI_LEN_W'(DEPTH_TILE_BEATS - 1);
           end
         end
