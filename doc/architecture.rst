@@ -258,9 +258,10 @@ their AW handshake. AR, AW and W each pass through a two-entry skid buffer
 the port come from registers. The read-address readies still depend on the
 clients' own valid and length through the round-robin choice and the room
 check. They are kept that way because the path meets the clock with the port
-delays of the constraints when the unit is synthesized alone: the descriptor
-length to ``desc_ar_ready_o`` has 128 ps of slack after synthesis and 70 ps
-in the layout estimate (``make synth SYNTH_TOP=ftb_axi``).
+delays of the constraints when the unit is synthesized alone: the loader's
+length to ``scene_ar_ready_o`` has 328 ps of slack after synthesis and is the
+latest path of the layout estimate, met with 235 ps to spare
+(``make synth SYNTH_TOP=ftb_axi``).
 
 Ray generator
 ~~~~~~~~~~~~~
