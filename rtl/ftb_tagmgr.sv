@@ -120,6 +120,7 @@ module ftb_tagmgr
   logic        [  NumSlots-1:0]             slot_done;
   logic        [  NumSlots-1:0]             slot_open;
   logic        [  NumSlots-1:0][SegMax-1:0] slot_reserved;
+  logic        [  NumSlots-1:0]             slot_rsp_taken;
   logic        [  NumSlots-1:0][  CntW-1:0] slot_dropped;
   logic        [  NumSlots-1:0]             slot_term_last;
 
@@ -199,12 +200,12 @@ module ftb_tagmgr
     end
   end
 
-  assign rsp_tag = tag_t'(rsp_tag_q);
+  assign rsp_tag  = tag_t'(rsp_tag_q);
   assign rsp_take = rsp_valid_q;
-  assign rsp_bad = rsp_take && (!tag_in_range(
-      rsp_tag
-  ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]);
-  assign rsp_ok = rsp_take && !rsp_bad;
+  // a response is good when the slot it hits has its entry reserved. rsp_hit carries the
+  // range check, and the slots answer in parallel instead of through an 8,192-way select
+  assign rsp_bad  = rsp_take && !(|slot_rsp_taken);
+  assign rsp_ok   = rsp_take && !rsp_bad;
 
   // samples wait in a skid buffer so that the response check below ends at
   // registers and not at the encoder's ready
@@ -383,6 +384,7 @@ module ftb_tagmgr
         .done_o               (slot_done[s]),
         .open_o               (slot_open[s]),
         .reserved_o           (slot_reserved[s]),
+        .rsp_taken_o          (slot_rsp_taken[s]),
         .dropped_o            (slot_dropped[s]),
         .term_last_o          (slot_term_last[s])
     );
@@ -541,6 +543,8 @@ module ftb_tagmgr
   `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
   `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
   `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
+  `FTB_ASSERT(rsp_bad_matches_tag, rsp_take |-> rsp_bad == (!tag_in_range(rsp_tag
+                                   ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]))
   `FTB_ASSERT(rsp_hit_matches_tag, rsp_take && tag_in_range(rsp_tag
                                    ) |-> rsp_hit[SlotW'(rsp_tag.slot)])
   `FTB_ASSERT(rsp_hit_one, $onehot0(rsp_hit))

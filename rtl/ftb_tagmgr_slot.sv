@@ -29,7 +29,8 @@ module ftb_tagmgr_slot #(
     output logic              open_o,
     output logic [SegMax-1:0] reserved_o,
     output logic [  CntW-1:0] dropped_o,
-    output logic              term_last_o
+    output logic              term_last_o,
+    output logic              rsp_taken_o
 );
 
   localparam int unsigned SumW = CntW + 1;
@@ -71,8 +72,9 @@ module ftb_tagmgr_slot #(
   logic              wake;
 
   // every event of the cycle in one update
-  assign rsp_ok     = rsp_i && reserved_q[rsp_idx_i];
-  assign reserved_o = reserved_q;
+  assign rsp_ok      = rsp_i && reserved_q[rsp_idx_i];
+  assign reserved_o  = reserved_q;
+  assign rsp_taken_o = rsp_ok;
 
   always_comb begin
     reserved_d = reserved_q;
