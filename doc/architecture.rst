@@ -619,8 +619,11 @@ Tag manager
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
 credit from the request handshake to the response. No request is issued in
 the first 256 cycles after reset. The sideband and result RAMs hold 8,192
-entries each. One ``ftb_tagmgr_slot`` instance per slot takes every event on
-the slot in one update.
+entries each. The sideband RAM is split into eight banks of 1,024 entries,
+and each bank has its own copy of t and delta, loaded with a request for
+that bank, so no register drives the write data of all 64 macros. One
+``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
+update.
 
 Responses are registered at the port, and hand-backs are registered with
 their slot already decoded, so both reach the slots one cycle after they
@@ -628,7 +631,8 @@ arrive and a response and a hand-back of the same cycle are taken in one
 update. A response frees its credit in its own cycle, before its tag is
 checked, and lands in its slot and the result RAM in the next cycle. A
 response whose tag proves not outstanding takes its credit back in that
-cycle, and a request loaded on that credit is held back from the port until
+cycle (the slot that the registered tag hits reports whether its entry was
+reserved, so the check needs no select over all 8,192 entries), and a request loaded on that credit is held back from the port until
 a credit is free, so the limit of 256 holds. Samples from the encoder wait in
 a two-entry skid buffer, so the encoder's ready comes from a register and the
 credit check ends at the request register.
