@@ -258,9 +258,10 @@ their AW handshake. AR, AW and W each pass through a two-entry skid buffer
 the port come from registers. The read-address readies still depend on the
 clients' own valid and length through the round-robin choice and the room
 check. They are kept that way because the path meets the clock with the port
-delays of the constraints when the unit is synthesized alone: the descriptor
-length to ``desc_ar_ready_o`` has 128 ps of slack after synthesis and 70 ps
-in the layout estimate (``make synth SYNTH_TOP=ftb_axi``).
+delays of the constraints when the unit is synthesized alone: the loader's
+length to ``scene_ar_ready_o`` has 328 ps of slack after synthesis and is the
+latest path of the layout estimate, met with 235 ps to spare
+(``make synth SYNTH_TOP=ftb_axi``).
 
 Ray generator
 ~~~~~~~~~~~~~
@@ -666,8 +667,11 @@ Tag manager
 ``ftb_tagmgr`` issues one request a cycle from a registered output, counting
 credit from the request handshake to the response. No request is issued in
 the first 256 cycles after reset. The sideband and result RAMs hold 8,192
-entries each. One ``ftb_tagmgr_slot`` instance per slot takes every event on
-the slot in one update.
+entries each. The sideband RAM is split into eight banks of 1,024 entries,
+and each bank has its own copy of t and delta, loaded with a request for
+that bank, so no register drives the write data of all 64 macros. One
+``ftb_tagmgr_slot`` instance per slot takes every event on the slot in one
+update.
 
 Responses are registered at the port, and hand-backs are registered with
 their slot already decoded, so both reach the slots one cycle after they
@@ -675,7 +679,8 @@ arrive and a response and a hand-back of the same cycle are taken in one
 update. A response frees its credit in its own cycle, before its tag is
 checked, and lands in its slot and the result RAM in the next cycle. A
 response whose tag proves not outstanding takes its credit back in that
-cycle, and a request loaded on that credit is held back from the port until
+cycle (the slot that the registered tag hits reports whether its entry was
+reserved, so the check needs no select over all 8,192 entries), and a request loaded on that credit is held back from the port until
 a credit is free, so the limit of 256 holds. Samples from the encoder wait in
 a two-entry skid buffer, so the encoder's ready comes from a register and the
 credit check ends at the request register.
@@ -813,8 +818,8 @@ while the slot's dead flag is set. The count reaches the tag manager once, at
 any time while the segment is open. The slot is free again at its
 ``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
 only tags it holds, in any order and after any delay. The compositor harness
-returns each entry two cycles after its read with the valid bit as at the
-read and any payload. The transmittance after each sample is cut free in the
+returns each entry two cycles after its read with its own valid bit and the
+next entry's as at the read, and any payload. The transmittance after each sample is cut free in the
 compositor proof, so termination may fall on any composited sample.
 
 .. list-table::
@@ -851,8 +856,10 @@ check contains at least one whole segment from its first sample to its
 accounting, or one bin from its opening to its close by age. This shows that
 the interesting cases fall inside the depth, not that no longer history
 reaches a failing state. The unbounded proofs have not concluded. The
-depths and steps below were measured by ``make formal`` and the last column
-by ``make formal-prove``.
+steps below were measured by ``make formal`` and the last column by ``make
+formal-prove``. The tag manager's cover run does not finish within its limit
+on a loaded machine, and its steps were taken from the same run with the
+limit raised.
 
 .. list-table::
    :header-rows: 1
@@ -862,7 +869,7 @@ by ``make formal-prove``.
      - deepest cover reached
      - unbounded proof
    * - ``ftb_formal_tagmgr``
-     - 24
+     - 20
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
      - not concluded in 300 s
