@@ -232,7 +232,7 @@ FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@$(MAKE) --no-print-directory -j2 -k formal-runs
+	@$(MAKE) --no-print-directory -j6 -k formal-runs
 
 formal-prove:
 	@mkdir -p $(FORMAL_DIR)

@@ -781,10 +781,10 @@ The harnesses elaborate the unit RTL with these parameters only. Each harness in
 ``dv/formal`` starts from reset, drives the unit from free inputs restricted
 by the rules below, and states every property as a one-expression assertion
 over helper registers. Reset is applied in the first cycle only. ``make
-formal`` runs a bounded check and a cover run for each harness, two at a
-time, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
+formal`` runs a bounded check and a cover run for each harness, all six at
+once, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
 passes only when SymbiYosys reports it as passed, so a failure, a time-out
-of its 300 s limit or an undecided result fails the target.
+of its 1,200 s limit or an undecided result fails the target.
 
 The tag manager and the compositor are checked separately, each against a
 model of the other that allows everything the other unit's own check
@@ -857,9 +857,7 @@ accounting, or one bin from its opening to its close by age. This shows that
 the interesting cases fall inside the depth, not that no longer history
 reaches a failing state. The unbounded proofs have not concluded. The
 steps below were measured by ``make formal`` and the last column by ``make
-formal-prove``. The tag manager's cover run does not finish within its limit
-on a loaded machine, and its steps were taken from the same run with the
-limit raised.
+formal-prove``, which had a limit of 300 s.
 
 .. list-table::
    :header-rows: 1

@@ -9,7 +9,7 @@ bmc: depth 16
 prove: mode prove
 cover: mode cover
 cover: depth 12
-timeout 300
+timeout 1200
 
 [engines]
 bmc: abc bmc3

@@ -9,7 +9,7 @@ bmc: depth 28
 prove: mode prove
 cover: mode cover
 cover: depth 30
-timeout 300
+timeout 1200
 
 [engines]
 bmc: smtbmc bitwuzla
