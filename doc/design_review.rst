@@ -38,7 +38,9 @@ lane added the last four.
        accounting, no new first request for a slot before its final
        accounting), ``unit-marcher-*`` (a slot going dead in mid-segment),
        ``top-term_first``, ``top-term_middle``, ``top-term_last`` and
-       ``top-reset_dead``. The formal property is not yet written.
+       ``top-reset_dead``, the bounded tag manager check (``done_nothing_out``,
+       ``done_settled``, ``make formal``) and ``admit_slot_clear`` in every
+       top-level test
    * - The compositor decides to stop on an invalid entry, the entry's
        return lands before the hand-back, and the held slot is never queued
        again.
@@ -46,7 +48,9 @@ lane added the last four.
      - Wake-up depends on state and is checked on every return, hand-back and
        arrival of n.
      - ``unit-tagmgr-*`` (a return at every offset from -3 to +3 cycles
-       around a hand-back of the same slot, with a cycle watchdog)
+       around a hand-back of the same slot, with a cycle watchdog), the
+       bounded tag manager check (``composite_once``, ``done_settled``,
+       ``make formal``)
    * - A slot is handed back and picked up again two cycles later, and the
        accumulator read returns the values from before the hand-back write.
      - high
