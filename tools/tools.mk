@@ -17,3 +17,60 @@ elab_run = $(SYNTH_BIN) lint --top $(1) --rules chip --no-latches --check-all \
 
 # synthesis at the slow corner with the macro build: $(call synth_run,out_dir,threads,top)
 synth_run = $(SYNTH_BIN) tools/synth.tcl $(1) $(2) $(3)
+
+# layout: the stock flow of $(FLOW_HOME) with the router in place of openroad
+LAYOUT_BIN   ?= laypnr
+EQUIV_BIN    ?= eqcheck
+LAYOUT_CORES ?= 2
+
+# $(call flow_make,dir,name,unit,params,utilization) runs the flow in dir
+flow_make = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) LAYOUT_NAME=$(2) LAYOUT_UNIT=$(3) \
+	LAYOUT_PARAMS="$(4)" LAYOUT_UTIL=$(5) OPENROAD_EXE=$(shell command -v $(LAYOUT_BIN)) \
+	NUM_CORES=$(LAYOUT_CORES)
+
+# synthesis from the flow's variables: $(call layout_synth,dir,name,extra words)
+# its stages are kept as hints for the equivalence check
+layout_synth = bash -c 'export FLOW_HOME; . $(abspath $(1))/objects/asap7/$(2)/base/vars.sh && \
+	export RESULTS_DIR=$(abspath $(1))/synth REPORTS_DIR=$(abspath $(1))/synth LOG_DIR=$(abspath $(1))/synth \
+	NUM_CORES=$(LAYOUT_CORES) PNR_TOOL=$(LAYOUT_BIN) LAYOUT_DATA_INPUTS_ONLY=1 \
+	SYNTH_GATESYN_STAGES=$(abspath $(1))/equiv/in/stages && $(SYNTH_BIN) --orfs $(3)'
+
+# one layout: synthesis, reference for the check, place and route to GDS
+define layout_run
+	rm -rf $(1)/synth $(1)/equiv
+	mkdir -p $(1)/synth $(1)/equiv/in
+	$(call flow_make,$(1),$(2),$(3),$(4),$(5)) vars > $(1)/vars.log 2>&1
+	$(call layout_synth,$(1),$(2)) > $(1)/synth/synth.log 2>&1 || { tail -20 $(1)/synth/synth.log; exit 1; }
+	$(call layout_synth,$(1),$(2),-ref $(abspath $(1))/equiv/in/ref.v) > $(1)/equiv/ref.log 2>&1 \
+		|| { tail -20 $(1)/equiv/ref.log; exit 1; }
+	$(call flow_make,$(1),$(2),$(3),$(4),$(5)) SYNTH_NETLIST_FILES=$(abspath $(1))/synth/1_2_yosys.v finish \
+		> $(1)/flow.log 2>&1 || { tail -30 $(1)/flow.log; exit 1; }
+endef
+
+# the routed netlist against the RTL, macros compared at their pins: $(call equiv_run,dir,name,unit)
+# the checker refuses inputs in its own folder, so they lie one below; an x of the reference
+# may take any value where the reference's findings list one
+define equiv_run
+	cp $(1)/results/asap7/$(2)/base/6_final.v $(1)/equiv/in/final.v
+	printf '%s\n' "input_paths:" \
+		"  - ['in/ref.v', 'in/ref.v.boxes']" \
+		"  - ['in/final.v', 'in/ref.v.boxes']" \
+		"verilog_design1_top: '$(3)'" \
+		"verilog_design2_top: '$(3)'" \
+		"liberty_files: [$(shell . $(1)/objects/asap7/$(2)/base/vars.sh 2>/dev/null; echo $$WC_LIB_FILES | sed "s/\([^ ]*\)/'\1'/g; s/ /, /g")]" \
+		"mode: replace" \
+		"golden_x: $$(grep -qE '^(x|undriven|full_case|parallel_case) ' $(1)/equiv/in/ref.v.found && echo dont_care || echo free)" \
+		"coarse_cells: true" \
+		"clock: ['clk_i']" \
+		"hints: ['in/stages']" \
+		"budget_wall_s: $(EQUIV_WALL)" \
+		"report_json: equiv.json" > $(1)/equiv/job.yaml
+	cd $(1)/equiv && $(EQUIV_BIN) --config job.yaml > equiv.log 2>&1; echo $$? > equiv.rc
+endef
+EQUIV_WALL ?= 1800
+
+# a testbench on a synthesized netlist, in four states from x with the
+# platform's cell models: $(call gate_run,files,top,seed)
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)
+gate_run = $(SIM_BIN) sim -nospecify $(GATE_CELLS) $(1) --top $(2) --seed $(3) --stop-after-errors 20
