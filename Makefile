@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: mutants top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator elab synth clean
+	test-top test-verilator elab synth pnr eqcheck gate gate-reset clean
 
 # one step after another, each running its own parts in parallel
 ci:
@@ -206,6 +206,53 @@ synth:
 	$(call synth_run,$(SYNTH_DIR),$(SYNTH_THREADS),$(SYNTH_TOP)) > $(SYNTH_DIR)/synth.log 2>&1 \
 		|| { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	cat $(SYNTH_DIR)/report.txt
+
+# layouts of syn/layouts.txt, outside CI: make pnr-NAME lays out one and eqcheck-NAME checks
+# its routed netlist; a name not in the list takes LAYOUT_UNIT, LAYOUT_UTIL and LAYOUT_PARAMS
+LAYOUT_LIST := syn/layouts.txt
+LAYOUTS     := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
+LAYOUT_DIR  := $(BUILD)/pnr
+
+layout_line   = $(shell awk '$$1 == "$(1)"' $(LAYOUT_LIST))
+layout_unit   = $(or $(word 2,$(call layout_line,$(1))),$(LAYOUT_UNIT))
+layout_util   = $(or $(word 3,$(call layout_line,$(1))),$(LAYOUT_UTIL))
+layout_params = $(subst =, ,$(or $(wordlist 4,99,$(call layout_line,$(1))),$(LAYOUT_PARAMS)))
+
+pnr: $(addprefix pnr-,$(LAYOUTS)) $(addprefix eqcheck-,$(LAYOUTS))
+	$(PYTHON) syn/check_layout.py --summary $(addprefix $(LAYOUT_DIR)/,$(LAYOUTS))
+
+pnr-%:
+	@test -n "$(call layout_unit,$*)" || { echo "no unit for layout $*"; exit 1; }
+	$(call layout_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*),$(call layout_params,$*),$(call layout_util,$*))
+	$(PYTHON) syn/check_layout.py $(LAYOUT_DIR)/$*
+
+eqcheck: $(addprefix eqcheck-,$(LAYOUTS))
+
+eqcheck-%:
+	$(call equiv_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*))
+	@tail -5 $(LAYOUT_DIR)/$*/equiv/equiv.log
+	@test "$$(cat $(LAYOUT_DIR)/$*/equiv/equiv.rc)" = 0 || { echo "FAIL equivalence of $*"; exit 1; }
+
+# the netlist of make synth in the simulator, outside CI: one top-level test and the
+# check that every control output is known once reset is applied from x
+GATE_NETLIST ?= $(SYNTH_DIR)/ftb_top.v
+GATE_TEST    ?= reg_access
+GATE_FILES    = +incdir+rtl rtl/ftb_pkg.sv rtl/ftb_raygen_pkg.sv rtl/macros/*.sv $(GATE_NETLIST)
+
+gate: $$(foreach case,$$(call top_cases,$(GATE_TEST)),$(BUILD)/cases/$$(case)/layout.txt)
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	$(call gate_run,$(GATE_FILES) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$(GATE_TEST) \
+		$(call top_args,$(GATE_TEST)),tb_top,$(call top_seed,$(GATE_TEST))) > $(BUILD)/gate/$(GATE_TEST).log 2>&1 \
+		|| { tail -30 $(BUILD)/gate/$(GATE_TEST).log; exit 1; }
+	grep "TEST PASSED $(GATE_TEST)" $(BUILD)/gate/$(GATE_TEST).log
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gate
+	$(call gate_run,$(GATE_FILES) dv/gate/tb_reset_x.sv,tb_reset_x,1) > $(BUILD)/gate/reset_x.log 2>&1 \
+		|| { tail -30 $(BUILD)/gate/reset_x.log; exit 1; }
+	grep "TEST PASSED reset_x" $(BUILD)/gate/reset_x.log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,48 @@
+# layout of one unit of the block, picked by LAYOUT_UNIT with LAYOUT_PARAMS for
+# its top-level parameters, at the sizes syn/layouts.txt lists
+
+LAYOUT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+LAYOUT_UNIT   ?= ftb_writeback
+LAYOUT_NAME   ?= $(LAYOUT_UNIT)
+LAYOUT_PARAMS ?=
+LAYOUT_UTIL   ?= 40
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_NAME)
+
+# sources of the macro build
+export VERILOG_FILES = $(addprefix $(LAYOUT_ROOT)/, \
+	$(shell grep -h '\.sv$$' $(LAYOUT_ROOT)/rtl/ftb_rtl.f $(LAYOUT_ROOT)/rtl/ftb_macro.f))
+export VERILOG_INCLUDE_DIRS = $(LAYOUT_ROOT)/rtl
+export VERILOG_DEFINES      = -D FTB_ASAP7_MACROS -D FTB_NO_ASSERT
+export VERILOG_TOP_PARAMS   = $(LAYOUT_PARAMS)
+export SDC_FILE             = $(LAYOUT_ROOT)/syn/layout.sdc
+
+# arrays over 4,096 bits sit in the platform memories
+LAYOUT_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeregfile_128x64
+export SYNTH_BLACKBOXES = $(LAYOUT_MACROS)
+export ADDITIONAL_LEFS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+
+# timed at the slow corner, checked at both
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan
+export CORE_UTILIZATION  = $(LAYOUT_UTIL)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+
+# hold is repaired against the fast corner with a little margin
+export HOLD_SLACK_MARGIN  = 10
+export SETUP_SLACK_MARGIN = 0
+
+# figures for the layout check, after the final report
+export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/signoff.tcl

@@ -1,0 +1,31 @@
+# core clock, 480 MHz, in picoseconds
+set clock_period 2083
+create_clock -name clk -period $clock_period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# the neighbors' flops sit on the same clock tree, so port delays are taken
+# from a virtual clock that reaches them as late as the tree reaches ours
+set tree_latency 200
+create_clock -name clk_ports -period $clock_period
+set_clock_latency -source $tree_latency [get_clocks clk_ports]
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
+# every port is registered on both sides, so a third of the period is left
+# outside for the longest path and a little for the shortest
+set io_max [expr {$clock_period * 0.3}]
+set io_min 20
+
+# the reset fans out unbuffered until placement, so synthesis times data
+# inputs only and the reset joins from the floorplan on
+set data_only [info exists ::env(LAYOUT_DATA_INPUTS_ONLY)]
+set timed_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {!$data_only || [get_full_name $port] ne "rst_ni"} {
+    lappend timed_inputs $port
+  }
+}
+
+set_input_delay -max $io_max -clock clk_ports $timed_inputs
+set_input_delay -min $io_min -clock clk_ports $timed_inputs
+set_output_delay -max $io_max -clock clk_ports [all_outputs]
+set_output_delay -min $io_min -clock clk_ports [all_outputs]

@@ -1,0 +1,54 @@
+# figures of the routed unit that the layout check reads, at every corner
+
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# worst slack
+foreach corner $::env(CORNERS) {
+  puts $report [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
+  puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
+}
+
+# signal nets with two or more pins, and those without a wire
+set block [ord::get_db_block]
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "nets $nets"
+puts $report "unrouted $unrouted"
+
+# cells, macros and area, fill and taps left out
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
+    continue
+  }
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+puts $report "cells $cells"
+puts $report "macros $macros"
+puts $report [format "area %.1f" $area]
+puts $report [format "core %.1f" $core_area]
+puts $report [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
+close $report
