@@ -44,5 +44,6 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN  = 10
 export SETUP_SLACK_MARGIN = 0
 
-# figures for the layout check, after the final report
+# hooks: memories onto the M4 tracks, figures for the layout check
+export POST_MACRO_PLACE_TCL  = $(LAYOUT_ROOT)/syn/macro_snap.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/signoff.tcl

@@ -1,14 +1,16 @@
 # core clock, 480 MHz, in picoseconds
 set clock_period 2083
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# jitter moves only the next edge, so hold is checked without it
+set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # the neighbors' flops sit on the same clock tree, so port delays are taken
 # from a virtual clock that reaches them as late as the tree reaches ours
-set tree_latency 200
+set tree_latency 250
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
-set_clock_uncertainty 50 [get_clocks clk_ports]
+set_clock_uncertainty -setup 50 [get_clocks clk_ports]
 
 # every port is registered on both sides, so a third of the period is left
 # outside for the longest path and a little for the shortest
