@@ -1,11 +1,16 @@
 # the memories' pins are on the M4 pitch from their own origin, which the macro
-# placer does not keep, so each memory is moved down until its pins sit on
-# the M4 tracks; off-track pins leave the router with spacing faults at every pin
+# placer does not keep, so each memory is moved down and left until its pins
+# sit on the M4 tracks and an M5 track runs through them; pins off the tracks
+# leave the router with a spacing fault at nearly every pin
 
 set block [ord::get_db_block]
-set tracks [[$block findTrackGrid [[ord::get_db_tech] findLayer M4]] getGridY]
-set offset [lindex $tracks 0]
-set pitch [expr {[lindex $tracks 1] - $offset}]
+set tech [ord::get_db_tech]
+set rows [[$block findTrackGrid [$tech findLayer M4]] getGridY]
+set columns [[$block findTrackGrid [$tech findLayer M5]] getGridX]
+set row_offset [lindex $rows 0]
+set row_pitch [expr {[lindex $rows 1] - $row_offset}]
+set column_offset [lindex $columns 0]
+set column_pitch [expr {[lindex $columns 1] - $column_offset}]
 
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getType] ne "BLOCK"} {
@@ -16,15 +21,15 @@ foreach inst [$block getInsts] {
       continue
     }
     set box [$iterm getBBox]
-    set center [expr {([$box yMin] + [$box yMax]) / 2}]
-    set shift [expr {($center - $offset) % $pitch}]
-    if {$shift != 0} {
-      set status [$inst getPlacementStatus]
-      $inst setPlacementStatus PLACED
-      lassign [$inst getLocation] x y
-      $inst setLocation $x [expr {$y - $shift}]
-      $inst setPlacementStatus $status
-    }
+    set center_x [expr {([$box xMin] + [$box xMax]) / 2}]
+    set center_y [expr {([$box yMin] + [$box yMax]) / 2}]
+    set shift_x [expr {($center_x - $column_offset) % $column_pitch}]
+    set shift_y [expr {($center_y - $row_offset) % $row_pitch}]
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    lassign [$inst getLocation] x y
+    $inst setLocation [expr {$x - $shift_x}] [expr {$y - $shift_y}]
+    $inst setPlacementStatus $status
     break
   }
 }
