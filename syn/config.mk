@@ -41,7 +41,7 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
 # hold is repaired against the fast corner with a little margin
-export HOLD_SLACK_MARGIN  = 10
+export HOLD_SLACK_MARGIN  = 30
 export SETUP_SLACK_MARGIN = 0
 
 # hooks: memories onto the M4 tracks, figures for the layout check
