@@ -38,7 +38,7 @@ layout_synth = bash -c 'export FLOW_HOME; . $(abspath $(1))/objects/asap7/$(2)/b
 
 # one layout: synthesis, reference for the check, place and route to GDS
 define layout_run
-	rm -rf $(1)/synth $(1)/equiv
+	rm -rf $(1)/synth $(1)/equiv $(1)/results $(1)/logs $(1)/reports $(1)/objects
 	mkdir -p $(1)/synth $(1)/equiv/in
 	$(call flow_make,$(1),$(2),$(3),$(4),$(5)) vars > $(1)/vars.log 2>&1
 	$(call layout_synth,$(1),$(2)) > $(1)/synth/synth.log 2>&1 || { tail -20 $(1)/synth/synth.log; exit 1; }
