@@ -187,7 +187,9 @@ Units as built
 Job unit
 ~~~~~~~~
 
-``ftb_job`` decodes APB with one wait state. The address and direction are
+``ftb_job`` holds frame control, scene load control and the interrupt
+status, and ``ftb_job_regs`` the APB decode, the register file and the
+shadow copies. ``ftb_job_regs`` decodes APB with one wait state. The address and direction are
 registered in every cycle, so the access is decoded from the values of the
 setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
@@ -199,7 +201,7 @@ cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
 SEG_TABLE0, SEG_TABLE1 and CONTACT are local parameters at the top of
-``ftb_job``.
+``ftb_job_regs``.
 
 ``ftb_job_queue`` holds the queue registers and one descriptor. It walks the
 states idle, address, data, check, ready and loading. A fetch leaves idle when
@@ -226,7 +228,10 @@ reads clear.
 
 ``ftb_job_perf`` registers the event strobes before counting, so a read sees
 the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
-every other counter runs from one frame start to the next.
+every other counter runs from one frame start to the next. The encoder cause
+counters are shadowed by running counts from the first issue of the frame,
+copied out at every issue, so that the cycles after the last issue never
+reach them. The lane counters add while FRAME_BUSY is set, as registered.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -252,14 +257,21 @@ their AW handshake. AR, AW and W each pass through a two-entry skid buffer
 (``ftb_axi_slice``), so the readies returned to the clients and the valids at
 the port come from registers. The read-address readies still depend on the
 clients' own valid and length through the round-robin choice and the room
-check.
+check. They are kept that way because the path meets the clock with the port
+delays of the constraints when the unit is synthesized alone: the descriptor
+length to ``desc_ar_ready_o`` has 128 ps of slack after synthesis and 70 ps
+in the layout estimate (``make synth SYNTH_TOP=ftb_axi``).
 
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 37 stages (camera 6, normalize 16,
-reciprocal 10, slab 4, hit test 1) behind an issue register, one pixel per
-lane a cycle. Terms shared by a row (the y products and the z term) are
+``ftb_raygen`` runs four lane pipelines of 40 stages (camera 7, normalize 17,
+reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
+lane a cycle. The rotation products of the camera and row stages, the scale
+product of the normalization and the slab products are each formed as two or
+four partial products of at most 16 by 14 bits and summed in the next stage.
+The squares of the normalization are taken from the low 13 bits and the high
+14 bits of each component, as three products that the next stage sums. Terms shared by a row (the y products and the z term) are
 computed once in ``ftb_raygen_row`` and added in each lane's last camera
 stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
@@ -274,11 +286,21 @@ normalization, the reciprocals and parallel flags after the reciprocal
 stage, and the hit flag, t_near, t_far and the bundle tag after the hit
 test. Only the entries of complete bundles are read, and an entry is never
 rewritten before it has been read because issue stays within the credits.
-The buffer's read data is the output, and a new entry is read only when the
-output is empty or taken. At the output the origin is attached to every
-hit, and the geometry of a missing ray reads as zero.
+The arrays hold their read data until it moves into an output register,
+which keeps the macros' clock-to-output time off the ray port. A new entry
+is read whenever the read data is free or moves in the same cycle. After the
+output register the origin is attached to every hit, and the geometry of a
+missing ray reads as zero.
 The next tile's context is requested while the current tile issues,
 through a two-entry tile queue.
+
+Nearly all of the ray generator's flops are pipeline registers, written and
+read in every cycle. Its delay lines stay in flops as well. The largest, the
+direction held across the reciprocal square root (13 stages of 81 bits in
+each lane), is 1,053 bits, which the RAM wrapper would keep in flops. Mapped
+to the register-file macro it would take two 128 x 64 macros of 275 um^2
+each against about 307 um^2 of flops, and one buffer shared by the four
+lanes would take six macros.
 
 Ray table
 ~~~~~~~~~
@@ -287,9 +309,21 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded. Continuation requests
-wait in a per-lane queue as deep as the lane's slots and go ahead of new
-admissions. A segment that ends its ray reserves a place in the finalize
+win the RAM port, and writes in flight are forwarded.
+
+A hit ray is taken whenever its lane has a free slot. Its first-segment
+request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
+admitted rays, and accounted segments that continue wait in a second
+per-lane queue of slot indices. Both queues are as deep as the lane's slots,
+so neither can be full while a slot is free, and a lane whose marcher is
+busy never holds the ray generator until it runs out of slots. The queue of
+admitted rays is a one-read one-write RAM of 256 x 293 bits per lane, ten
+register files of 128 x 64 in the macro build. The request
+stage takes at most one request a cycle into a four-entry queue towards the
+marcher, a continuation ahead of a first segment. Continuations go first
+because their rays already hold a slot and samples in flight, and finishing
+them returns slots, while a waiting first segment only delays a ray that has
+not started. A segment that ends its ray reserves a place in the finalize
 queue when its count is sent to the tag manager, so ``seg_done`` never has
 to wait. The queue has a place for every slot, because ending segments wait
 for their samples at the tag manager for the MLP latency and a short queue
@@ -312,10 +346,11 @@ segment, which always follows the marcher's segment end because the count is
 sent only after it, and the finalize read. The second of them frees the
 slot. A terminated slot never requests another segment and never enters the
 normal finalize queue, even when its last segment end reports the ray ended,
-and the place reserved for that segment is released. A finalize read that
-would free a terminated slot waits for one cycle when the accounting side
-frees another slot of the same lane, because each lane takes one free a
-cycle.
+and the place reserved for that segment is released. Each lane takes one
+free a cycle, so a finalize read waits for one cycle while the accounting
+side takes a segment of the same lane. A freed slot is written into its free
+list one cycle after the free, to keep the slot lookups of both sides out of
+the list's write path.
 
 The orderings of termination (T), the segment end (E) and the accounting (D)
 of the open segment are settled as follows. D always comes after E and after
@@ -344,19 +379,41 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
-grid point a cycle. A round-robin pick issues the point of a thread and adds
-dt to its t in the first cycle, and the thread is written back in the
-second, so a thread issues at most every other cycle and the others fill the
-gaps. The point passes through the four-stage position pipeline
+Each ``ftb_marcher_lane`` contains two walkers (``ftb_marcher_walk``), so
+a lane examines up to two grid points a cycle and the marcher up to eight.
+A walker holds sixteen thread contexts, one segment each, and has its own
+position pipeline, occupancy copy, decision stage, skip unit, sample queue
+and credits. The lane keeps what is done once per segment: the request
+intake, the ray geometry and resume RAMs, retirement with the segment-end
+FIFO, and the sample output. A request is taken when either walker has a
+free thread, and the two walkers are offered the requests in turn, so they
+fill evenly. Retirement takes one thread a cycle and alternates between
+the walkers when both have one finished. The lane shows the head of one
+walker's sample queue at a time, in turn when both have one, and keeps
+showing it until it is taken. The samples of one segment come from one
+thread, so they stay in order. A segment end can leave the lane while
+samples of its segment still wait in the queue, which the ray table allows
+because it requests a slot's next segment only once the segment is
+accounted.
+
+Within a walker a round-robin pick issues the point of a thread in the first
+cycle, and the thread is written back with its t advanced by dt in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The next t of each thread and whether its point lies past t_far,
+or past t_far less dt, are formed when its t is written (at the load, the
+write-back and the end of a skip), so the issue stage only selects them.
+The point passes through the five-stage position pipeline
 (``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
-directly, and a select stage, and reaches the decision stage six cycles
-after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
-256 bits, four fine words a row) of each lane are single-port RAMs, written
-by the scene loader while the engine is idle and read once per point. A
-point is occupied when both its coarse bit and its fine bit are set. A
-coarse cell is empty for skipping when its coarse bit is clear or its fine
-word is zero. Each lane also keeps one bit per block of 4^3 coarse cells,
+directly (``ftb_marcher_occ``), and a select stage, and reaches the decision
+stage seven cycles after its issue. The position pipeline forms t times d
+from six partial products of a half of t and a byte of d, adds them in two
+rows and then the rows, and adds the origin in a stage of its own. The
+coarse grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine
+words a row) of each walker are single-port RAMs, written by the scene
+loader while the engine is idle and read once per point, so the scene load
+writes all eight copies at once. A point is occupied when both its coarse
+bit and its fine bit are set. A coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero. Each walker also keeps one bit per block of 4^3 coarse cells,
 set when any coarse bit of the block is set. It is held as four bits per row
 of the coarse grid, written with the row, and combined over the four rows of
 a block when a point is looked up. Like the grid, these bits are not cleared
@@ -394,12 +451,12 @@ A ray whose last samples fill a segment therefore needs no further segment
 of n = 0 with its round trip through the tag manager. A thread that closes
 or skips drops its points still in flight. The skip takes longer than the
 pipeline, so when it returns no point of the thread is left and the thread
-issues from the new t at once. An empty cell costs a thread 17 cycles.
+issues from the new t at once. An empty cell costs a thread 21 cycles.
 Closed threads retire when their last point has passed, writing the resume
 state (next t and whether the last examined point was occupied) before the
 segment end.
 
-The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+The skip (``ftb_marcher_skip``, thirteen stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell, or block, and moves the
 thread to the first grid point past it. For each axis, with g the distance
 in position units from the point to the face of the cell or block it moves
@@ -418,10 +475,33 @@ at most one, so the thread lands one or two steps past it, whichever is the
 first point beyond E. Every rounding makes the jump shorter, and a short
 jump costs one more skip.
 
-Samples enter a 16-entry queue per lane. A credit is taken at every issue
+Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so
 the pipeline never stalls. The four lanes share the binner port round robin,
 one sample a cycle.
+
+The thread contexts stay in flops. Each array of a walker has sixteen
+entries and at most 87 bits, below the 4,096 bits from which the RAM
+wrappers use macros, and the issue stage and the decision stage read the
+contexts of two different threads in the same cycle, which a
+one-read-one-write file would serve only as two copies.
+
+Each lane reports a counter event every cycle (``perf_lane_o``, registered).
+The cycle counts as an issue when a walker examined a point or decided a
+skip, as held by credits when a walker had a thread ready and no credit,
+as no eligible thread when a thread is allocated and none could issue, and
+otherwise as no thread. The points and skips of both walkers are summed.
+
+Walkers and threads were chosen on the content frame
+(``make build/top/frame_content.pass``) with temporary probes on copies of
+the design. With the ray table's queue of admitted rays, the encoder issue
+fraction after fill is 0.802 with one walker of sixteen threads, 0.822 with
+two walkers of sixteen, 0.820 with two walkers of 32 and 0.824 with four
+walkers of sixteen. Before that queue, two walkers of eight gave 0.792, no
+more than one walker of sixteen, so both the second walker and the added
+threads are needed. Past two walkers of sixteen the lanes no longer bound
+the encoder, whose window then loses most of its cycles (about 16 % of it)
+with samples held in open bins only.
 
 Binner
 ~~~~~~
@@ -538,8 +618,12 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 16-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 10 stages to the buffer.
+credit of the 22-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 16 stages to the buffer. The buffer holds the pipeline
+depth plus six entries, so a stalled output does not throttle a full stream
+at once. Every FP16 multiply and add takes two stages: the first registers
+the significand product or the aligned sum with the operand classes, the
+second rounds and normalizes.
 
 .. list-table::
    :header-rows: 1
@@ -547,7 +631,7 @@ instances, which take 10 stages to the buffer.
    * - stage
      - level engine
    * - 1
-     - input register of the encoder
+     - input registers, the position copied into every level engine
    * - 2
      - resolution multiply
    * - 3
@@ -555,20 +639,26 @@ instances, which take 10 stages to the buffer.
    * - 4
      - index products and bank addresses, interpolation weights
    * - 5, 6
-     - feature read, pair weights then corner weights (FP16 multiplies)
-   * - 7
+     - pair weights (FP16 multiplies), bank addresses held until the read in stage 6
+   * - 7, 8
+     - corner weights (FP16 multiplies), feature read and its register in stage 8
+   * - 9, 10
      - corner products (FP16 multiplies)
-   * - 8, 9, 10
-     - FP16 sum tree, the last sum registered as the engine output
+   * - 11 to 16
+     - FP16 sum tree, two stages a level, the last sum registered as the engine output
 
 Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 4. The read enable of the
-feature store is stage 4. The interpolation weights are stored in bank order
+products and the address exclusive-or share stage 4. The addresses wait two
+stages so that the read data and the corner weights meet in stage 8. The
+interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
-32 bits, each a single-port RAM with an output register.
+32 bits, each a single-port RAM without an output register. Each level
+engine registers its eight entries in stage 8 itself, so the bank outputs
+drive no logic before a register and the store's read data needs no budget
+at the encoder's ports.
 
 Tag manager
 ~~~~~~~~~~~
@@ -609,16 +699,19 @@ the slots into 32 groups of 32. Each group holds up to two taken slots in
 order and takes another while it holds fewer than two, choosing round robin
 among its flags from the slot after the one it took last. A second round
 robin over the groups that hold a slot passes one slot a cycle to a
-registered output. Every choice is 32 wide over registers, a take is decoded
-only within its group, and a group's take does not wait for the choice among
-the groups. A group holding a slot is served within 32 cycles, each service
+registered output. Every choice is 32 wide over registers and gives both an
+index and a one-hot vector. A take is decoded only within its group, the held
+slot is selected by the one-hot group choice, and a group's take does not
+wait for the choice among the groups. A group holding a slot is served within 32 cycles, each service
 lets the group take one more flag, and a flag is taken within 32 takes of its
 group, so a slot leaves the drain at most (32 + 2) x 32 = 1,088 cycles after
 its flag is set. The flag is set by the update that makes the slot ready or
 accounted, which takes a count in the cycle it arrives and a response or
 hand-back one cycle later, so the bound from the event is 1,090 cycles. The
 ready queue and ``seg_done`` always take the output, so the bound holds
-whatever the other slots do.
+whatever the other slots do. The head of the ready queue reaches
+``pick_o`` through a two-entry skid buffer, so the queue's pop does not wait
+for ``pick_ready``.
 
 ``perf_terminated`` marks each terminating hand-back. ``perf_term_last``
 marks a termination on the last sample of a segment whose n arrived before
@@ -637,10 +730,23 @@ The loop is four cycles: select, two 24 x 12 partial products, the sum into a
 register, and the write-back with the threshold compare. The weight is taken
 as the difference of the old and new transmittance less one when the
 discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
-An invalid entry, or index SegMax, travels down the pipeline behind the
-samples and triggers the accumulator write and the hand-back in one cycle.
-With every entry present at pick the unit composites 0.98 samples a cycle
-(``make unit-compositor-1``).
+Each return-buffer read also returns whether the segment's next entry was
+valid at the time of the read. The sample at index SegMax - 1, or a sample
+whose next entry was not valid, carries the hand-back itself. An entry that
+arrives after that read is taken by a later pick-up, because the tag manager
+queues a slot whenever its next entry is valid. A read that finds an invalid
+entry, or a grant to a context with nothing left to read (terminated, or at
+index SegMax), sends a token without a sample down the pipeline, which
+triggers the accumulator write and the hand-back in one cycle. With every entry present at pick the
+unit composites 0.98 samples a cycle (``make unit-compositor-1``).
+
+All contexts share one return-buffer read a cycle, and a pick-up of S
+samples takes S reads. A context reads at most every four cycles (the loop
+latency). It waits one cycle from the pick to its first read and 18 cycles
+from its last read until it is free again, 15 cycles of overhead a pick-up
+beyond its reads. One sample a cycle therefore needs
+contexts >= 4 x (1 + 3.75 / S), which is 7.7 at the content frame's 4.07
+samples a pick-up, so the 16 contexts leave a factor of two.
 
 A sample is composited unless its context has terminated. A composited
 sample whose new T is below T_THRESH terminates the context, which then
@@ -658,3 +764,121 @@ the order they fill, one 64-beat color burst followed by one 16-beat depth
 burst assembled from the depths read with the color beats. A context is freed
 when its last W beat is accepted and the tile is reported done after its
 second B response.
+
+Formal proofs
+-------------
+
+The ordering and ownership rules of the tag manager, the compositor and the
+binner are checked with SymbiYosys at small sizes: 8 slots, 2-sample segments,
+4 compositor contexts, an MLP limit of 4 outstanding with a 2-cycle quiet
+window, and a binner of 4 bins of 4 samples with an age limit of 4 cycles.
+The harnesses elaborate the unit RTL with these parameters only. Each harness in
+``dv/formal`` starts from reset, drives the unit from free inputs restricted
+by the rules below, and states every property as a one-expression assertion
+over helper registers. Reset is applied in the first cycle only. ``make
+formal`` runs a bounded check and a cover run for each harness, two at a
+time, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
+passes only when SymbiYosys reports it as passed, so a failure, a time-out
+of its 300 s limit or an undecided result fails the target.
+
+The tag manager and the compositor are checked separately, each against a
+model of the other that allows everything the other unit's own check
+guarantees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - assumed by
+     - checked in
+   * - a slot is picked only while the compositor does not hold it, and the
+       picked index is at most SegMax
+     - compositor
+     - ``ftb_formal_tagmgr`` (``pick_unheld``, ``pick_in_range``)
+   * - the valid entries of a held slot stay valid until its hand-back
+     - compositor
+     - ``ftb_formal_tagmgr`` (``held_valid_kept``)
+   * - one hand-back per pick, for a held slot, composited from the picked
+       index over a run of valid entries, ending at most at SegMax, and
+       terminating only after a composite
+     - tag manager
+     - ``ftb_formal_compositor`` (``handback_*``,
+       ``terminate_after_composite``)
+
+The tag manager harness stands in for the marcher, binner, encoder and ray
+table as follows. A segment opens on a free slot with a count n of at most
+SegMax. Each of its samples reaches the tag manager exactly once, either as a
+live sample held on the encoder handshake until taken, or as a squash token
+while the slot's dead flag is set. The count reaches the tag manager once, at
+any time while the segment is open. The slot is free again at its
+``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
+only tags it holds, in any order and after any delay. The compositor harness
+returns each entry two cycles after its read with the valid bit as at the
+read and any payload. The transmittance after each sample is cut free in the
+compositor proof, so termination may fall on any composited sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - harness
+   * - every issued sample is composited or squashed exactly once
+     - ``composite_once``, ``composite_returned``, ``drop_once``,
+       ``drop_sent``, ``done_settled``
+     - tag manager
+   * - each ray's samples are composited in increasing t
+     - ``composite_in_order``, ``read_in_order``
+     - tag manager, compositor
+   * - no slot is reallocated while a tag for it is outstanding
+     - ``done_nothing_out``, ``done_settled``
+     - tag manager
+   * - every bin flushes within its age bound
+     - ``bin_age``
+     - binner
+
+Samples are emitted by the marcher in increasing t within a ray, so the order
+properties are stated on indices: every hand-back continues from the
+previous one's next index, and a context reads its entries in increasing
+index from the pick. The binner property follows one brick, chosen freely at
+reset, and counts the cycles since its bin opened. The ray table is in no
+harness, so its share of slot ownership (a new first segment only for a slot
+whose samples and tags are all settled) is checked only in simulation.
+
+The checks are bounded. Each depth is chosen to exceed the step at which
+the harness's cover run reaches its deepest case, so that every bounded
+check contains at least one whole segment from its first sample to its
+accounting, or one bin from its opening to its close by age. This shows that
+the interesting cases fall inside the depth, not that no longer history
+reaches a failing state. The unbounded proofs have not concluded. The
+depths and steps below were measured by ``make formal`` and the last column
+by ``make formal-prove``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - bounded depth
+     - deepest cover reached
+     - unbounded proof
+   * - ``ftb_formal_tagmgr``
+     - 24
+     - step 18 (a segment with samples accounted), a full segment at step
+       14 and a drop at step 15
+     - not concluded in 300 s
+   * - ``ftb_formal_compositor``
+     - 28
+     - step 26 (both samples of a segment composited), a termination and a
+       resumed segment at step 22
+     - not concluded in 300 s
+   * - ``ftb_formal_binner``
+     - 16
+     - step 6 (a bin closed by age at the limit)
+     - not concluded in 300 s
+
+Every property is also written as a concurrent assertion in
+``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every
+top-level test. There the per-tag history covers all 1,024 slots, the
+marcher's t values and the ray table's first segment requests
+(``admit_slot_clear``), and the bin age is checked for all 64 bricks at the
+full age limit.

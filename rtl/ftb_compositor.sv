@@ -211,8 +211,10 @@ module ftb_compositor
   assign returned_sample = returned.valid && returned.read && rb_rd_entry_i.valid
       && !term_q[returned.ctx];
 
-  // the sample at the last index carries the hand-back itself
-  assign returned_last = returned_sample && (32'(read_idx_q[returned.ctx]) == SegMax);
+  // the sample at the last index, or before an entry that was not valid at its read, carries the
+  // hand-back itself, so that no read is spent on finding the end
+  assign returned_last = returned_sample
+      && (32'(read_idx_q[returned.ctx]) == SegMax || !rb_rd_entry_i.next_valid);
 
   // one entry read or hand-back token a cycle, round robin; a context waits one
   // cycle after its read returns so that its samples reach the four-cycle
@@ -225,7 +227,9 @@ module ftb_compositor
     grant_ctx   = '0;
     for (int offset = NumContexts - 1; offset >= 0; offset--) begin
       logic [CtxW-1:0] candidate;
-      candidate = CtxW'((32'(rr_q) + offset) % NumContexts);
+      int unsigned position;
+      position  = 32'(rr_q) + 32'(offset);
+      candidate = CtxW'((position >= NumContexts) ? position - NumContexts : position);
       if (eligible[candidate]) begin
         grant_valid = 1'b1;
         grant_ctx   = candidate;
@@ -292,7 +296,7 @@ module ftb_compositor
       end
 
       if (grant_valid) begin
-        rr_q <= CtxW'((32'(grant_ctx) + 1) % NumContexts);
+        rr_q <= (32'(grant_ctx) == NumContexts - 1) ? '0 : grant_ctx + 1'b1;
       end
     end
   end

@@ -3,6 +3,7 @@
 module ftb_marcher
   import ftb_pkg::*;
 #(
+    parameter int unsigned NumWalkers = 2,
     parameter int unsigned NumThreads = 16,
     parameter int unsigned QueueDepth = 16
 ) (
@@ -24,7 +25,8 @@ module ftb_marcher
     input  logic                       sample_ready_i,
     output sample_t                    sample_o,
     output logic                       idle_o,
-    output logic                       perf_emitted_o
+    output logic                       perf_emitted_o,
+    output lane_perf_t [NUM_LANES-1:0] perf_lane_o
 );
 
   localparam int unsigned RecipExp = 26;
@@ -91,6 +93,7 @@ module ftb_marcher
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     ftb_marcher_lane #(
         .Lane      (lane),
+        .NumWalkers(NumWalkers),
         .NumThreads(NumThreads),
         .QueueDepth(QueueDepth),
         .RecipW    (RecipW),
@@ -113,7 +116,8 @@ module ftb_marcher
         .sample_valid_o (lane_valid[lane]),
         .sample_ready_i (lane_pop[lane]),
         .sample_o       (lane_sample[lane]),
-        .busy_o         (lane_busy[lane])
+        .busy_o         (lane_busy[lane]),
+        .perf_o         (perf_lane_o[lane])
     );
   end
 

@@ -141,6 +141,7 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_GAP = 12'h14C;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_OPEN = 12'h150;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_EMPTY = 12'h154;
+  parameter int unsigned NUM_PERF = 22;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
   parameter int unsigned PERF_LANE_STRIDE = 32;
   parameter int unsigned PERF_LANE_ISSUE = 0;
@@ -149,6 +150,7 @@ package ftb_pkg;
   parameter int unsigned PERF_LANE_NO_THREAD = 12;
   parameter int unsigned PERF_LANE_POINTS = 16;
   parameter int unsigned PERF_LANE_SKIPS = 20;
+  parameter int unsigned NUM_LANE_PERF = 6;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CTRL = 12'h180;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_LO = 12'h184;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_BASE_HI = 12'h188;
@@ -329,6 +331,7 @@ package ftb_pkg;
   // return buffer entry as read by the compositor
   typedef struct packed {
     logic             valid;
+    logic             next_valid;
     mlp_result_t      result;
     logic [FIX_W-1:0] t;
     logic [FIX_W-1:0] delta;
@@ -433,6 +436,8 @@ package ftb_pkg;
     logic [$clog2(BIN_DEPTH+1)-1:0] bin_aged_count;
     logic                           terminated;
     logic                           term_last;
+    enc_cycle_e                     enc_cycle;
+    lane_perf_t [NUM_LANES-1:0]     lane;
   } perf_event_t;
 
 endpackage

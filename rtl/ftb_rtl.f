@@ -17,9 +17,12 @@ rtl/ftb_job.sv
 rtl/ftb_job_loader.sv
 rtl/ftb_job_perf.sv
 rtl/ftb_job_queue.sv
+rtl/ftb_job_regs.sv
 rtl/ftb_level_engine.sv
 rtl/ftb_marcher.sv
 rtl/ftb_marcher_lane.sv
+rtl/ftb_marcher_walk.sv
+rtl/ftb_marcher_occ.sv
 rtl/ftb_marcher_pos.sv
 rtl/ftb_marcher_skip.sv
 rtl/ftb_ram_1r1w.sv

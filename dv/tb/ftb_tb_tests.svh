@@ -37,7 +37,9 @@ class ftb_tests;
     case (name)
       "reg_access":      test_reg_access();
       "frame_small":     test_frame_small();
-      "frame_content":   test_frame_content();
+      "frame_content":   test_frame_content("content");
+      "frame_content_b": test_frame_content("content_b");
+      "lane_walk":       test_lane_walk();
       "frame_orders":    test_frame_orders();
       "frame_miss":      test_frame_miss();
       "frame_empty":     test_frame_empty();
@@ -114,6 +116,14 @@ class ftb_tests;
     regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
   endfunction
 
+  // every counter register: the frame counters, the encoder causes and the marcher lane blocks
+  function automatic void perf_addresses(ref bit [11:0] addrs[$]);
+    addrs.delete();
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_ENC_EMPTY; a += 4) addrs.push_back(a);
+    for (int lane = 0; lane < NUM_LANES; lane++)
+      foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
+  endfunction
+
   function automatic bit [31:0] strobe_mask(bit [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
@@ -134,8 +144,10 @@ class ftb_tests;
     bit err;
     bit [11:0] bad_addr[$];
     bit [11:0] read_only[$];
+    bit [11:0] counters[$];
 
     reg_table(regs);
+    perf_addresses(counters);
 
     // reset values
     env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID");
@@ -147,8 +159,7 @@ class ftb_tests;
     env.apb.read_expect(REG_DQ_PROD, 32'h0, '1, "DQ_PROD after reset");
     env.apb.read_expect(REG_DQ_CONS, 32'h0, '1, "DQ_CONS after reset");
     foreach (regs[i]) env.apb.read_expect(regs[i].addr, regs[i].reset_value, '1, "reset value");
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4)
-      env.apb.read_expect(a, 32'h0, '1, $sformatf("PERF 0x%03h after reset", a));
+    foreach (counters[i]) env.apb.read_expect(counters[i], 32'h0, '1, $sformatf("PERF 0x%03h after reset", counters[i]));
 
     // read-write with random data and strobes, reserved bits read zero
     foreach (regs[i]) shadow.push_back(regs[i].reset_value);
@@ -167,11 +178,11 @@ class ftb_tests;
 
     // PSLVERR cases, nothing may change
     bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0B0, 12'h0BC,
-                 12'h144, 12'h148, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h200, 12'h800, 12'hFFC,
+                 12'h158, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
                  12'h181, 12'h196};
     read_only = '{REG_ID, REG_STATUS};
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TERM_LAST; a += 4) read_only.push_back(a);
+    foreach (counters[i]) read_only.push_back(counters[i]);
     read_all(regs, regs_before);
     foreach (bad_addr[i]) begin
       env.apb.xfer(1'b1, bad_addr[i], 32'hFFFF_FFFF, 4'hF, data, err);
@@ -359,25 +370,45 @@ class ftb_tests;
     $display("NOTE %s_policy SEG_TABLE0 0x%08h SEG_TABLE1 0x%08h CONTACT %0d", prefix, table0, table1, contact);
   endtask
 
-  task automatic test_frame_content();
+  // a frame with the encoder issue fraction read in windows, then the cause and lane counters
+  task automatic render_counted(case_data c, string what, string prefix);
+    real lowest, highest;
+    int unsigned windows;
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.sample_enc_windows(what, lowest, highest, windows);
+    env.wait_frame(c, env.frame_timeout(c), 0, what);
+    void'(env.sb.compare(c, what));
+    env.report_frame(what);
+    env.apb.read_expect(REG_STATUS, 32'hC, '1, {what, ": STATUS after the frame"});
+    env.metric({prefix, "_enc_issue_fraction"}, env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
+    env.metric({prefix, "_enc_windows_full"}, real'(windows));
+    env.metric({prefix, "_enc_window_lowest"}, lowest);
+    env.metric({prefix, "_enc_window_highest"}, highest);
+    env.read_cause_perf();
+    env.report_cause_perf(what);
+    env.check_cause_perf(what);
+  endtask
+
+  task automatic test_frame_content(string prefix);
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "content frame");
-    env.metric("content_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
-    env.metric("content_mlp_issue_per_cycle", env.ratio(env.perf["issued"], env.perf["cycles"]));
-    env.metric("content_mlp_steady_issue_rate", env.mlp.steady_rate());
-    env.metric("content_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
-    env.metric("content_frame_cycles", real'(env.perf["cycles"]));
-    pipeline_metrics("content");
-    print_policy("content");
+    render_counted(c, {prefix, " frame"}, prefix);
+    env.metric({prefix, "_mlp_issue_per_cycle"}, env.ratio(env.perf["issued"], env.perf["cycles"]));
+    env.metric({prefix, "_mlp_steady_issue_rate"}, env.mlp.steady_rate());
+    env.metric({prefix, "_rays_per_cycle"}, env.ratio(env.perf["rays"], env.perf["cycles"]));
+    env.metric({prefix, "_frame_cycles"}, real'(env.perf["cycles"]));
+    pipeline_metrics(prefix);
+    print_policy(prefix);
   endtask
 
   // The image depends on nothing but the registers and the scene. The second
   // case ends rays mid-segment, which squashes samples at every stage.
   task automatic test_frame_orders();
     string mlp_profiles[5] = '{"random", "fixed256", "inorder", "short", "random"};
-    string axi_profiles[5] = '{"default", "fast", "slow", "default", "late_b"};
+    string axi_profiles[5] = '{"default", "quick", "slow", "default", "late_b"};
     int unsigned ready_pct[5] = '{100, 100, 60, 85, 40};
     string plusargs[2] = '{"CASE", "CASE_B"};
     foreach (plusargs[k]) begin
@@ -470,9 +501,54 @@ class ftb_tests;
     case_data c = get_case("CASE");
     if (c == null) return;
     env.prepare(c);
-    env.render(c, "sparse frame");
+    render_counted(c, "sparse frame", "sparse");
     env.metric("sparse_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("sparse_frame_cycles", real'(env.perf["cycles"]));
+  endtask
+
+  // Every ray that walks through occupied coarse cells is in lane 0, so lane 0
+  // holds far more rays than its threads while the ray table has free slots.
+  // A hit ray is taken whenever its lane has a free slot, and lane 0 has more
+  // slots than rays that hit, so every ray is taken long before lane 0 has
+  // walked them: within a quarter of the cycles that its grid points need at
+  // two points a cycle.
+  task automatic test_lane_walk();
+    longint unsigned others = 0;
+    longint taken_at = -1;
+    bit [31:0] rays;
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    env.clear_surfaces(c);
+    env.start_frame();
+    while (env.ctl.irq !== 1'b1 && taken_at < 0) begin
+      env.apb.read(REG_PERF_RAYS, rays);
+      if (rays == 32'(c.counts["rays"])) taken_at = env.apb.done_cycle - env.frame_start_cycle;
+    end
+    env.wait_frame(c, env.frame_timeout(c) + 200_000, 0, "lane walk frame");
+    void'(env.sb.compare(c, "lane walk frame"));
+    env.report_frame("lane walk frame");
+    env.read_cause_perf();
+    env.report_cause_perf("lane walk frame");
+    env.check_cause_perf("lane walk frame");
+
+    for (int lane = 1; lane < NUM_LANES; lane++)
+      if (env.perf[$sformatf("lane%0d_points", lane)] > others) others = env.perf[$sformatf("lane%0d_points", lane)];
+    if (env.perf["lane0_points"] <= 4 * others || env.perf["lane0_points"] < env.perf["emitted"])
+      tb_fail($sformatf("lane walk frame: lane 0 examined %0d grid points, another lane %0d, %0d samples emitted",
+                        env.perf["lane0_points"], others, env.perf["emitted"]));
+    if (env.perf["slots_peak"] >= NUM_SLOTS)
+      tb_fail($sformatf("lane walk frame: PERF slots_peak %0d, the ray table filled", env.perf["slots_peak"]));
+    $display("lane walk frame: every ray taken %0d cycles after the start, lane 0 examined %0d grid points",
+             taken_at, env.perf["lane0_points"]);
+    if (taken_at < 0 || taken_at > longint'(env.perf["lane0_points"]) / 8)
+      tb_fail($sformatf("lane walk frame: rays taken by cycle %0d, later than %0d, an eighth of lane 0's grid points",
+                        taken_at, env.perf["lane0_points"] / 8));
+    env.metric("lane_walk_rays_taken_cycles", real'(taken_at));
+    env.metric("lane_walk_lane0_held_share", 1.0 - env.ratio(env.perf["lane0_no_thread"], env.perf["cycles"]));
+    env.metric("lane_walk_slots_peak", real'(env.perf["slots_peak"]));
+    env.metric("lane_walk_frame_cycles", real'(env.perf["cycles"]));
   endtask
 
   // every sample in one brick, so bins of that brick close full one after another
@@ -633,6 +709,7 @@ class ftb_tests;
     case_data c = get_case("CASE");
     case_data clean = get_case("CASE_B");
     string profiles[4] = '{"random", "fixed256", "inorder", "random"};
+    bit [31:0] terminated, composited;
     if (c == null || clean == null) return;
     env.mlp.reset_with_block = 0;
     env.prepare(c);
@@ -641,12 +718,17 @@ class ftb_tests;
       env.mlp.set_latency(profiles[i]);
       env.clear_surfaces(c);
       env.start_frame();
-      while (env.ctl.irq !== 1'b1 && env.mlp.count_dead_outstanding(32) < 2) @(negedge env.ctl.clk);
-      if (env.mlp.count_dead_outstanding(32) >= 2) break;
+      while (env.ctl.irq !== 1'b1 && env.mlp.count_dead_outstanding(32) < 4) @(negedge env.ctl.clk);
+      if (env.mlp.count_dead_outstanding(32) >= 4) break;
       env.wait_frame(c, env.frame_timeout(c), 0, $sformatf("frame without enough dead requests, MLP %s", profiles[i]));
     end
     if (env.mlp.count_dead_outstanding(32) < 2)
       tb_fail($sformatf("test setup: %0d requests of dead slots outstanding", env.mlp.count_dead_outstanding(32)));
+    // a threshold above 1.0 ends every ray at its first composited sample
+    env.apb.read(REG_PERF_TERMINATED, terminated);
+    env.apb.read(REG_PERF_COMPOSITED, composited);
+    if (terminated == 0 || composited < terminated)
+      tb_fail($sformatf("before the reset: PERF terminated %0d composited %0d", terminated, composited));
     $display("reset with %0d MLP requests outstanding, %0d of them of slots terminated 32 or more cycles ago",
              env.mlp.count_outstanding(), env.mlp.count_dead_outstanding(32));
     env.reset_block(6, 0);
@@ -656,6 +738,11 @@ class ftb_tests;
       tb_fail($sformatf("test setup: %0d stale MLP responses left after the quiet window", env.mlp.stale_left));
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "stale responses of dead slots in the quiet window");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset with dead slots");
+    $display("MLP model: %0d requests of dead slots outstanding at the reset, %0d of their responses delivered after the release",
+             env.mlp.stale_dead, env.mlp.stale_dead_delivered);
+    if (env.mlp.stale_dead_delivered < 2)
+      tb_fail($sformatf("test setup: %0d responses of dead slots delivered after the release",
+                        env.mlp.stale_dead_delivered));
 
     env.write_case_regs(c);
     env.scene_load();
