@@ -272,10 +272,13 @@ GATE_NETLIST ?= $(SYNTH_DIR)/ftb_top.v
 GATE_TEST    ?= reg_access
 GATE_FILES    = +incdir+rtl rtl/ftb_pkg.sv rtl/ftb_raygen_pkg.sv rtl/macros/*.sv $(GATE_NETLIST)
 
+# the testbench without the files bound into the RTL hierarchy, which a flat netlist lacks
+GATE_TB = -Idv/tb dv/tb/ftb_tb_if.sv dv/tb/ftb_tb_pkg.sv dv/tb/tb_top.sv
+
 gate: $$(foreach case,$$(call top_cases,$(GATE_TEST)),$(BUILD)/cases/$$(case)/layout.txt)
 	@test -f $(GATE_NETLIST) || { echo "no netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(BUILD)/gate
-	$(call gate_run,$(GATE_FILES) -f dv/tb/ftb_tb.f dv/tb/ftb_mlp_func.c +TEST=$(GATE_TEST) \
+	$(call gate_run,$(GATE_FILES) $(GATE_TB) dv/tb/ftb_mlp_func.c +TEST=$(GATE_TEST) \
 		$(call top_args,$(GATE_TEST)),tb_top,$(call top_seed,$(GATE_TEST))) > $(BUILD)/gate/$(GATE_TEST).log 2>&1 \
 		|| { tail -30 $(BUILD)/gate/$(GATE_TEST).log; exit 1; }
 	grep "TEST PASSED $(GATE_TEST)" $(BUILD)/gate/$(GATE_TEST).log
