@@ -19,11 +19,14 @@ module tb_top;
   always @(posedge clk) rst_q <= ctl_if.rst_req_n;
   assign ctl_if.rst_n = rst_q & ctl_if.rst_async_n;
 
+  // a falling reset edge before the first clock, so no flop keeps its random start value
   initial begin
     ctl_if.rst_req_n   = 1'b0;
     ctl_if.rst_async_n = 1'b1;
     ctl_if.cycle       = 0;
     ctl_if.since_reset = 0;
+    #1 ctl_if.rst_async_n = 1'b0;
+    #1 ctl_if.rst_async_n = 1'b1;
   end
 
   always @(posedge clk) ctl_if.cycle <= ctl_if.cycle + 1;
