@@ -273,21 +273,12 @@ module ftb_tagmgr
   // written from its own copy of t and delta loaded with the request, because one write
   // register would drive the data pins of all 64 macros.
   logic [SideBanks-1:0][SideW-1:0] side_bank_rdata;
-  logic [  SideBankW:0]            side_read_bank_q;
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < SideBanks; b++) begin
       if (load && side_bank(enc_held.tag) == b) begin
         side_wdata_q[b] <= {enc_held.t, enc_held.delta};
       end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_read_bank_q <= '0;
-    end else if (rb_rd_valid_i) begin
-      side_read_bank_q <= (SideBankW + 1)'(side_bank(rb_rd_tag_i));
     end
   end
 
@@ -306,7 +297,21 @@ module ftb_tagmgr
     );
   end
 
-  assign side_rdata = side_bank_rdata[side_read_bank_q];
+  if (SideBanks > 1) begin : g_side_select
+    logic [SideBankW-1:0] side_read_bank_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        side_read_bank_q <= '0;
+      end else if (rb_rd_valid_i) begin
+        side_read_bank_q <= SideBankW'(side_bank(rb_rd_tag_i));
+      end
+    end
+
+    assign side_rdata = side_bank_rdata[side_read_bank_q];
+  end else begin : g_side_single
+    assign side_rdata = side_bank_rdata[0];
+  end
 
   ftb_ram_1r1w #(
       .Depth(Entries),
