@@ -317,7 +317,9 @@ request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
 admitted rays, and accounted segments that continue wait in a second
 per-lane queue of slot indices. Both queues are as deep as the lane's slots,
 so neither can be full while a slot is free, and a lane whose marcher is
-busy never holds the ray generator until it runs out of slots. The request
+busy never holds the ray generator until it runs out of slots. The queue of
+admitted rays is a one-read one-write RAM of 256 x 293 bits per lane, ten
+register files of 128 x 64 in the macro build. The request
 stage takes at most one request a cycle into a four-entry queue towards the
 marcher, a continuation ahead of a first segment. Continuations go first
 because their rays already hold a slot and samples in flight, and finishing
@@ -345,10 +347,11 @@ segment, which always follows the marcher's segment end because the count is
 sent only after it, and the finalize read. The second of them frees the
 slot. A terminated slot never requests another segment and never enters the
 normal finalize queue, even when its last segment end reports the ray ended,
-and the place reserved for that segment is released. A finalize read that
-would free a terminated slot waits for one cycle when the accounting side
-frees another slot of the same lane, because each lane takes one free a
-cycle.
+and the place reserved for that segment is released. Each lane takes one
+free a cycle, so a finalize read waits for one cycle while the accounting
+side takes a segment of the same lane. A freed slot is written into its free
+list one cycle after the free, to keep the slot lookups of both sides out of
+the list's write path.
 
 The orderings of termination (T), the segment end (E) and the accounting (D)
 of the open segment are settled as follows. D always comes after E and after
@@ -377,19 +380,41 @@ n = 0 included.
 Occupancy marcher
 ~~~~~~~~~~~~~~~~~
 
-Each ``ftb_marcher_lane`` holds sixteen thread contexts and examines one
-grid point a cycle. A round-robin pick issues the point of a thread and adds
-dt to its t in the first cycle, and the thread is written back in the
-second, so a thread issues at most every other cycle and the others fill the
-gaps. The point passes through the four-stage position pipeline
+Each ``ftb_marcher_lane`` contains two walkers (``ftb_marcher_walk``), so
+a lane examines up to two grid points a cycle and the marcher up to eight.
+A walker holds sixteen thread contexts, one segment each, and has its own
+position pipeline, occupancy copy, decision stage, skip unit, sample queue
+and credits. The lane keeps what is done once per segment: the request
+intake, the ray geometry and resume RAMs, retirement with the segment-end
+FIFO, and the sample output. A request is taken when either walker has a
+free thread, and the two walkers are offered the requests in turn, so they
+fill evenly. Retirement takes one thread a cycle and alternates between
+the walkers when both have one finished. The lane shows the head of one
+walker's sample queue at a time, in turn when both have one, and keeps
+showing it until it is taken. The samples of one segment come from one
+thread, so they stay in order. A segment end can leave the lane while
+samples of its segment still wait in the queue, which the ray table allows
+because it requests a slot's next segment only once the segment is
+accounted.
+
+Within a walker a round-robin pick issues the point of a thread in the first
+cycle, and the thread is written back with its t advanced by dt in the
+second, so a thread issues at most every other cycle and the others fill
+the gaps. The next t of each thread and whether its point lies past t_far,
+or past t_far less dt, are formed when its t is written (at the load, the
+write-back and the end of a skip), so the issue stage only selects them.
+The point passes through the five-stage position pipeline
 (``ftb_marcher_pos``), whose clamped output addresses the occupancy RAMs
-directly, and a select stage, and reaches the decision stage six cycles
-after its issue. The coarse grid (16 x 256 bits) and the fine grid (1,024 x
-256 bits, four fine words a row) of each lane are single-port RAMs, written
-by the scene loader while the engine is idle and read once per point. A
-point is occupied when both its coarse bit and its fine bit are set. A
-coarse cell is empty for skipping when its coarse bit is clear or its fine
-word is zero. Each lane also keeps one bit per block of 4^3 coarse cells,
+directly (``ftb_marcher_occ``), and a select stage, and reaches the decision
+stage seven cycles after its issue. The position pipeline forms t times d
+from six partial products of a half of t and a byte of d, adds them in two
+rows and then the rows, and adds the origin in a stage of its own. The
+coarse grid (16 x 256 bits) and the fine grid (1,024 x 256 bits, four fine
+words a row) of each walker are single-port RAMs, written by the scene
+loader while the engine is idle and read once per point, so the scene load
+writes all eight copies at once. A point is occupied when both its coarse
+bit and its fine bit are set. A coarse cell is empty for skipping when its coarse bit is clear or its fine
+word is zero. Each walker also keeps one bit per block of 4^3 coarse cells,
 set when any coarse bit of the block is set. It is held as four bits per row
 of the coarse grid, written with the row, and combined over the four rows of
 a block when a point is looked up. Like the grid, these bits are not cleared
@@ -427,12 +452,12 @@ A ray whose last samples fill a segment therefore needs no further segment
 of n = 0 with its round trip through the tag manager. A thread that closes
 or skips drops its points still in flight. The skip takes longer than the
 pipeline, so when it returns no point of the thread is left and the thread
-issues from the new t at once. An empty cell costs a thread 17 cycles.
+issues from the new t at once. An empty cell costs a thread 21 cycles.
 Closed threads retire when their last point has passed, writing the resume
 state (next t and whether the last examined point was occupied) before the
 segment end.
 
-The skip (``ftb_marcher_skip``, ten stages) finds a t offset E up to which
+The skip (``ftb_marcher_skip``, thirteen stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell, or block, and moves the
 thread to the first grid point past it. For each axis, with g the distance
 in position units from the point to the face of the cell or block it moves
@@ -451,10 +476,33 @@ at most one, so the thread lands one or two steps past it, whichever is the
 first point beyond E. Every rounding makes the jump shorter, and a short
 jump costs one more skip.
 
-Samples enter a 16-entry queue per lane. A credit is taken at every issue
+Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so
 the pipeline never stalls. The four lanes share the binner port round robin,
 one sample a cycle.
+
+The thread contexts stay in flops. Each array of a walker has sixteen
+entries and at most 87 bits, below the 4,096 bits from which the RAM
+wrappers use macros, and the issue stage and the decision stage read the
+contexts of two different threads in the same cycle, which a
+one-read-one-write file would serve only as two copies.
+
+Each lane reports a counter event every cycle (``perf_lane_o``, registered).
+The cycle counts as an issue when a walker examined a point or decided a
+skip, as held by credits when a walker had a thread ready and no credit,
+as no eligible thread when a thread is allocated and none could issue, and
+otherwise as no thread. The points and skips of both walkers are summed.
+
+Walkers and threads were chosen on the content frame
+(``make build/top/frame_content.pass``) with temporary probes on copies of
+the design. With the ray table's queue of admitted rays, the encoder issue
+fraction after fill is 0.802 with one walker of sixteen threads, 0.822 with
+two walkers of sixteen, 0.820 with two walkers of 32 and 0.824 with four
+walkers of sixteen. Before that queue, two walkers of eight gave 0.792, no
+more than one walker of sixteen, so both the second walker and the added
+threads are needed. Past two walkers of sixteen the lanes no longer bound
+the encoder, whose window then loses most of its cycles (about 16 % of it)
+with samples held in open bins only.
 
 Binner
 ~~~~~~
@@ -584,7 +632,7 @@ second rounds and normalizes.
    * - stage
      - level engine
    * - 1
-     - input register of the encoder
+     - input registers, the position copied into every level engine
    * - 2
      - resolution multiply
    * - 3
@@ -687,10 +735,23 @@ The loop is four cycles: select, two 24 x 12 partial products, the sum into a
 register, and the write-back with the threshold compare. The weight is taken
 as the difference of the old and new transmittance less one when the
 discarded low bits of ``T a`` are nonzero, which equals ``(T alpha) >> 23``.
-An invalid entry, or index SegMax, travels down the pipeline behind the
-samples and triggers the accumulator write and the hand-back in one cycle.
-With every entry present at pick the unit composites 0.98 samples a cycle
-(``make unit-compositor-1``).
+Each return-buffer read also returns whether the segment's next entry was
+valid at the time of the read. The sample at index SegMax - 1, or a sample
+whose next entry was not valid, carries the hand-back itself. An entry that
+arrives after that read is taken by a later pick-up, because the tag manager
+queues a slot whenever its next entry is valid. A read that finds an invalid
+entry, or a grant to a context with nothing left to read (terminated, or at
+index SegMax), sends a token without a sample down the pipeline, which
+triggers the accumulator write and the hand-back in one cycle. With every entry present at pick the
+unit composites 0.98 samples a cycle (``make unit-compositor-1``).
+
+All contexts share one return-buffer read a cycle, and a pick-up of S
+samples takes S reads. A context reads at most every four cycles (the loop
+latency). It waits one cycle from the pick to its first read and 18 cycles
+from its last read until it is free again, 15 cycles of overhead a pick-up
+beyond its reads. One sample a cycle therefore needs
+contexts >= 4 x (1 + 3.75 / S), which is 7.7 at the content frame's 4.07
+samples a pick-up, so the 16 contexts leave a factor of two.
 
 A sample is composited unless its context has terminated. A composited
 sample whose new T is below T_THRESH terminates the context, which then
@@ -708,3 +769,123 @@ the order they fill, one 64-beat color burst followed by one 16-beat depth
 burst assembled from the depths read with the color beats. A context is freed
 when its last W beat is accepted and the tile is reported done after its
 second B response.
+
+Formal proofs
+-------------
+
+The ordering and ownership rules of the tag manager, the compositor and the
+binner are checked with SymbiYosys at small sizes: 8 slots, 2-sample segments,
+4 compositor contexts, an MLP limit of 4 outstanding with a 2-cycle quiet
+window, and a binner of 4 bins of 4 samples with an age limit of 4 cycles.
+The harnesses elaborate the unit RTL with these parameters only. Each harness in
+``dv/formal`` starts from reset, drives the unit from free inputs restricted
+by the rules below, and states every property as a one-expression assertion
+over helper registers. Reset is applied in the first cycle only. ``make
+formal`` runs a bounded check and a cover run for each harness, two at a
+time, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
+passes only when SymbiYosys reports it as passed, so a failure, a time-out
+of its 300 s limit or an undecided result fails the target.
+
+The tag manager and the compositor are checked separately, each against a
+model of the other that allows everything the other unit's own check
+guarantees:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - assumed by
+     - checked in
+   * - a slot is picked only while the compositor does not hold it, and the
+       picked index is at most SegMax
+     - compositor
+     - ``ftb_formal_tagmgr`` (``pick_unheld``, ``pick_in_range``)
+   * - the valid entries of a held slot stay valid until its hand-back
+     - compositor
+     - ``ftb_formal_tagmgr`` (``held_valid_kept``)
+   * - one hand-back per pick, for a held slot, composited from the picked
+       index over a run of valid entries, ending at most at SegMax, and
+       terminating only after a composite
+     - tag manager
+     - ``ftb_formal_compositor`` (``handback_*``,
+       ``terminate_after_composite``)
+
+The tag manager harness stands in for the marcher, binner, encoder and ray
+table as follows. A segment opens on a free slot with a count n of at most
+SegMax. Each of its samples reaches the tag manager exactly once, either as a
+live sample held on the encoder handshake until taken, or as a squash token
+while the slot's dead flag is set. The count reaches the tag manager once, at
+any time while the segment is open. The slot is free again at its
+``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
+only tags it holds, in any order and after any delay. The compositor harness
+returns each entry two cycles after its read with its own valid bit and the
+next entry's as at the read, and any payload. The transmittance after each sample is cut free in the
+compositor proof, so termination may fall on any composited sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+     - harness
+   * - every issued sample is composited or squashed exactly once
+     - ``composite_once``, ``composite_returned``, ``drop_once``,
+       ``drop_sent``, ``done_settled``
+     - tag manager
+   * - each ray's samples are composited in increasing t
+     - ``composite_in_order``, ``read_in_order``
+     - tag manager, compositor
+   * - no slot is reallocated while a tag for it is outstanding
+     - ``done_nothing_out``, ``done_settled``
+     - tag manager
+   * - every bin flushes within its age bound
+     - ``bin_age``
+     - binner
+
+Samples are emitted by the marcher in increasing t within a ray, so the order
+properties are stated on indices: every hand-back continues from the
+previous one's next index, and a context reads its entries in increasing
+index from the pick. The binner property follows one brick, chosen freely at
+reset, and counts the cycles since its bin opened. The ray table is in no
+harness, so its share of slot ownership (a new first segment only for a slot
+whose samples and tags are all settled) is checked only in simulation.
+
+The checks are bounded. Each depth is chosen to exceed the step at which
+the harness's cover run reaches its deepest case, so that every bounded
+check contains at least one whole segment from its first sample to its
+accounting, or one bin from its opening to its close by age. This shows that
+the interesting cases fall inside the depth, not that no longer history
+reaches a failing state. The unbounded proofs have not concluded. The
+steps below were measured by ``make formal`` and the last column by ``make
+formal-prove``. The tag manager's cover run does not finish within its limit
+on a loaded machine, and its steps were taken from the same run with the
+limit raised.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - bounded depth
+     - deepest cover reached
+     - unbounded proof
+   * - ``ftb_formal_tagmgr``
+     - 20
+     - step 18 (a segment with samples accounted), a full segment at step
+       14 and a drop at step 15
+     - not concluded in 300 s
+   * - ``ftb_formal_compositor``
+     - 28
+     - step 26 (both samples of a segment composited), a termination and a
+       resumed segment at step 22
+     - not concluded in 300 s
+   * - ``ftb_formal_binner``
+     - 16
+     - step 6 (a bin closed by age at the limit)
+     - not concluded in 300 s
+
+Every property is also written as a concurrent assertion in
+``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every
+top-level test. There the per-tag history covers all 1,024 slots, the
+marcher's t values and the ray table's first segment requests
+(``admit_slot_clear``), and the bin age is checked for all 64 bricks at the
+full age limit.

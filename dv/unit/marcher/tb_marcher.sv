@@ -1,3 +1,17 @@
+// walker internals, one lane and walker each
+`define TB_WALK(lane, walker) dut.g_lane[lane].u_lane.g_walker[walker].u_walk
+`define TB_THREAD_ISSUES(lane, walker) \
+  thread_issues[lane][walker*WalkThreads+th] += `TB_WALK(lane, walker).issue \
+      && `TB_WALK(lane, walker).step_thread[th];
+`define TB_SKIP(lane, walker) int'(`TB_WALK(lane, walker).dec_skip)
+`define TB_BLOCK_SKIP(lane, walker) \
+  int'(`TB_WALK(lane, walker).dec_skip && `TB_WALK(lane, walker).dec_block_empty_q)
+`define TB_LANE_BOTH(lane, name) int'(dut.g_lane[lane].u_lane.name == '1)
+`define TB_LANE_SPLIT(lane) \
+  int'(dut.g_lane[lane].u_lane.accept && (dut.g_lane[lane].u_lane.walk_has_free != '1))
+`define TB_COARSE_MATCH(lane, walker, beat) \
+  (`TB_WALK(lane, walker).u_occ.u_coarse_ram.g_array.mem[beat] === grid.coarse_beat(beat))
+
 module tb_marcher;
 
   import ftb_pkg::*;
@@ -8,7 +22,9 @@ module tb_marcher;
   localparam int unsigned RateWarmup = 400;
   localparam int unsigned RateWindow = 4000;
   localparam int unsigned RandomPhases = 40;
-  localparam int unsigned LaneThreads = 16;
+  localparam int unsigned LaneWalkers = 2;
+  localparam int unsigned WalkThreads = 16;
+  localparam int unsigned LaneThreads = LaneWalkers * WalkThreads;
   // a lane alone on full segments of eight loses one issue a segment to the look-ahead that
   // finds the next occupied point, and a few to points dropped at the close
   localparam int unsigned LaneRateFloor = 85;
@@ -115,7 +131,16 @@ module tb_marcher;
   longint kills;
   longint kills_cut;
   longint skips_seen;
+  int lane_skips;
   longint block_skips;
+  longint face_samples;
+  int one_cell;
+  int one_fine;
+  int corner;
+  longint corner_samples[8];
+  longint both_retire;
+  longint both_shown;
+  longint one_walker_full;
   longint len_one;
 
   function automatic logic [FIX_W-1:0] rand_fix();
@@ -153,8 +178,8 @@ module tb_marcher;
       geom.dir[axis] = rand_dir();
     end
     count = long_rays ? $urandom_range(64, 200) : $urandom_range(1, 30);
-    span = count * dt;
-    near = $urandom_range(0, 32'(TLimit));
+    span  = count * dt;
+    near  = $urandom_range(0, 32'(TLimit));
     if (near + span > TLimit) begin
       near = (TLimit > span) ? TLimit - span : 0;
     end
@@ -184,7 +209,9 @@ module tb_marcher;
   function automatic logic [FIX_W-1:0] face_org();
     longint value;
     value = longint'($urandom_range(0, 63)) << 13;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: value += 0;
       1: value += 1;
       2: value -= 1;
@@ -195,7 +222,9 @@ module tb_marcher;
   endfunction
 
   function automatic logic [FIX_W-1:0] box_dir();
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0: return '0;
       1: return FIX_W'($urandom_range(0, 1023));
       2: return FIX_W'(-$urandom_range(0, 1023));
@@ -230,7 +259,7 @@ module tb_marcher;
       end
     end
     near = $urandom_range(0, 1 << 17);
-    far = near + $urandom_range(0, 1 << 20);
+    far  = near + $urandom_range(0, 1 << 20);
     if ($urandom_range(0, 3) == 0) begin
       far = near + $urandom_range(0, 1 << 15);
     end
@@ -239,11 +268,28 @@ module tb_marcher;
     t_near = FIX_W'(near);
   endfunction
 
+  // along x through the middle of the occupied cell of GridFace; with DT 0x1000 every eighth
+  // point lies on a coarse face, so the skip over the empty cells must end exactly on one
+  function automatic void gen_ray_face(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    bit negative;
+    negative = $urandom_range(0, 1) == 1;
+    geom.org[0] = negative ? FIX_W'((1 << 19) - 1) : '0;
+    geom.org[1] = FIX_W'((((one_cell / 16) % 16) << 15) + (1 << 14));
+    geom.org[2] = FIX_W'(((one_cell / 256) << 15) + (1 << 14));
+    geom.dir[0] = negative ? 24'hC00000 : 24'h400000;
+    geom.dir[1] = '0;
+    geom.dir[2] = '0;
+    geom.t_far = FIX_W'((1 << 19) - 1);
+    t_near = '0;
+  endfunction
+
   function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
     if (ray_mode == 0) begin
       gen_ray_t(geom, t_near);
     end else if (ray_mode == 2) begin
       gen_ray_aimed(geom, t_near);
+    end else if (ray_mode == 3) begin
+      gen_ray_face(geom, t_near);
     end else begin
       gen_ray_box(geom, t_near);
     end
@@ -266,7 +312,7 @@ module tb_marcher;
       ray_waiting[slot] = 1'b0;
     end
     outstanding = 0;
-    dead_model = '0;
+    dead_model  = '0;
   endtask
 
   task automatic check_sample(sample_t got);
@@ -297,6 +343,8 @@ module tb_marcher;
                 want.pos[2]
                 ));
     end
+    if ((ray_mode == 3) && (want.pos[0][19:0] == '0)) face_samples++;
+    if ((ray_mode == 2) && (corner < 8)) corner_samples[corner]++;
     for (int axis = 0; axis < 3; axis++) begin
       if (want.pos[axis] == '0) pos_low++;
       if (want.pos[axis] == '1) pos_high++;
@@ -324,8 +372,8 @@ module tb_marcher;
       seen = total_received[got.slot] - seg_base[got.slot];
       if (seen < 0) seen = 0;
       if ((int'(got.count) > int'(want.count)) || (longint'(got.count) < seen)) begin
-        error_msg($sformatf("dead slot %0d: n %0d outside %0d..%0d", got.slot, got.count, seen,
-                            want.count));
+        error_msg($sformatf(
+                  "dead slot %0d: n %0d outside %0d..%0d", got.slot, got.count, seen, want.count));
       end else begin
         while (total_pushed[got.slot] > seg_base[got.slot] + longint'(got.count)) begin
           void'(exp_samples[got.slot].pop_back());
@@ -378,15 +426,24 @@ module tb_marcher;
     if (taken.first) begin
       ray_prev_occ[slot] = 1'b0;
     end
-    seg = ref_march(grid, taken.slot, ray_geom[slot], taken.t_start, ray_prev_occ[slot],
-                    int'(taken.len), int'(cfg.contact), cfg.dt);
+    seg = ref_march(
+        grid,
+        taken.slot,
+        ray_geom[slot],
+        taken.t_start,
+        ray_prev_occ[slot],
+        int'(taken.len),
+        int'(cfg.contact),
+        cfg.dt
+    );
     // with every cell occupied the samples are exactly the uniform grid points
     if (full_grid) begin
       int uniform;
       uniform = ref_uniform_count(ray_geom[slot], taken.t_start, cfg.dt);
       if ((seg.samples.size() > uniform) || (!seg.seg_end.ended && seg.samples.size() == 0)) begin
-        error_msg($sformatf("reference: full grid gives %0d of %0d uniform points",
-                            seg.samples.size(), uniform));
+        error_msg(
+            $sformatf(
+            "reference: full grid gives %0d of %0d uniform points", seg.samples.size(), uniform));
       end
       foreach (seg.samples[i]) begin
         if (longint'(seg.samples[i].t) != longint'(taken.t_start) + i * eff_dt()) begin
@@ -408,11 +465,16 @@ module tb_marcher;
     outstanding += seg.samples.size() + 1;
   endtask
 
-  // pick a slot of the lane and build its next request
+  // pick a slot of the lane and build its next request; like the ray table, a slot is continued
+  // or reused only once every sample of its last segment has arrived, because a segment end may
+  // leave the marcher ahead of its samples
   function automatic bit build_req(int lane, output march_req_t built);
     for (int attempt = 0; attempt < 8; attempt++) begin
       int slot;
       slot = 4 * $urandom_range(0, slots_per_lane - 1) + lane;
+      if (exp_samples[slot].size() != 0) begin
+        continue;
+      end
       built.slot = SLOT_W'(slot);
       built.len = (fixed_len != 0) ? CNT_W'(fixed_len) :
           full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
@@ -523,26 +585,76 @@ module tb_marcher;
         end
       end
       if (rate_on) begin
-        for (int th = 0; th < LaneThreads; th++) begin
-          thread_issues[0][th] += dut.g_lane[0].u_lane.issue && dut.g_lane[0].u_lane.step_thread[th];
-          thread_issues[1][th] += dut.g_lane[1].u_lane.issue && dut.g_lane[1].u_lane.step_thread[th];
-          thread_issues[2][th] += dut.g_lane[2].u_lane.issue && dut.g_lane[2].u_lane.step_thread[th];
-          thread_issues[3][th] += dut.g_lane[3].u_lane.issue && dut.g_lane[3].u_lane.step_thread[th];
+        for (int th = 0; th < WalkThreads; th++) begin
+          `TB_THREAD_ISSUES(0, 0)
+          `TB_THREAD_ISSUES(0, 1)
+          `TB_THREAD_ISSUES(1, 0)
+          `TB_THREAD_ISSUES(1, 1)
+          `TB_THREAD_ISSUES(2, 0)
+          `TB_THREAD_ISSUES(2, 1)
+          `TB_THREAD_ISSUES(3, 0)
+          `TB_THREAD_ISSUES(3, 1)
         end
       end
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        case (lane)
-          0: block_skips += dut.g_lane[0].u_lane.dec_skip && dut.g_lane[0].u_lane.dec_block_empty_q;
-          1: block_skips += dut.g_lane[1].u_lane.dec_skip && dut.g_lane[1].u_lane.dec_block_empty_q;
-          2: block_skips += dut.g_lane[2].u_lane.dec_skip && dut.g_lane[2].u_lane.dec_block_empty_q;
-          default:
-          block_skips += dut.g_lane[3].u_lane.dec_skip && dut.g_lane[3].u_lane.dec_block_empty_q;
-        endcase
-      end
-      if (dut.g_lane[0].u_lane.dec_skip || dut.g_lane[1].u_lane.dec_skip
-          || dut.g_lane[2].u_lane.dec_skip || dut.g_lane[3].u_lane.dec_skip) begin
+      lane_skips =
+      `TB_SKIP(0, 0)
+      +
+      `TB_SKIP(0, 1)
+      +
+      `TB_SKIP(1, 0)
+      +
+      `TB_SKIP(1, 1)
+      +
+      `TB_SKIP(2, 0)
+      +
+      `TB_SKIP(2, 1)
+      +
+      `TB_SKIP(3, 0)
+      +
+      `TB_SKIP(3, 1);
+      block_skips +=
+      `TB_BLOCK_SKIP(0, 0)
+      +
+      `TB_BLOCK_SKIP(0, 1)
+      +
+      `TB_BLOCK_SKIP(1, 0)
+      +
+      `TB_BLOCK_SKIP(1, 1)
+      +
+      `TB_BLOCK_SKIP(2, 0)
+      +
+      `TB_BLOCK_SKIP(2, 1)
+      +
+      `TB_BLOCK_SKIP(3, 0)
+      +
+      `TB_BLOCK_SKIP(3, 1);
+      if (lane_skips != 0) begin
         skips_seen++;
       end
+      both_retire +=
+      `TB_LANE_BOTH(0, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(1, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(2, walk_retire_valid)
+      +
+      `TB_LANE_BOTH(3, walk_retire_valid);
+      both_shown +=
+      `TB_LANE_BOTH(0, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(1, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(2, walk_sample_valid)
+      +
+      `TB_LANE_BOTH(3, walk_sample_valid);
+      one_walker_full +=
+      `TB_LANE_SPLIT(0)
+      +
+      `TB_LANE_SPLIT(1)
+      +
+      `TB_LANE_SPLIT(2)
+      +
+      `TB_LANE_SPLIT(3);
       slot_dead <= dead_model;
       sample_ready <= $urandom_range(0, 99) < sample_ready_percent;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -634,11 +746,11 @@ module tb_marcher;
     GridOneFine,
     GridSparse,
     GridChecker,
-    GridBlocks
+    GridBlocks,
+    GridCorner,
+    GridFace
   } grid_kind_e;
 
-  int one_cell;
-  int one_fine;
 
   function automatic void make_grid(grid_kind_e kind);
     grid.clear();
@@ -659,10 +771,25 @@ module tb_marcher;
         grid.fine[(one_cell+1)%4096] = '1;
         grid.coarse[(one_cell+7)%4096] = 1'b1;
       end
+      // one fine cell at the given corner of its coarse cell
+      GridCorner: begin
+        one_cell = $urandom_range(0, 4095);
+        one_fine = 3 * (corner & 1) + 12 * ((corner >> 1) & 1) + 48 * ((corner >> 2) & 1);
+        grid.coarse[one_cell] = 1'b1;
+        grid.fine[one_cell][one_fine] = 1'b1;
+      end
+      // one occupied coarse cell far from the origin face, for rays along x
+      GridFace: begin
+        one_cell = 12 + 16 * $urandom_range(0, 15) + 256 * $urandom_range(0, 15);
+        grid.coarse[one_cell] = 1'b1;
+        grid.fine[one_cell] = '1;
+      end
       GridSparse: begin
         for (int c = 0; c < 4096; c++) begin
           grid.coarse[c] = $urandom_range(0, 99) < 25;
-          case ($urandom_range(0, 5))
+          case ($urandom_range(
+              0, 5
+          ))
             0: grid.fine[c] = '0;
             1: grid.fine[c] = '1;
             2: grid.fine[c] = 64'(1) << $urandom_range(0, 63);
@@ -689,7 +816,7 @@ module tb_marcher;
           grid.fine[c]   = 64'h6996_9669_9669_6996;
         end
       end
-      default: ;
+      default:   ;
     endcase
     full_grid = kind == GridFull;
   endfunction
@@ -714,11 +841,23 @@ module tb_marcher;
     @(negedge clk);
 `ifndef FTB_ASAP7_MACROS
     for (int beat = 0; beat < SCENE_COARSE_BEATS; beat++) begin
-      if ((dut.g_lane[0].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[1].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[2].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat))
-          || (dut.g_lane[3].u_lane.u_coarse_ram.g_array.mem[beat] !== grid.coarse_beat(beat)))
-          begin
+      if (!
+          `TB_COARSE_MATCH(0, 0, beat)
+          || !
+          `TB_COARSE_MATCH(0, 1, beat)
+          || !
+          `TB_COARSE_MATCH(1, 0, beat)
+          || !
+          `TB_COARSE_MATCH(1, 1, beat)
+          || !
+          `TB_COARSE_MATCH(2, 0, beat)
+          || !
+          `TB_COARSE_MATCH(2, 1, beat)
+          || !
+          `TB_COARSE_MATCH(3, 0, beat)
+          || !
+          `TB_COARSE_MATCH(3, 1, beat)
+          ) begin
         error_msg($sformatf("coarse occupancy word %0d not written into every copy", beat));
       end
     end
@@ -788,6 +927,12 @@ module tb_marcher;
     kills_cut = 0;
     skips_seen = 0;
     block_skips = 0;
+    face_samples = 0;
+    corner = 8;
+    corner_samples = '{default: 0};
+    both_retire = 0;
+    both_shown = 0;
+    one_walker_full = 0;
     len_one = 0;
     kill_percent = 0;
     ray_mode = 0;
@@ -849,6 +994,24 @@ module tb_marcher;
       finish_phase($sformatf("one fine cell, ray mode %0d", ray_mode));
     end
 
+    // one fine cell at each corner of its coarse cell
+    for (corner = 0; corner < 8; corner++) begin
+      occupancy_load(GridCorner);
+      ray_mode = 2;
+      set_dt(FIX_W'($urandom_range(256, 1024)));
+      cfg.contact = 4'($urandom_range(0, 3));
+      start_phase(24, 32, 100, 100, 100);
+      finish_phase($sformatf("fine cell at corner %0d", corner));
+    end
+
+    // skips over empty blocks and cells that end on a coarse face
+    occupancy_load(GridFace);
+    ray_mode = 3;
+    set_dt(FIX_W'(16'h1000));
+    cfg.contact = 4'd2;
+    start_phase(60, 32, 100, 100, 100);
+    finish_phase("skip onto a face");
+
     // sparse and checkered grids, face and axis-parallel rays, segment lengths and contact counts
     for (int round = 0; round < 12; round++) begin
       occupancy_load((round % 3 == 2) ? GridChecker : ((round % 3 == 1) ? GridBlocks : GridSparse));
@@ -856,26 +1019,26 @@ module tb_marcher;
       set_dt(FIX_W'($urandom_range(64, 8192)));
       case (round % 4)
         0: begin
-          fixed_len = 1;
+          fixed_len   = 1;
           cfg.contact = 4'($urandom_range(0, 8));
         end
         1: begin
-          fixed_len = 8;
+          fixed_len   = 8;
           cfg.contact = 4'd1;
         end
         2: begin
-          fixed_len = 8;
+          fixed_len   = 8;
           cfg.contact = 4'd8;
         end
         default: begin
-          fixed_len = 0;
+          fixed_len   = 0;
           cfg.contact = 4'($urandom_range(0, 15));
         end
       endcase
       start_phase($urandom_range(30, 80), $urandom_range(1, 64), $urandom_range(30, 100),
                   $urandom_range(20, 100), $urandom_range(20, 100));
-      finish_phase($sformatf("grid round %0d, length %0d, contact %0d", round, fixed_len,
-                             cfg.contact));
+      finish_phase($sformatf(
+                   "grid round %0d, length %0d, contact %0d", round, fixed_len, cfg.contact));
     end
     fixed_len = 0;
 
@@ -883,7 +1046,7 @@ module tb_marcher;
     occupancy_load(GridSparse);
     ray_mode = 1;
     set_dt(FIX_W'(12'h400));
-    cfg.contact = 4'd2;
+    cfg.contact  = 4'd2;
     kill_percent = 40;
     start_phase(150, 32, 100, 60, 60);
     finish_phase("dead slots");
@@ -933,8 +1096,10 @@ module tb_marcher;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int th = 0; th < LaneThreads; th++) begin
         if (thread_issues[lane][th] < RateWindow / NUM_LANES / LaneThreads / 2) begin
-          error_msg($sformatf("rate: lane %0d thread %0d issued only %0d points", lane, th,
-                              thread_issues[lane][th]));
+          error_msg(
+              $sformatf(
+              "rate: lane %0d thread %0d issued only %0d points", lane, th, thread_issues[lane][th]
+              ));
         end
       end
     end
@@ -991,6 +1156,14 @@ module tb_marcher;
     corner_check("empty cell skipped", skips_seen);
     corner_check("empty block skipped", block_skips);
     corner_check("slot killed in mid-segment", kills_cut);
+    corner_check("sample on a coarse face after a skip", face_samples);
+    for (int index = 0; index < 8; index++) begin
+      corner_check($sformatf("sample in the fine cell at corner %0d", index),
+                   corner_samples[index]);
+    end
+    corner_check("both walkers of a lane retiring", both_retire);
+    corner_check("both walkers of a lane holding a sample", both_shown);
+    corner_check("request taken while one walker is full", one_walker_full);
     $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
              rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
     if (errors == 0) begin
