@@ -36,7 +36,6 @@ module ftb_encoder
   assign in_ready_o = 32'(credit_q) < BufDepth;
   assign in_fire = in_valid_i && in_ready_o;
   assign issue = in_fire && !slot_dead_i[in_i.slot];
-  assign perf_issue_o = issue;
 
   logic squash_valid_q;
   tag_t squash_q;
@@ -117,6 +116,9 @@ module ftb_encoder
   end
 
   assign feat_rd_en_o = valid_q[StRead];
+
+  // the issue strobe leaves from a flop, a cycle late, to keep the dead-slot select off the port
+  assign perf_issue_o = valid_q[1];
 
   // output buffer
   enc_out_t result;

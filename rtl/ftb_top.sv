@@ -544,16 +544,34 @@ module ftb_top
   end
 
   // encoder input, one cause a cycle
+  // The issue and kill strobes leave the encoder a cycle late, so the other causes are
+  // registered once to line up with them.
+  logic enc_offer_q;
+  logic bin_draining_q;
+  logic bin_open_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      enc_offer_q     <= 1'b0;
+      bin_draining_q  <= 1'b0;
+      bin_open_held_q <= 1'b0;
+    end else begin
+      enc_offer_q     <= bin_sample_valid;
+      bin_draining_q  <= bin_draining;
+      bin_open_held_q <= bin_open_held;
+    end
+  end
+
   always_comb begin
     if (perf_enc_issue) begin
       perf_enc_cycle = ENC_CYCLE_TOOK;
-    end else if (bin_sample_valid && bin_sample_ready) begin
+    end else if (squash_valid) begin
       perf_enc_cycle = ENC_CYCLE_KILL;
-    end else if (bin_sample_valid) begin
+    end else if (enc_offer_q) begin
       perf_enc_cycle = ENC_CYCLE_HELD;
-    end else if (bin_draining) begin
+    end else if (bin_draining_q) begin
       perf_enc_cycle = ENC_CYCLE_GAP;
-    end else if (bin_open_held) begin
+    end else if (bin_open_held_q) begin
       perf_enc_cycle = ENC_CYCLE_OPEN;
     end else begin
       perf_enc_cycle = ENC_CYCLE_EMPTY;

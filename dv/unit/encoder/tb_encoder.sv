@@ -96,6 +96,7 @@ module tb_encoder;
   int unsigned first_issue_cycle = 0;
   int unsigned measured_depth = 0;
   bit measure = 1'b0;
+  bit issue_last = 1'b0;
   bit [NUM_BANKS-1:0][BANK_ENTRIES-1:0] addr_seen;
 
   function automatic void fail(string message);
@@ -114,6 +115,7 @@ module tb_encoder;
       // samples in flight are lost in reset
       live_queue.delete();
       squash_queue.delete();
+      issue_last = 1'b0;
     end else begin
       logic in_fire;
       logic dead;
@@ -124,9 +126,11 @@ module tb_encoder;
       in_fire = in_valid && in_ready;
       dead = slot_dead[in_sample.slot];
 
-      if (perf_issue !== (in_fire && !dead)) begin
-        fail($sformatf("perf_issue_o %b with handshake %b dead %b", perf_issue, in_fire, dead));
+      // the issue strobe follows the handshake by one cycle
+      if (perf_issue !== issue_last) begin
+        fail($sformatf("perf_issue_o %b, expected %b", perf_issue, issue_last));
       end
+      issue_last = in_fire && !dead;
       if (in_valid && !in_ready) begin
         stalls++;
       end
