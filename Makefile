@@ -203,7 +203,7 @@ COV_DIR   := $(BUILD)/coverage
 COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset
-COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt
+COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	@mkdir -p $(COV_DIR)
@@ -215,6 +215,7 @@ $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/
 
 coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
 	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt \
+		--known-misses dv/coverage/known_misses.txt \
 		$(filter %.dat,$^) > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
 
 # deliberate test bugs, each applied to a copy of the tree

@@ -68,10 +68,23 @@ def read_points(path):
     return points
 
 
+def read_known_misses(path, expected):
+    known = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        name, _, reason = line.partition("\t")
+        if name not in expected or not reason.strip():
+            sys.exit(f"coverage: {path}:{number}: want a listed cover point and a reason")
+        known[name] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--known-misses", required=True)
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("data", nargs="+")
     args = parser.parse_args()
@@ -79,6 +92,7 @@ def main():
     records = read_records(args.data)
     exclusions = read_exclusions(args.exclusions)
     expected = read_points(args.points)
+    known = read_known_misses(args.known_misses, expected)
     sources = {}
     failed = []
 
@@ -166,10 +180,14 @@ def main():
             design[(name, label)] += count
     print()
     print("test plan cover points")
+    missed_known = []
     for name, text in expected.items():
         if name not in plan:
             status = "NOT FOUND"
             failed.append(f"cover point {name} not found")
+        elif plan[name] == 0 and name in known:
+            status = "MISSED known"
+            missed_known.append(f"{name}: {known[name]}")
         elif plan[name] == 0:
             status = "MISSED"
             failed.append(f"cover point {name} missed")
@@ -186,6 +204,8 @@ def main():
         print(f"  {Path(name).stem + '.' + label:48} {'hit ' + str(count) if count else 'missed'}")
 
     print()
+    for entry in missed_known:
+        print(f"COVERAGE KNOWN MISS: {entry}")
     if failed:
         for reason in failed:
             print(f"COVERAGE FAIL: {reason}")

@@ -267,7 +267,7 @@ bind ftb_top ftb_tb_roundtrip u_roundtrip (
     .bin_out_valid_i   (bin_sample_valid),
     .bin_out_ready_i   (bin_sample_ready),
     .bin_out_i         (bin_sample),
-    .enc_issue_i       (perf_enc_issue),
+    .enc_issue_i       (!slot_dead[bin_sample.slot]),
     .mlp_req_valid_i   (mlp_req_valid_o),
     .mlp_req_ready_i   (mlp_req_ready_i),
     .mlp_req_tag_i     (mlp_req_tag_o),
