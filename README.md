@@ -31,7 +31,8 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
 ## Features
 
 - APB4 registers with shadow copies latched at frame start, interrupt status,
-  enable and level interrupt, performance counters.
+  enable and level interrupt, performance counters, with the encoder's idle
+  cycles split by cause and each marcher lane's cycles by state.
 - A queue of frame descriptors in a memory ring, fetched over AXI one frame
   ahead, with scene loads between frames, completion and queue-empty
   interrupts, checks for malformed descriptors and a halt and restart rule.
@@ -42,12 +43,13 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   3x4 pose, with reciprocal square root and reciprocal by seed table and
   Newton steps, and a slab test against the occupied box. Rays that miss it
   take the constant-pixel path.
-- A 1,024-slot ray table in four lanes with eight tile contexts, a segment
-  length table indexed by transmittance band and segments since first
-  contact, accumulator forwarding, finalize at termination and the slot free
-  rule.
-- Occupancy marching in four lanes of sixteen threads over the 16^3 coarse
-  and 64^3 fine grids, skipping empty coarse cells and empty blocks of 4^3
+- A 1,024-slot ray table in four lanes with eight tile contexts, a queue of
+  admitted rays per lane so that a hit ray is taken whenever its lane has a
+  free slot, a segment length table indexed by transmittance band and
+  segments since first contact, accumulator forwarding, finalize at
+  termination and the slot free rule.
+- Occupancy marching in four lanes, each of two walkers of sixteen threads
+  with their own occupancy copies, over the 16^3 coarse and 64^3 fine grids, skipping empty coarse cells and empty blocks of 4^3
   coarse cells in one step, with first-contact segment closing and a
   look-ahead that ends a ray without an empty segment.
 - A spatial binner of 64 bins of 32 samples keyed by brick, with a free list,
@@ -58,7 +60,8 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   with per-segment reorder, squash accounting, state-based wake-up drained by
   a two-level round robin with a stated bound, and a quiet window after reset.
 - An ordered compositor with a piecewise exp2, 24-bit transmittance, color
-  and depth, and termination at the programmable threshold.
+  and depth, termination at the programmable threshold, and a pick-up that
+  ends on the sample whose next entry has not returned.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat
   burst per tile.
 
