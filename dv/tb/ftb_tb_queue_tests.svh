@@ -79,6 +79,7 @@ class ftb_queue_tests extends ftb_tests;
       "queue_reset":      test_queue_reset();
       "queue_ring_ends":  test_queue_ring_ends();
       "queue_drop_bad":   test_queue_drop_bad();
+      "queue_stop_race":  test_queue_stop_race();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -1155,6 +1156,91 @@ class ftb_queue_tests extends ftb_tests;
     disable_queue("malformed descriptor fetched again");
     env.apb.write(REG_DQ_CONS, 6);
     check_no_stray("dropped malformed descriptor");
+  endtask
+
+  // queue_stop_race
+
+  // ENABLE cleared by a write swept one cycle at a time across the start of the descriptor's frame
+  task automatic test_queue_stop_race();
+    case_data good = get_case("CASE");
+    case_data fast = get_case("CASE_B");
+    int unsigned entry = 2;
+    int unsigned write_wait;
+    int first_offset, first_start = -1;
+    int unsigned starts_seen = 0;
+    queued_frame f;
+    if (good == null || fast == null) return;
+    same_scene(good, fast);
+    prepare_queue(good, entry);
+    env.apb.write(REG_IRQ_ENABLE, 0);
+
+    // the fetch is answered at a fixed pace, so the start follows the ENABLE write by a fixed number of cycles
+    env.axi.ar_ready_pct = 100;
+    env.axi.r_valid_pct  = 100;
+    env.axi.r_lat_min    = 2;
+    env.axi.r_lat_max    = 2;
+    env.axi.r_switch_pct = 0;
+    write_timing(REG_DQ_CTRL, 0, write_wait);
+    first_offset = int'(write_wait) + 2;
+
+    f = new_frame(fast, "frame 0");
+    put(f, entry);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    for (int offset = first_offset; offset < 160 && starts_seen < 3; offset++) begin
+      string what = $sformatf("ENABLE cleared %0d cycles after it was set", offset);
+      int unsigned log_before = env.axi.read_log.size();
+      int unsigned writes_before = env.axi.aw_count;
+      longint enable_done, done, deadline;
+      bit [31:0] status, irq, cons;
+
+      env.apb.write(REG_DQ_CTRL, 1);
+      enable_done = env.apb.done_cycle;
+      write_at(REG_DQ_CTRL, 0, enable_done + longint'(offset), write_wait, done);
+      if (done != enable_done + longint'(offset))
+        tb_fail($sformatf("%s: test setup missed its timing, write at %0d, planned %0d", what, done,
+                          enable_done + longint'(offset)));
+
+      // a started frame runs to its end, a dropped one leaves nothing behind
+      deadline = env.now() + longint'(env.frame_timeout(fast));
+      do env.read_status(status);
+      while (status[STATUS_FRAME_BUSY] && env.now() < deadline);
+      env.cycles(300);
+      if (env.axi.reads_out != 0) tb_fail($sformatf("%s: %0d reads outstanding", what, env.axi.reads_out));
+      env.apb.read(REG_DQ_CONS, cons);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      if (fetches_since(entry, log_before) != 1)
+        tb_fail($sformatf("%s: entry %0d fetched %0d times", what, entry, fetches_since(entry, log_before)));
+
+      if (cons == next_entry(entry)) begin
+        $display("%s: frame started and ran", what);
+        if (first_start < 0) first_start = offset;
+        starts_seen++;
+        if (irq != (irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY)))
+          tb_fail($sformatf("%s: IRQ_STATUS %s after the frame", what, irq_text(irq)));
+        void'(check_frame(f, what));
+        wait_engine_idle(what);
+        expect_status(32'h0C, '1, {what, ", disabled queue after its frame"});
+        entry = next_entry(entry);
+        f = new_frame(fast, $sformatf("frame %0d", starts_seen));
+        put(f, entry);
+        env.apb.write(REG_DQ_PROD, next_entry(entry));
+      end else begin
+        $display("%s: descriptor dropped", what);
+        if (cons != entry) tb_fail($sformatf("%s: DQ_CONS %0d, expected %0d or %0d", what, cons, entry, next_entry(entry)));
+        if (first_start >= 0)
+          tb_fail($sformatf("%s: dropped, though a write %0d cycles after ENABLE let the frame start", what, first_start));
+        if (irq != 0) tb_fail($sformatf("%s: IRQ_STATUS %s after a dropped descriptor", what, irq_text(irq)));
+        if (env.axi.aw_count != writes_before) tb_fail($sformatf("%s: a dropped descriptor wrote to memory", what));
+        expect_status(32'h0C, '1, {what, ", disabled queue after a dropped descriptor"});
+      end
+    end
+
+    $display("first write clearing ENABLE that let the frame start: %0d cycles after the ENABLE write", first_start);
+    if (first_start < 0) tb_fail("no write clearing ENABLE let the frame start");
+    else if (first_start == first_offset) tb_fail("test setup: the earliest write clearing ENABLE did not stop the frame");
+    if (starts_seen < 3) tb_fail($sformatf("test setup: %0d frames started in the sweep, 3 planned", starts_seen));
+    check_no_stray("ENABLE cleared around a start");
   endtask
 
   // timed transfers
