@@ -67,6 +67,8 @@ class ftb_tests;
       "start_busy":      test_start_busy();
       "late_bresp":      test_late_bresp();
       "mlp_fixed256":    test_mlp_fixed256();
+      "load_after_done": test_load_after_done();
+      "bin_stall":       test_bin_stall();
       default: begin
         ftb_queue_tests queue = new(env);
         bit known;
@@ -1017,6 +1019,101 @@ class ftb_tests;
     env.axi.set_timing("default");
     env.render(c, "frame with random write responses");
     env.metric("random_b_frame_cycles", real'(env.perf["cycles"]));
+  endtask
+
+  // load_after_done
+
+  // With every ray ended on its first sample, the responses of its later samples are held to the
+  // 256-cycle latency limit while the others come within 40 to 60 cycles, so some are still
+  // outstanding at FRAME_DONE and the engine is not idle when the load is requested.
+  task automatic test_load_after_done();
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq;
+    int unsigned reads;
+    int unsigned pending_busy = 0;
+    int unsigned held = 0;
+    bit holding = 1;
+    longint done_at, deadline;
+    if (c == null) return;
+    env.prepare(c);
+
+    fork
+      while (holding) begin
+        @(negedge env.ctl.clk);
+        foreach (env.mlp.pending[i])
+          if (env.mlp.pending[i].due < env.mlp.pending[i].issued + 255 && env.mlp.is_dead(env.mlp.pending[i].tag, 0)) begin
+            env.mlp.pending[i].due = env.mlp.pending[i].issued + 255;
+            held++;
+          end
+      end
+    join_none
+
+    env.mlp.set_latency("short");
+    env.clear_surfaces(c);
+    env.start_frame();
+    while (env.ctl.irq !== 1'b1) @(negedge env.ctl.clk);
+    reads = env.axi.ar_count;
+    env.apb.write(REG_CTRL, 32'h2);
+    done_at = env.apb.done_cycle;
+    env.read_status(status);
+    $display("STATUS 0x%02h after a load request at frame done, %0d responses held, %0d of them outstanding",
+             status, held, env.mlp.count_dead_outstanding(0));
+    if (status[STATUS_ENGINE_IDLE])
+      tb_fail($sformatf("test setup: engine idle when the load was requested at frame done, STATUS 0x%02h", status));
+
+    // pending until idle, with no scene read and SCENE_VALID clear
+    deadline = env.now() + 20_000;
+    while (status[STATUS_LOAD_PENDING] && env.now() < deadline) begin
+      if (status[STATUS_FRAME_BUSY] || status[STATUS_SCENE_VALID] || status[STATUS_SCENE_LOADING])
+        tb_fail($sformatf("STATUS 0x%02h with the load pending after frame done", status));
+      if (env.axi.ar_count != reads) tb_fail("scene read while the load was pending");
+      if (!status[STATUS_ENGINE_IDLE]) pending_busy++;
+      env.read_status(status);
+    end
+    holding = 0;
+    env.mlp.set_latency("random");
+    $display("load pending for about %0d cycles, %0d status reads with ENGINE_IDLE clear", env.now() - done_at,
+             pending_busy);
+    if (status[STATUS_LOAD_PENDING]) tb_fail($sformatf("load still pending 20000 cycles after frame done, STATUS 0x%02h", status));
+    if (pending_busy == 0) tb_fail("LOAD_PENDING was never seen with ENGINE_IDLE clear");
+    if (env.mlp.count_dead_outstanding(0) != 0)
+      tb_fail($sformatf("load left pending with %0d requests of ended rays outstanding", env.mlp.count_dead_outstanding(0)));
+
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "load requested at frame done", irq);
+    env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE), "load requested at frame done");
+    env.read_status(status);
+    if (!status[STATUS_SCENE_VALID] || status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING])
+      tb_fail($sformatf("STATUS 0x%02h after the held load", status));
+    if (env.axi.ar_count - reads != LOAD_BURSTS)
+      tb_fail($sformatf("%0d read bursts for the load after the frame", env.axi.ar_count - reads));
+    void'(env.sb.compare(c, "frame ended by a load request"));
+    env.render(c, "frame after the held load");
+  endtask
+
+  // bin_stall
+
+  // The MLP takes no request in the first 6,000 cycles of the frame, so closed bins pile up until
+  // none is free and the marcher waits with segments half emitted. Every ray then ends on its first
+  // sample while the rest of its segment is still in the binner, the encoder or the marcher.
+  task automatic test_bin_stall();
+    case_data c = get_case("CASE");
+    longint unsigned stalled_handshakes = 0;
+    if (c == null) return;
+    env.prepare(c);
+    env.mlp.set_latency("short");
+    env.mlp.ready_pct = 0;
+    fork
+      begin
+        env.cycles(6000);
+        stalled_handshakes = env.mlp.handshakes;
+        env.mlp.ready_pct = 100;
+      end
+    join_none
+    env.render(c, "frame behind a stalled MLP", env.frame_timeout(c) + 6000);
+    if (stalled_handshakes != 0) tb_fail($sformatf("test setup: %0d MLP requests taken in the stall", stalled_handshakes));
+    if (env.perf["terminated"] == 0 || env.perf["squashed"] == 0)
+      tb_fail($sformatf("frame behind a stalled MLP: %0d rays terminated, %0d samples squashed", env.perf["terminated"],
+                        env.perf["squashed"]));
   endtask
 
   task automatic test_mlp_fixed256();
