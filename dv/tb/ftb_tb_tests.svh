@@ -1033,6 +1033,7 @@ class ftb_tests;
     int unsigned pending_busy = 0;
     int unsigned held = 0;
     bit holding = 1;
+    bit requested = 0;
     longint done_at, deadline;
     if (c == null) return;
     env.prepare(c);
@@ -1048,18 +1049,40 @@ class ftb_tests;
       end
     join_none
 
+    // writes answered at once, so FRAME_DONE follows the last pixel closely
     env.mlp.set_latency("short");
-    env.clear_surfaces(c);
-    env.start_frame();
-    while (env.ctl.irq !== 1'b1) @(negedge env.ctl.clk);
-    reads = env.axi.ar_count;
-    env.apb.write(REG_CTRL, 32'h2);
-    done_at = env.apb.done_cycle;
-    env.read_status(status);
-    $display("STATUS 0x%02h after a load request at frame done, %0d responses held, %0d of them outstanding",
-             status, held, env.mlp.count_dead_outstanding(0));
-    if (status[STATUS_ENGINE_IDLE])
-      tb_fail($sformatf("test setup: engine idle when the load was requested at frame done, STATUS 0x%02h", status));
+    env.axi.aw_ready_pct = 100;
+    env.axi.w_ready_pct  = 100;
+    env.axi.b_valid_pct  = 100;
+    env.axi.b_lat_min    = 1;
+    env.axi.b_lat_max    = 1;
+
+    // the load is requested in the first frame that ends with the engine busy
+    for (int k = 0; k < 6 && !requested; k++) begin
+      string what = $sformatf("frame %0d", k);
+      env.clear_surfaces(c);
+      env.start_frame();
+      while (env.ctl.irq !== 1'b1) @(negedge env.ctl.clk);
+      env.read_status(status);
+      if (!status[STATUS_ENGINE_IDLE]) begin
+        reads = env.axi.ar_count;
+        env.apb.write(REG_CTRL, 32'h2);
+        done_at = env.apb.done_cycle;
+        env.read_status(status);
+        $display("%s: STATUS 0x%02h after a load request at frame done, %0d responses held, %0d of them outstanding",
+                 what, status, held, env.mlp.count_dead_outstanding(0));
+        requested = 1;
+      end else begin
+        $display("%s: engine idle at frame done, %0d responses held", what, held);
+        env.expect_irq(irq_bit(IRQ_FRAME_DONE), what);
+        void'(env.sb.compare(c, what));
+      end
+    end
+    if (!requested) begin
+      holding = 0;
+      tb_fail("test setup: every frame ended with the engine idle, no load was requested");
+      return;
+    end
 
     // pending until idle, with no scene read and SCENE_VALID clear
     deadline = env.now() + 20_000;
