@@ -34,9 +34,10 @@ class apb_driver;
                       output bit [31:0] rdata, output bit err);
     while (busy) @(negedge vif.clk);
     busy = 1'b1;
-    // a call right after the last completion goes back to back
-    idle_due = 1'b0;
+    // a call right after the last completion goes back to back; the pending idle is
+    // cancelled only at the drive point, so a call made on that edge still idles first
     @(negedge vif.clk);
+    idle_due = 1'b0;
     vif.psel    = 1'b1;
     vif.penable = 1'b0;
     vif.pwrite  = write;
