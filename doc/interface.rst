@@ -116,6 +116,9 @@ output is low, ``mlp_req_valid_o`` is low and MLP responses are ignored. No
 port therefore accepts a transfer in reset or in the release cycles. An APB
 transfer started while the block is in reset or in its release cycles is
 held with ``pready_o`` low and completes once the logic is out of reset.
+The same holds for a transfer whose access phase is under way when
+``rst_ni`` is asserted: it is held, and completes once the logic is out of
+reset, a write landing on the reset values.
 
 The request valid of the MLP stream drops as soon as ``rst_ni`` is asserted.
 When the MLP neighbor is not reset together with the block, ``rst_ni`` must be
@@ -145,6 +148,14 @@ access to an offset not listed below, or with ``paddr_i[1:0]`` not zero,
 completes with ``pslverr_o`` high and has no effect. A write to a read-only
 register completes with ``pslverr_o`` high and has no effect. Every transfer
 completes with at most one wait state after reset release.
+
+A transfer is decoded and checked in its first access cycle, and a read
+returns the register as it stands in that cycle. A write lands at the end of
+the cycle in which it completes, so hardware events of that cycle still see
+the old value. A FRAME_START or SCENE_LOAD request written to CTRL is decided
+in the cycle after the write completes, against FRAME_BUSY, SCENE_VALID,
+SCENE_LOADING and LOAD_PENDING as they stand in that cycle (the decision
+cycle).
 
 The registers marked S are latched into shadow copies in the cycle a frame
 start is accepted. The frame uses the shadow copies only, so a write during a
@@ -494,7 +505,8 @@ held no sample (EMPTY). A bin counts as closed from the cycle after it fills or
 reaches its age limit. The end of the window is known only at the last issue,
 so the five cause counters are updated at each issue with the cycles since the
 previous one, and PERF_ENC_ISSUE plus the five causes equals PERF_ENC_WINDOW
-whenever the counters are read.
+in every cycle. Separate reads show the sum only when no encoder issue falls
+between them, as when the engine is idle.
 
 The lane counters count while FRAME_BUSY is set, lane k in the block at
 0x200 + 0x20 k, whose offsets 0x18 and 0x1C are not mapped. In every cycle a
@@ -816,8 +828,9 @@ from the request handshake to the response with the same tag. A response
 returns its credit in its own cycle, and the next request can be presented
 in the following cycle. The latency of a request is counted in cycles from
 its handshake to its response, both included, so at a latency of 256 or less
-the block can issue one request every cycle. A tag is unique among
-the outstanding requests.
+the block can issue one request every cycle. The shortest latency is 1, a
+response in the cycle of its own request handshake, which is taken as any
+other. A tag is unique among the outstanding requests.
 
 The response stream has no ready. Every cycle with ``mlp_rsp_valid_i`` high
 delivers one response, which the block always takes. A response whose tag is
@@ -1209,6 +1222,43 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        idle it is held as LOAD_PENDING
    * - frame start and scene load in one write
      - the frame start is evaluated first
+   * - FRAME_START decided in the cycle a frame ends
+     - FRAME_BUSY clears, and IRQ_STATUS.FRAME_DONE sets, at the end of the
+       frame's last cycle. A start whose decision cycle is that cycle or
+       earlier is refused with ERR_START_BUSY, so a write that
+       completes two or more cycles before FRAME_DONE reads set is refused
+       and one that completes later is accepted
+   * - SCENE_LOAD decided in the cycle a frame ends
+     - as for FRAME_START: refused with ERR_LOAD_BUSY while FRAME_BUSY is
+       set in its decision cycle, held as LOAD_PENDING from the next cycle on
+   * - FRAME_START decided in the cycle a scene load completes
+     - accepted only if SCENE_VALID is set and SCENE_LOADING and
+       LOAD_PENDING are clear in its decision cycle, otherwise refused with
+       ERR_NO_SCENE. SCENE_VALID and IRQ_STATUS.SCENE_DONE set on the same
+       clock edge
+   * - SCENE_BASE written while a load is pending
+     - a pending load reads SCENE_BASE in the cycle it starts, the last
+       cycle with LOAD_PENDING set. A write that lands before that cycle is
+       used by the load, a later one by the next load
+   * - counter event in the cycle before an accepted frame start
+     - the counters clear in the cycle the start is accepted, which drops
+       the events of the cycle before it from both frames. Events of the
+       start cycle and later count in the new frame
+   * - DQ_BASE, DQ_SIZE or DQ_CONS written while FRAME_BUSY or
+       QUEUE_RUNNING changes
+     - the write is checked in its first access cycle against FRAME_BUSY,
+       QUEUE_RUNNING, DQ_PROD, DQ_CONS and DQ_SIZE as they stand then, and
+       refused with ``pslverr_o`` if either flag is set, even if it clears
+       before the write completes. DQ_CONS and DQ_SIZE change only by such
+       writes or while the queue runs, so the range checks cannot be passed
+       by a value that changes before the write lands
+   * - DQ_CTRL.ENABLE written 0 in the cycle the queue halts
+     - the write wins: ENABLE and QUEUE_HALTED are clear afterwards. The
+       halt's error bit is set and DQ_CONS stays at the entry that caused it
+   * - sample for a bin in the cycle that bin reaches its age limit
+     - the bin closes by age with the samples it held (PERF_BINS_AGED,
+       PERF_BIN_PEAK) and the sample opens a new bin of its brick, so a bin
+       never closes full and by age in one cycle
 
 
 Appendix: constant tables
