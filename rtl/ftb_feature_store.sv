@@ -14,16 +14,36 @@ module ftb_feature_store
 
   localparam int unsigned EntryW = 2 * FP16_W;
 
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
-    logic level_write;
+  logic [NUM_LEVELS-1:0] level_writes;
 
-    assign level_write = wr_valid_i && (wr_i.level == LEVEL_W'(level));
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+    logic write_q;
+    logic [BANK_ADDR_W-1:0] write_index_q;
+    logic [AXI_DATA_W-1:0] write_data_q;
+
+    // Each level takes its own copy of the write, so that no register drives the write data
+    // of all 128 banks across the macro array. The loader holds its data between beats, so
+    // the copies need no enable.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= wr_valid_i && (wr_i.level == LEVEL_W'(level));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      write_index_q <= wr_i.index;
+      write_data_q  <= wr_i.data;
+    end
+
+    assign level_writes[level] = write_q;
 
     for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
       logic [BANK_ADDR_W-1:0] addr;
 
       // writes come only while the engine is idle, so they take the port outright
-      assign addr = level_write ? wr_i.index : rd_addr_i[level][bank];
+      assign addr = write_q ? write_index_q : rd_addr_i[level][bank];
 
       // read data leaves unregistered, the level engines take it into their own register
       ftb_ram_sp #(
@@ -32,19 +52,23 @@ module ftb_feature_store
           .OutputReg(0)
       ) u_bank (
           .clk_i  (clk_i),
-          .req_i  (rd_en_i || level_write),
-          .we_i   (level_write),
+          .req_i  (rd_en_i || write_q),
+          .we_i   (write_q),
           .addr_i (addr),
-          .wdata_i(wr_i.data[bank*EntryW+:EntryW]),
+          .wdata_i(write_data_q[bank*EntryW+:EntryW]),
           .rdata_o(rd_data_o[level][bank])
       );
     end
   end
 
-  `FTB_ASSERT(no_read_during_write, !(rd_en_i && wr_valid_i))
+  // The last write of a scene load lands one cycle after the loader reports the load done.
+  // A frame can start no earlier than that cycle and its first feature read comes far behind,
+  // so a read never meets a write still held in the copies.
+  `FTB_ASSERT(no_read_during_write, !(rd_en_i && (wr_valid_i || (|level_writes))))
   `FTB_ASSERT_KNOWN(rd_en_known, rd_en_i)
   `FTB_ASSERT_KNOWN(wr_valid_known, wr_valid_i)
   `FTB_ASSERT(wr_known, wr_valid_i |-> !$isunknown({wr_i.level, wr_i.index}))
   `FTB_ASSERT(rd_addr_known, rd_en_i |-> !$isunknown(rd_addr_i))
+  `FTB_ASSERT(one_level_written, $onehot0(level_writes))
 
 endmodule

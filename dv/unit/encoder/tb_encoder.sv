@@ -16,8 +16,12 @@ module tb_encoder;
   localparam int unsigned MaxDepth = 20;
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   always #5 clk_i = ~clk_i;
+
+  // a falling reset edge before the first clock, so that the store's write strobes are
+  // known at the first edge the bank checks sample
+  initial #1 rst_ni = 1'b0;
 
   // design under test and its feature store
   frame_cfg_t cfg;
