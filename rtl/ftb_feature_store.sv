@@ -22,8 +22,8 @@ module ftb_feature_store
     logic [AXI_DATA_W-1:0] write_data_q;
 
     // Each level takes its own copy of the write, so that no register drives the write data
-    // of all 128 banks across the macro array. The loader holds its data between beats, so
-    // the copies need no enable.
+    // of all 128 banks across the macro array. The copies have no enable and change only
+    // with a beat, because the loader holds its data between beats.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_q <= 1'b0;
