@@ -44,6 +44,7 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN  = 30
 export SETUP_SLACK_MARGIN = 0
 
-# hooks: memories onto the M4 tracks, figures for the layout check
+# hooks: memories onto the M4 tracks, M5 blocked over them, figures for the layout check
 export POST_MACRO_PLACE_TCL  = $(LAYOUT_ROOT)/syn/macro_snap.tcl
+export POST_PDN_TCL          = $(LAYOUT_ROOT)/syn/macro_block.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/signoff.tcl
