@@ -244,7 +244,7 @@ formal-runs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .pass,$(FORMAL_TASKS)))
 $(FORMAL_DIR)/%.pass: FORCE
 	@rm -f $@
 	@echo "formal $*"
-	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby --prefix $(FORMAL_DIR)/$(firstword $(subst _, ,$*)) \
+	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby -d $(FORMAL_DIR)/$* \
 		$(lastword $(subst _, ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; \
 		status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*/status 2> /dev/null); \
 		if [ "$$status" = PASS ]; then touch $@; else tail -5 $(FORMAL_DIR)/$*.log; \

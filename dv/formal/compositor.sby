@@ -30,3 +30,4 @@ opt_clean
 [files]
 rtl rtl
 ftb_formal_compositor.sv dv/formal/ftb_formal_compositor.sv
+ftb_formal_reset.svh dv/formal/ftb_formal_reset.svh

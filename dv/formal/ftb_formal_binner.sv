@@ -38,20 +38,7 @@ module ftb_formal_binner
       .perf_aged_count_o()
   );
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "ftb_formal_reset.svh"
 
   // one brick, chosen freely at reset, stands for all of them
   logic [BRICK_W-1:0] watch_q;

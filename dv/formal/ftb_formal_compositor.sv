@@ -56,20 +56,7 @@ module ftb_formal_compositor
       .perf_composited_o()
   );
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "ftb_formal_reset.svh"
 
   // the tag manager as its proof leaves it: a slot is picked only while the compositor
   // does not hold it, and the valid entries of a held slot stay valid

@@ -159,20 +159,7 @@ module ftb_formal_tagmgr
         !held_q[s] || (valid_last_q[s] & ~slot_valid[s]) == '0);
   end
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "ftb_formal_reset.svh"
 
   // segments in flight, one a slot, opened on a free slot and freed at its done strobe
   logic [NumSlots-1:0]             seg_open_q;

@@ -26,3 +26,4 @@ opt -full
 [files]
 rtl rtl
 ftb_formal_tagmgr.sv dv/formal/ftb_formal_tagmgr.sv
+ftb_formal_reset.svh dv/formal/ftb_formal_reset.svh
