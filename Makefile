@@ -226,10 +226,12 @@ mutants:
 mutants-equiv:
 	BUILD=$(BUILD) JOBS=2 dv/mutants/equiv.sh
 
-# proofs at the small sizes, two at a time; only a check that sby reports as passed counts
+# proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_UNITS  := tagmgr compositor binner
-FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
+# units whose induction does not close run their bounded check instead
+FORMAL_BOUNDED := tagmgr compositor
+FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_$(if $(filter $(unit),$(FORMAL_BOUNDED)),bmc,prove) $(unit)_cover)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)

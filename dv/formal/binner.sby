@@ -1,19 +1,20 @@
 [tasks]
 bmc
-cover
 prove
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 timeout 1200
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]

@@ -67,6 +67,101 @@ module ftb_formal_binner
     end
   end
 
+  // opening order as the induction sees it: the oldest entry, the queue, then the entry
+  // waiting to enter, each with its deadline counted from now
+  localparam int unsigned StampW = $clog2(AgeLimit) + 1;
+  localparam int unsigned OrderDepth = 2 ** $clog2(NumBins + AgeLimit / BinDepth);
+  localparam int unsigned OrderPtrW = $clog2(OrderDepth);
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
+
+  typedef struct packed {
+    logic [BRICK_W-1:0] brick;
+    logic [StampW-1:0]  deadline;
+  } order_entry_t;
+
+  order_entry_t [ OrderDepth-1:0] order_mem;
+  order_entry_t                   oldest;
+  order_entry_t                   pending;
+  logic         [  OrderPtrW-1:0] order_rd;
+  logic         [  OrderPtrW-1:0] order_wr;
+  logic         [OrderCountW-1:0] order_count;
+  logic         [     StampW-1:0] queue_left      [OrderDepth];
+  logic         [     StampW-1:0] oldest_left;
+  logic         [     StampW-1:0] pending_left;
+  logic         [     StampW-1:0] watch_left;
+  logic                           queue_in_window;
+  logic                           queue_rising;
+  logic                           watch_listed;
+
+  for (genvar i = 0; i < OrderDepth; i++) begin : g_order
+    assign order_mem[i] = u_binner.u_open_order.g_flops.mem_q[i];
+  end
+
+  assign order_rd     = u_binner.u_open_order.g_flops.rd_ptr_q;
+  assign order_wr     = u_binner.u_open_order.g_flops.wr_ptr_q;
+  assign order_count  = u_binner.u_open_order.g_flops.count_q;
+  assign oldest       = u_binner.oldest_q;
+  assign pending      = u_binner.open_entry_q;
+  assign oldest_left  = oldest.deadline - u_binner.now_q;
+  assign pending_left = pending.deadline - u_binner.now_q;
+  assign watch_left   = u_binner.deadline_q[watch_q] - u_binner.now_q;
+
+  always_comb begin
+    queue_in_window = 1'b1;
+    queue_rising    = 1'b1;
+    watch_listed    = 1'b0;
+    for (int i = 0; i < OrderDepth; i++) begin
+      order_entry_t entry;
+      entry         = order_mem[OrderPtrW'(order_rd+OrderPtrW'(i))];
+      queue_left[i] = entry.deadline - u_binner.now_q;
+      if (32'(i) < 32'(order_count)) begin
+        queue_in_window &= queue_left[i] >= 1 && 32'(queue_left[i]) <= AgeLimit - 2;
+        if (i > 0) begin
+          queue_rising &= queue_left[i] > queue_left[i-1];
+        end
+        watch_listed |= entry.brick == watch_q && entry.deadline == u_binner.deadline_q[watch_q];
+      end
+    end
+    if (u_binner.oldest_valid_q && oldest.brick == watch_q
+        && oldest.deadline == u_binner.deadline_q[watch_q]) begin
+      watch_listed = 1'b1;
+    end
+    if (u_binner.open_push_q && pending.brick == watch_q
+        && pending.deadline == u_binner.deadline_q[watch_q]) begin
+      watch_listed = 1'b1;
+    end
+  end
+
+  // helpers for the induction
+  order_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      order_wr == OrderPtrW'(order_rd + OrderPtrW'(order_count)));
+  order_queue_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_in_window);
+  order_queue_rising :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_rising);
+  order_oldest_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.oldest_valid_q || 32'(oldest_left) <= AgeLimit - 1);
+  order_oldest_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.oldest_valid_q || order_count == '0 || oldest_left < queue_left[0]);
+  order_pending_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.open_push_q || 32'(pending_left) == AgeLimit - 1);
+  order_pending_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.open_push_q || order_count == '0
+      || queue_left[OrderPtrW'(order_count - 1'b1)] < pending_left);
+  order_pending_after_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.open_push_q || !u_binner.oldest_valid_q || oldest_left < pending_left);
+  watch_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !watch_open || watch_listed);
+  watch_age_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !watch_open || 32'(age_q) + 32'(watch_left) == AgeLimit);
+
   // every bin flushes within its age bound
   bin_age :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !watch_open || 32'(age_q) <= AgeLimit);
