@@ -7,13 +7,14 @@ prove
 bmc: mode bmc
 bmc: depth 28
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 30
 timeout 1200
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 # the transmittance after each sample is left free, so termination may fall on any

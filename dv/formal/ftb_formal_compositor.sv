@@ -163,6 +163,193 @@ module ftb_formal_compositor
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !rb_rd_valid || 32'(rb_rd_tag.idx) == 32'(read_next_q[SlotW'(rb_rd_tag.slot)]));
 
+  // context state as the induction sees it
+  // token stages run from the entry register through the side line to the accumulator
+  // stage, and a sample is composited while its token sits in the loop's last stage
+  localparam int unsigned CtxW = $clog2(NumContexts);
+  localparam int unsigned SideStages = 10;
+  localparam int unsigned TokenStages = SideStages + 4;
+  localparam int unsigned CompositeStage = 9;
+  localparam int unsigned IssueStages = 3;
+
+  logic [TokenStages-1:0]             token_valid;
+  logic [TokenStages-1:0][  CtxW-1:0] token_ctx;
+  logic [TokenStages-1:0]             token_sample;
+  logic [TokenStages-1:0]             token_handback;
+  logic [IssueStages-1:0]             issue_valid;
+  logic [IssueStages-1:0][  CtxW-1:0] issue_ctx;
+  logic [IssueStages-1:0]             issue_read;
+  logic [NumContexts-1:0]             ctx_busy;
+  logic [NumContexts-1:0][SLOT_W-1:0] ctx_slot;
+  logic [NumContexts-1:0][ CNT_W-1:0] ctx_start;
+  logic [NumContexts-1:0][ CNT_W-1:0] ctx_read;
+  logic [NumContexts-1:0][ CNT_W-1:0] ctx_count;
+  logic [NumContexts-1:0][      31:0] ctx_issues;
+  logic [NumContexts-1:0][      31:0] ctx_reads;
+  logic [NumContexts-1:0][      31:0] ctx_samples;
+  logic [NumContexts-1:0][      31:0] ctx_tokens;
+  logic [NumContexts-1:0]             ctx_handback_ok;
+  logic [NumContexts-1:0]             ctx_valid_prefix;
+  logic [NumContexts-1:0]             ctx_slot_apart;
+  logic                               handback_slot_free;
+
+  assign token_valid[0]    = u_compositor.entry_token_q.valid;
+  assign token_ctx[0]      = u_compositor.entry_token_q.ctx;
+  assign token_sample[0]   = u_compositor.entry_token_q.sample;
+  assign token_handback[0] = u_compositor.entry_token_q.handback;
+  for (genvar i = 0; i < SideStages; i++) begin : g_side
+    assign token_valid[i+1]    = u_compositor.side_q[i].token.valid;
+    assign token_ctx[i+1]      = u_compositor.side_q[i].token.ctx;
+    assign token_sample[i+1]   = u_compositor.side_q[i].token.sample;
+    assign token_handback[i+1] = u_compositor.side_q[i].token.handback;
+  end
+  assign token_valid[SideStages+1]    = u_compositor.m1_token_q.valid;
+  assign token_ctx[SideStages+1]      = u_compositor.m1_token_q.ctx;
+  assign token_sample[SideStages+1]   = u_compositor.m1_token_q.sample;
+  assign token_handback[SideStages+1] = u_compositor.m1_token_q.handback;
+  assign token_valid[SideStages+2]    = u_compositor.m2_token_q.valid;
+  assign token_ctx[SideStages+2]      = u_compositor.m2_token_q.ctx;
+  assign token_sample[SideStages+2]   = u_compositor.m2_token_q.sample;
+  assign token_handback[SideStages+2] = u_compositor.m2_token_q.handback;
+  assign token_valid[SideStages+3]    = u_compositor.acc_token_q.valid;
+  assign token_ctx[SideStages+3]      = u_compositor.acc_token_q.ctx;
+  assign token_sample[SideStages+3]   = u_compositor.acc_token_q.sample;
+  assign token_handback[SideStages+3] = u_compositor.acc_token_q.handback;
+
+  assign issue_valid[0]               = u_compositor.issue_q.valid;
+  assign issue_ctx[0]                 = u_compositor.issue_q.ctx;
+  assign issue_read[0]                = u_compositor.issue_q.read;
+  for (genvar i = 1; i < IssueStages; i++) begin : g_issue
+    assign issue_valid[i] = u_compositor.issue_line_q[i-1].valid;
+    assign issue_ctx[i]   = u_compositor.issue_line_q[i-1].ctx;
+    assign issue_read[i]  = u_compositor.issue_line_q[i-1].read;
+  end
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_ctx_state
+    assign ctx_busy[c]  = u_compositor.busy_q[c];
+    assign ctx_slot[c]  = u_compositor.slot_q[c];
+    assign ctx_start[c] = u_compositor.start_q[c];
+    assign ctx_read[c]  = u_compositor.read_idx_q[c];
+    assign ctx_count[c] = u_compositor.count_q[c];
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_issues[c]       = 0;
+      ctx_reads[c]        = 0;
+      ctx_samples[c]      = 0;
+      ctx_tokens[c]       = 0;
+      ctx_handback_ok[c]  = 1'b1;
+      ctx_valid_prefix[c] = 1'b1;
+      ctx_slot_apart[c]   = 1'b1;
+      for (int i = 0; i < IssueStages; i++) begin
+        if (issue_valid[i] && issue_ctx[i] == CtxW'(c)) begin
+          ctx_issues[c] += 1;
+          ctx_reads[c] += 32'(issue_read[i]);
+        end
+      end
+      for (int i = 0; i < TokenStages; i++) begin
+        if (token_valid[i] && token_ctx[i] == CtxW'(c)) begin
+          ctx_tokens[c] += 1;
+          if (i <= CompositeStage && token_sample[i]) begin
+            ctx_samples[c] += 1;
+          end
+          // a hand-back token is the context's last, behind no other token and no read
+          if (token_handback[i]) begin
+            if (ctx_issues[c] != 0 || !u_compositor.stop_q[c]) begin
+              ctx_handback_ok[c] = 1'b0;
+            end
+            for (int j = 0; j < i; j++) begin
+              if (token_valid[j] && token_ctx[j] == CtxW'(c)) begin
+                ctx_handback_ok[c] = 1'b0;
+              end
+            end
+          end
+        end
+      end
+      for (int i = 0; i < SegMax; i++) begin
+        if (i >= 32'(ctx_start[c]) && i < 32'(ctx_start[c]) + 32'(ctx_count[c]) + ctx_samples[c]
+            && !valid_q[SlotW'(ctx_slot[c])][i]) begin
+          ctx_valid_prefix[c] = 1'b0;
+        end
+      end
+      for (int d = 0; d < NumContexts; d++) begin
+        if (d != c && ctx_busy[d] && ctx_slot[d] == ctx_slot[c]) begin
+          ctx_slot_apart[c] = 1'b0;
+        end
+      end
+    end
+    handback_slot_free = 1'b1;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ctx_busy[c] && ctx_slot[c] == handback.slot) begin
+        handback_slot_free = 1'b0;
+      end
+    end
+  end
+
+  // helpers for the induction
+  for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+    ctx_free_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_busy[c] || ctx_tokens[c] + ctx_issues[c] == 0);
+    ctx_one_issue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_compositor.wait_q[c] == (ctx_issues[c] != 0) && ctx_issues[c] <= 1);
+    ctx_slot_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || (32'(ctx_slot[c]) < NumSlots && held_q[SlotW'(ctx_slot[c])]));
+    ctx_slot_unique :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !ctx_busy[c] || ctx_slot_apart[c]);
+    ctx_start_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || 32'(ctx_start[c]) == 32'(start_q[SlotW'(ctx_slot[c])]));
+    ctx_read_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || (ctx_start[c] <= ctx_read[c] && 32'(ctx_read[c]) <= SegMax));
+    ctx_read_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || 32'(read_next_q[SlotW'(ctx_slot[c])]) + 32'(issue_valid[0] && issue_read[0]
+        && issue_ctx[0] == CtxW'(c)) == 32'(ctx_read[c]));
+    ctx_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || 32'(ctx_start[c]) + 32'(ctx_count[c]) + ctx_samples[c] + ctx_reads[c]
+        <= 32'(ctx_read[c]));
+    ctx_count_exact :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || u_compositor.term_q[c] || u_compositor.stop_q[c]
+        || 32'(ctx_start[c]) + 32'(ctx_count[c]) + ctx_samples[c] + ctx_reads[c] == 32'(ctx_read[c]));
+    ctx_stop_no_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || !u_compositor.stop_q[c] || ctx_reads[c] == 0);
+    ctx_valid_read :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !ctx_busy[c] || ctx_valid_prefix[c]);
+    ctx_terminated_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || !u_compositor.term_q[c] || ctx_count[c] != '0);
+    ctx_handback_last :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_handback_ok[c]);
+  end
+
+  read_tag_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rb_rd_valid == (issue_valid[0] && issue_read[0]) && (!rb_rd_valid
+      || (rb_rd_tag.slot == ctx_slot[issue_ctx[0]]
+      && 32'(rb_rd_tag.idx) + 1 == 32'(ctx_read[issue_ctx[0]]))));
+  for (genvar k = 0; k < 2; k++) begin : g_return
+    return_line_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        read_q[k] == (issue_valid[k+1] && issue_read[k+1]));
+    return_valid_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !read_q[k] || !read_valid_q[k] || valid_q[SlotW'(ctx_slot[issue_ctx[k+1]])]
+        [IdxW'(32'(ctx_read[issue_ctx[k+1]]) - 1)]);
+  end
+  handback_slot_released :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !handback_valid || handback_slot_free);
+  pick_waiting_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pick_valid_q || (32'(pick_q.slot) < NumSlots && !held_q[SlotW'(pick_q.slot)]
+      && 32'(pick_q.idx) <= SegMax));
+
   reach_full_segment :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       handback_valid && 32'(handback.composited) == SegMax);
