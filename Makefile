@@ -222,9 +222,9 @@ coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
 
-# equivalence proofs of the waived survivors, outside CI until they pass
+# equivalence proofs of the waived survivors
 mutants-equiv:
-	BUILD=$(BUILD) JOBS=2 dv/mutants/equiv.sh
+	BUILD=$(BUILD) dv/mutants/equiv.sh
 
 # proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal

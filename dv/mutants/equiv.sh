@@ -10,8 +10,8 @@ limit=${EQUIV_TIMEOUT:-1200}
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-    for config in dv/mutants/m*.eqy; do
-        ids+=("$(basename "$config" .eqy)")
+    for config in dv/mutants/m*.ys; do
+        ids+=("$(basename "$config" .ys)")
     done
 fi
 
@@ -42,12 +42,12 @@ for id in "${ids[@]}"; do
         continue
     fi
 
-    # only a clean exit counts: a failed, unknown or timed-out partition is no proof
-    cp "dv/mutants/$id.eqy" "$dir/"
-    if (cd "$dir" && timeout "$limit" eqy -j "${JOBS:-2}" -f "$id.eqy" -d work > eqy.log 2>&1); then
+    # only a clean exit counts: equiv_status -assert stops on any unproven point
+    cp "dv/mutants/$id.ys" "dv/mutants/$id.unmatched" "$dir/"
+    if (cd "$dir" && timeout "$limit" yosys -q -l equiv.log "$id.ys" > /dev/null 2>&1); then
         result=equivalent
     else
-        result="not proved (see $dir/eqy.log)"
+        result="not proved (see $dir/equiv.log)"
         status=1
     fi
     printf '%-6s %-28s %s\n' "$id" "$file:$line" "$result"
