@@ -266,11 +266,16 @@ latest path of the layout estimate, met with 235 ps to spare
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 40 stages (camera 7, normalize 17,
-reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
-lane a cycle. The rotation products of the camera and row stages, the scale
-product of the normalization and the slab products are each formed as two or
-four partial products of at most 16 by 14 bits and summed in the next stage.
+``ftb_raygen`` runs four lane pipelines of 44 stages (camera 8, normalize 17,
+reciprocal 12, slab 6, hit test 1) behind an issue register, one pixel per
+lane a cycle. The scale product of the normalization is formed as four
+partial products of at most 16 by 14 bits and summed in the next stage. The
+rotation products of the camera and row stages and the slab products take
+one stage more, because each register that feeds them drives a dozen or more
+multipliers. They are formed as pieces of at most 13 by 7 bits (rotation) and
+16 by 8 bits (slab), which the next stage sums into the partial products. In
+the same way each Newton step of the reciprocal forms ``m y`` as two 16 by 8
+bit products and sums them in the next stage, so a step takes four stages.
 The squares of the normalization are taken from the low 13 bits and the high
 14 bits of each component, as three products that the next stage sums. Terms shared by a row (the y products and the z term) are
 computed once in ``ftb_raygen_row`` and added in each lane's last camera

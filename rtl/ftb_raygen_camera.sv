@@ -14,6 +14,8 @@ module ftb_raygen_camera
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
   localparam int unsigned RotProdW = FIX_W + HALF_W + 1;
   localparam int unsigned PartW = 2 * HALF_W + 2;
+  localparam int unsigned PieceSplit = HALF_W / 2;
+  localparam int unsigned PieceW = HALF_W + PieceSplit + 2;
 
   logic        [        15:0]            cx_q;
   logic        [   FIX_W-1:0]            inv_fx_q;
@@ -23,6 +25,7 @@ module ftb_raygen_camera
   logic signed [   ProdW-1:0]            ux_high_q;
   logic signed [     ProdW:0]            xc_full;
   logic signed [   FIX_W-1:0]            xc_q;
+  logic signed [  PieceW-1:0]            rx_piece_q[3] [4] [2];
   logic signed [   PartW-1:0]            rx_part_q [3] [4];
   logic signed [RotProdW-1:0]            rx_low_q  [3];
   logic signed [RotProdW-1:0]            rx_high_q [3];
@@ -53,17 +56,35 @@ module ftb_raygen_camera
     xc_q <= sat_s24(64'(xc_full));
   end
 
-  // R[i][0] xc in four parts, then in two halves of the column
+  // R[i][0] xc in four parts, each from two pieces of the column half to keep the product
+  // trees short under the fan-out of xc_q
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      rx_part_q[i][0] <= $signed(
-          {1'b0, xc_q[HALF_W-1:0]}
-      ) * $signed(
-          {1'b0, rot_col_q[i][HALF_W-1:0]}
-      );
-      rx_part_q[i][1] <= $signed(xc_q[FIX_W-1:HALF_W]) * $signed({1'b0, rot_col_q[i][HALF_W-1:0]});
-      rx_part_q[i][2] <= $signed({1'b0, xc_q[HALF_W-1:0]}) * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
-      rx_part_q[i][3] <= $signed(xc_q[FIX_W-1:HALF_W]) * $signed(rot_col_q[i][FIX_W-1:HALF_W]);
+      for (int part = 0; part < 4; part++) begin
+        logic signed [    HALF_W:0] xc_half;
+        logic signed [PieceSplit:0] rot_low;
+        logic signed [PieceSplit:0] rot_high;
+        xc_half = ((part & 1) == 0) ?
+            $signed({1'b0, xc_q[HALF_W-1:0]}) : (HALF_W + 1)'($signed(xc_q[FIX_W-1:HALF_W]));
+        if (part < 2) begin
+          rot_low  = $signed({1'b0, rot_col_q[i][PieceSplit-1:0]});
+          rot_high = $signed({1'b0, rot_col_q[i][HALF_W-1:PieceSplit]});
+        end else begin
+          rot_low  = $signed({1'b0, rot_col_q[i][HALF_W+PieceSplit-1:HALF_W]});
+          rot_high = (PieceSplit + 1)'($signed(rot_col_q[i][FIX_W-1:HALF_W+PieceSplit]));
+        end
+        rx_piece_q[i][part][0] <= xc_half * rot_low;
+        rx_piece_q[i][part][1] <= xc_half * rot_high;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      for (int part = 0; part < 4; part++) begin
+        rx_part_q[i][part] <= PartW'(rx_piece_q[i][part][0])
+            + (PartW'(rx_piece_q[i][part][1]) <<< PieceSplit);
+      end
     end
   end
 

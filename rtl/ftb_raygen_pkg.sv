@@ -19,10 +19,10 @@ package ftb_raygen_pkg;
   parameter int unsigned EXTENT_W = BOX_W + 1;
 
   // issue register to slab result
-  parameter int unsigned CAMERA_LATENCY = 7;
+  parameter int unsigned CAMERA_LATENCY = 8;
   parameter int unsigned NORM_LATENCY = 17;
-  parameter int unsigned RECIP_LATENCY = 10;
-  parameter int unsigned SLAB_LATENCY = 5;
+  parameter int unsigned RECIP_LATENCY = 12;
+  parameter int unsigned SLAB_LATENCY = 6;
   parameter int unsigned HIT_LATENCY = 1;
   parameter int unsigned RAY_LATENCY = CAMERA_LATENCY + NORM_LATENCY + RECIP_LATENCY
       + SLAB_LATENCY + HIT_LATENCY;

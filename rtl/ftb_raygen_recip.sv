@@ -9,7 +9,7 @@ module ftb_raygen_recip
 );
 
   localparam int unsigned Steps = 2;
-  localparam int unsigned StepLatency = 3;
+  localparam int unsigned StepLatency = 4;
   localparam int unsigned ParallelLimit = 1 << 10;
   localparam int unsigned MinExp = 10;
   localparam int unsigned InvShift = 22 - MinExp;
@@ -61,7 +61,7 @@ module ftb_raygen_recip
     seed_y_q <= seed;
   end
 
-  // newton steps, b = m y >> 15, c = 2^17 - b, y = y c >> 16
+  // newton steps, b = m y >> 15, c = 2^17 - b, y = y c >> 16, with m y taken in two stages
   logic [SEED_W-1:0] step_m[Steps+1];
   logic [SEED_W-1:0] step_y[Steps+1];
 
@@ -69,6 +69,10 @@ module ftb_raygen_recip
   assign step_y[0] = seed_y_q;
 
   for (genvar n = 0; n < Steps; n++) begin : g_step
+    logic [  SEED_W-1:0] a_m_q;
+    logic [  SEED_W-1:0] a_y_q;
+    logic [  SEED_W+7:0] a_low_q;
+    logic [  SEED_W+7:0] a_high_q;
     logic [  SEED_W-1:0] b_m_q;
     logic [  SEED_W-1:0] b_y_q;
     logic [    SEED_W:0] b_q;
@@ -82,12 +86,17 @@ module ftb_raygen_recip
     logic [  2*SEED_W:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign scaled  = step_m[n] * step_y[n];
+    assign scaled  = (2 * SEED_W)'(a_low_q) + ((2 * SEED_W)'(a_high_q) << 8);
     assign product = c_y_q * c_q;
 
     always_ff @(posedge clk_i) begin
-      b_m_q <= step_m[n];
-      b_y_q <= step_y[n];
+      a_m_q    <= step_m[n];
+      a_y_q    <= step_y[n];
+      a_low_q  <= step_m[n] * step_y[n][7:0];
+      a_high_q <= step_m[n] * step_y[n][SEED_W-1:8];
+
+      b_m_q <= a_m_q;
+      b_y_q <= a_y_q;
       b_q   <= scaled[2*SEED_W-1:15];
 
       c_m_q <= b_m_q;

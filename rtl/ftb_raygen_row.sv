@@ -13,6 +13,8 @@ module ftb_raygen_row
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
   localparam int unsigned RotProdW = FIX_W + HALF_W + 1;
   localparam int unsigned PartW = 2 * HALF_W + 2;
+  localparam int unsigned PieceSplit = HALF_W / 2;
+  localparam int unsigned PieceW = HALF_W + PieceSplit + 2;
 
   logic        [        15:0]                 cy_q;
   logic        [   FIX_W-1:0]                 inv_fy_q;
@@ -22,6 +24,7 @@ module ftb_raygen_row
   logic signed [   ProdW-1:0]                 vy_high_q;
   logic signed [     ProdW:0]                 yc_full;
   logic signed [   FIX_W-1:0]                 yc_q;
+  logic signed [  PieceW-1:0]                 ry_piece_q[3] [4] [2];
   logic signed [   PartW-1:0]                 ry_part_q [3] [4];
   logic signed [RotProdW-1:0]                 ry_low_q  [3];
   logic signed [RotProdW-1:0]                 ry_high_q [3];
@@ -54,17 +57,35 @@ module ftb_raygen_row
     yc_q <= sat_s24(64'(yc_full));
   end
 
-  // R[i][1] yc in four parts, then in two halves of the column
+  // R[i][1] yc in four parts, each from two pieces of the column half to keep the product
+  // trees short under the fan-out of yc_q
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ry_part_q[i][0] <= $signed(
-          {1'b0, yc_q[HALF_W-1:0]}
-      ) * $signed(
-          {1'b0, rot_q[i][0][HALF_W-1:0]}
-      );
-      ry_part_q[i][1] <= $signed(yc_q[FIX_W-1:HALF_W]) * $signed({1'b0, rot_q[i][0][HALF_W-1:0]});
-      ry_part_q[i][2] <= $signed({1'b0, yc_q[HALF_W-1:0]}) * $signed(rot_q[i][0][FIX_W-1:HALF_W]);
-      ry_part_q[i][3] <= $signed(yc_q[FIX_W-1:HALF_W]) * $signed(rot_q[i][0][FIX_W-1:HALF_W]);
+      for (int part = 0; part < 4; part++) begin
+        logic signed [    HALF_W:0] yc_half;
+        logic signed [PieceSplit:0] rot_low;
+        logic signed [PieceSplit:0] rot_high;
+        yc_half = ((part & 1) == 0) ?
+            $signed({1'b0, yc_q[HALF_W-1:0]}) : (HALF_W + 1)'($signed(yc_q[FIX_W-1:HALF_W]));
+        if (part < 2) begin
+          rot_low  = $signed({1'b0, rot_q[i][0][PieceSplit-1:0]});
+          rot_high = $signed({1'b0, rot_q[i][0][HALF_W-1:PieceSplit]});
+        end else begin
+          rot_low  = $signed({1'b0, rot_q[i][0][HALF_W+PieceSplit-1:HALF_W]});
+          rot_high = (PieceSplit + 1)'($signed(rot_q[i][0][FIX_W-1:HALF_W+PieceSplit]));
+        end
+        ry_piece_q[i][part][0] <= yc_half * rot_low;
+        ry_piece_q[i][part][1] <= yc_half * rot_high;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      for (int part = 0; part < 4; part++) begin
+        ry_part_q[i][part] <= PartW'(ry_piece_q[i][part][0])
+            + (PartW'(ry_piece_q[i][part][1]) <<< PieceSplit);
+      end
     end
   end
 

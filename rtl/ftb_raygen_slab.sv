@@ -20,6 +20,8 @@ module ftb_raygen_slab
   localparam int unsigned ExtentProdW = INV_W + EXTENT_W + 1;
   localparam int unsigned InvSplit = 15;
   localparam int unsigned PartW = InvSplit + OrgSplit + 2;
+  localparam int unsigned PieceSplit = 7;
+  localparam int unsigned PieceW = InvSplit + PieceSplit + 2;
   localparam int unsigned CellShift = 15;
   localparam int unsigned FracW = 16;
   localparam int unsigned RawW = SLAB_W - FracW;
@@ -30,25 +32,31 @@ module ftb_raygen_slab
   logic        [            2:0][EXTENT_W-1:0] extent_q;
   logic        [            2:0]               org_inside_q;
   logic                                        box_empty_q;
-  logic signed [      PartW-1:0]               ta_low_part_q   [3] [2];
-  logic signed [      PartW-1:0]               ta_high_part_q  [3] [2];
-  logic signed [      PartW-1:0]               extent_part_q   [3] [2];
+  logic signed [     PieceW-1:0]               ta_low_piece_q   [3] [2] [2];
+  logic signed [     PieceW-1:0]               ta_high_piece_q  [3] [2] [2];
+  logic signed [      PartW-1:0]               extent_piece_q   [3] [2];
+  logic        [            2:0]               piece_neg_q;
+  logic        [            2:0]               piece_parallel_q;
+  logic                                        piece_miss_q;
+  logic signed [      PartW-1:0]               ta_low_part_q    [3] [2];
+  logic signed [      PartW-1:0]               ta_high_part_q   [3] [2];
+  logic signed [      PartW-1:0]               extent_part_q    [3] [2];
   logic        [            2:0]               part_neg_q;
   logic        [            2:0]               part_parallel_q;
   logic                                        part_miss_q;
-  logic signed [      ProdW-1:0]               ta_low_q        [3];
-  logic signed [      ProdW-1:0]               ta_high_q       [3];
-  logic signed [ExtentProdW-1:0]               extent_inv_q    [3];
+  logic signed [      ProdW-1:0]               ta_low_q         [3];
+  logic signed [      ProdW-1:0]               ta_high_q        [3];
+  logic signed [ExtentProdW-1:0]               extent_inv_q     [3];
   logic        [            2:0]               prod_neg_q;
   logic        [            2:0]               prod_parallel_q;
   logic                                        prod_miss_q;
-  logic signed [     SLAB_W-1:0]               near_ta_q       [3];
-  logic signed [     SLAB_W-1:0]               near_tb_q       [3];
+  logic signed [     SLAB_W-1:0]               near_ta_q        [3];
+  logic signed [     SLAB_W-1:0]               near_tb_q        [3];
   logic        [            2:0]               near_neg_q;
   logic        [            2:0]               near_parallel_q;
   logic                                        near_miss_q;
-  logic        [  T_RANGE_W-1:0]               lo_q            [3];
-  logic        [      FIX_W-1:0]               hi_q            [3];
+  logic        [  T_RANGE_W-1:0]               lo_q             [3];
+  logic        [      FIX_W-1:0]               hi_q             [3];
   logic        [            2:0]               hi_neg_q;
   logic        [            2:0]               outside_q;
   logic                                        axis_miss_q;
@@ -64,35 +72,43 @@ module ftb_raygen_slab
     box_empty_q  <= box_empty_i;
   end
 
-  // ta = (box_lo - o) inv in two halves, and the box extent times inv, each from two halves of inv
+  // ta = (box_lo - o) inv from the halves of inv and quarters of box_lo - o, and the box extent
+  // times each half of inv. The quarters keep the product trees short under the fan-out of inv_i.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      ta_low_part_q[i][0] <= $signed(
-          {1'b0, inv_i[i][InvSplit-1:0]}
-      ) * $signed(
-          {1'b0, lo_org_q[i][OrgSplit-1:0]}
-      );
-      ta_low_part_q[i][1] <= $signed(
-          inv_i[i][INV_W-1:InvSplit]
-      ) * $signed(
-          {1'b0, lo_org_q[i][OrgSplit-1:0]}
-      );
-      ta_high_part_q[i][0] <= $signed(
-          {1'b0, inv_i[i][InvSplit-1:0]}
-      ) * $signed(
-          lo_org_q[i][ORG_W-1:OrgSplit]
-      );
-      ta_high_part_q[i][1] <= $signed(
-          inv_i[i][INV_W-1:InvSplit]
-      ) * $signed(
-          lo_org_q[i][ORG_W-1:OrgSplit]
-      );
-      extent_part_q[i][0] <= $signed({1'b0, inv_i[i][InvSplit-1:0]}) * $signed({1'b0, extent_q[i]});
-      extent_part_q[i][1] <= $signed(inv_i[i][INV_W-1:InvSplit]) * $signed({1'b0, extent_q[i]});
-      part_neg_q[i] <= inv_i[i][INV_W-1];
+      for (int half = 0; half < 2; half++) begin
+        logic signed [InvSplit:0] inv_half;
+        inv_half = (half == 0) ? $signed({1'b0, inv_i[i][InvSplit-1:0]}) :
+            (InvSplit + 1)'($signed(inv_i[i][INV_W-1:InvSplit]));
+        ta_low_piece_q[i][half][0] <= inv_half * $signed({1'b0, lo_org_q[i][PieceSplit-1:0]});
+        ta_low_piece_q[i][half][1] <= inv_half * $signed(
+            {1'b0, lo_org_q[i][OrgSplit-1:PieceSplit]}
+        );
+        ta_high_piece_q[i][half][0] <= inv_half * $signed(
+            {1'b0, lo_org_q[i][OrgSplit+PieceSplit-1:OrgSplit]}
+        );
+        ta_high_piece_q[i][half][1] <= inv_half * $signed(lo_org_q[i][ORG_W-1:OrgSplit+PieceSplit]);
+        extent_piece_q[i][half] <= inv_half * $signed({1'b0, extent_q[i]});
+      end
+      piece_neg_q[i] <= inv_i[i][INV_W-1];
     end
-    part_parallel_q <= parallel_i;
-    part_miss_q     <= miss_i || box_empty_q;
+    piece_parallel_q <= parallel_i;
+    piece_miss_q     <= miss_i || box_empty_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      for (int half = 0; half < 2; half++) begin
+        ta_low_part_q[i][half] <= PartW'(ta_low_piece_q[i][half][0])
+            + (PartW'(ta_low_piece_q[i][half][1]) <<< PieceSplit);
+        ta_high_part_q[i][half] <= PartW'(ta_high_piece_q[i][half][0])
+            + (PartW'(ta_high_piece_q[i][half][1]) <<< PieceSplit);
+        extent_part_q[i][half] <= extent_piece_q[i][half];
+      end
+    end
+    part_neg_q      <= piece_neg_q;
+    part_parallel_q <= piece_parallel_q;
+    part_miss_q     <= piece_miss_q;
   end
 
   always_ff @(posedge clk_i) begin
