@@ -266,7 +266,7 @@ latest path of the layout estimate, met with 235 ps to spare
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 44 stages (camera 8, normalize 17,
+``ftb_raygen`` runs four lane pipelines of 45 stages (camera 8, normalize 18,
 reciprocal 12, slab 6, hit test 1) behind an issue register, one pixel per
 lane a cycle. The scale product of the normalization is formed as four
 partial products of at most 16 by 14 bits and summed in the next stage. The
@@ -277,9 +277,11 @@ multipliers. They are formed as pieces of at most 13 by 7 bits (rotation) and
 the same way each Newton step of the reciprocal forms ``m y`` as two 16 by 8
 bit products and sums them in the next stage, so a step takes four stages.
 The squares of the normalization are taken from the low 13 bits and the high
-14 bits of each component, as three products that the next stage sums. Terms shared by a row (the y products and the z term) are
-computed once in ``ftb_raygen_row`` and added in each lane's last camera
-stage. The frame constants of the slab test (``box_lo - o``, the box extent
+14 bits of each component, as three products that the next stage sums. Each
+of these is formed a stage earlier from two pieces of its second factor
+(14 by 8 bits), since the camera's output register drives all of them.
+Terms shared by a row (the y products and the z term) are computed once in
+``ftb_raygen_row`` and added in each lane's last camera stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
 flag) are computed once from ``cfg`` and ``occ_box_i`` and copied into each
 lane. The slab test uses ``ta = (box_lo - o) inv`` and ``tb = ta + 2^15
@@ -302,11 +304,11 @@ through a two-entry tile queue.
 
 Nearly all of the ray generator's flops are pipeline registers, written and
 read in every cycle. Its delay lines stay in flops as well. The largest, the
-direction held across the reciprocal square root (13 stages of 81 bits in
-each lane), is 1,053 bits, which the RAM wrapper would keep in flops. Mapped
+direction held across the reciprocal square root (14 stages of 81 bits in
+each lane), is 1,134 bits, which the RAM wrapper would keep in flops. Mapped
 to the register-file macro it would take two 128 x 64 macros of 275 um^2
-each against about 307 um^2 of flops, and one buffer shared by the four
-lanes would take six macros.
+each, more than its flops take, and one buffer shared by the four lanes
+would take six macros.
 
 Ray table
 ~~~~~~~~~

@@ -10,6 +10,8 @@ module ftb_raygen_norm
 
   localparam int unsigned SquareSplit = 13;
   localparam int unsigned SquarePartW = 2 * SquareSplit + 2;
+  localparam int unsigned PieceSplit = 7;
+  localparam int unsigned SquarePieceW = SquareSplit + PieceSplit + 2;
   localparam int unsigned ScaleSplit = 8;
   localparam int unsigned ScaleProdW = DW_W + ScaleSplit + 1;
   localparam int unsigned DwSplit = 13;
@@ -17,42 +19,62 @@ module ftb_raygen_norm
   localparam int unsigned ScaledW = DW_W + SEED_W;
   localparam int unsigned RsqrtLatency = 10;
 
-  logic signed [     SquarePartW-1:0]            sq_ll_q  [3];
-  logic signed [     SquarePartW-1:0]            sq_lh_q  [3];
-  logic signed [     SquarePartW-1:0]            sq_hh_q  [3];
-  logic        [            N2_W-1:0]            sq_q     [3];
+  logic signed [    SquarePieceW-1:0]            sq_ll_piece_q[3] [2];
+  logic signed [    SquarePieceW-1:0]            sq_lh_piece_q[3] [2];
+  logic signed [    SquarePieceW-1:0]            sq_hh_piece_q[3] [2];
+  logic signed [     SquarePartW-1:0]            sq_ll_q      [3];
+  logic signed [     SquarePartW-1:0]            sq_lh_q      [3];
+  logic signed [     SquarePartW-1:0]            sq_hh_q      [3];
+  logic        [            N2_W-1:0]            sq_q         [3];
   logic        [            N2_W-1:0]            n2_q;
   logic                                          zero_q;
   logic        [          SEED_W-1:0]            y;
   logic        [        N2_EXP_W-2:0]            j;
   logic        [                 2:0][ DW_W-1:0] dw_late;
-  logic signed [      ScalePartW-1:0]            p_part_q [3] [4];
+  logic signed [      ScalePartW-1:0]            p_part_q     [3] [4];
   logic        [        N2_EXP_W-2:0]            part_j_q;
-  logic signed [      ScaleProdW-1:0]            p_low_q  [3];
-  logic signed [      ScaleProdW-1:0]            p_high_q [3];
-  logic signed [         ScaledW-1:0]            p_q      [3];
+  logic signed [      ScaleProdW-1:0]            p_low_q      [3];
+  logic signed [      ScaleProdW-1:0]            p_high_q     [3];
+  logic signed [         ScaledW-1:0]            p_q          [3];
   logic        [        N2_EXP_W-2:0]            p_j_q;
   logic        [        N2_EXP_W-2:0]            sum_j_q;
   logic        [                 2:0][FIX_W-1:0] dir_q;
 
-  // squares from the low and high parts of dw, dw^2 = ll + 2^14 lh + 2^26 hh
-  logic signed [       SquareSplit:0]            dw_low   [3];
-  logic signed [DW_W-SquareSplit-1:0]            dw_high  [3];
+  // squares from the low and high parts of dw, dw^2 = ll + 2^14 lh + 2^26 hh, each part from two
+  // pieces of its second factor to keep the product trees short under the fan-out of dw_i
+  logic signed [       SquareSplit:0]            dw_low       [3];
+  logic signed [DW_W-SquareSplit-1:0]            dw_high      [3];
+  logic signed [        PieceSplit:0]            low_piece    [3] [2];
+  logic signed [        PieceSplit:0]            high_piece   [3] [2];
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
-      dw_low[i]  = $signed({1'b0, dw_i[i][SquareSplit-1:0]});
-      dw_high[i] = $signed(dw_i[i][DW_W-1:SquareSplit]);
+      dw_low[i]        = $signed({1'b0, dw_i[i][SquareSplit-1:0]});
+      dw_high[i]       = $signed(dw_i[i][DW_W-1:SquareSplit]);
+      low_piece[i][0]  = $signed({1'b0, dw_i[i][PieceSplit-1:0]});
+      low_piece[i][1]  = (PieceSplit + 1)'($signed({1'b0, dw_i[i][SquareSplit-1:PieceSplit]}));
+      high_piece[i][0] = $signed({1'b0, dw_i[i][SquareSplit+PieceSplit-1:SquareSplit]});
+      high_piece[i][1] = (PieceSplit + 1)'($signed(dw_i[i][DW_W-1:SquareSplit+PieceSplit]));
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      sq_ll_q[i] <= dw_low[i] * dw_low[i];
-      sq_lh_q[i] <= dw_low[i] * dw_high[i];
-      sq_hh_q[i] <= dw_high[i] * dw_high[i];
+      for (int piece = 0; piece < 2; piece++) begin
+        sq_ll_piece_q[i][piece] <= dw_low[i] * low_piece[i][piece];
+        sq_lh_piece_q[i][piece] <= dw_low[i] * high_piece[i][piece];
+        sq_hh_piece_q[i][piece] <= dw_high[i] * high_piece[i][piece];
+      end
     end
     zero_q <= dw_i == '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      sq_ll_q[i] <= SquarePartW'(sq_ll_piece_q[i][0]) + (SquarePartW'(sq_ll_piece_q[i][1]) <<< PieceSplit);
+      sq_lh_q[i] <= SquarePartW'(sq_lh_piece_q[i][0]) + (SquarePartW'(sq_lh_piece_q[i][1]) <<< PieceSplit);
+      sq_hh_q[i] <= SquarePartW'(sq_hh_piece_q[i][0]) + (SquarePartW'(sq_hh_piece_q[i][1]) <<< PieceSplit);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -75,7 +97,7 @@ module ftb_raygen_norm
 
   ftb_raygen_delay #(
       .Width(3 * DW_W),
-      .Depth(3 + RsqrtLatency)
+      .Depth(4 + RsqrtLatency)
   ) u_dw_delay (
       .clk_i(clk_i),
       .in_i (dw_i),
