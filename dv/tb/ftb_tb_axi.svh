@@ -73,6 +73,13 @@ class axi_mem;
   // interleave; r_switch_pct is the chance of leaving a burst between beats.
   int unsigned r_switch_pct = 30;
 
+  // Fixed-pace gaps for tests that place an event at an exact cycle: each AR
+  // waits exactly one cycle for its ready, and every r_pace_gap-th beat of a
+  // burst follows one cycle without read data.
+  bit          ar_pace;
+  int unsigned r_pace_gap;
+  bit          r_gap_taken;
+
   // read data of one ID held back, and write responses held for a timed release
   int          r_hold_id = -1;
   bit          b_hold;
@@ -104,6 +111,8 @@ class axi_mem;
   // statistics
   int unsigned ar_count, aw_count, r_beats, w_beats, b_count;
   int unsigned r_interleaved, r_overtaken;
+  int unsigned ar_beside_other_id;
+  longint      w_ready_cycles, live_cycles;
   int unsigned max_reads_out, max_writes_out;
   axi_write_log_t write_log[$];
   axi_read_log_t  read_log[$];
@@ -171,12 +180,8 @@ class axi_mem;
 
   function automatic void set_timing(string profile);
     case (profile)
-      "fast": begin
-        ar_ready_pct = 100; aw_ready_pct = 100; w_ready_pct = 100;
-        r_valid_pct = 100; b_valid_pct = 100;
-        r_lat_min = 1; r_lat_max = 1; b_lat_min = 1; b_lat_max = 1;
-      end
-      // short latency that still leaves gaps and backpressure on every channel
+      // short latency that still leaves gaps and backpressure on every channel;
+      // the rate tests run on it, so the write data bound drops by 5%
       "quick": begin
         ar_ready_pct = 90; aw_ready_pct = 90; w_ready_pct = 95;
         r_valid_pct = 90; b_valid_pct = 90;
@@ -223,6 +228,7 @@ class axi_mem;
     w_wait = 0;
     r_drv = 0;
     r_last_id = -1;
+    r_gap_taken = 0;
     b_drv = 0;
     b_hold = 0;
     b_free = 0;
@@ -249,7 +255,7 @@ class axi_mem;
       drive_idle();
       return;
     end
-    vif.arready = chance(ar_ready_pct);
+    vif.arready = ar_pace ? ar_wait : chance(ar_ready_pct);
     vif.awready = chance(aw_ready_pct);
     vif.wready  = chance(w_ready_pct);
 
@@ -304,6 +310,9 @@ class axi_mem;
       return;
     end
 
+    live_cycles++;
+    if (vif.wready) w_ready_cycles++;
+
     ar_hs = vif.arvalid && vif.arready;
     aw_hs = vif.awvalid && vif.awready;
     w_hs  = vif.wvalid && vif.wready;
@@ -344,6 +353,7 @@ class axi_mem;
           r_interleaved++;
         rd_q[index].beat++;
         r_beats++;
+        r_gap_taken = 1'b0;
         if (vif.rresp != 2'b00) rd_errors_sent++;
         rd_beats_since_arm++;
         r_last_id = vif.rid;
@@ -372,6 +382,11 @@ class axi_mem;
       end else begin
         tb_fail($sformatf("AR with ID %0d, only the descriptor reader and the scene loader read", vif.arid));
       end
+      foreach (rd_q[i])
+        if (rd_q[i].id != vif.arid) begin
+          ar_beside_other_id++;
+          break;
+        end
       read_log.push_back('{vif.arid, vif.araddr, int'(vif.arlen), ctl.cycle});
       burst.id   = vif.arid;
       burst.addr = vif.araddr;
@@ -477,16 +492,24 @@ class axi_mem;
   // oldest burst of each ID may send, so one ID's data stays in order.
   function automatic int pick_read();
     int ready[$];
+    int pick = -1;
     if (!chance(r_valid_pct)) return -1;
     foreach (rd_q[i])
       if (rd_q[i].due <= cyc + 1 && int'(rd_q[i].id) != r_hold_id && oldest_read(rd_q[i].id) == i)
         ready.push_back(i);
     if (ready.size() == 0) return -1;
+
     // mostly stay on a burst that has started
     foreach (ready[k])
-      if (int'(rd_q[ready[k]].id) == r_last_id && rd_q[ready[k]].beat > 0 && !chance(r_switch_pct))
-        return ready[k];
-    return ready[$urandom_range(ready.size() - 1, 0)];
+      if (pick < 0 && int'(rd_q[ready[k]].id) == r_last_id && rd_q[ready[k]].beat > 0 && !chance(r_switch_pct))
+        pick = ready[k];
+    if (pick < 0) pick = ready[$urandom_range(ready.size() - 1, 0)];
+
+    if (r_pace_gap > 0 && !r_gap_taken && rd_q[pick].beat > 0 && rd_q[pick].beat % r_pace_gap == 0) begin
+      r_gap_taken = 1'b1;
+      return -1;
+    end
+    return pick;
   endfunction
 
   function automatic void check_addr(string ch, bit [3:0] id, bit [39:0] addr, bit [7:0] len,
@@ -499,6 +522,11 @@ class axi_mem;
       tb_fail($sformatf("%s lock %0d cache %0d prot %0d at %s", ch, lock, cache, prot, hex40(addr)));
     if (addr[4:0] != 0) tb_fail($sformatf("%s address %s not beat aligned", ch, hex40(addr)));
     if (last_byte > 4096) tb_fail($sformatf("%s burst at %s len %0d crosses 4 KiB", ch, hex40(addr), len));
+  endfunction
+
+  function automatic void report_overlap();
+    $display("AXI reads: %0d bursts, %0d issued while a read of another ID was outstanding, %0d beats interleaved, %0d bursts overtaken",
+             ar_count, ar_beside_other_id, r_interleaved, r_overtaken);
   endfunction
 
   task automatic run();

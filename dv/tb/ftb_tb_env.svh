@@ -149,6 +149,7 @@ class ftb_env;
   // last frame
   longint  frame_start_cycle;
   longint  frame_done_cycle;
+  longint  w_ready_at_start, live_at_start, w_ready_at_done, live_at_done;
   bit [31:0] perf[string];
 
   function new(virtual ftb_ctl_if ctl, virtual ftb_apb_if apb_vif, virtual ftb_axi_if axi_vif,
@@ -189,6 +190,7 @@ class ftb_env;
   endfunction
 
   task automatic finish();
+    axi.report_overlap();
     if (fail_count == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
@@ -315,6 +317,8 @@ class ftb_env;
     clear_stats();
     apb.write(REG_CTRL, 32'h1);
     frame_start_cycle = apb.done_cycle;
+    w_ready_at_start = axi.w_ready_cycles;
+    live_at_start = axi.live_cycles;
   endtask
 
   function automatic void clear_stats();
@@ -334,6 +338,8 @@ class ftb_env;
     bit [31:0] irq, status;
     wait_irq(irq_bit(IRQ_FRAME_DONE), timeout, what, irq);
     frame_done_cycle = now();
+    w_ready_at_done = axi.w_ready_cycles;
+    live_at_done = axi.live_cycles;
     if (axi.writes_out != 0)
       tb_fail($sformatf("%s: FRAME_DONE with %0d write responses outstanding", what, axi.writes_out));
     apb.read(REG_STATUS, status);
@@ -574,6 +580,13 @@ class ftb_env;
     foreach (axi.write_log[i])
       if (i < axi.write_log.size() - 1 && axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
     return real'(c.tiles() * TILE_PIXELS) / real'(last - frame_start_cycle);
+  endfunction
+
+  // pixels a cycle that the memory's write ready allowed over the last frame, at 80 beats a tile
+  function automatic real write_bound_rate();
+    if (live_at_done <= live_at_start) return 0.0;
+    return real'(TILE_PIXELS) / real'(RGBA_TILE_BEATS + DEPTH_TILE_BEATS) *
+           real'(w_ready_at_done - w_ready_at_start) / real'(live_at_done - live_at_start);
   endfunction
 
   function automatic void metric(string name, real value);

@@ -1174,8 +1174,10 @@ class ftb_queue_tests extends ftb_tests;
     prepare_queue(good, entry);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
-    // the fetch is answered at a fixed pace, so the start follows the ENABLE write by a fixed number of cycles
-    env.axi.ar_ready_pct = 100;
+    // the fetch is answered at a fixed pace with fixed gaps, so the start follows the ENABLE write by a
+    // fixed number of cycles
+    env.axi.ar_pace      = 1;
+    env.axi.r_pace_gap   = 3;
     env.axi.r_valid_pct  = 100;
     env.axi.r_lat_min    = 2;
     env.axi.r_lat_max    = 2;

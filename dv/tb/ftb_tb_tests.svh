@@ -463,7 +463,7 @@ class ftb_tests;
     real rate;
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.render(c, "all-miss frame");
     env.clear_surfaces(c);
@@ -475,17 +475,19 @@ class ftb_tests;
     if (env.perf["emitted"] != 0) tb_fail($sformatf("all-miss frame emitted %0d samples", env.perf["emitted"]));
     env.metric("miss_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("miss_ray_path_rays_per_cycle", env.ray_path_rate(c));
+    env.metric("miss_write_bound_rays_per_cycle", env.write_bound_rate());
   endtask
 
   task automatic test_frame_empty();
     real rate;
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.render(c, "empty-scene frame");
     env.metric("empty_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("empty_ray_path_rays_per_cycle", env.ray_path_rate(c));
+    env.metric("empty_write_bound_rays_per_cycle", env.write_bound_rate());
     if (env.perf["emitted"] != 0 || env.mlp.handshakes != 0)
       tb_fail($sformatf("empty scene emitted %0d samples and sent %0d MLP requests", env.perf["emitted"],
                         env.mlp.handshakes));
@@ -1049,13 +1051,9 @@ class ftb_tests;
       end
     join_none
 
-    // writes answered at once, so FRAME_DONE follows the last pixel closely
+    // writes answered quickly, so FRAME_DONE follows the last pixel closely
     env.mlp.set_latency("short");
-    env.axi.aw_ready_pct = 100;
-    env.axi.w_ready_pct  = 100;
-    env.axi.b_valid_pct  = 100;
-    env.axi.b_lat_min    = 1;
-    env.axi.b_lat_max    = 1;
+    env.axi.set_timing("quick");
 
     // the load is requested in the first frame that ends with the engine busy
     for (int k = 0; k < 6 && !requested; k++) begin
@@ -1142,7 +1140,7 @@ class ftb_tests;
   task automatic test_mlp_fixed256();
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.mlp.set_latency("fixed256");
     env.render(c, "frame with fixed MLP latency");
