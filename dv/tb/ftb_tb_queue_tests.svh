@@ -80,6 +80,7 @@ class ftb_queue_tests extends ftb_tests;
       "queue_ring_ends":  test_queue_ring_ends();
       "queue_drop_bad":   test_queue_drop_bad();
       "queue_stop_race":  test_queue_stop_race();
+      "queue_both_faults": test_queue_both_faults();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -645,6 +646,74 @@ class ftb_queue_tests extends ftb_tests;
       if (i >= log_before && env.axi.read_log[i].id == AXI_ID_SCENE) count++;
     return count;
   endfunction
+
+  // queue_both_faults
+
+  // a malformed descriptor whose fetch also gets SLVERR halts the queue with ERR_DESC_READ alone
+  task automatic test_queue_both_faults();
+    case_data good = get_case("CASE");
+    case_data busy = get_case("CASE_B");
+    string kinds[2] = '{"zero width", "unaligned scene address with the load flag"};
+    int unsigned entry = 3;
+    if (good == null || busy == null) return;
+    same_scene(good, busy);
+    env.axi.set_timing("quick");
+    prepare_queue(good, entry);
+    place_scene(good, SCENE_C_BASE);
+
+    foreach (kinds[k]) begin
+      string what = $sformatf("descriptor with a failed fetch and %s", kinds[k]);
+      queued_frame prior = new_frame(busy, "frame before");
+      queued_frame bad = new_frame(good, {"frame with ", kinds[k]});
+      queued_frame after = new_frame(good, "frame after");
+      int unsigned reads_before = env.axi.read_log.size();
+      if (k == 0) begin
+        bad.words[16][7:0] = 0;
+      end else begin
+        bad.load = 1;
+        bad.scene_base = SCENE_C_BASE;
+        build_desc(bad);
+        bad.words[8] = SCENE_C_BASE[31:0] | 32'h200;
+      end
+      put(prior, entry);
+      put(bad, next_entry(entry));
+      put(after, next_entry(entry, 2));
+      env.axi.arm_errors();
+      env.axi.add_err_range(0, entry_addr(bad.entry) + 40'(5 * 32), 32, AXI_RESP_SLVERR);
+
+      watch_begin();
+      env.apb.write(REG_DQ_CTRL, 1);
+      env.apb.write(REG_DQ_PROD, next_entry(entry, 3));
+      watch(bad.entry, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_READ), 1,
+            queue_timeout(0, 0) + env.frame_timeout(busy), what);
+      settle(3000, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_READ), what);
+      check_halt(bad.entry, what);
+      if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
+      void'(check_frame(prior, what));
+      check_not_started(bad, what);
+      check_not_started(after, what);
+      if (scene_reads_count_since(reads_before) != 0)
+        tb_fail($sformatf("%s: scene read for a descriptor that was not started", what));
+      expect_status(32'h4C, '1, {what, ": STATUS at the halt"});
+
+      // restart past the entry
+      disable_queue(what);
+      env.axi.arm_errors();
+      env.apb.write(REG_DQ_CONS, next_entry(bad.entry));
+      watch_begin();
+      env.apb.write(REG_DQ_CTRL, 1);
+      watch(next_entry(entry, 3), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+            queue_timeout(0, 0) + env.frame_timeout(good), {what, ", restarted"});
+      wait_engine_idle(what);
+      settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), {what, ", restarted"});
+      expect_count(IRQ_FRAME_DONE, 1, {what, ", restarted"});
+      check_not_started(bad, {what, ", skipped"});
+      void'(check_frame(after, {what, ", restarted"}));
+      env.apb.write(REG_DQ_CTRL, 0);
+      entry = next_entry(entry, 3);
+    end
+    check_no_stray("descriptors with both faults");
+  endtask
 
   // queue_err_fetch
 

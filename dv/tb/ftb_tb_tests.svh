@@ -68,6 +68,7 @@ class ftb_tests;
       "late_bresp":      test_late_bresp();
       "mlp_fixed256":    test_mlp_fixed256();
       "load_after_done": test_load_after_done();
+      "load_pending_requests": test_load_pending_requests();
       "bin_stall":       test_bin_stall();
       default: begin
         ftb_queue_tests queue = new(env);
@@ -1025,28 +1026,28 @@ class ftb_tests;
 
   // load_after_done
 
+  bit          holding_dead;
+  int unsigned held_dead;
+
   // With every ray ended on its first sample, the responses of its later samples are held to the
   // 256-cycle latency limit while the others come within 40 to 60 cycles, so some are still
-  // outstanding at FRAME_DONE and the engine is not idle when the load is requested.
-  task automatic test_load_after_done();
-    case_data c = get_case("CASE");
-    bit [31:0] status, irq;
-    int unsigned reads;
-    int unsigned pending_busy = 0;
-    int unsigned held = 0;
-    bit holding = 1;
-    bit requested = 0;
-    longint done_at, deadline;
-    if (c == null) return;
-    env.prepare(c);
-
+  // outstanding at FRAME_DONE and the engine is not idle when the load is requested. Up to six
+  // frames are tried; the holding goes on until the caller clears holding_dead.
+  task automatic load_at_busy_done(case_data c, output bit requested, output int unsigned reads,
+                                   output longint done_at, output bit [31:0] status);
+    requested = 0;
+    reads = 0;
+    done_at = 0;
+    status = 0;
+    holding_dead = 1;
+    held_dead = 0;
     fork
-      while (holding) begin
+      while (holding_dead) begin
         @(negedge env.ctl.clk);
         foreach (env.mlp.pending[i])
           if (env.mlp.pending[i].due < env.mlp.pending[i].issued + 255 && env.mlp.is_dead(env.mlp.pending[i].tag, 0)) begin
             env.mlp.pending[i].due = env.mlp.pending[i].issued + 255;
-            held++;
+            held_dead++;
           end
       end
     join_none
@@ -1055,7 +1056,6 @@ class ftb_tests;
     env.mlp.set_latency("short");
     env.axi.set_timing("quick");
 
-    // the load is requested in the first frame that ends with the engine busy
     for (int k = 0; k < 6 && !requested; k++) begin
       string what = $sformatf("frame %0d", k);
       env.clear_surfaces(c);
@@ -1068,19 +1068,31 @@ class ftb_tests;
         done_at = env.apb.done_cycle;
         env.read_status(status);
         $display("%s: STATUS 0x%02h after a load request at frame done, %0d responses held, %0d of them outstanding",
-                 what, status, held, env.mlp.count_dead_outstanding(0));
+                 what, status, held_dead, env.mlp.count_dead_outstanding(0));
         requested = 1;
       end else begin
-        $display("%s: engine idle at frame done, %0d responses held", what, held);
+        $display("%s: engine idle at frame done, %0d responses held", what, held_dead);
         env.expect_irq(irq_bit(IRQ_FRAME_DONE), what);
         void'(env.sb.compare(c, what));
       end
     end
     if (!requested) begin
-      holding = 0;
+      holding_dead = 0;
       tb_fail("test setup: every frame ended with the engine idle, no load was requested");
-      return;
     end
+  endtask
+
+  task automatic test_load_after_done();
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq;
+    int unsigned reads;
+    int unsigned pending_busy = 0;
+    bit requested;
+    longint done_at, deadline;
+    if (c == null) return;
+    env.prepare(c);
+    load_at_busy_done(c, requested, reads, done_at, status);
+    if (!requested) return;
 
     // pending until idle, with no scene read and SCENE_VALID clear
     deadline = env.now() + 20_000;
@@ -1091,7 +1103,7 @@ class ftb_tests;
       if (!status[STATUS_ENGINE_IDLE]) pending_busy++;
       env.read_status(status);
     end
-    holding = 0;
+    holding_dead = 0;
     env.mlp.set_latency("random");
     $display("load pending for about %0d cycles, %0d status reads with ENGINE_IDLE clear", env.now() - done_at,
              pending_busy);
@@ -1109,6 +1121,63 @@ class ftb_tests;
       tb_fail($sformatf("%0d read bursts for the load after the frame", env.axi.ar_count - reads));
     void'(env.sb.compare(c, "frame ended by a load request"));
     env.render(c, "frame after the held load");
+  endtask
+
+  // load_pending_requests
+
+  // A frame start, a second load request and both in one write, all made while a load waits for the
+  // engine to go idle: each start is refused with ERR_NO_SCENE and leaves the counters, and the
+  // load requests are ignored, so exactly one load runs.
+  task automatic test_load_pending_requests();
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq, rays;
+    int unsigned reads, writes;
+    bit requested;
+    longint done_at, deadline;
+    if (c == null) return;
+    env.prepare(c);
+    load_at_busy_done(c, requested, reads, done_at, status);
+    if (!requested) return;
+    if (!status[STATUS_LOAD_PENDING]) begin
+      holding_dead = 0;
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the load is not pending after its request", status));
+      return;
+    end
+
+    writes = env.axi.aw_count;
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.write(REG_CTRL, 32'h3);
+    env.read_status(status);
+    $display("STATUS 0x%02h after the requests made %0d cycles after the load request", status, env.now() - done_at);
+    if (!status[STATUS_LOAD_PENDING])
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the load left LOAD_PENDING before the requests made in it", status));
+    if (status[STATUS_FRAME_BUSY] || status[STATUS_SCENE_VALID])
+      tb_fail($sformatf("STATUS 0x%02h after a frame start made while a load was pending", status));
+    env.apb.read(REG_PERF_RAYS, rays);
+    if (rays != 32'(c.counts["rays"]))
+      tb_fail($sformatf("PERF_RAYS %0d after frame starts refused while a load was pending, the frame took %0d",
+                        rays, c.counts["rays"]));
+
+    deadline = env.now() + 20_000;
+    while (status[STATUS_LOAD_PENDING] && env.now() < deadline) env.read_status(status);
+    holding_dead = 0;
+    env.mlp.set_latency("random");
+    if (status[STATUS_LOAD_PENDING]) tb_fail($sformatf("load still pending 20000 cycles after frame done, STATUS 0x%02h", status));
+
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "load with requests made while it was pending", irq);
+    env.cycles(3000);
+    env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_NO_SCENE),
+                   "load with requests made while it was pending");
+    env.read_status(status);
+    if (!status[STATUS_SCENE_VALID] || status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING])
+      tb_fail($sformatf("STATUS 0x%02h after the load", status));
+    if (env.axi.ar_count - reads != LOAD_BURSTS)
+      tb_fail($sformatf("%0d read bursts after the load requests, one load of %0d expected", env.axi.ar_count - reads,
+                        LOAD_BURSTS));
+    if (env.axi.aw_count != writes) tb_fail("a frame start refused while a load was pending wrote to memory");
+    void'(env.sb.compare(c, "frame that ended before the pending load"));
+    env.render(c, "frame after the pending load");
   endtask
 
   // bin_stall
