@@ -44,6 +44,7 @@ class queued_frame;
   bit          load;
   bit [39:0]   scene_base;
   bit          junk;
+  bit          from_regs;
   bit [31:0]   words[64];
 endclass
 
@@ -81,6 +82,7 @@ class ftb_queue_tests extends ftb_tests;
       "queue_drop_bad":   test_queue_drop_bad();
       "queue_stop_race":  test_queue_stop_race();
       "queue_both_faults": test_queue_both_faults();
+      "queue_after_reg_frame": test_queue_after_reg_frame();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -235,6 +237,11 @@ class ftb_queue_tests extends ftb_tests;
     return first;
   endfunction
 
+  function automatic string frame_label(queued_frame f);
+    if (f.from_regs) return f.name;
+    return $sformatf("%s at entry %0d", f.name, f.entry);
+  endfunction
+
   function automatic bit check_frame(queued_frame f, string what);
     int unsigned bad = 0, unwritten = 0, rewritten = 0, reported = 0;
     int unsigned bursts = bursts_of(f);
@@ -263,11 +270,11 @@ class ftb_queue_tests extends ftb_tests;
       end
     end
     if (bad || unwritten || rewritten || bursts != 2 * f.c.tiles()) begin
-      tb_fail($sformatf("%s, %s at entry %0d: %0d beats differ from the model, %0d unwritten, %0d written twice, %0d bursts for %0d tiles",
-                        what, f.name, f.entry, bad, unwritten, rewritten, bursts, f.c.tiles()));
+      tb_fail($sformatf("%s, %s: %0d beats differ from the model, %0d unwritten, %0d written twice, %0d bursts for %0d tiles",
+                        what, frame_label(f), bad, unwritten, rewritten, bursts, f.c.tiles()));
       return 0;
     end
-    $display("%s, %s at entry %0d: surfaces match the model (%0d tiles)", what, f.name, f.entry, f.c.tiles());
+    $display("%s, %s: surfaces match the model (%0d tiles)", what, frame_label(f), f.c.tiles());
     return 1;
   endfunction
 
@@ -713,6 +720,93 @@ class ftb_queue_tests extends ftb_tests;
       entry = next_entry(entry, 3);
     end
     check_no_stray("descriptors with both faults");
+  endtask
+
+  // queue_after_reg_frame
+
+  // the frame of a case started through CTRL, on its own surfaces
+  function automatic queued_frame reg_frame(case_data c, string name);
+    queued_frame f = new();
+    f.c          = c;
+    f.name       = name;
+    f.rgba_base  = c.rgba_base;
+    f.depth_base = c.depth_base;
+    f.from_regs  = 1;
+    frames.push_back(f);
+    return f;
+  endfunction
+
+  // A frame started from registers before ENABLE is set runs to its end without moving DQ_CONS,
+  // and the queue starts nothing before it is done. A halt of the queue leaves it running too.
+  task automatic test_queue_after_reg_frame();
+    case_data good = get_case("CASE");
+    case_data fast = get_case("CASE_B");
+    int unsigned entry = 4;
+    queued_frame regs, queued, bad;
+    bit [31:0] status;
+    string what = "descriptor queued behind a frame from registers";
+    if (good == null || fast == null) return;
+    same_scene(good, fast);
+    prepare_queue(good, entry);
+    env.clear_surfaces(good);
+
+    regs = reg_frame(good, "frame from registers");
+    queued = new_frame(fast, "queued frame");
+    put(queued, entry);
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_DQ_CTRL, 1);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.read_status(status);
+    if (!status[STATUS_FRAME_BUSY] || !status[STATUS_QUEUE_RUNNING])
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the frame from registers is not busy with the queue running", status));
+    watch(next_entry(entry), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+          queue_timeout(0, 0) + env.frame_timeout(good) + env.frame_timeout(fast), what);
+    wait_engine_idle(what);
+    settle(500, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), what);
+    expect_count(IRQ_FRAME_DONE, 2, what);
+    expect_count(IRQ_QUEUE_EMPTY, 1, what);
+    env.apb.read_expect(REG_DQ_CONS, next_entry(entry), '1, {what, ": DQ_CONS"});
+    void'(check_frame(regs, what));
+    void'(check_frame(queued, what));
+    $display("%s: last write response of the frame from registers at %0d, first write of the queued frame at %0d",
+             what, last_b_of(regs), first_aw_of(queued));
+    if (first_aw_of(queued) <= last_b_of(regs))
+      tb_fail($sformatf("%s: the queued frame wrote at %0d, before the frame from registers was done at %0d", what,
+                        first_aw_of(queued), last_b_of(regs)));
+    if (fetches_of(entry) != 1) tb_fail($sformatf("%s: entry fetched %0d times", what, fetches_of(entry)));
+    check_last_counts(queued, what);
+    env.apb.write(REG_DQ_CTRL, 0);
+
+    // a malformed descriptor halts the queue while a frame from registers runs on
+    what = "queue halted beside a frame from registers";
+    entry = next_entry(entry);
+    env.clear_surfaces(good);
+    regs = reg_frame(good, "frame from registers beside a halt");
+    bad = new_frame(fast, "zero-width frame");
+    bad.words[16][15:8] = 0;
+    put(bad, entry);
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_DQ_CTRL, 1);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    watch(entry, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_BAD), 1, queue_timeout(0, 0) + env.frame_timeout(good), what);
+    wait_engine_idle(what);
+    settle(500, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_BAD), what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    // the fault waits only for frames from the queue, so the halt comes while the frame runs
+    if (irq_cycle[IRQ_ERR_DESC_BAD].size() > 0 && irq_cycle[IRQ_FRAME_DONE].size() > 0) begin
+      $display("%s: ERR_DESC_BAD seen at %0d, FRAME_DONE at %0d", what, irq_cycle[IRQ_ERR_DESC_BAD][0],
+               irq_cycle[IRQ_FRAME_DONE][0]);
+      if (irq_cycle[IRQ_ERR_DESC_BAD][0] >= irq_cycle[IRQ_FRAME_DONE][0])
+        tb_fail($sformatf("%s: the queue halted only once the frame from registers was done", what));
+    end
+    check_halt(entry, what);
+    void'(check_frame(regs, what));
+    check_not_started(bad, what);
+    check_last_counts(regs, what);
+    disable_queue(what);
+    check_no_stray("frames from registers beside the queue");
   endtask
 
   // queue_err_fetch
