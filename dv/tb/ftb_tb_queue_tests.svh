@@ -83,6 +83,7 @@ class ftb_queue_tests extends ftb_tests;
       "queue_stop_race":  test_queue_stop_race();
       "queue_both_faults": test_queue_both_faults();
       "queue_after_reg_frame": test_queue_after_reg_frame();
+      "queue_load_waits": test_queue_load_waits();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -807,6 +808,108 @@ class ftb_queue_tests extends ftb_tests;
     check_last_counts(regs, what);
     disable_queue(what);
     check_no_stray("frames from registers beside the queue");
+  endtask
+
+  // queue_load_waits
+
+  // scene read bursts from the image at base since a point of the read log, with the first and last AR
+  function automatic void scene_reads_at(bit [39:0] base, int unsigned beats, int unsigned log_before,
+                                         output int unsigned count, output longint first, output longint last);
+    count = 0;
+    first = -1;
+    last = -1;
+    foreach (env.axi.read_log[i]) begin
+      axi_read_log_t r = env.axi.read_log[i];
+      if (i < log_before || r.id != AXI_ID_SCENE || r.addr < base || r.addr >= base + 40'(32 * beats)) continue;
+      count++;
+      if (first < 0) first = r.cycle;
+      last = r.cycle;
+    end
+  endfunction
+
+  // A descriptor's load waits for a load requested through CTRL, and a descriptor's load that runs
+  // when ENABLE is cleared ends cleanly with its frame dropped, then runs again once ENABLE is set.
+  task automatic test_queue_load_waits();
+    case_data a = get_case("CASE");
+    case_data b = get_case("CASE_B");
+    int unsigned entry = 1;
+    int unsigned log_before, count_a, count_b;
+    longint first_a, last_a, first_b, last_b, deadline;
+    queued_frame fb, fa;
+    bit [31:0] status;
+    bit [31:0] all_done = irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY);
+    string what = "descriptor load behind a load requested through CTRL";
+    if (a == null || b == null) return;
+    prepare_queue(a, entry);
+    place_scene(b, SCENE_B_BASE);
+
+    fb = new_frame(b, "frame loading the second scene", 1, SCENE_B_BASE);
+    put(fb, entry);
+    log_before = env.axi.read_log.size();
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry), all_done, 0, queue_timeout(0, 0, 2) + env.frame_timeout(b), what);
+    wait_engine_idle(what);
+    settle(300, all_done, what);
+    expect_count(IRQ_SCENE_DONE, 2, what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    void'(check_frame(fb, what));
+    check_last_counts(fb, what);
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    scene_reads_at(SCENE_B_BASE, b.scene_beats, log_before, count_b, first_b, last_b);
+    $display("%s: first scene read bursts %0d (cycles %0d to %0d), second %0d (cycles %0d to %0d)", what, count_a,
+             first_a, last_a, count_b, first_b, last_b);
+    if (count_a != LOAD_BURSTS || count_b != LOAD_BURSTS)
+      tb_fail($sformatf("%s: %0d and %0d read bursts, one load of %0d each expected", what, count_a, count_b, LOAD_BURSTS));
+    if (first_b <= last_a)
+      tb_fail($sformatf("%s: the descriptor's load read at %0d, before the other load's last read at %0d", what,
+                        first_b, last_a));
+
+    // ENABLE cleared while the next descriptor's load runs
+    what = "ENABLE cleared in a descriptor's scene load";
+    entry = next_entry(entry);
+    fa = new_frame(a, "frame loading the first scene back", 1, a.scene_base);
+    put(fa, entry);
+    log_before = env.axi.read_log.size();
+    watch_begin();
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    deadline = env.now() + 50_000;
+    do env.read_status(status);
+    while (!status[STATUS_SCENE_LOADING] && env.now() < deadline);
+    if (!status[STATUS_SCENE_LOADING]) begin
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the descriptor's load did not start", status));
+      return;
+    end
+    env.apb.write(REG_DQ_CTRL, 0);
+    env.read_status(status);
+    if (!status[STATUS_SCENE_LOADING] || status[STATUS_QUEUE_RUNNING])
+      tb_fail($sformatf("%s: STATUS 0x%02h right after the write", what, status));
+    watch(entry, irq_bit(IRQ_SCENE_DONE), 0, 400_000, what);
+    settle(3000, irq_bit(IRQ_SCENE_DONE), what);
+    expect_status(32'h0C, '1, {what, ": STATUS after the load"});
+    env.apb.read_expect(REG_DQ_CONS, entry, '1, {what, ": DQ_CONS"});
+    check_not_started(fa, what);
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    if (count_a != LOAD_BURSTS) tb_fail($sformatf("%s: %0d read bursts, %0d expected", what, count_a, LOAD_BURSTS));
+
+    what = "ENABLE set again after a load that ran without its frame";
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry), all_done, 0, queue_timeout(0, 0, 1) + env.frame_timeout(a), what);
+    wait_engine_idle(what);
+    settle(300, all_done, what);
+    expect_count(IRQ_SCENE_DONE, 1, what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    if (fetches_of(entry) != 2) tb_fail($sformatf("%s: entry fetched %0d times, 2 expected", what, fetches_of(entry)));
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    if (count_a != 2 * LOAD_BURSTS)
+      tb_fail($sformatf("%s: %0d read bursts since the first try, two loads of %0d expected", what, count_a, LOAD_BURSTS));
+    void'(check_frame(fa, what));
+    check_last_counts(fa, what);
+    env.apb.write(REG_DQ_CTRL, 0);
+    check_no_stray("descriptor loads");
   endtask
 
   // queue_err_fetch
