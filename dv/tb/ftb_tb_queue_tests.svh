@@ -866,6 +866,10 @@ class ftb_queue_tests extends ftb_tests;
     if (first_b <= last_a)
       tb_fail($sformatf("%s: the descriptor's load read at %0d, before the other load's last read at %0d", what,
                         first_b, last_a));
+    if (env.axi.ar_beside_other_id == 0)
+      tb_fail($sformatf("%s: the descriptor fetch never overlapped the load's reads", what));
+    else if (env.axi.r_overtaken == 0 && env.axi.r_interleaved == 0)
+      tb_fail($sformatf("%s: the descriptor fetch neither overtook nor interleaved with the load", what));
 
     // ENABLE cleared while the next descriptor's load runs
     what = "ENABLE cleared in a descriptor's scene load";
