@@ -222,14 +222,16 @@ coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
 
-# equivalence proofs of the waived survivors, outside CI until they pass
+# equivalence proofs of the waived survivors
 mutants-equiv:
-	BUILD=$(BUILD) JOBS=2 dv/mutants/equiv.sh
+	BUILD=$(BUILD) dv/mutants/equiv.sh
 
-# proofs at the small sizes, two at a time; only a check that sby reports as passed counts
+# proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_UNITS  := tagmgr compositor binner
-FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
+# units whose induction does not close run their bounded check instead
+FORMAL_BOUNDED := tagmgr
+FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_$(if $(filter $(unit),$(FORMAL_BOUNDED)),bmc,prove) $(unit)_cover)
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
@@ -244,7 +246,7 @@ formal-runs: $(addprefix $(FORMAL_DIR)/,$(addsuffix .pass,$(FORMAL_TASKS)))
 $(FORMAL_DIR)/%.pass: FORCE
 	@rm -f $@
 	@echo "formal $*"
-	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby --prefix $(FORMAL_DIR)/$(firstword $(subst _, ,$*)) \
+	@sby -f dv/formal/$(firstword $(subst _, ,$*)).sby -d $(FORMAL_DIR)/$* \
 		$(lastword $(subst _, ,$*)) > $(FORMAL_DIR)/$*.log 2>&1; \
 		status=$$(cut -d' ' -f1 $(FORMAL_DIR)/$*/status 2> /dev/null); \
 		if [ "$$status" = PASS ]; then touch $@; else tail -5 $(FORMAL_DIR)/$*.log; \
