@@ -56,8 +56,9 @@ class scoreboard;
     end
   endfunction
 
-  // both surfaces against the model, every beat written exactly once
-  function automatic bit compare(case_data c, string what);
+  // both surfaces against the model, every beat written exactly once, or times over for
+  // frames run again on the same surfaces
+  function automatic bit compare(case_data c, string what, int unsigned times = 1);
     int unsigned bad_color = 0, bad_depth = 0, unwritten = 0, rewritten = 0, stray = 0;
     int unsigned reported = 0;
     int unsigned color_bursts = 0, depth_bursts = 0;
@@ -82,7 +83,7 @@ class scoreboard;
         if (unwritten <= 4) $display("  color beat %0d (tile %0d) never written", i, i / RGBA_TILE_BEATS);
         continue;
       end
-      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.beat_writes[key] != times) rewritten++;
       if (mem.mem[key] != c.exp_rgba[i]) begin
         bad_color++;
         describe_color(c, i, c.exp_rgba[i], mem.mem[key], reported);
@@ -96,7 +97,7 @@ class scoreboard;
         if (unwritten <= 4) $display("  depth beat %0d (tile %0d) never written", i, i / DEPTH_TILE_BEATS);
         continue;
       end
-      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.beat_writes[key] != times) rewritten++;
       if (mem.mem[key] != c.exp_depth[i]) begin
         bad_depth++;
         describe_depth(c, i, c.exp_depth[i], mem.mem[key], reported);
@@ -104,9 +105,9 @@ class scoreboard;
     end
     frames_checked++;
     if (bad_color || bad_depth || unwritten || rewritten || stray ||
-        color_bursts != c.tiles() || depth_bursts != c.tiles()) begin
-      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written twice, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
-                        what, bad_color, bad_depth, unwritten, rewritten, stray, color_bursts,
+        color_bursts != times * c.tiles() || depth_bursts != times * c.tiles()) begin
+      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d not written %0d times, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
+                        what, bad_color, bad_depth, unwritten, rewritten, times, stray, color_bursts,
                         depth_bursts, c.tiles()));
       return 0;
     end

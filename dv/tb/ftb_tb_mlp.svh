@@ -19,6 +19,10 @@ class mlp_model;
   int unsigned ready_pct = 100;
   bit          reset_with_block = 1;
 
+  // every response in the cycle of its own request handshake (latency 1)
+  bit          same_cycle;
+  longint unsigned same_cycle_responses;
+
   // state
   mlp_rsp_t    pending[$];
   bit          outstanding[bit [12:0]];
@@ -165,6 +169,22 @@ class mlp_model;
       return;
     end
 
+    if (same_cycle) begin
+      if (ctl.rst_n === 1'b1 && vif.req_valid === 1'b1 && vif.req_ready) begin
+        vif.rsp_valid    = 1'b1;
+        vif.rsp_tag      = vif.req_tag;
+        vif.rsp_data     = shade(vif.req_feat);
+        delivering       = 1;
+        delivering_tag   = vif.req_tag;
+        delivering_stale = 0;
+      end else begin
+        vif.rsp_valid = 1'b0;
+        vif.rsp_tag   = 13'($urandom());
+        vif.rsp_data  = {$urandom(), $urandom()};
+      end
+      return;
+    end
+
     pick = -1;
     if (pick_random) begin
       foreach (pending[i])
@@ -229,7 +249,18 @@ class mlp_model;
       tb_fail($sformatf("MLP request %0d cycles after reset release, inside the quiet window",
                         ctl.since_reset - RELEASE_SAMPLES));
 
-    if (hs) begin
+    if (hs && same_cycle) begin
+      if (!delivering || delivering_tag != vif.req_tag)
+        tb_fail($sformatf("MLP request 0x%04h taken without its same-cycle response", vif.req_tag));
+      if ($isunknown(vif.req_feat)) tb_fail($sformatf("MLP features unknown for tag 0x%04h", vif.req_tag));
+      same_cycle_responses++;
+      if (handshakes == 0) first_hs = cyc;
+      last_hs = cyc;
+      handshakes++;
+      if (handshakes % MARK_EVERY == 0) hs_mark.push_back(cyc);
+      lat_sum += 1;
+      if (lat_peak < 1) lat_peak = 1;
+    end else if (hs) begin
       mlp_rsp_t rsp;
       bit [12:0] tag = vif.req_tag;
       if (outstanding.exists(tag))

@@ -84,6 +84,7 @@ class ftb_queue_tests extends ftb_tests;
       "queue_both_faults": test_queue_both_faults();
       "queue_after_reg_frame": test_queue_after_reg_frame();
       "queue_load_waits": test_queue_load_waits();
+      "start_at_frame_end": test_start_at_frame_end();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -1513,6 +1514,76 @@ class ftb_queue_tests extends ftb_tests;
     else if (first_start == first_offset) tb_fail("test setup: the earliest write clearing ENABLE did not stop the frame");
     if (starts_seen < 3) tb_fail($sformatf("test setup: %0d frames started in the sweep, 3 planned", starts_seen));
     check_no_stray("ENABLE cleared around a start");
+  endtask
+
+  // start_at_frame_end
+
+  // FRAME_DONE follows the frame's last write response by a fixed number of cycles, so holding
+  // that response places the frame's last cycle on a chosen edge. A FRAME_START write completing
+  // in that cycle or later is decided with FRAME_BUSY clear and accepted, an earlier one is refused
+  // with ERR_START_BUSY.
+  task automatic test_start_at_frame_end();
+    case_data c = get_case("CASE");
+    int offsets[6] = '{-3, -2, -1, 0, 1, 2};
+    int unsigned tiles2, ctrl_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] irq, status;
+    if (c == null) return;
+    tiles2 = 2 * c.tiles();
+    env.prepare(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_CTRL, 32'h0, ctrl_wait);
+
+    env.clear_surfaces(c);
+    arm_b_hold(tiles2);
+    env.start_frame();
+    wait_last_b();
+    release_b(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
+    $display("frame's last cycle %0d cycles after its last write response, irq_o %0d cycles behind IRQ_STATUS, CTRL write %0d cycles",
+             latency, irq_delay, ctrl_wait);
+    env.check_idle_after("frame for the timing of FRAME_DONE");
+    void'(env.sb.compare(c, "frame for the timing of FRAME_DONE"));
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("FRAME_START completing %0d cycles from the frame's last cycle", offsets[k]);
+      bit accept = (offsets[k] >= 0);
+      longint b_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      b_edge = env.now() + 8 + ctrl_wait;
+      write_edge = b_edge + latency + offsets[k];
+      env.axi.b_release_at = b_edge;
+      write_at(REG_CTRL, 32'h1, write_edge, ctrl_wait, done);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, done, write_edge));
+      env.read_status(status);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (irq_bit(IRQ_FRAME_DONE) | (accept ? 32'h0 : irq_bit(IRQ_ERR_START_BUSY))))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, the start should be %s", what, irq_text(irq), accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY] != accept)
+        tb_fail($sformatf("%s: STATUS 0x%02h, the start should be %s", what, status, accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY]) begin
+        env.frame_start_cycle = done;
+        env.mlp.clear_stats();
+        env.wait_frame(c, env.frame_timeout(c), 0, {what, ", second frame"});
+        void'(env.sb.compare(c, {what, ", both frames"}, 2));
+      end else begin
+        env.check_idle_after(what);
+        env.cycles(300);
+        void'(env.sb.compare(c, what));
+      end
+    end
   endtask
 
   // timed transfers

@@ -59,6 +59,7 @@ class ftb_tests;
       "origin_range":    test_origin_range();
       "reset_frame":     test_reset_frame();
       "reset_load":      test_reset_load();
+      "reset_in_write":  test_reset_in_write();
       "err_axi_read":    test_err_axi_read();
       "err_axi_write":   test_err_axi_write();
       "err_mlp_tag":     test_err_mlp_tag();
@@ -67,6 +68,7 @@ class ftb_tests;
       "start_busy":      test_start_busy();
       "late_bresp":      test_late_bresp();
       "mlp_fixed256":    test_mlp_fixed256();
+      "mlp_latency_one": test_mlp_latency_one();
       "load_after_done": test_load_after_done();
       "load_pending_requests": test_load_pending_requests();
       "bin_stall":       test_bin_stall();
@@ -1009,6 +1011,44 @@ class ftb_tests;
     env.render(c, "frame after refused starts");
   endtask
 
+  // reset_in_write
+
+  // A write whose access phase is under way when the reset is asserted is held and lands on the
+  // reset values once the block is out of reset. The byte strobe covers IMG_TILES bits 7:0 only,
+  // so the other byte shows which value it landed on.
+  task automatic test_reset_in_write();
+    bit [31:0] data;
+    bit err;
+    longint asserted_at = -1, released_at = -1;
+    env.mlp.reset_with_block = 1;
+    env.apb.write(REG_IMG_TILES, 32'h0000_0505);
+    env.apb.write(REG_IRQ_ENABLE, 32'h0000_0003);
+    env.cycles(3);
+    fork
+      begin
+        wait (env.apb.vif.psel === 1'b1 && env.apb.vif.penable === 1'b1);
+        #1;
+        env.ctl.rst_async_n = 1'b0;
+        asserted_at = env.now();
+        repeat (6) @(negedge env.ctl.clk);
+        env.ctl.rst_req_n = 1'b0;
+        @(negedge env.ctl.clk);
+        env.ctl.rst_async_n = 1'b1;
+        env.ctl.rst_req_n = 1'b1;
+        released_at = env.now();
+      end
+    join_none
+    env.apb.xfer(1'b1, REG_IMG_TILES, 32'h0000_0A0A, 4'h1, data, err);
+    $display("write to IMG_TILES: reset asserted in its access phase at %0d, released at %0d, write completed at %0d",
+             asserted_at, released_at, env.apb.done_cycle);
+    if (err) tb_fail("write held across a reset completed with PSLVERR");
+    if (asserted_at < 0 || released_at < 0 || env.apb.done_cycle <= released_at)
+      tb_fail("write held across a reset completed before the block left reset");
+    env.apb.read_expect(REG_IMG_TILES, 32'h0000_010A, '1, "IMG_TILES after a write held across a reset");
+    env.apb.read_expect(REG_IRQ_ENABLE, 32'h0, '1, "IRQ_ENABLE after the reset");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after the reset");
+  endtask
+
   // timing
 
   task automatic test_late_bresp();
@@ -1204,6 +1244,23 @@ class ftb_tests;
     if (env.perf["terminated"] == 0 || env.perf["squashed"] == 0)
       tb_fail($sformatf("frame behind a stalled MLP: %0d rays terminated, %0d samples squashed", env.perf["terminated"],
                         env.perf["squashed"]));
+  endtask
+
+  // every MLP response in the cycle of its own request handshake, with request backpressure
+  task automatic test_mlp_latency_one();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.mlp.same_cycle = 1;
+    env.mlp.ready_pct = 70;
+    env.render(c, "frame with MLP latency 1");
+    $display("frame with MLP latency 1: %0d requests, %0d answered in their own cycle, %0d stalled cycles",
+             env.mlp.handshakes, env.mlp.same_cycle_responses, env.mlp.stall_cycles);
+    if (env.mlp.handshakes == 0 || env.mlp.same_cycle_responses != env.mlp.handshakes || env.mlp.pending.size() != 0)
+      tb_fail($sformatf("frame with MLP latency 1: %0d requests, %0d same-cycle responses, %0d pending",
+                        env.mlp.handshakes, env.mlp.same_cycle_responses, env.mlp.pending.size()));
+    env.mlp.same_cycle = 0;
+    env.mlp.ready_pct = 100;
   endtask
 
   task automatic test_mlp_fixed256();
