@@ -80,6 +80,13 @@ class axi_mem;
   int unsigned r_pace_gap;
   bit          r_gap_taken;
 
+  // the read beat at r_hold_addr held back, then driven so that it is taken on the edge after the
+  // sample at cycle r_release_at
+  bit          r_hold_beat;
+  bit [39:0]   r_hold_addr;
+  longint      r_release_at = -1;
+  longint      last_r_hold_cycle = -1;
+
   // read data of one ID held back, and write responses held for a timed release
   int          r_hold_id = -1;
   bit          b_hold;
@@ -229,6 +236,7 @@ class axi_mem;
     r_drv = 0;
     r_last_id = -1;
     r_gap_taken = 0;
+    r_hold_beat = 0;
     b_drv = 0;
     b_hold = 0;
     b_free = 0;
@@ -351,6 +359,10 @@ class axi_mem;
         if (r_last_id >= 0 && int'(vif.rid) != r_last_id && oldest_read(4'(r_last_id)) >= 0 &&
             rd_q[oldest_read(4'(r_last_id))].beat > 0)
           r_interleaved++;
+        if (r_hold_beat && rd_q[index].addr + 40'(32 * rd_q[index].beat) == r_hold_addr) begin
+          r_hold_beat = 1'b0;
+          last_r_hold_cycle = ctl.cycle;
+        end
         rd_q[index].beat++;
         r_beats++;
         r_gap_taken = 1'b0;
@@ -490,12 +502,19 @@ class axi_mem;
 
   // Choose the burst that sends the next read beat, or -1 for a gap. Only the
   // oldest burst of each ID may send, so one ID's data stays in order.
+  function automatic bit held_beat(int index);
+    return r_hold_beat && rd_q[index].addr + 40'(32 * rd_q[index].beat) == r_hold_addr;
+  endfunction
+
   function automatic int pick_read();
     int ready[$];
     int pick = -1;
+    if (r_hold_beat && ctl.cycle == r_release_at)
+      foreach (rd_q[i])
+        if (rd_q[i].due <= cyc + 1 && oldest_read(rd_q[i].id) == i && held_beat(i)) return i;
     if (!chance(r_valid_pct)) return -1;
     foreach (rd_q[i])
-      if (rd_q[i].due <= cyc + 1 && int'(rd_q[i].id) != r_hold_id && oldest_read(rd_q[i].id) == i)
+      if (rd_q[i].due <= cyc + 1 && int'(rd_q[i].id) != r_hold_id && oldest_read(rd_q[i].id) == i && !held_beat(i))
         ready.push_back(i);
     if (ready.size() == 0) return -1;
 

@@ -85,6 +85,8 @@ class ftb_queue_tests extends ftb_tests;
       "queue_after_reg_frame": test_queue_after_reg_frame();
       "queue_load_waits": test_queue_load_waits();
       "start_at_frame_end": test_start_at_frame_end();
+      "halt_disable_race": test_halt_disable_race();
+      "start_at_load_end": test_start_at_load_end();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -1582,6 +1584,173 @@ class ftb_queue_tests extends ftb_tests;
         env.check_idle_after(what);
         env.cycles(300);
         void'(env.sb.compare(c, what));
+      end
+    end
+  endtask
+
+  // read beats placed on a chosen edge
+
+  function automatic void arm_r_hold(bit [39:0] addr);
+    env.axi.r_hold_beat = 1;
+    env.axi.r_hold_addr = addr;
+    env.axi.r_release_at = -1;
+  endfunction
+
+  // until the held beat is the only read data left and is due
+  task automatic wait_last_r(longint unsigned timeout);
+    longint deadline = env.now() + longint'(timeout);
+    while (!(env.axi.reads_out == 1 && env.axi.held_beat(0) && env.axi.rd_q[0].due <= env.axi.cyc && !env.axi.r_drv) &&
+           env.now() < deadline)
+      env.cycles(1);
+    env.cycles(4);
+    if (!(env.axi.reads_out == 1 && env.axi.held_beat(0)))
+      tb_fail($sformatf("test setup: %0d reads outstanding where one held beat was planned", env.axi.reads_out));
+  endtask
+
+  // the held beat is taken on the clock edge after the sample at cycle target
+  task automatic release_r(longint target);
+    env.axi.r_release_at = target;
+    while (env.now() <= target) env.cycles(1);
+    env.cycles(1);
+    if (env.axi.last_r_hold_cycle != target)
+      tb_fail($sformatf("test setup: held read beat taken at %0d, planned %0d", env.axi.last_r_hold_cycle, target));
+  endtask
+
+  // halt_disable_race
+
+  // A malformed descriptor on an idle queue halts it a fixed number of cycles after the last beat of
+  // its fetch, so holding that beat places the halt on a chosen edge. A DQ_CTRL write of 0 landing
+  // in the halt's cycle or later leaves ERR_DESC_BAD set with ENABLE and QUEUE_HALTED clear; one
+  // landing earlier drops the descriptor with its fault.
+  task automatic test_halt_disable_race();
+    case_data good = get_case("CASE");
+    case_data busy = get_case("CASE_B");
+    int offsets[5] = '{-2, -1, 0, 1, 2};
+    int unsigned entry = 2;
+    int unsigned ctrl_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] irq;
+    bit [39:0] last_beat;
+    queued_frame bad;
+    if (good == null || busy == null) return;
+    same_scene(good, busy);
+    prepare_queue(good, entry);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_ERR_DESC_BAD));
+    write_timing(REG_DQ_CTRL, 0, ctrl_wait);
+    bad = new_frame(busy, "zero-width frame");
+    bad.words[16][7:0] = 0;
+    put(bad, entry);
+    last_beat = entry_addr(entry) + 40'(32 * (DESC_BEATS - 1));
+
+    arm_r_hold(last_beat);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.apb.write(REG_DQ_CTRL, 1);
+    wait_last_r(20_000);
+    release_r(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_ERR_DESC_BAD), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
+    $display("halt %0d cycles after the last beat of the fetch, irq_o %0d cycles behind IRQ_STATUS, DQ_CTRL write %0d cycles",
+             latency, irq_delay, ctrl_wait);
+    check_halt(entry, "halt for the timing");
+    disable_queue("halt for the timing");
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("ENABLE cleared by a write completing %0d cycles from the halt", offsets[k]);
+      bit halted = (offsets[k] >= 0);
+      longint r_edge, done;
+      bit [31:0] status;
+      arm_r_hold(last_beat);
+      env.apb.write(REG_DQ_CTRL, 1);
+      wait_last_r(20_000);
+      r_edge = env.now() + 8 + ctrl_wait;
+      env.axi.r_release_at = r_edge;
+      write_at(REG_DQ_CTRL, 0, r_edge + latency + offsets[k], ctrl_wait, done);
+      while (env.now() <= r_edge + latency + 2) env.cycles(1);
+      if (env.axi.last_r_hold_cycle != r_edge || done != r_edge + latency + offsets[k])
+        tb_fail($sformatf("%s: test setup missed its timing, beat at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_r_hold_cycle, r_edge, done, r_edge + latency + offsets[k]));
+      env.cycles(200);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      env.read_status(status);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (halted ? irq_bit(IRQ_ERR_DESC_BAD) : 32'h0))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, expected %s", what, irq_text(irq),
+                          halted ? "ERR_DESC_BAD" : "none, the descriptor dropped"));
+      if (status != 32'h0C) tb_fail($sformatf("%s: STATUS 0x%02h, expected 0x0C", what, status));
+      env.apb.read_expect(REG_DQ_CONS, entry, '1, {what, ": DQ_CONS"});
+      env.apb.read_expect(REG_DQ_CTRL, 0, '1, {what, ": DQ_CTRL"});
+    end
+    check_not_started(bad, "halt and ENABLE in one cycle");
+    check_no_stray("halt and ENABLE in one cycle");
+  endtask
+
+  // start_at_load_end
+
+  // SCENE_VALID and SCENE_DONE set a fixed number of cycles after the load's last read beat, so
+  // holding that beat places the end of the load on a chosen edge. A FRAME_START write completing
+  // in the load's last cycle or later is decided with SCENE_VALID set and accepted, an earlier one
+  // is refused with ERR_NO_SCENE.
+  task automatic test_start_at_load_end();
+    case_data c = get_case("CASE");
+    int offsets[4] = '{-2, -1, 0, 1};
+    int unsigned ctrl_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] irq, status;
+    bit [39:0] last_beat;
+    if (c == null) return;
+    env.prepare(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_CTRL, 32'h0, ctrl_wait);
+    last_beat = c.scene_base + 40'(32 * (c.scene_beats - 1));
+
+    arm_r_hold(last_beat);
+    env.apb.write(REG_CTRL, 32'h2);
+    wait_last_r(400_000);
+    release_r(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_SCENE_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
+    $display("load's last cycle %0d cycles after its last read beat, irq_o %0d cycles behind IRQ_STATUS, CTRL write %0d cycles",
+             latency, irq_delay, ctrl_wait);
+    env.read_status(status);
+    if (status != 32'h0C) tb_fail($sformatf("STATUS 0x%02h after the load for the timing", status));
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("FRAME_START completing %0d cycles from the load's last cycle", offsets[k]);
+      bit accept = (offsets[k] >= 0);
+      longint r_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_r_hold(last_beat);
+      env.apb.write(REG_CTRL, 32'h2);
+      wait_last_r(400_000);
+      r_edge = env.now() + 8 + ctrl_wait;
+      write_edge = r_edge + latency + offsets[k];
+      env.axi.r_release_at = r_edge;
+      env.mlp.clear_stats();
+      write_at(REG_CTRL, 32'h1, write_edge, ctrl_wait, done);
+      while (env.now() <= r_edge + latency + 2) env.cycles(1);
+      if (env.axi.last_r_hold_cycle != r_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, beat at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_r_hold_cycle, r_edge, done, write_edge));
+      env.read_status(status);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (irq_bit(IRQ_SCENE_DONE) | (accept ? 32'h0 : irq_bit(IRQ_ERR_NO_SCENE))))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, the start should be %s", what, irq_text(irq), accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY] != accept || !status[STATUS_SCENE_VALID])
+        tb_fail($sformatf("%s: STATUS 0x%02h, the start should be %s", what, status, accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY]) begin
+        env.frame_start_cycle = done;
+        env.wait_frame(c, env.frame_timeout(c), 0, what);
+        void'(env.sb.compare(c, what));
+      end else begin
+        env.cycles(300);
+        if (env.axi.write_log.size() != 0) tb_fail($sformatf("%s: a refused start wrote to memory", what));
       end
     end
   endtask
