@@ -1586,6 +1586,42 @@ class ftb_queue_tests extends ftb_tests;
         void'(env.sb.compare(c, what));
       end
     end
+
+    // SCENE_LOAD one cycle before and in the frame's last cycle: refused, then held and run
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE));
+    for (int offset = -1; offset <= 0; offset++) begin
+      string what = $sformatf("SCENE_LOAD completing %0d cycles from the frame's last cycle", offset);
+      bit held = (offset >= 0);
+      int unsigned reads;
+      longint b_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      reads = env.axi.ar_count;
+      b_edge = env.now() + 8 + ctrl_wait;
+      write_edge = b_edge + latency + offset;
+      env.axi.b_release_at = b_edge;
+      write_at(REG_CTRL, 32'h2, write_edge, ctrl_wait, done);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, done, write_edge));
+      if (held) begin
+        env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, what, irq);
+        env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE), what);
+      end else begin
+        env.cycles(300);
+        env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_LOAD_BUSY), what);
+      end
+      env.read_status(status);
+      $display("%s: STATUS 0x%02h, %0d read bursts", what, status, env.axi.ar_count - reads);
+      if (status != 32'h0C) tb_fail($sformatf("%s: STATUS 0x%02h, expected 0x0C", what, status));
+      if (env.axi.ar_count - reads != (held ? LOAD_BURSTS : 0))
+        tb_fail($sformatf("%s: %0d read bursts, expected %0d", what, env.axi.ar_count - reads, held ? LOAD_BURSTS : 0));
+      void'(env.sb.compare(c, what));
+    end
   endtask
 
   // read beats placed on a chosen edge

@@ -1167,15 +1167,18 @@ class ftb_tests;
 
   // A frame start, a second load request and both in one write, all made while a load waits for the
   // engine to go idle: each start is refused with ERR_NO_SCENE and leaves the counters, and the
-  // load requests are ignored, so exactly one load runs.
+  // load requests are ignored, so exactly one load runs. SCENE_BASE written while the load is
+  // pending moves it to a copy of the scene.
   task automatic test_load_pending_requests();
+    localparam bit [39:0] MovedBase = 40'h07_0080_0000;
     case_data c = get_case("CASE");
     bit [31:0] status, irq, rays;
-    int unsigned reads, writes;
+    int unsigned reads, writes, moved = 0, stale = 0;
     bit requested;
     longint done_at, deadline;
     if (c == null) return;
     env.prepare(c);
+    foreach (c.scene[i]) env.axi.write_beat(MovedBase + 40'(32 * i), c.scene[i]);
     load_at_busy_done(c, requested, reads, done_at, status);
     if (!requested) return;
     if (!status[STATUS_LOAD_PENDING]) begin
@@ -1188,6 +1191,8 @@ class ftb_tests;
     env.apb.write(REG_CTRL, 32'h1);
     env.apb.write(REG_CTRL, 32'h2);
     env.apb.write(REG_CTRL, 32'h3);
+    env.apb.write(REG_SCENE_BASE_LO, MovedBase[31:0]);
+    env.apb.write(REG_SCENE_BASE_HI, {24'h0, MovedBase[39:32]});
     env.read_status(status);
     $display("STATUS 0x%02h after the requests made %0d cycles after the load request", status, env.now() - done_at);
     if (!status[STATUS_LOAD_PENDING])
@@ -1216,6 +1221,14 @@ class ftb_tests;
       tb_fail($sformatf("%0d read bursts after the load requests, one load of %0d expected", env.axi.ar_count - reads,
                         LOAD_BURSTS));
     if (env.axi.aw_count != writes) tb_fail("a frame start refused while a load was pending wrote to memory");
+    foreach (env.axi.read_log[i])
+      if (i >= reads && env.axi.read_log[i].id == AXI_ID_SCENE) begin
+        if (env.axi.read_log[i].addr >= MovedBase && env.axi.read_log[i].addr < MovedBase + 40'(32 * c.scene_beats)) moved++;
+        else stale++;
+      end
+    if (moved != LOAD_BURSTS || stale != 0)
+      tb_fail($sformatf("%0d scene reads from the SCENE_BASE written while the load was pending and %0d elsewhere, %0d and 0 expected",
+                        moved, stale, LOAD_BURSTS));
     void'(env.sb.compare(c, "frame that ended before the pending load"));
     env.render(c, "frame after the pending load");
   endtask
