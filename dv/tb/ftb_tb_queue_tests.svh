@@ -87,6 +87,7 @@ class ftb_queue_tests extends ftb_tests;
       "start_at_frame_end": test_start_at_frame_end();
       "halt_disable_race": test_halt_disable_race();
       "start_at_load_end": test_start_at_load_end();
+      "ring_write_at_frame_end": test_ring_write_at_frame_end();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -1721,6 +1722,72 @@ class ftb_queue_tests extends ftb_tests;
     end
     check_not_started(bad, "halt and ENABLE in one cycle");
     check_no_stray("halt and ENABLE in one cycle");
+  endtask
+
+  // ring_write_at_frame_end
+
+  // A DQ_CONS write is checked in its first access cycle: while FRAME_BUSY is set there it is
+  // refused with PSLVERR, even when the frame ends before the write completes.
+  task automatic test_ring_write_at_frame_end();
+    case_data c = get_case("CASE");
+    int unsigned tiles2, cons_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] cons = 0;
+    if (c == null) return;
+    tiles2 = 2 * c.tiles();
+    env.prepare(c);
+    setup_ring(0);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_DQ_CONS, 0, cons_wait);
+
+    env.clear_surfaces(c);
+    arm_b_hold(tiles2);
+    env.start_frame();
+    wait_last_b();
+    release_b(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
+    $display("frame's last cycle %0d cycles after its last write response, DQ_CONS write %0d cycles from setup to completion",
+             latency, cons_wait);
+    env.check_idle_after("frame for the timing of FRAME_DONE");
+
+    // the first access cycle is cons_wait - 1 cycles before the completion
+    for (int offset = -1; offset <= int'(cons_wait) + 1; offset++) begin
+      string what = $sformatf("DQ_CONS write completing %0d cycles from the frame's last cycle", offset);
+      bit accept = (offset >= int'(cons_wait));
+      bit [31:0] value = (cons + 1) % (ring_size + 1);
+      bit [31:0] data;
+      bit err;
+      longint b_edge, write_edge;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      b_edge = env.now() + 8 + cons_wait;
+      write_edge = b_edge + latency + offset;
+      env.axi.b_release_at = b_edge;
+      @(negedge env.ctl.clk);
+      while (env.now() < write_edge - longint'(cons_wait) - 1) @(negedge env.ctl.clk);
+      env.apb.xfer(1'b1, REG_DQ_CONS, value, 4'hF, data, err);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || env.apb.done_cycle != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, env.apb.done_cycle, write_edge));
+      env.expect_irq(irq_bit(IRQ_FRAME_DONE), what);
+      env.apb.read(REG_DQ_CONS, data);
+      $display("%s: PSLVERR %0b, DQ_CONS %0d", what, err, data);
+      if (err == accept)
+        tb_fail($sformatf("%s: PSLVERR %0b, the write should be %s", what, err, accept ? "taken" : "refused"));
+      if (data != (accept ? value : cons))
+        tb_fail($sformatf("%s: DQ_CONS %0d, expected %0d", what, data, accept ? value : cons));
+      cons = data;
+      env.check_idle_after(what);
+      void'(env.sb.compare(c, what));
+    end
+    env.apb.write(REG_DQ_CONS, 0);
   endtask
 
   // start_at_load_end
