@@ -106,7 +106,7 @@ class scoreboard;
     frames_checked++;
     if (bad_color || bad_depth || unwritten || rewritten || stray ||
         color_bursts != times * c.tiles() || depth_bursts != times * c.tiles()) begin
-      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d not written %0d times, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
+      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written other than %0d times, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
                         what, bad_color, bad_depth, unwritten, rewritten, times, stray, color_bursts,
                         depth_bursts, c.tiles()));
       return 0;
