@@ -358,6 +358,246 @@ module ftb_formal_tagmgr
       !handback_valid || seg_open_q[SlotW'(handback.slot)]);
 
 
+  // slot state as the induction sees it
+  // a slot waits for its pick in exactly one place: its wake flag, the wake drain, the
+  // ready queue or the pick buffer; an accounted slot waits for its done strobe in its
+  // done flag or the done drain
+  localparam int unsigned QueuePtrW = $clog2(NumSlots);
+
+  logic     [NumSlots-1:0]             slot_held;
+  logic     [NumSlots-1:0]             slot_queued;
+  logic     [NumSlots-1:0]             slot_wake;
+  logic     [NumSlots-1:0]             slot_done;
+  logic     [NumSlots-1:0]             slot_known;
+  logic     [NumSlots-1:0][  CntW-1:0] slot_count;
+  logic     [NumSlots-1:0][  CntW-1:0] slot_next;
+  logic     [NumSlots-1:0][  CntW-1:0] slot_next_now;
+  logic     [NumSlots-1:0][  CntW-1:0] slot_squashed;
+  logic     [NumSlots-1:0][SegMax-1:0] slot_reserved;
+  logic     [NumSlots-1:0][SegMax-1:0] slot_upper;
+  logic     [NumSlots-1:0][SegMax-1:0] count_mask;
+  logic     [NumSlots-1:0][SegMax-1:0] rsp_pending;
+  logic     [NumSlots-1:0][SegMax-1:0] in_flight;
+  logic     [NumSlots-1:0][      31:0] queue_places;
+  logic     [NumSlots-1:0][      31:0] done_places;
+  logic     [NumSlots-1:0][      31:0] settled_total;
+  logic     [NumSlots-1:0][      31:0] sent_total;
+  logic     [NumSlots-1:0]             done_phase;
+  logic     [NumSlots-1:0]             slot_idle;
+  logic     [         3:0]             flight_valid;
+  tag_t     [         3:0]             flight_tag;
+  logic     [         3:0]             flight_ok;
+  logic                                pick_buffer_ok;
+  enc_out_t                            enc_out_entry;
+  enc_out_t                            enc_skid_entry;
+  pick_t                               pick_out_entry;
+  pick_t                               pick_skid_entry;
+
+  assign enc_out_entry   = enc_out_t'(u_tagmgr.u_enc_slice.out_q);
+  assign enc_skid_entry  = enc_out_t'(u_tagmgr.u_enc_slice.skid_q);
+  assign pick_out_entry  = pick_t'(u_tagmgr.u_pick_slice.out_q);
+  assign pick_skid_entry = pick_t'(u_tagmgr.u_pick_slice.skid_q);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_state
+    assign slot_held[s]     = u_tagmgr.g_slot[s].u_slot.held_q;
+    assign slot_queued[s]   = u_tagmgr.g_slot[s].u_slot.queued_q;
+    assign slot_wake[s]     = u_tagmgr.g_slot[s].u_slot.wake_q;
+    assign slot_done[s]     = u_tagmgr.g_slot[s].u_slot.done_q;
+    assign slot_known[s]    = u_tagmgr.g_slot[s].u_slot.known_q;
+    assign slot_count[s]    = u_tagmgr.g_slot[s].u_slot.count_q;
+    assign slot_next[s]     = u_tagmgr.g_slot[s].u_slot.next_q;
+    assign slot_squashed[s] = u_tagmgr.g_slot[s].u_slot.squashed_q;
+    assign slot_reserved[s] = u_tagmgr.g_slot[s].u_slot.reserved_q;
+    assign slot_next_now[s] = u_tagmgr.handback_hit[s] ? u_tagmgr.handback_next_q : slot_next[s];
+  end
+
+  // samples on their way from the source to the MLP
+  assign flight_valid[0] = hold_valid_q;
+  assign flight_tag[0]   = hold_tag_q;
+  assign flight_valid[1] = u_tagmgr.u_enc_slice.out_valid_q;
+  assign flight_tag[1]   = enc_out_entry.tag;
+  assign flight_valid[2] = u_tagmgr.u_enc_slice.skid_valid_q;
+  assign flight_tag[2]   = enc_skid_entry.tag;
+  assign flight_valid[3] = u_tagmgr.req_valid_q;
+  assign flight_tag[3]   = u_tagmgr.req_tag_q;
+
+  always_comb begin
+    logic [QueuePtrW-1:0] position;
+
+    in_flight = '0;
+    for (int k = 0; k < 4; k++) begin
+      flight_ok[k] = 1'b1;
+      if (flight_valid[k]) begin
+        flight_ok[k] = 32'(flight_tag[k].slot) < NumSlots && 32'(flight_tag[k].idx) < SegMax
+            && sent_q[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)]
+            && !settled_q[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)]
+            && !at_mlp_q[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)]
+            && !in_flight[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)];
+        in_flight[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)] = 1'b1;
+      end
+    end
+
+    rsp_pending = '0;
+    if (u_tagmgr.rsp_valid_q) begin
+      rsp_pending[SlotW'(u_tagmgr.rsp_tag.slot)][IdxW'(u_tagmgr.rsp_tag.idx)] = 1'b1;
+    end
+
+    for (int s = 0; s < NumSlots; s++) begin
+      for (int i = 0; i < SegMax; i++) begin
+        slot_upper[s][i] = 32'(i) >= 32'(slot_next_now[s]);
+        count_mask[s][i] = 32'(i) < 32'(seg_n_q[s]);
+      end
+      settled_total[s] = 32'($countones(settled_q[s]));
+      sent_total[s]    = 32'($countones(sent_q[s]));
+      queue_places[s]  = 32'(slot_wake[s]);
+      done_places[s]   = 32'(slot_done[s]);
+    end
+
+    // wake and done drains, two held slots and an output register each
+    for (int h = 0; h < 2; h++) begin
+      logic wake_hold;
+      logic done_hold;
+      logic [SlotW-1:0] wake_slot;
+      logic [SlotW-1:0] done_slot;
+      wake_hold = 32'(u_tagmgr.u_wake_drain.hold_count_q[0]) > h;
+      done_hold = 32'(u_tagmgr.u_done_drain.hold_count_q[0]) > h;
+      wake_slot = u_tagmgr.u_wake_drain.hold_index_q[0][u_tagmgr.u_wake_drain.hold_head_q[0]^1'(h)];
+      done_slot = u_tagmgr.u_done_drain.hold_index_q[0][u_tagmgr.u_done_drain.hold_head_q[0]^1'(h)];
+      if (wake_hold) begin
+        queue_places[wake_slot] += 1;
+      end
+      if (done_hold) begin
+        done_places[done_slot] += 1;
+      end
+    end
+    if (u_tagmgr.u_wake_drain.out_valid_q) begin
+      queue_places[u_tagmgr.u_wake_drain.out_slot_q] += 1;
+    end
+    if (u_tagmgr.u_done_drain.out_valid_q) begin
+      done_places[u_tagmgr.u_done_drain.out_slot_q] += 1;
+    end
+
+    // ready queue and pick buffer
+    for (int j = 0; j < NumSlots; j++) begin
+      position = QueuePtrW'(u_tagmgr.u_ready_queue.g_flops.rd_ptr_q + QueuePtrW'(j));
+      if (j < 32'(u_tagmgr.u_ready_queue.g_flops.count_q)) begin
+        queue_places[u_tagmgr.u_ready_queue.g_flops.mem_q[position]] += 1;
+      end
+    end
+    pick_buffer_ok = 1'b1;
+    if (u_tagmgr.u_pick_slice.out_valid_q) begin
+      queue_places[SlotW'(pick_out_entry.slot)] += 1;
+      pick_buffer_ok &= 32'(pick_out_entry.slot) < NumSlots
+          && pick_out_entry.idx == CNT_W'(slot_next[SlotW'(pick_out_entry.slot)]);
+    end
+    if (u_tagmgr.u_pick_slice.skid_valid_q) begin
+      queue_places[SlotW'(pick_skid_entry.slot)] += 1;
+      pick_buffer_ok &= 32'(pick_skid_entry.slot) < NumSlots
+          && pick_skid_entry.idx == CNT_W'(slot_next[SlotW'(pick_skid_entry.slot)]);
+    end
+
+    for (int s = 0; s < NumSlots; s++) begin
+      done_phase[s] = done_places[s] != 0;
+      slot_idle[s]  = !slot_held[s] && !slot_queued[s] && !slot_dead[s] && !slot_known[s]
+          && slot_next[s] == '0 && slot_squashed[s] == '0 && slot_reserved[s] == '0
+          && u_tagmgr.slot_valid[s] == '0 && queue_places[s] == 0
+          && !u_tagmgr.handback_hit[s];
+    end
+  end
+
+  // helpers for the induction
+  quiet_nothing_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_tagmgr.quiet_q || (at_mlp_q == '0 && !u_tagmgr.req_valid_q && !u_tagmgr.rsp_valid_q));
+  ready_queue_pointers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_tagmgr.u_ready_queue.g_flops.wr_ptr_q == QueuePtrW'(u_tagmgr.u_ready_queue.g_flops.rd_ptr_q
+      + QueuePtrW'(u_tagmgr.u_ready_queue.g_flops.count_q))
+      && 32'(u_tagmgr.u_ready_queue.g_flops.count_q) <= NumSlots);
+  drain_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_tagmgr.u_wake_drain.hold_count_q[0] <= 2'd2 && u_tagmgr.u_done_drain.hold_count_q[0] <= 2'd2);
+  pick_buffer_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_buffer_ok);
+  response_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_tagmgr.rsp_valid_q || (32'(u_tagmgr.rsp_tag.slot) < NumSlots
+      && 32'(u_tagmgr.rsp_tag.idx) < SegMax
+      && u_tagmgr.rsp_hit == NumSlots'(1) << u_tagmgr.rsp_tag.slot));
+  response_none :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_tagmgr.rsp_valid_q || u_tagmgr.rsp_hit == '0);
+  handback_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_tagmgr.handback_hit == '0 || (u_tagmgr.handback_valid_q && $countones(
+      u_tagmgr.handback_hit
+  ) == 1 && 32'(u_tagmgr.handback_next_q) <= SegMax));
+  for (genvar k = 0; k < 4; k++) begin : g_flight
+    flight_unsettled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) flight_ok[k]);
+  end
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_helper
+    slot_held_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_held[s] == (held_q[s] || u_tagmgr.handback_hit[s]) && !(held_q[s] && u_tagmgr.handback_hit[s]));
+    slot_queued_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        queue_places[s] == 32'(slot_queued[s]) && !(slot_queued[s] && slot_held[s]));
+    slot_queued_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !slot_queued[s] || (32'(slot_next[s]) < SegMax && u_tagmgr.slot_valid[s][IdxW'(slot_next[s])]));
+    slot_dead_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !slot_dead[s] || (!slot_held[s] && !slot_queued[s]));
+    slot_next_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(slot_next[s]) <= SegMax);
+    slot_start_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !held_q[s] || start_q[s] == slot_next[s]);
+    slot_reserved_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        slot_reserved[s] == (at_mlp_q[s] | rsp_pending[s]) && (at_mlp_q[s] & rsp_pending[s]) == '0);
+    slot_out_unsettled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ((at_mlp_q[s] | rsp_pending[s] | in_flight[s]) & (settled_q[s] | ~sent_q[s])) == '0);
+    slot_valid_seen :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (u_tagmgr.slot_valid[s] & ~(sent_q[s] & returned_q[s])) == '0
+        && (u_tagmgr.slot_valid[s] & (at_mlp_q[s] | rsp_pending[s] | in_flight[s])) == '0);
+    slot_valid_unsettled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (u_tagmgr.slot_valid[s] & slot_upper[s] & settled_q[s]) == '0);
+    slot_settled_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (settled_q[s] & ~sent_q[s]) == '0);
+    slot_sent_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(seg_n_q[s]) <= SegMax && (sent_q[s] & ~count_mask[s]) == '0
+        && (seg_open_q[s] || sent_q[s] == '0));
+    slot_next_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_phase[s] || next_q[s] == slot_next_now[s]);
+    slot_composited_prefix :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_phase[s] || ((~settled_q[s] & ~slot_upper[s]) == '0
+        && (slot_dead[s] || (settled_q[s] & slot_upper[s]) == '0)));
+    slot_settled_count :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_phase[s] || settled_total[s] == 32'(slot_next_now[s]) + 32'(slot_squashed[s]));
+    slot_known_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done_phase[s] || (slot_known[s] == seg_known_q[s] && (!slot_known[s] || slot_count[s] == seg_n_q[s])));
+    slot_done_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done_places[s] <= 1);
+    slot_done_settled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !done_phase[s] || (slot_idle[s] && seg_open_q[s] && seg_known_q[s] && !held_q[s]
+        && sent_q[s] == settled_q[s] && sent_total[s] == 32'(seg_n_q[s])
+        && at_mlp_q[s] == '0 && in_flight[s] == '0 && rsp_pending[s] == '0));
+    slot_closed_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        seg_open_q[s] || (slot_idle[s] && !done_phase[s] && !held_q[s] && !seg_known_q[s]
+        && settled_q[s] == '0 && at_mlp_q[s] == '0 && in_flight[s] == '0 && rsp_pending[s] == '0
+        && next_q[s] == '0));
+  end
+
   // reachability of the cases above
   logic [NumSlots-1:0] any_drop;
   for (genvar s = 0; s < NumSlots; s++) begin : g_any_drop

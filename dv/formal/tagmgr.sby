@@ -7,13 +7,14 @@ prove
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 20
 timeout 1200
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
