@@ -774,28 +774,38 @@ Formal proofs
 -------------
 
 The ordering and ownership rules of the tag manager, the compositor and the
-binner are checked with SymbiYosys at small sizes: 8 slots, 2-sample segments,
-4 compositor contexts, an MLP limit of 4 outstanding with a 2-cycle quiet
-window, and a binner of 4 bins of 4 samples with an age limit of 4 cycles.
-The harnesses elaborate the unit RTL with these parameters only. Each harness in
-``dv/formal`` starts from reset, drives the unit from free inputs restricted
-by the rules below, and states every property as a one-expression assertion
-over helper registers. Reset is applied in the first cycle only. ``make
-formal`` runs a bounded check and a cover run for each harness, all six at
-once, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
-passes only when SymbiYosys reports it as passed, so a failure, a time-out
-of its 1,200 s limit or an undecided result fails the target.
+binner are proved without a depth bound with SymbiYosys at small sizes: 8 slots,
+2-sample segments, 4 compositor contexts, an MLP limit of 4 outstanding with
+a 2-cycle quiet window, and a binner of 4 bins of 4 samples with an age limit
+of 4 cycles. The harnesses elaborate the unit RTL with these parameters only.
+Each harness in ``dv/formal`` starts from reset, drives the unit from free
+inputs restricted by the rules below, and states every property as a
+one-expression assertion over helper registers. Reset is applied in the
+first cycle only, by the block shared in ``dv/formal/ftb_formal_reset.svh``.
 
-The tag manager and the compositor are checked separately, each against a
-model of the other that allows everything the other unit's own check
-guarantees:
+The proofs are by k-induction (the ``prove`` task of each ``.sby`` file,
+smtbmc with Bitwuzla). The base case checks every assertion for the first k
+cycles from reset, and the step shows that k cycles in which all assertions
+hold, starting from any state, are followed by a cycle in which they still
+hold. The properties alone are not inductive, because the step may start in a
+state that reset never reaches. Each harness therefore also asserts helper
+invariants over the unit's registers and its own, which rule those states
+out. A helper is proved together with the properties, never assumed, so a
+wrong helper fails the proof. ``make formal`` runs the proof and a cover run
+of each harness, all six at once. A task passes only when SymbiYosys reports
+it as passed, so a failure, a time-out of its 1,200 s limit or an undecided
+result fails the target. ``make formal-prove`` runs the three proofs alone.
+
+The tag manager and the compositor are proved separately, each against a
+model of the other that allows everything the other unit's own proof
+guarantees. Both also prove what the ray table assumes of them:
 
 .. list-table::
    :header-rows: 1
 
    * - rule
      - assumed by
-     - checked in
+     - proved in
    * - a slot is picked only while the compositor does not hold it, and the
        picked index is at most SegMax
      - compositor
@@ -809,6 +819,19 @@ guarantees:
      - tag manager
      - ``ftb_formal_compositor`` (``handback_*``,
        ``terminate_after_composite``)
+   * - a slot is accounted (``seg_done``) only while the compositor neither
+       holds it nor takes its pick in that cycle, a pick is only of an open
+       segment, and no slot is picked after its terminating hand-back until
+       its ``seg_done``
+     - ray table
+     - ``ftb_formal_tagmgr`` (``done_unheld``, ``pick_of_open``,
+       ``pick_live``)
+   * - the accumulator is read exactly one cycle after each pick, at the
+       picked slot, and written with every hand-back, at its slot and with
+       its terminate flag
+     - ray table
+     - ``ftb_formal_compositor`` (``acc_read_of_pick``,
+       ``acc_write_with_handback``)
 
 The tag manager harness stands in for the marcher, binner, encoder and ray
 table as follows. A segment opens on a free slot with a count n of at most
@@ -819,8 +842,9 @@ any time while the segment is open. The slot is free again at its
 ``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
 only tags it holds, in any order and after any delay. The compositor harness
 returns each entry two cycles after its read with its own valid bit and the
-next entry's as at the read, and any payload. The transmittance after each sample is cut free in the
-compositor proof, so termination may fall on any composited sample.
+next entry's as at the read, and any payload. The transmittance after each
+sample is cut free in the compositor proof, so termination may fall on any
+composited sample.
 
 .. list-table::
    :header-rows: 1
@@ -850,36 +874,81 @@ reset, and counts the cycles since its bin opened. The ray table is in no
 harness, so its share of slot ownership (a new first segment only for a slot
 whose samples and tags are all settled) is checked only in simulation.
 
-The checks are bounded. Each depth is chosen to exceed the step at which
-the harness's cover run reaches its deepest case, so that every bounded
-check contains at least one whole segment from its first sample to its
-accounting, or one bin from its opening to its close by age. This shows that
-the interesting cases fall inside the depth, not that no longer history
-reaches a failing state. The unbounded proofs have not concluded. The
-steps below were measured by ``make formal`` and the last column by ``make
-formal-prove``, which had a limit of 300 s.
+The helper invariants state the following:
 
 .. list-table::
    :header-rows: 1
 
    * - harness
-     - bounded depth
-     - deepest cover reached
-     - unbounded proof
+     - helper invariants
    * - ``ftb_formal_tagmgr``
-     - 20
+     - A slot waits for its pick in exactly one place (its wake flag, the
+       wake drain, the ready queue or the pick buffer) and never while it is
+       held or dead, and only with a valid entry at its next index. An
+       accounted slot waits for its done strobe in exactly one place, idle,
+       with all its samples settled and none at the MLP. Its reserved entries
+       are the tags at the MLP and the response in flight. Its settled
+       entries are the composited prefix below its next index and, once
+       dead, the squashed ones, and they add up to its next index and
+       squash count. A sample between the source and the MLP is sent and not
+       settled. The slot's hold, next index and count match the model.
+   * - ``ftb_formal_compositor``
+     - A context has at most one read in flight, and a free context has no
+       read or token anywhere in the pipeline. A hand-back token is the
+       context's last, behind no other token of it. The context's start,
+       count, samples in flight and reads in flight add up to its read
+       index, and the entries from its start up to its count plus the samples
+       in flight are valid. Busy contexts hold distinct, held slots, and the
+       read tag and returned valid bits match the context that read them.
+   * - ``ftb_formal_binner``
+     - The opening order holds the oldest entry, the queue and the entry
+       waiting to enter with deadlines rising along it and within the age
+       window. The watched brick, while open, is listed with its own
+       deadline, and its age and deadline add up to the age limit.
+
+The figures below were measured by ``make formal``, with the six tasks
+running at once on a shared machine. The whole target took 6 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - result
+     - induction length
+     - proof time
+     - deepest cover reached
+     - cover time
+   * - ``ftb_formal_tagmgr``
+     - proved
+     - 4
+     - 162 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - not concluded in 300 s
+     - 365 s
    * - ``ftb_formal_compositor``
-     - 28
+     - proved
+     - 4
+     - 67 s
      - step 26 (both samples of a segment composited), a termination and a
        resumed segment at step 22
-     - not concluded in 300 s
+     - 183 s
    * - ``ftb_formal_binner``
-     - 16
+     - proved
+     - 3
+     - 53 s
      - step 6 (a bin closed by age at the limit)
-     - not concluded in 300 s
+     - 114 s
+
+Each proof was also run by hand on a copy of the RTL with one planted change,
+to see that it can fail. A binner that sets each deadline one cycle late
+fails ``bin_age`` in a 16-cycle bounded check of the harness without its
+helpers, and its proof fails on a helper. A compositor that hands back one composite too many fails
+``handback_from_pick``. A tag manager slot that wakes while already queued
+fails ``slot_queued_once``. These copies are not part of any make target.
+
+The ``.sby`` files keep a bounded task (``bmc``) for each harness. A unit
+listed in ``FORMAL_BOUNDED`` in the Makefile runs that task in ``make
+formal`` in place of its proof, and none is listed.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every

@@ -22,16 +22,18 @@ module ftb_formal_compositor
   localparam int unsigned IdxW = (SegMax > 1) ? $clog2(SegMax) : 1;
   localparam int unsigned CntW = $clog2(SegMax + 1);
 
-  logic      pick_valid_q;
-  pick_t     pick_q;
-  logic      pick_ready;
-  logic      rb_rd_valid;
-  tag_t      rb_rd_tag;
-  rb_entry_t rb_rd_entry;
-  logic      acc_wr_valid;
-  acc_wr_t   acc_wr;
-  logic      handback_valid;
-  handback_t handback;
+  logic                   pick_valid_q;
+  pick_t                  pick_q;
+  logic                   pick_ready;
+  logic                   rb_rd_valid;
+  logic                   acc_rd_valid;
+  logic      [SLOT_W-1:0] acc_rd_slot;
+  tag_t                   rb_rd_tag;
+  rb_entry_t              rb_rd_entry;
+  logic                   acc_wr_valid;
+  acc_wr_t                acc_wr;
+  logic                   handback_valid;
+  handback_t              handback;
 
   ftb_compositor #(
       .NumContexts(NumContexts),
@@ -46,8 +48,8 @@ module ftb_formal_compositor
       .rb_rd_valid_o    (rb_rd_valid),
       .rb_rd_tag_o      (rb_rd_tag),
       .rb_rd_entry_i    (rb_rd_entry),
-      .acc_rd_valid_o   (),
-      .acc_rd_slot_o    (),
+      .acc_rd_valid_o   (acc_rd_valid),
+      .acc_rd_slot_o    (acc_rd_slot),
       .acc_rd_data_i    (acc_rd_data_i),
       .acc_wr_valid_o   (acc_wr_valid),
       .acc_wr_o         (acc_wr),
@@ -154,6 +156,28 @@ module ftb_formal_compositor
   terminate_after_composite :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !handback_valid || !handback.terminate || handback.composited != '0);
+
+  // what the ray table's proof assumes of the compositor
+  logic              picked_q;
+  logic [SLOT_W-1:0] picked_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_q      <= 1'b0;
+      picked_slot_q <= '0;
+    end else begin
+      picked_q      <= pick_take;
+      picked_slot_q <= pick_q.slot;
+    end
+  end
+
+  acc_read_of_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_rd_valid == picked_q && (!picked_q || acc_rd_slot == picked_slot_q));
+  acc_write_with_handback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acc_wr_valid == handback_valid && (!handback_valid || (acc_wr.slot == handback.slot
+      && acc_wr.terminate == handback.terminate)));
 
   // each slot's entries are read in increasing index from the pick
   read_of_held :

@@ -357,6 +357,33 @@ module ftb_formal_tagmgr
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !handback_valid || seg_open_q[SlotW'(handback.slot)]);
 
+  // what the ray table's proof assumes of the tag manager
+  logic [NumSlots-1:0] terminated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      terminated_q <= '0;
+    end else begin
+      if (handback_valid && handback.terminate) begin
+        terminated_q[SlotW'(handback.slot)] <= 1'b1;
+      end
+      if (seg_done_valid) begin
+        terminated_q[SlotW'(seg_done_slot)] <= 1'b0;
+      end
+    end
+  end
+
+  done_unheld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(seg_done_valid && (held_q[SlotW'(seg_done_slot)]
+      || (pick_take && pick.slot == seg_done_slot))));
+  pick_of_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pick_take || seg_open_q[SlotW'(pick.slot)]);
+  pick_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !pick_take || !terminated_q[SlotW'(pick.slot)]);
+
 
   // slot state as the induction sees it
   // a slot waits for its pick in exactly one place: its wake flag, the wake drain, the
@@ -591,6 +618,10 @@ module ftb_formal_tagmgr
         !done_phase[s] || (slot_idle[s] && seg_open_q[s] && seg_known_q[s] && !held_q[s]
         && sent_q[s] == settled_q[s] && sent_total[s] == 32'(seg_n_q[s])
         && at_mlp_q[s] == '0 && in_flight[s] == '0 && rsp_pending[s] == '0));
+    slot_terminated :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !terminated_q[s] || (seg_open_q[s] && (slot_dead[s] || done_phase[s]
+        || (u_tagmgr.handback_hit[s] && u_tagmgr.handback_terminate_q))));
     slot_closed_idle :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         seg_open_q[s] || (slot_idle[s] && !done_phase[s] && !held_q[s] && !seg_known_q[s]
