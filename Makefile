@@ -228,7 +228,7 @@ mutants-equiv:
 
 # proofs at the small sizes, two at a time; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_UNITS  := tagmgr compositor binner
+FORMAL_UNITS  := tagmgr compositor binner raytable
 FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_bmc $(unit)_cover)
 
 formal:
