@@ -23,7 +23,14 @@ module ftb_props
     input handback_t                  handback,
     input logic       [NUM_LANES-1:0] march_req_valid,
     input logic       [NUM_LANES-1:0] march_req_ready,
-    input march_req_t [NUM_LANES-1:0] march_req
+    input march_req_t [NUM_LANES-1:0] march_req,
+    input logic       [NUM_LANES-1:0] seg_end_valid,
+    input logic       [NUM_LANES-1:0] seg_end_ready,
+    input seg_end_t   [NUM_LANES-1:0] seg_end,
+    input logic                       acc_rd_valid,
+    input logic       [   SLOT_W-1:0] acc_rd_slot,
+    input logic                       acc_wr_valid,
+    input acc_wr_t                    acc_wr
 );
 
   logic rst_ni;
@@ -201,6 +208,156 @@ module ftb_props
     // every bin flushes within its age bound
     `FTB_ASSERT(bin_age, brick_open |-> 32'(age_q[b]) <= AGE_LIMIT)
   end
+
+  // ray table slot life: admission to free, its segment at the marcher and the tag
+  // manager, and the compositor's hold from accumulator read to write
+  logic [NUM_SLOTS-1:0]             rt_alloc_q;
+  logic [NUM_SLOTS-1:0]             rt_final_q;
+  logic [NUM_SLOTS-1:0]             rt_asked_q;
+  logic [NUM_SLOTS-1:0]             rt_term_q;
+  logic [NUM_SLOTS-1:0]             rt_ended_q;
+  logic [NUM_SLOTS-1:0]             rt_marching_q;
+  logic [NUM_SLOTS-1:0][ CNT_W-1:0] rt_len_q;
+  logic [NUM_SLOTS-1:0]             rt_end_seen_q;
+  logic [NUM_SLOTS-1:0][ CNT_W-1:0] rt_end_count_q;
+  logic [NUM_SLOTS-1:0]             rt_open_q;
+  logic [NUM_SLOTS-1:0]             rt_counted_q;
+  logic [NUM_SLOTS-1:0]             rt_held_q;
+
+  logic [NUM_LANES-1:0]             rt_req_take;
+  logic [NUM_LANES-1:0]             rt_end_take;
+  logic [NUM_LANES-1:0]             rt_admit_hit;
+  logic [NUM_LANES-1:0][SLOT_W-1:0] rt_admit_slot;
+  logic [NUM_LANES-1:0][SLOT_W-1:0] rt_free_slot;
+  logic                             rt_fin_read;
+  logic [   SLOT_W-1:0]             rt_fin_slot;
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_rt_event
+    assign rt_req_take[k]   = march_req_valid[k] && march_req_ready[k];
+    assign rt_end_take[k]   = seg_end_valid[k] && seg_end_ready[k];
+    assign rt_admit_hit[k]  = u_raytable.admit && u_raytable.ray_i[k].hit;
+    assign rt_admit_slot[k] = SLOT_W'({u_raytable.alloc_index[k], LANE_W'(k)});
+    assign rt_free_slot[k]  = SLOT_W'({u_raytable.free_index[k], LANE_W'(k)});
+  end
+
+  assign rt_fin_read = u_raytable.fin_issue;
+  assign rt_fin_slot = u_raytable.fin_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rt_alloc_q     <= '0;
+      rt_final_q     <= '0;
+      rt_asked_q     <= '0;
+      rt_term_q      <= '0;
+      rt_ended_q     <= '0;
+      rt_marching_q  <= '0;
+      rt_len_q       <= '0;
+      rt_end_seen_q  <= '0;
+      rt_end_count_q <= '0;
+      rt_open_q      <= '0;
+      rt_counted_q   <= '0;
+      rt_held_q      <= '0;
+    end else begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (u_raytable.free_valid[k]) begin
+          rt_alloc_q[rt_free_slot[k]] <= 1'b0;
+        end
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (rt_admit_hit[k]) begin
+          rt_alloc_q[rt_admit_slot[k]] <= 1'b1;
+          rt_final_q[rt_admit_slot[k]] <= 1'b0;
+          rt_asked_q[rt_admit_slot[k]] <= 1'b0;
+          rt_term_q[rt_admit_slot[k]]  <= 1'b0;
+          rt_ended_q[rt_admit_slot[k]] <= 1'b0;
+        end
+      end
+      if (rt_fin_read) begin
+        rt_final_q[rt_fin_slot] <= 1'b1;
+      end
+
+      if (seg_done_valid) begin
+        rt_open_q[seg_done_slot]    <= 1'b0;
+        rt_counted_q[seg_done_slot] <= 1'b0;
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (rt_req_take[k]) begin
+          rt_open_q[march_req[k].slot]     <= 1'b1;
+          rt_marching_q[march_req[k].slot] <= 1'b1;
+          rt_asked_q[march_req[k].slot]    <= 1'b1;
+          rt_len_q[march_req[k].slot]      <= march_req[k].len;
+        end
+      end
+      for (int k = 0; k < NUM_LANES; k++) begin
+        if (rt_end_take[k]) begin
+          rt_marching_q[seg_end[k].slot]  <= 1'b0;
+          rt_end_seen_q[seg_end[k].slot]  <= 1'b1;
+          rt_end_count_q[seg_end[k].slot] <= seg_end[k].count;
+          if (seg_end[k].ended || seg_end[k].count == '0) begin
+            rt_ended_q[seg_end[k].slot] <= 1'b1;
+          end
+        end
+      end
+      if (seg_count_valid) begin
+        rt_end_seen_q[seg_count.slot] <= 1'b0;
+        rt_counted_q[seg_count.slot]  <= 1'b1;
+      end
+
+      if (acc_wr_valid) begin
+        rt_held_q[acc_wr.slot] <= 1'b0;
+        if (acc_wr.terminate) begin
+          rt_term_q[acc_wr.slot] <= 1'b1;
+        end
+      end
+      if (acc_rd_valid) begin
+        rt_held_q[acc_rd_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // what the ray table's proof assumes of the marcher, tag manager and compositor
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_rt_marcher
+    `FTB_ASSERT(end_of_request,
+                rt_end_take[k] |-> seg_end[k].slot[LANE_W-1:0] == LANE_W'(k) && rt_marching_q[seg_end[k].slot] && seg_end[k].count <= rt_len_q[seg_end[k].slot])
+  end
+  `FTB_ASSERT(
+      done_counted_unheld,
+      seg_done_valid |-> rt_counted_q[seg_done_slot] && !rt_held_q[seg_done_slot] && !(acc_rd_valid && acc_rd_slot == seg_done_slot))
+  `FTB_ASSERT(
+      acc_read_live,
+      acc_rd_valid |-> rt_open_q[acc_rd_slot] && !rt_held_q[acc_rd_slot] && !rt_term_q[acc_rd_slot])
+  `FTB_ASSERT(acc_write_held, acc_wr_valid |-> rt_held_q[acc_wr.slot])
+
+  // segment requests: one at a time a slot, only for a live ray, and the first one first
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_rt_req
+    `FTB_ASSERT(req_in_lane, rt_req_take[k] |-> march_req[k].slot[LANE_W-1:0] == LANE_W'(k))
+    `FTB_ASSERT(
+        req_closed,
+        rt_req_take[k] |-> !rt_open_q[march_req[k].slot] && !rt_marching_q[march_req[k].slot])
+    `FTB_ASSERT(req_live,
+                rt_req_take[k] |-> rt_alloc_q[march_req[k].slot] && !rt_final_q[march_req[k].slot] && !rt_term_q[march_req[k].slot] && !rt_ended_q[march_req[k].slot])
+    `FTB_ASSERT(req_first, rt_req_take[k] |-> march_req[k].first == !rt_asked_q[march_req[k].slot])
+    `FTB_ASSERT(req_length,
+                rt_req_take[k] |-> march_req[k].len != '0 && 32'(march_req[k].len) <= SEG_MAX)
+  end
+
+  // counts: one a segment, after its end, as the marcher reported it
+  `FTB_ASSERT(
+      count_of_segment,
+      seg_count_valid |-> rt_open_q[seg_count.slot] && rt_end_seen_q[seg_count.slot] && !rt_marching_q[seg_count.slot] && !rt_counted_q[seg_count.slot] && seg_count.count == rt_end_count_q[seg_count.slot])
+
+  // allocation, finalize and free
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_rt_life
+    `FTB_ASSERT(admit_unallocated, rt_admit_hit[k] |-> !rt_alloc_q[rt_admit_slot[k]])
+    `FTB_ASSERT(free_finalized,
+                u_raytable.free_valid[k] |-> rt_alloc_q[rt_free_slot[k]] && (rt_final_q[rt_free_slot[k]] || (rt_fin_read && rt_fin_slot == rt_free_slot[k])))
+    `FTB_ASSERT(free_settled,
+                u_raytable.free_valid[k] |-> !rt_open_q[rt_free_slot[k]] && !rt_marching_q[rt_free_slot[k]] && !rt_counted_q[rt_free_slot[k]] && !rt_end_seen_q[rt_free_slot[k]] && !rt_held_q[rt_free_slot[k]])
+  end
+  `FTB_ASSERT(finalize_once, rt_fin_read |-> rt_alloc_q[rt_fin_slot] && !rt_final_q[rt_fin_slot])
+  `FTB_ASSERT(
+      finalize_ended,
+      rt_fin_read |-> !rt_held_q[rt_fin_slot] && (rt_term_q[rt_fin_slot] || (rt_ended_q[rt_fin_slot] && !rt_open_q[rt_fin_slot])))
 
 endmodule
 
