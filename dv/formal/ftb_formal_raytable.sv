@@ -76,20 +76,7 @@ module ftb_formal_raytable
       .perf_slots_used_o()
   );
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_ni);
-    end else begin
-      assume (rst_ni);
-    end
-  end
+  `include "ftb_formal_reset.svh"
 
   // slot events, at the ports and at the free list and finalize queue
   logic [NUM_LANES-1:0]            req_take;

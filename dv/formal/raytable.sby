@@ -28,3 +28,4 @@ opt_clean
 [files]
 rtl rtl
 ftb_formal_raytable.sv dv/formal/ftb_formal_raytable.sv
+ftb_formal_reset.svh dv/formal/ftb_formal_reset.svh
