@@ -219,10 +219,10 @@ module ftb_formal_raytable
     end
   end
 
-  // tag manager: a segment is accounted only after its count (done_settled) and while
-  // the compositor neither holds the slot nor reads it, and a pick-up reads a slot whose
-  // segment is open and whose ray has not terminated (pick_unheld, with the rest checked
-  // at the top level by done_counted_unheld and acc_read_live)
+  // tag manager: a segment is accounted only after its count and while the compositor
+  // neither holds the slot nor reads it (done_settled, done_unheld), and a pick-up reads
+  // a slot whose segment is open and whose ray has not terminated (pick_unheld,
+  // pick_of_open, pick_live, and acc_read_of_pick for the read a cycle after the pick)
   always_comb begin
     if (seg_done_valid_i) begin
       assume (32'(seg_done_slot_i) < NumSlots && counted_q[done_slot] && !held_q[done_slot]);
@@ -234,8 +234,8 @@ module ftb_formal_raytable
     end
   end
 
-  // compositor: one write, the hand-back's, for each read (handback_of_held, and
-  // acc_write_held at the top level)
+  // compositor: one write, the hand-back's, for each read (handback_of_held,
+  // acc_write_with_handback)
   always_comb begin
     if (acc_wr_valid_i) begin
       assume (32'(acc_wr_i.slot) < NumSlots && held_q[wr_slot]);
