@@ -341,4 +341,290 @@ module ftb_formal_raytable
   reach_reuse_terminated :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |reuse_terminated);
 
+
+  // helper invariants, which close the induction step
+
+  // queue contents of each lane
+  localparam int unsigned LaneSlots = NumSlots / NUM_LANES;
+  localparam int unsigned IndexW = $clog2(LaneSlots);
+
+  logic       [NUM_LANES-1:0][          1:0]             free_count;
+  logic       [NUM_LANES-1:0][          1:0]             first_count;
+  logic       [NUM_LANES-1:0][          1:0]             cont_count;
+  logic       [NUM_LANES-1:0][          1:0]             seg_queue_count;
+  logic       [NUM_LANES-1:0]                            free_read;
+  logic       [NUM_LANES-1:0]                            first_read;
+  logic       [NUM_LANES-1:0]                            cont_read;
+  logic       [NUM_LANES-1:0]                            seg_read;
+  logic       [NUM_LANES-1:0]                            free_write;
+  logic       [NUM_LANES-1:0]                            first_write;
+  logic       [NUM_LANES-1:0]                            cont_write;
+  logic       [NUM_LANES-1:0]                            seg_write;
+  logic       [NUM_LANES-1:0][          1:0][IndexW-1:0] free_entry;
+  logic       [NUM_LANES-1:0][          1:0][IndexW-1:0] first_entry;
+  logic       [NUM_LANES-1:0][          1:0][IndexW-1:0] cont_entry;
+  logic       [NUM_LANES-1:0][          1:0][IndexW-1:0] seg_entry_index;
+  logic       [NUM_LANES-1:0][          1:0][ CNT_W-1:0] seg_entry_count;
+  logic       [NUM_LANES-1:0][          1:0]             seg_entry_stop;
+  logic       [NUM_LANES-1:0][          2:0]             out_count;
+  logic       [NUM_LANES-1:0][          1:0]             out_read;
+  logic       [NUM_LANES-1:0][          1:0]             out_write;
+  march_req_t [NUM_LANES-1:0][          3:0]             out_entry;
+  logic       [NUM_LANES-1:0]                            stage_valid;
+  logic       [NUM_LANES-1:0]                            stage_first;
+  march_req_t [NUM_LANES-1:0]                            stage_request;
+  logic       [NUM_LANES-1:0][          1:0]             lane_used;
+  logic       [NUM_LANES-1:0][LaneSlots-1:0]             lane_term;
+  logic       [NUM_LANES-1:0][LaneSlots-1:0]             lane_accounted;
+  logic       [NUM_LANES-1:0][LaneSlots-1:0]             lane_term_read;
+  logic       [NUM_LANES-1:0][LaneSlots-1:0]             lane_stop;
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_queue_lane
+    for (genvar j = 0; j < 2; j++) begin : g_queue_entry
+      localparam int unsigned FirstWidth = IndexW + FIX_W + $bits(geom_t);
+      logic [FirstWidth-1:0] first_bits;
+      assign free_entry[k][j] = u_rt.g_lane[k].u_lane.u_free_fifo.g_flops.mem_q[j];
+      assign first_bits = u_rt.g_lane[k].u_lane.u_first_fifo.g_flops.mem_q[j];
+      assign first_entry[k][j] = first_bits[FirstWidth-1-:IndexW];
+      assign cont_entry[k][j] = u_rt.g_lane[k].u_lane.u_cont_fifo.g_flops.mem_q[j];
+      assign {seg_entry_index[k][j], seg_entry_count[k][j], seg_entry_stop[k][j]} = u_rt.g_lane[k].u_lane.u_seg_fifo.g_flops.mem_q[j];
+    end
+    for (genvar j = 0; j < 4; j++) begin : g_out_entry
+      assign out_entry[k][j] = u_rt.g_lane[k].u_lane.u_out_fifo.g_flops.mem_q[j];
+    end
+    assign free_count[k]      = u_rt.g_lane[k].u_lane.u_free_fifo.g_flops.count_q;
+    assign first_count[k]     = u_rt.g_lane[k].u_lane.u_first_fifo.g_flops.count_q;
+    assign cont_count[k]      = u_rt.g_lane[k].u_lane.u_cont_fifo.g_flops.count_q;
+    assign seg_queue_count[k] = u_rt.g_lane[k].u_lane.u_seg_fifo.g_flops.count_q;
+    assign out_count[k]       = u_rt.g_lane[k].u_lane.u_out_fifo.g_flops.count_q;
+    assign free_read[k]       = u_rt.g_lane[k].u_lane.u_free_fifo.g_flops.rd_ptr_q;
+    assign first_read[k]      = u_rt.g_lane[k].u_lane.u_first_fifo.g_flops.rd_ptr_q;
+    assign cont_read[k]       = u_rt.g_lane[k].u_lane.u_cont_fifo.g_flops.rd_ptr_q;
+    assign seg_read[k]        = u_rt.g_lane[k].u_lane.u_seg_fifo.g_flops.rd_ptr_q;
+    assign out_read[k]        = u_rt.g_lane[k].u_lane.u_out_fifo.g_flops.rd_ptr_q;
+    assign free_write[k]      = u_rt.g_lane[k].u_lane.u_free_fifo.g_flops.wr_ptr_q;
+    assign first_write[k]     = u_rt.g_lane[k].u_lane.u_first_fifo.g_flops.wr_ptr_q;
+    assign cont_write[k]      = u_rt.g_lane[k].u_lane.u_cont_fifo.g_flops.wr_ptr_q;
+    assign seg_write[k]       = u_rt.g_lane[k].u_lane.u_seg_fifo.g_flops.wr_ptr_q;
+    assign out_write[k]       = u_rt.g_lane[k].u_lane.u_out_fifo.g_flops.wr_ptr_q;
+    assign stage_valid[k]     = u_rt.g_lane[k].u_lane.stage_valid_q;
+    assign stage_first[k]     = u_rt.g_lane[k].u_lane.stage_first_q;
+    assign stage_request[k]   = u_rt.g_lane[k].u_lane.stage_q;
+    assign lane_used[k]       = u_rt.g_lane[k].u_lane.used_q;
+    assign lane_term[k]       = u_rt.g_lane[k].u_lane.term_q;
+    assign lane_accounted[k]  = u_rt.g_lane[k].u_lane.accounted_q;
+    assign lane_term_read[k]  = u_rt.g_lane[k].u_lane.term_read_q;
+    assign lane_stop[k]       = u_rt.g_lane[k].u_lane.stop_q;
+  end
+
+  // finalize and termination queues
+  logic [NumSlots-1:0][SlotW-1:0] fin_entry;
+  logic [NumSlots-1:0][SlotW-1:0] term_entry;
+  logic [SlotW:0] fin_count;
+  logic [SlotW:0] term_count;
+  logic [SlotW-1:0] fin_read_ptr;
+  logic [SlotW-1:0] fin_write_ptr;
+  logic [SlotW-1:0] term_read_ptr;
+  logic [SlotW-1:0] term_write_ptr;
+
+  for (genvar j = 0; j < NumSlots; j++) begin : g_fin_entry
+    assign fin_entry[j]  = SlotW'(u_rt.u_fin_fifo.g_flops.mem_q[j]);
+    assign term_entry[j] = SlotW'(u_rt.u_term_fifo.g_flops.mem_q[j]);
+  end
+  assign fin_count = u_rt.u_fin_fifo.g_flops.count_q;
+  assign term_count = u_rt.u_term_fifo.g_flops.count_q;
+  assign fin_read_ptr = u_rt.u_fin_fifo.g_flops.rd_ptr_q;
+  assign fin_write_ptr = u_rt.u_fin_fifo.g_flops.wr_ptr_q;
+  assign term_read_ptr = u_rt.u_term_fifo.g_flops.rd_ptr_q;
+  assign term_write_ptr = u_rt.u_term_fifo.g_flops.wr_ptr_q;
+
+  logic       [NumSlots-1:0][3:0] free_copies;
+  logic       [NumSlots-1:0][3:0] first_copies;
+  logic       [NumSlots-1:0][3:0] out_copies;
+  logic       [NumSlots-1:0][3:0] out_first_copies;
+  logic       [NumSlots-1:0][3:0] seg_copies;
+  logic       [NumSlots-1:0][3:0] cont_copies;
+  logic       [NumSlots-1:0][3:0] fin_copies;
+  logic       [NumSlots-1:0][3:0] term_copies;
+  logic       [NumSlots-1:0]      at_stage;
+  logic       [NumSlots-1:0]      at_push;
+  logic       [NumSlots-1:0]      at_count;
+  logic       [NumSlots-1:0]      at_done;
+  logic       [NumSlots-1:0]      seg_count_match;
+  logic       [NumSlots-1:0]      seg_stop_match;
+  logic                           queues_consistent;
+  logic       [   SlotW-1:0]      seg_slot;
+  march_req_t                     out_request;
+  logic       [         4:0]      reserved_expected;
+
+  // copies of each slot in the queues, and their shape
+  always_comb begin
+    free_copies = '0;
+    first_copies = '0;
+    out_copies = '0;
+    out_first_copies = '0;
+    seg_copies = '0;
+    cont_copies = '0;
+    fin_copies = '0;
+    term_copies = '0;
+    at_stage = '0;
+    at_push = '0;
+    at_count = '0;
+    at_done = '0;
+    seg_count_match = '1;
+    seg_stop_match = '1;
+    queues_consistent = 1'b1;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      queues_consistent &= 32'(lane_used[k]) <= LaneSlots && free_count[k] <= 2 && first_count[k] <= 2
+          && cont_count[k] <= 2 && seg_queue_count[k] <= 2 && out_count[k] <= 4 && free_count[k] <= lane_used[k];
+      queues_consistent &= free_write[k] == 1'(free_read[k] + free_count[k]) && first_write[k] == 1'(first_read[k] + first_count[k])
+          && cont_write[k] == 1'(cont_read[k] + cont_count[k]) && seg_write[k] == 1'(seg_read[k] + seg_queue_count[k])
+          && out_write[k] == 2'(out_read[k] + out_count[k]);
+      for (int j = 0; j < 2; j++) begin
+        if (j < 32'(free_count[k])) begin
+          free_copies[SlotW'({free_entry[k][1'(free_read[k]+1'(j))], LaneW'(k)})] += 1;
+        end
+        if (j < 32'(first_count[k])) begin
+          first_copies[SlotW'({first_entry[k][1'(first_read[k]+1'(j))], LaneW'(k)})] += 1;
+        end
+        if (j < 32'(cont_count[k])) begin
+          cont_copies[SlotW'({cont_entry[k][1'(cont_read[k]+1'(j))], LaneW'(k)})] += 1;
+        end
+        if (j < 32'(seg_queue_count[k])) begin
+          seg_slot = SlotW'({seg_entry_index[k][1'(seg_read[k]+1'(j))], LaneW'(k)});
+          seg_copies[seg_slot] += 1;
+          if (seg_entry_count[k][1'(seg_read[k]+1'(j))] != end_count_q[seg_slot]) begin
+            seg_count_match[seg_slot] = 1'b0;
+          end
+          if (seg_entry_stop[k][1'(seg_read[k]+1'(j))] != ended_q[seg_slot]) begin
+            seg_stop_match[seg_slot] = 1'b0;
+          end
+        end
+      end
+      for (int j = 0; j < 4; j++) begin
+        if (j < 32'(out_count[k])) begin
+          out_request = out_entry[k][2'(out_read[k]+2'(j))];
+          queues_consistent &= 32'(out_request.slot) < NumSlots
+              && out_request.slot[LaneW-1:0] == LaneW'(k) && out_request.len != '0
+              && 32'(out_request.len) <= SegMax;
+          out_copies[SlotW'(out_request.slot)] += 1;
+          if (out_request.first) begin
+            out_first_copies[SlotW'(out_request.slot)] += 1;
+          end
+        end
+      end
+      if (stage_valid[k]) begin
+        queues_consistent &= 32'(stage_request[k].slot) < NumSlots && stage_request[k].slot[LaneW-1:0] == LaneW'(k)
+            && stage_request[k].first == stage_first[k] && stage_request[k].len != '0 && 32'(stage_request[k].len) <= SegMax;
+        at_stage[SlotW'(stage_request[k].slot)] = 1'b1;
+      end
+      if (u_rt.free_push_q[k]) begin
+        at_push[SlotW'({u_rt.free_push_index_q[k], LaneW'(k)})] = 1'b1;
+      end
+    end
+    queues_consistent &= 32'(fin_count) <= NumSlots && 32'(term_count) <= NumSlots
+        && fin_write_ptr == SlotW'(fin_read_ptr + fin_count) && term_write_ptr == SlotW'(term_read_ptr + term_count);
+    for (int j = 0; j < NumSlots; j++) begin
+      if (j < 32'(fin_count)) begin
+        queues_consistent &= 32'(u_rt.u_fin_fifo.g_flops.mem_q[SlotW'(fin_read_ptr + SlotW'(j))]) < NumSlots;
+        fin_copies[fin_entry[SlotW'(fin_read_ptr+SlotW'(j))]] += 1;
+      end
+      if (j < 32'(term_count)) begin
+        queues_consistent &= 32'(u_rt.u_term_fifo.g_flops.mem_q[SlotW'(term_read_ptr + SlotW'(j))]) < NumSlots;
+        term_copies[term_entry[SlotW'(term_read_ptr+SlotW'(j))]] += 1;
+      end
+    end
+    if (u_rt.seg_count_valid_q) begin
+      queues_consistent &= 32'(u_rt.seg_count_q.slot) < NumSlots;
+      at_count[SlotW'(u_rt.seg_count_q.slot)] = 1'b1;
+    end
+    if (u_rt.done_valid_q) begin
+      queues_consistent &= 32'(u_rt.done_slot_q) < NumSlots;
+      at_done[SlotW'(u_rt.done_slot_q)] = 1'b1;
+    end
+    reserved_expected = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      reserved_expected += 5'((at_count[s] || counted_q[s] || at_done[s]) && ended_q[s]);
+    end
+    queues_consistent &= 32'(u_rt.fin_reserved_q) == 32'(reserved_expected);
+  end
+
+  helper_global :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queues_consistent);
+
+  // each slot's place in the queues against its model
+  for (genvar s = 0; s < NumSlots; s++) begin : g_helper
+    localparam int unsigned Lane = s % NUM_LANES;
+    localparam int unsigned Index = s / NUM_LANES;
+    logic used;
+    logic active;
+
+    assign used = Index < 32'(lane_used[Lane]);
+    assign active = open_q[s] || marching_q[s] || counted_q[s] || end_seen_q[s] || held_q[s]
+        || first_copies[s] != 0 || out_copies[s] != 0 || seg_copies[s] != 0 || cont_copies[s] != 0 || fin_copies[s] != 0
+        || term_copies[s] != 0 || at_stage[s] || at_count[s] || at_done[s];
+
+    helper_alloc :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_q[s] == (used && free_copies[s] == 0 && !at_push[s]) && free_copies[s] <= 1
+        && !(free_copies[s] != 0 && at_push[s]) && (used || (free_copies[s] == 0 && !at_push[s])));
+    helper_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_q[s] || !active);
+    helper_single :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        first_copies[s] <= 1 && out_copies[s] <= 1 && seg_copies[s] <= 1 && cont_copies[s] <= 1 && fin_copies[s] <= 1
+        && term_copies[s] <= 1);
+    helper_unasked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(alloc_q[s] && !asked_q[s]) || (32'(first_copies[s]) + 32'(at_stage[s]) + 32'(out_copies[s]) == 1
+        && !open_q[s] && !marching_q[s] && !term_q[s] && !final_q[s] && !ended_q[s]
+        && (!at_stage[s] || stage_first[Lane]) && out_first_copies[s] == out_copies[s]));
+    helper_first_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) first_copies[s] == 0 || !asked_q[s]);
+    helper_request :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(at_stage[s] || out_copies[s] != 0 || cont_copies[s] != 0) || (!open_q[s] && !marching_q[s]
+        && !term_q[s] && !ended_q[s] && !final_q[s]
+        && 32'(at_stage[s]) + 32'(out_copies[s]) + 32'(cont_copies[s]) + 32'(first_copies[s]) == 1
+        && (!asked_q[s] || (out_first_copies[s] == 0 && (!at_stage[s] || !stage_first[Lane])))));
+    helper_open :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !open_q[s] || (asked_q[s] && (!final_q[s] || term_q[s])
+        && 32'(marching_q[s]) + 32'(end_seen_q[s]) + 32'(counted_q[s]) == 1));
+    helper_closed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        open_q[s] || (!marching_q[s] && !end_seen_q[s] && !counted_q[s] && !held_q[s]));
+    helper_seg :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        end_seen_q[s] == (seg_copies[s] != 0 || at_count[s]) && !(seg_copies[s] != 0 && at_count[s])
+        && seg_count_match[s] && seg_stop_match[s]
+        && (!at_count[s] || u_rt.seg_count_q.count == end_count_q[s])
+        && (!(end_seen_q[s] || counted_q[s]) || 32'(end_count_q[s]) <= SegMax)
+        && (!marching_q[s] || (len_q[s] != '0 && 32'(len_q[s]) <= SegMax && !ended_q[s]))
+        && (!(end_seen_q[s] || counted_q[s] || at_done[s]) || lane_stop[Lane][Index] == ended_q[s]));
+    helper_done :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !at_done[s] || (asked_q[s] && !open_q[s] && !marching_q[s] && !end_seen_q[s]
+        && !counted_q[s] && !held_q[s] && cont_copies[s] == 0 && !at_stage[s] && out_copies[s] == 0
+        && fin_copies[s] == 0));
+    helper_after :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(alloc_q[s] && asked_q[s] && !open_q[s] && !term_q[s] && !final_q[s])
+        || (ended_q[s] ? (32'(at_done[s]) + 32'(fin_copies[s]) == 1)
+        : (32'(at_done[s]) + 32'(cont_copies[s]) + 32'(at_stage[s]) + 32'(out_copies[s]) == 1)));
+    helper_fin :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fin_copies[s] == 0 || (ended_q[s] && !open_q[s] && !term_q[s] && !final_q[s]));
+    helper_term :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !alloc_q[s] || ((lane_term[Lane][Index] == term_q[s]) && (!term_q[s] || asked_q[s])
+        && (term_copies[s] != 0) == (term_q[s] && !final_q[s])
+        && (lane_term_read[Lane][Index] == (term_q[s] && final_q[s]))
+        && (lane_accounted[Lane][Index] == (term_q[s] && !open_q[s] && !at_done[s]))
+        && (!final_q[s] || (term_q[s] && (open_q[s] || at_done[s])))));
+    helper_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !held_q[s] || (open_q[s] && alloc_q[s] && !term_q[s]));
+  end
+
 endmodule

@@ -7,13 +7,14 @@ prove
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 24
 timeout 1200
 
 [engines]
 bmc: smtbmc bitwuzla
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
