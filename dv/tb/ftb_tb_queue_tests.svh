@@ -1519,6 +1519,25 @@ class ftb_queue_tests extends ftb_tests;
     check_no_stray("ENABLE cleared around a start");
   endtask
 
+  // cycles from a frame's last write response to its last cycle, from FRAME_DONE on irq_o, which
+  // must be enabled alone
+  task automatic frame_end_latency(case_data c, output longint latency);
+    longint set_edge;
+    int irq_delay;
+    env.clear_surfaces(c);
+    arm_b_hold(2 * c.tiles());
+    env.start_frame();
+    wait_last_b();
+    release_b(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
+    $display("frame's last cycle %0d cycles after its last write response, irq_o %0d cycles behind IRQ_STATUS",
+             latency, irq_delay);
+    env.check_idle_after("frame for the timing of FRAME_DONE");
+    void'(env.sb.compare(c, "frame for the timing of FRAME_DONE"));
+  endtask
+
   // start_at_frame_end
 
   // FRAME_DONE follows the frame's last write response by a fixed number of cycles, so holding
@@ -1529,8 +1548,7 @@ class ftb_queue_tests extends ftb_tests;
     case_data c = get_case("CASE");
     int offsets[6] = '{-3, -2, -1, 0, 1, 2};
     int unsigned tiles2, ctrl_wait;
-    int irq_delay;
-    longint set_edge, latency;
+    longint latency;
     bit [31:0] irq, status;
     if (c == null) return;
     tiles2 = 2 * c.tiles();
@@ -1538,18 +1556,8 @@ class ftb_queue_tests extends ftb_tests;
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
     write_timing(REG_CTRL, 32'h0, ctrl_wait);
 
-    env.clear_surfaces(c);
-    arm_b_hold(tiles2);
-    env.start_frame();
-    wait_last_b();
-    release_b(env.now() + 6);
-    first_irq(set_edge, 20_000);
-    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
-    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
-    $display("frame's last cycle %0d cycles after its last write response, irq_o %0d cycles behind IRQ_STATUS, CTRL write %0d cycles",
-             latency, irq_delay, ctrl_wait);
-    env.check_idle_after("frame for the timing of FRAME_DONE");
-    void'(env.sb.compare(c, "frame for the timing of FRAME_DONE"));
+    frame_end_latency(c, latency);
+    $display("CTRL write %0d cycles from setup to completion", ctrl_wait);
 
     foreach (offsets[k]) begin
       string what = $sformatf("FRAME_START completing %0d cycles from the frame's last cycle", offsets[k]);
@@ -1731,8 +1739,7 @@ class ftb_queue_tests extends ftb_tests;
   task automatic test_ring_write_at_frame_end();
     case_data c = get_case("CASE");
     int unsigned tiles2, cons_wait;
-    int irq_delay;
-    longint set_edge, latency;
+    longint latency;
     bit [31:0] cons = 0;
     if (c == null) return;
     tiles2 = 2 * c.tiles();
@@ -1741,17 +1748,8 @@ class ftb_queue_tests extends ftb_tests;
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
     write_timing(REG_DQ_CONS, 0, cons_wait);
 
-    env.clear_surfaces(c);
-    arm_b_hold(tiles2);
-    env.start_frame();
-    wait_last_b();
-    release_b(env.now() + 6);
-    first_irq(set_edge, 20_000);
-    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
-    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
-    $display("frame's last cycle %0d cycles after its last write response, DQ_CONS write %0d cycles from setup to completion",
-             latency, cons_wait);
-    env.check_idle_after("frame for the timing of FRAME_DONE");
+    frame_end_latency(c, latency);
+    $display("DQ_CONS write %0d cycles from setup to completion", cons_wait);
 
     // the first access cycle is cons_wait - 1 cycles before the completion
     for (int offset = -1; offset <= int'(cons_wait) + 1; offset++) begin
