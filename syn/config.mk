@@ -40,8 +40,9 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# hold is repaired against the fast corner with a little margin
-export HOLD_SLACK_MARGIN  = 30
+# extraction after routing took back up to 31 ps of hold at the fast corner,
+# on an output port of the writeback unit, so hold is repaired with 60 ps in hand
+export HOLD_SLACK_MARGIN  = 60
 export SETUP_SLACK_MARGIN = 0
 
 # hooks: memories onto the M4 tracks, M5 blocked over them, figures for the layout check
