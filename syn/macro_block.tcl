@@ -1,9 +1,9 @@
-# a memory's signal pins are one column at 0.144 um on its edge, so vias dropped
-# onto them from M5 all take the same track and short, and their M4 enclosure
-# reaches the power rails behind the pins; blocking M5 over each memory has
-# every pin entered on its own M4 track from the side
+# M5 is blocked over each memory so that every pin is reached on its own M4
+# track from the side. The signal pins form one column at 0.144 um along an
+# edge, and vias dropped onto them from M5 all take the same track and short,
+# while their M4 enclosure reaches the power rails behind the pins.
 
-# the power grid is drawn first, as its M5 straps must still reach the
+# this runs after the power grid, whose M5 straps must still land on the
 # memories' M4 rails
 
 set block [ord::get_db_block]
