@@ -27,6 +27,9 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$
 export ADDITIONAL_LIBS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
+# FIFOs of up to 16,384 bits are built from flops, as in synthesis of the whole design
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # timed at the slow corner, checked at both
 export CORNER       = WC
 export CORNERS      = WC BC
