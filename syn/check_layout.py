@@ -48,6 +48,19 @@ def read_drc(layout):
     return int(metrics[DRC_KEY])
 
 
+def read_markers(layout):
+    path = stage_dir(layout, "reports") / "6_drc.rpt"
+    if not path.is_file():
+        raise Missing(f"{path} not found")
+    markers = 0
+    for line in path.read_text().splitlines():
+        if line.startswith("violation type:"):
+            markers += 1
+        elif line and not line.startswith("\t"):
+            raise Missing(f"{path}: unparsed line '{line}'")
+    return markers
+
+
 def read_equivalence(layout):
     path = layout / "equiv" / "equiv.rc"
     if not path.is_file():
@@ -58,11 +71,14 @@ def read_equivalence(layout):
 def check(layout):
     figures = read_signoff(layout)
     figures["drc"] = read_drc(layout)
+    figures["markers"] = read_markers(layout)
     faults = []
     if figures["unrouted"] > 0:
         faults.append(f"{int(figures['unrouted'])} nets unrouted")
     if figures["drc"] > 0:
         faults.append(f"{figures['drc']} DRC violations")
+    if figures["markers"] > 0:
+        faults.append(f"{figures['markers']} DRC markers on the final layout")
     for check_kind in ("setup", "hold"):
         for corner in CORNERS:
             if figures[(check_kind, corner)] < 0:
@@ -80,6 +96,7 @@ def line(layout, figures):
         f"{layout.name}: cells={int(figures['cells'])} macros={int(figures['macros'])} "
         f"area={figures['area']:.0f}um2 utilization={figures['utilization']:.1f}% {slacks} "
         f"nets={int(figures['nets'])} unrouted={int(figures['unrouted'])} drc={figures['drc']} "
+        f"markers={figures['markers']} "
         f"equivalence={read_equivalence(layout)}"
     )
 

@@ -52,3 +52,7 @@ puts $report [format "area %.1f" $area]
 puts $report [format "core %.1f" $core_area]
 puts $report [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
 close $report
+
+# every marker on the final layout, also those among cells, fill, supplies and
+# blockages that the router leaves out of its own count
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
