@@ -48,8 +48,8 @@ def read_drc(layout):
     return int(metrics[DRC_KEY])
 
 
-def read_markers(layout):
-    path = stage_dir(layout, "reports") / "6_drc.rpt"
+def read_markers(layout, report):
+    path = stage_dir(layout, "reports") / report
     if not path.is_file():
         raise Missing(f"{path} not found")
     markers = 0
@@ -71,14 +71,17 @@ def read_equivalence(layout):
 def check(layout):
     figures = read_signoff(layout)
     figures["drc"] = read_drc(layout)
-    figures["markers"] = read_markers(layout)
+    figures["route_markers"] = read_markers(layout, "5_route_markers.rpt")
+    figures["final_markers"] = read_markers(layout, "6_drc.rpt")
     faults = []
     if figures["unrouted"] > 0:
         faults.append(f"{int(figures['unrouted'])} nets unrouted")
     if figures["drc"] > 0:
         faults.append(f"{figures['drc']} DRC violations")
-    if figures["markers"] > 0:
-        faults.append(f"{figures['markers']} DRC markers on the final layout")
+    if figures["route_markers"] > 0:
+        faults.append(f"{figures['route_markers']} DRC markers on the routed design")
+    if figures["final_markers"] > 0:
+        faults.append(f"{figures['final_markers']} DRC markers on the final layout")
     for check_kind in ("setup", "hold"):
         for corner in CORNERS:
             if figures[(check_kind, corner)] < 0:
@@ -96,7 +99,7 @@ def line(layout, figures):
         f"{layout.name}: cells={int(figures['cells'])} macros={int(figures['macros'])} "
         f"area={figures['area']:.0f}um2 utilization={figures['utilization']:.1f}% {slacks} "
         f"nets={int(figures['nets'])} unrouted={int(figures['unrouted'])} drc={figures['drc']} "
-        f"markers={figures['markers']} "
+        f"markers={figures['route_markers']}/{figures['final_markers']} "
         f"equivalence={read_equivalence(layout)}"
     )
 

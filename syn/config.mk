@@ -48,7 +48,9 @@ export MACRO_PLACE_HALO  = 2 2
 export HOLD_SLACK_MARGIN  = 60
 export SETUP_SLACK_MARGIN = 0
 
-# hooks: memories onto the M4 tracks, M5 blocked over them, figures for the layout check
-export POST_MACRO_PLACE_TCL  = $(LAYOUT_ROOT)/syn/macro_snap.tcl
-export POST_PDN_TCL          = $(LAYOUT_ROOT)/syn/macro_block.tcl
-export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/signoff.tcl
+# hooks: memories onto the M4 tracks, M5 blocked over them, markers and
+# figures for the layout check
+export POST_MACRO_PLACE_TCL   = $(LAYOUT_ROOT)/syn/macro_snap.tcl
+export POST_PDN_TCL           = $(LAYOUT_ROOT)/syn/macro_block.tcl
+export POST_DETAIL_ROUTE_TCL  = $(LAYOUT_ROOT)/syn/route_check.tcl
+export POST_FINAL_REPORT_TCL  = $(LAYOUT_ROOT)/syn/signoff.tcl

@@ -53,6 +53,7 @@ puts $report [format "core %.1f" $core_area]
 puts $report [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
 close $report
 
-# every marker on the final layout, also those among cells, fill, supplies and
-# blockages that the router leaves out of its own count
+# every marker on the final metal, also those among cells, fill and supplies
+# that the router leaves out of its own count (the flow has taken the routing
+# blockages out by now)
 drt::check_drc -output_file $::env(REPORTS_DIR)/6_drc.rpt
