@@ -24,10 +24,13 @@ EQUIV_BIN    ?= eqcheck
 LAYOUT_CORES ?= 2
 
 # $(call flow_make,dir,name,unit,params,utilization) runs the flow in dir
+# the port clock's latency is kept at the tree's own arrival by a hook, as the
+# layout SDC intends, because its fixed 250 ps fell 630 ps short of the feature
+# store's tree
 flow_make = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) LAYOUT_NAME=$(2) LAYOUT_UNIT=$(3) \
 	LAYOUT_PARAMS="$(4)" LAYOUT_UTIL=$(5) OPENROAD_EXE=$(shell command -v $(LAYOUT_BIN)) \
-	NUM_CORES=$(LAYOUT_CORES)
+	NUM_CORES=$(LAYOUT_CORES) POST_FLOORPLAN_TCL=$(abspath tools/port_clock.tcl)
 
 # synthesis from the flow's variables: $(call layout_synth,dir,name,extra words)
 # its stages are kept as hints for the equivalence check
