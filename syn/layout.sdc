@@ -6,7 +6,9 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # the neighbors' flops sit on the same clock tree, so port delays are taken
-# from a virtual clock that reaches them as late as the tree reaches ours
+# from a virtual clock that reaches them when the tree reaches ours. The 250 ps
+# stands for the tree in synthesis only, and from the floorplan on the layout
+# keeps this latency at the tree's earliest and latest arrival at the registers.
 set tree_latency 250
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
