@@ -83,6 +83,7 @@ module ftb_tagmgr
   logic        [ SideBanks-1:0][ SideW-1:0] side_wdata_q;
   logic signed [    CountW-1:0]             outstanding_q;
   logic signed [    CountW-1:0]             outstanding_true;
+  logic        [           1:0]             below_limit_q;
   logic signed [    CountW-1:0]             outstanding_next;
   logic                                     rsp_port;
   tag_t                                     rsp_port_tag;
@@ -227,9 +228,10 @@ module ftb_tagmgr
   // credit counted at the port, so a response frees its credit for a load in the same
   // cycle. A response whose tag proves bad in the next cycle takes its credit back, and
   // a request loaded on that credit is not presented until a credit is free, so at most
-  // MaxOut requests are ever outstanding.
+  // MaxOut requests are ever outstanding. The two limits are compared a cycle ahead, so
+  // that the response check only selects between them on its way to the port.
   assign outstanding_true = outstanding_q + CountW'(rsp_bad);
-  assign mlp_req_valid_o = req_valid_q && (outstanding_true < MaxCount);
+  assign mlp_req_valid_o = req_valid_q && (rsp_bad ? below_limit_q[1] : below_limit_q[0]);
   assign issue = mlp_req_valid_o && mlp_req_ready_i;
   assign outstanding_next = outstanding_true + CountW'(issue) - CountW'(rsp_port);
 
@@ -251,8 +253,11 @@ module ftb_tagmgr
       req_valid_q   <= 1'b0;
       req_tag_q     <= '0;
       outstanding_q <= '0;
+      below_limit_q <= 2'b11;
     end else begin
-      outstanding_q <= outstanding_next;
+      outstanding_q    <= outstanding_next;
+      below_limit_q[0] <= outstanding_next < MaxCount;
+      below_limit_q[1] <= outstanding_next < MaxCount - 1;
       if (load) begin
         req_valid_q <= 1'b1;
         req_tag_q   <= enc_held.tag;
@@ -555,6 +560,7 @@ module ftb_tagmgr
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
   `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
   `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
+  `FTB_ASSERT(limit_ahead, mlp_req_valid_o == (req_valid_q && (outstanding_true < MaxCount)))
   `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
   `FTB_ASSERT(rsp_bad_matches_tag, rsp_take |-> rsp_bad == (!tag_in_range(rsp_tag
                                    ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]))
