@@ -15,7 +15,7 @@ module tb_top;
 
   // reset from a flop on clk, so the MLP neighbor sees a timed drop of the request valid
   logic rst_q;
-  initial rst_q = 1'b0;
+  initial rst_q = 1'b1;
   always @(posedge clk) rst_q <= ctl_if.rst_req_n;
   assign ctl_if.rst_n = rst_q & ctl_if.rst_async_n;
 
