@@ -790,7 +790,7 @@ hold, starting from any state, are followed by a cycle in which they still
 hold. The properties alone are not inductive, because the step may start in a
 state that reset never reaches. Each harness therefore also asserts helper
 invariants over the unit's registers and its own, which rule those states
-out. A helper is proved together with the properties, never assumed, so a
+out. A helper is an assertion like the properties, not an assumption, so a
 wrong helper fails the proof. ``make formal`` runs the proof and a cover run
 of each harness, all six at once. A task passes only when SymbiYosys reports
 it as passed, so a failure, a time-out of its 1,200 s limit or an undecided
@@ -907,7 +907,7 @@ The helper invariants state the following:
        deadline, and its age and deadline add up to the age limit.
 
 The figures below were measured by ``make formal``, with the six tasks
-running at once on a shared machine. The whole target took 6 minutes.
+running at once on a shared machine. The whole target took 4 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -921,23 +921,23 @@ running at once on a shared machine. The whole target took 6 minutes.
    * - ``ftb_formal_tagmgr``
      - proved
      - 4
-     - 162 s
+     - 73 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - 365 s
+     - 249 s
    * - ``ftb_formal_compositor``
      - proved
      - 4
-     - 67 s
+     - 38 s
      - step 26 (both samples of a segment composited), a termination and a
        resumed segment at step 22
-     - 183 s
+     - 96 s
    * - ``ftb_formal_binner``
      - proved
      - 3
-     - 53 s
+     - 24 s
      - step 6 (a bin closed by age at the limit)
-     - 114 s
+     - 59 s
 
 Each proof was also run by hand on a copy of the RTL with one planted change,
 to see that it can fail. A binner that sets each deadline one cycle late
