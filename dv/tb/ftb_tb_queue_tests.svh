@@ -44,6 +44,7 @@ class queued_frame;
   bit          load;
   bit [39:0]   scene_base;
   bit          junk;
+  bit          from_regs;
   bit [31:0]   words[64];
 endclass
 
@@ -80,6 +81,13 @@ class ftb_queue_tests extends ftb_tests;
       "queue_ring_ends":  test_queue_ring_ends();
       "queue_drop_bad":   test_queue_drop_bad();
       "queue_stop_race":  test_queue_stop_race();
+      "queue_both_faults": test_queue_both_faults();
+      "queue_after_reg_frame": test_queue_after_reg_frame();
+      "queue_load_waits": test_queue_load_waits();
+      "start_at_frame_end": test_start_at_frame_end();
+      "halt_disable_race": test_halt_disable_race();
+      "start_at_load_end": test_start_at_load_end();
+      "ring_write_at_frame_end": test_ring_write_at_frame_end();
       "irq_clear_race":   test_irq_clear_race();
       "resp_codes":       test_resp_codes();
       default: known = 0;
@@ -234,6 +242,11 @@ class ftb_queue_tests extends ftb_tests;
     return first;
   endfunction
 
+  function automatic string frame_label(queued_frame f);
+    if (f.from_regs) return f.name;
+    return $sformatf("%s at entry %0d", f.name, f.entry);
+  endfunction
+
   function automatic bit check_frame(queued_frame f, string what);
     int unsigned bad = 0, unwritten = 0, rewritten = 0, reported = 0;
     int unsigned bursts = bursts_of(f);
@@ -262,11 +275,11 @@ class ftb_queue_tests extends ftb_tests;
       end
     end
     if (bad || unwritten || rewritten || bursts != 2 * f.c.tiles()) begin
-      tb_fail($sformatf("%s, %s at entry %0d: %0d beats differ from the model, %0d unwritten, %0d written twice, %0d bursts for %0d tiles",
-                        what, f.name, f.entry, bad, unwritten, rewritten, bursts, f.c.tiles()));
+      tb_fail($sformatf("%s, %s: %0d beats differ from the model, %0d unwritten, %0d written twice, %0d bursts for %0d tiles",
+                        what, frame_label(f), bad, unwritten, rewritten, bursts, f.c.tiles()));
       return 0;
     end
-    $display("%s, %s at entry %0d: surfaces match the model (%0d tiles)", what, f.name, f.entry, f.c.tiles());
+    $display("%s, %s: surfaces match the model (%0d tiles)", what, frame_label(f), f.c.tiles());
     return 1;
   endfunction
 
@@ -645,6 +658,267 @@ class ftb_queue_tests extends ftb_tests;
       if (i >= log_before && env.axi.read_log[i].id == AXI_ID_SCENE) count++;
     return count;
   endfunction
+
+  // queue_both_faults
+
+  // a malformed descriptor whose fetch also gets SLVERR halts the queue with ERR_DESC_READ alone
+  task automatic test_queue_both_faults();
+    case_data good = get_case("CASE");
+    case_data busy = get_case("CASE_B");
+    string kinds[2] = '{"zero width", "unaligned scene address with the load flag"};
+    int unsigned entry = 3;
+    if (good == null || busy == null) return;
+    same_scene(good, busy);
+    env.axi.set_timing("quick");
+    prepare_queue(good, entry);
+    place_scene(good, SCENE_C_BASE);
+
+    foreach (kinds[k]) begin
+      string what = $sformatf("descriptor with a failed fetch and %s", kinds[k]);
+      queued_frame prior = new_frame(busy, "frame before");
+      queued_frame bad = new_frame(good, {"frame with ", kinds[k]});
+      queued_frame after = new_frame(good, "frame after");
+      int unsigned reads_before = env.axi.read_log.size();
+      if (k == 0) begin
+        bad.words[16][7:0] = 0;
+      end else begin
+        bad.load = 1;
+        bad.scene_base = SCENE_C_BASE;
+        build_desc(bad);
+        bad.words[8] = SCENE_C_BASE[31:0] | 32'h200;
+      end
+      put(prior, entry);
+      put(bad, next_entry(entry));
+      put(after, next_entry(entry, 2));
+      env.axi.arm_errors();
+      env.axi.add_err_range(0, entry_addr(bad.entry) + 40'(5 * 32), 32, AXI_RESP_SLVERR);
+
+      watch_begin();
+      env.apb.write(REG_DQ_CTRL, 1);
+      env.apb.write(REG_DQ_PROD, next_entry(entry, 3));
+      watch(bad.entry, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_READ), 1,
+            queue_timeout(0, 0) + env.frame_timeout(busy), what);
+      settle(3000, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_READ), what);
+      check_halt(bad.entry, what);
+      if (env.axi.rd_errors_sent != 1) tb_fail($sformatf("test setup: %0d read errors sent, 1 planned", env.axi.rd_errors_sent));
+      void'(check_frame(prior, what));
+      check_not_started(bad, what);
+      check_not_started(after, what);
+      if (scene_reads_count_since(reads_before) != 0)
+        tb_fail($sformatf("%s: scene read for a descriptor that was not started", what));
+      expect_status(32'h4C, '1, {what, ": STATUS at the halt"});
+
+      // restart past the entry
+      disable_queue(what);
+      env.axi.arm_errors();
+      env.apb.write(REG_DQ_CONS, next_entry(bad.entry));
+      watch_begin();
+      env.apb.write(REG_DQ_CTRL, 1);
+      watch(next_entry(entry, 3), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+            queue_timeout(0, 0) + env.frame_timeout(good), {what, ", restarted"});
+      wait_engine_idle(what);
+      settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), {what, ", restarted"});
+      expect_count(IRQ_FRAME_DONE, 1, {what, ", restarted"});
+      check_not_started(bad, {what, ", skipped"});
+      void'(check_frame(after, {what, ", restarted"}));
+      env.apb.write(REG_DQ_CTRL, 0);
+      entry = next_entry(entry, 3);
+    end
+    check_no_stray("descriptors with both faults");
+  endtask
+
+  // queue_after_reg_frame
+
+  // the frame of a case started through CTRL, on its own surfaces
+  function automatic queued_frame reg_frame(case_data c, string name);
+    queued_frame f = new();
+    f.c          = c;
+    f.name       = name;
+    f.rgba_base  = c.rgba_base;
+    f.depth_base = c.depth_base;
+    f.from_regs  = 1;
+    frames.push_back(f);
+    return f;
+  endfunction
+
+  // A frame started from registers before ENABLE is set runs to its end without moving DQ_CONS,
+  // and the queue starts nothing before it is done. A halt of the queue leaves it running too.
+  task automatic test_queue_after_reg_frame();
+    case_data good = get_case("CASE");
+    case_data fast = get_case("CASE_B");
+    int unsigned entry = 4;
+    queued_frame regs, queued, bad;
+    bit [31:0] status;
+    string what = "descriptor queued behind a frame from registers";
+    if (good == null || fast == null) return;
+    same_scene(good, fast);
+    prepare_queue(good, entry);
+    env.clear_surfaces(good);
+
+    regs = reg_frame(good, "frame from registers");
+    queued = new_frame(fast, "queued frame");
+    put(queued, entry);
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_DQ_CTRL, 1);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.read_status(status);
+    if (!status[STATUS_FRAME_BUSY] || !status[STATUS_QUEUE_RUNNING])
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the frame from registers is not busy with the queue running", status));
+    watch(next_entry(entry), irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
+          queue_timeout(0, 0) + env.frame_timeout(good) + env.frame_timeout(fast), what);
+    wait_engine_idle(what);
+    settle(500, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), what);
+    expect_count(IRQ_FRAME_DONE, 2, what);
+    expect_count(IRQ_QUEUE_EMPTY, 1, what);
+    env.apb.read_expect(REG_DQ_CONS, next_entry(entry), '1, {what, ": DQ_CONS"});
+    void'(check_frame(regs, what));
+    void'(check_frame(queued, what));
+    $display("%s: last write response of the frame from registers at %0d, first write of the queued frame at %0d",
+             what, last_b_of(regs), first_aw_of(queued));
+    if (first_aw_of(queued) <= last_b_of(regs))
+      tb_fail($sformatf("%s: the queued frame wrote at %0d, before the frame from registers was done at %0d", what,
+                        first_aw_of(queued), last_b_of(regs)));
+    if (fetches_of(entry) != 1) tb_fail($sformatf("%s: entry fetched %0d times", what, fetches_of(entry)));
+    check_last_counts(queued, what);
+    env.apb.write(REG_DQ_CTRL, 0);
+
+    // a malformed descriptor halts the queue while a frame from registers runs on
+    what = "queue halted beside a frame from registers";
+    entry = next_entry(entry);
+    env.clear_surfaces(good);
+    regs = reg_frame(good, "frame from registers beside a halt");
+    bad = new_frame(fast, "zero-width frame");
+    bad.words[16][15:8] = 0;
+    put(bad, entry);
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_DQ_CTRL, 1);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    watch(entry, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_BAD), 1, queue_timeout(0, 0) + env.frame_timeout(good), what);
+    wait_engine_idle(what);
+    settle(500, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_DESC_BAD), what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    // the fault waits only for frames from the queue, so the halt comes while the frame runs
+    if (irq_cycle[IRQ_ERR_DESC_BAD].size() > 0 && irq_cycle[IRQ_FRAME_DONE].size() > 0) begin
+      $display("%s: ERR_DESC_BAD seen at %0d, FRAME_DONE at %0d", what, irq_cycle[IRQ_ERR_DESC_BAD][0],
+               irq_cycle[IRQ_FRAME_DONE][0]);
+      if (irq_cycle[IRQ_ERR_DESC_BAD][0] >= irq_cycle[IRQ_FRAME_DONE][0])
+        tb_fail($sformatf("%s: the queue halted only once the frame from registers was done", what));
+    end
+    check_halt(entry, what);
+    void'(check_frame(regs, what));
+    check_not_started(bad, what);
+    check_last_counts(regs, what);
+    disable_queue(what);
+    check_no_stray("frames from registers beside the queue");
+  endtask
+
+  // queue_load_waits
+
+  // scene read bursts from the image at base since a point of the read log, with the first and last AR
+  function automatic void scene_reads_at(bit [39:0] base, int unsigned beats, int unsigned log_before,
+                                         output int unsigned count, output longint first, output longint last);
+    count = 0;
+    first = -1;
+    last = -1;
+    foreach (env.axi.read_log[i]) begin
+      axi_read_log_t r = env.axi.read_log[i];
+      if (i < log_before || r.id != AXI_ID_SCENE || r.addr < base || r.addr >= base + 40'(32 * beats)) continue;
+      count++;
+      if (first < 0) first = r.cycle;
+      last = r.cycle;
+    end
+  endfunction
+
+  // A descriptor's load waits for a load requested through CTRL, and a descriptor's load that runs
+  // when ENABLE is cleared ends cleanly with its frame dropped, then runs again once ENABLE is set.
+  task automatic test_queue_load_waits();
+    case_data a = get_case("CASE");
+    case_data b = get_case("CASE_B");
+    int unsigned entry = 1;
+    int unsigned log_before, count_a, count_b;
+    longint first_a, last_a, first_b, last_b, deadline;
+    queued_frame fb, fa;
+    bit [31:0] status;
+    bit [31:0] all_done = irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_QUEUE_EMPTY);
+    string what = "descriptor load behind a load requested through CTRL";
+    if (a == null || b == null) return;
+    prepare_queue(a, entry);
+    place_scene(b, SCENE_B_BASE);
+
+    fb = new_frame(b, "frame loading the second scene", 1, SCENE_B_BASE);
+    put(fb, entry);
+    log_before = env.axi.read_log.size();
+    watch_begin();
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry), all_done, 0, queue_timeout(0, 0, 2) + env.frame_timeout(b), what);
+    wait_engine_idle(what);
+    settle(300, all_done, what);
+    expect_count(IRQ_SCENE_DONE, 2, what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    void'(check_frame(fb, what));
+    check_last_counts(fb, what);
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    scene_reads_at(SCENE_B_BASE, b.scene_beats, log_before, count_b, first_b, last_b);
+    $display("%s: first scene read bursts %0d (cycles %0d to %0d), second %0d (cycles %0d to %0d)", what, count_a,
+             first_a, last_a, count_b, first_b, last_b);
+    if (count_a != LOAD_BURSTS || count_b != LOAD_BURSTS)
+      tb_fail($sformatf("%s: %0d and %0d read bursts, one load of %0d each expected", what, count_a, count_b, LOAD_BURSTS));
+    if (first_b <= last_a)
+      tb_fail($sformatf("%s: the descriptor's load read at %0d, before the other load's last read at %0d", what,
+                        first_b, last_a));
+    if (env.axi.ar_beside_other_id == 0)
+      tb_fail($sformatf("%s: the descriptor fetch never overlapped the load's reads", what));
+    else if (env.axi.r_overtaken == 0 && env.axi.r_interleaved == 0)
+      tb_fail($sformatf("%s: the descriptor fetch neither overtook nor interleaved with the load", what));
+
+    // ENABLE cleared while the next descriptor's load runs
+    what = "ENABLE cleared in a descriptor's scene load";
+    entry = next_entry(entry);
+    fa = new_frame(a, "frame loading the first scene back", 1, a.scene_base);
+    put(fa, entry);
+    log_before = env.axi.read_log.size();
+    watch_begin();
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    deadline = env.now() + 50_000;
+    do env.read_status(status);
+    while (!status[STATUS_SCENE_LOADING] && env.now() < deadline);
+    if (!status[STATUS_SCENE_LOADING]) begin
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the descriptor's load did not start", status));
+      return;
+    end
+    env.apb.write(REG_DQ_CTRL, 0);
+    env.read_status(status);
+    if (!status[STATUS_SCENE_LOADING] || status[STATUS_QUEUE_RUNNING])
+      tb_fail($sformatf("%s: STATUS 0x%02h right after the write", what, status));
+    watch(entry, irq_bit(IRQ_SCENE_DONE), 0, 400_000, what);
+    settle(3000, irq_bit(IRQ_SCENE_DONE), what);
+    expect_status(32'h0C, '1, {what, ": STATUS after the load"});
+    env.apb.read_expect(REG_DQ_CONS, entry, '1, {what, ": DQ_CONS"});
+    check_not_started(fa, what);
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    if (count_a != LOAD_BURSTS) tb_fail($sformatf("%s: %0d read bursts, %0d expected", what, count_a, LOAD_BURSTS));
+
+    what = "ENABLE set again after a load that ran without its frame";
+    watch_begin();
+    env.apb.write(REG_DQ_CTRL, 1);
+    watch(next_entry(entry), all_done, 0, queue_timeout(0, 0, 1) + env.frame_timeout(a), what);
+    wait_engine_idle(what);
+    settle(300, all_done, what);
+    expect_count(IRQ_SCENE_DONE, 1, what);
+    expect_count(IRQ_FRAME_DONE, 1, what);
+    if (fetches_of(entry) != 2) tb_fail($sformatf("%s: entry fetched %0d times, 2 expected", what, fetches_of(entry)));
+    scene_reads_at(a.scene_base, a.scene_beats, log_before, count_a, first_a, last_a);
+    if (count_a != 2 * LOAD_BURSTS)
+      tb_fail($sformatf("%s: %0d read bursts since the first try, two loads of %0d expected", what, count_a, LOAD_BURSTS));
+    void'(check_frame(fa, what));
+    check_last_counts(fa, what);
+    env.apb.write(REG_DQ_CTRL, 0);
+    check_no_stray("descriptor loads");
+  endtask
 
   // queue_err_fetch
 
@@ -1174,8 +1448,10 @@ class ftb_queue_tests extends ftb_tests;
     prepare_queue(good, entry);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
-    // the fetch is answered at a fixed pace, so the start follows the ENABLE write by a fixed number of cycles
-    env.axi.ar_ready_pct = 100;
+    // the fetch is answered at a fixed pace with fixed gaps, so the start follows the ENABLE write by a
+    // fixed number of cycles
+    env.axi.ar_pace      = 1;
+    env.axi.r_pace_gap   = 3;
     env.axi.r_valid_pct  = 100;
     env.axi.r_lat_min    = 2;
     env.axi.r_lat_max    = 2;
@@ -1241,6 +1517,343 @@ class ftb_queue_tests extends ftb_tests;
     else if (first_start == first_offset) tb_fail("test setup: the earliest write clearing ENABLE did not stop the frame");
     if (starts_seen < 3) tb_fail($sformatf("test setup: %0d frames started in the sweep, 3 planned", starts_seen));
     check_no_stray("ENABLE cleared around a start");
+  endtask
+
+  // cycles from a frame's last write response to its last cycle, from FRAME_DONE on irq_o, which
+  // must be enabled alone
+  task automatic frame_end_latency(case_data c, output longint latency);
+    longint set_edge;
+    int irq_delay;
+    env.clear_surfaces(c);
+    arm_b_hold(2 * c.tiles());
+    env.start_frame();
+    wait_last_b();
+    release_b(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_FRAME_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_b_cycle;
+    $display("frame's last cycle %0d cycles after its last write response, irq_o %0d cycles behind IRQ_STATUS",
+             latency, irq_delay);
+    env.check_idle_after("frame for the timing of FRAME_DONE");
+    void'(env.sb.compare(c, "frame for the timing of FRAME_DONE"));
+  endtask
+
+  // start_at_frame_end
+
+  // FRAME_DONE follows the frame's last write response by a fixed number of cycles, so holding
+  // that response places the frame's last cycle on a chosen edge. A FRAME_START write completing
+  // in that cycle or later is decided with FRAME_BUSY clear and accepted, an earlier one is refused
+  // with ERR_START_BUSY.
+  task automatic test_start_at_frame_end();
+    case_data c = get_case("CASE");
+    int offsets[6] = '{-3, -2, -1, 0, 1, 2};
+    int unsigned tiles2, ctrl_wait;
+    longint latency;
+    bit [31:0] irq, status;
+    if (c == null) return;
+    tiles2 = 2 * c.tiles();
+    env.prepare(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_CTRL, 32'h0, ctrl_wait);
+
+    frame_end_latency(c, latency);
+    $display("CTRL write %0d cycles from setup to completion", ctrl_wait);
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("FRAME_START completing %0d cycles from the frame's last cycle", offsets[k]);
+      bit accept = (offsets[k] >= 0);
+      longint b_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      b_edge = env.now() + 8 + ctrl_wait;
+      write_edge = b_edge + latency + offsets[k];
+      env.axi.b_release_at = b_edge;
+      write_at(REG_CTRL, 32'h1, write_edge, ctrl_wait, done);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, done, write_edge));
+      env.read_status(status);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (irq_bit(IRQ_FRAME_DONE) | (accept ? 32'h0 : irq_bit(IRQ_ERR_START_BUSY))))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, the start should be %s", what, irq_text(irq), accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY] != accept)
+        tb_fail($sformatf("%s: STATUS 0x%02h, the start should be %s", what, status, accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY]) begin
+        env.frame_start_cycle = done;
+        env.mlp.clear_stats();
+        env.wait_frame(c, env.frame_timeout(c), 0, {what, ", second frame"});
+        void'(env.sb.compare(c, {what, ", both frames"}, 2));
+      end else begin
+        env.check_idle_after(what);
+        env.cycles(300);
+        void'(env.sb.compare(c, what));
+      end
+    end
+
+    // SCENE_LOAD one cycle before and in the frame's last cycle: refused, then held and run
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE));
+    for (int offset = -1; offset <= 0; offset++) begin
+      string what = $sformatf("SCENE_LOAD completing %0d cycles from the frame's last cycle", offset);
+      bit held = (offset >= 0);
+      int unsigned reads;
+      longint b_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      reads = env.axi.ar_count;
+      b_edge = env.now() + 8 + ctrl_wait;
+      write_edge = b_edge + latency + offset;
+      env.axi.b_release_at = b_edge;
+      write_at(REG_CTRL, 32'h2, write_edge, ctrl_wait, done);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, done, write_edge));
+      if (held) begin
+        env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, what, irq);
+        env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE), what);
+      end else begin
+        env.cycles(300);
+        env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_ERR_LOAD_BUSY), what);
+      end
+      env.read_status(status);
+      $display("%s: STATUS 0x%02h, %0d read bursts", what, status, env.axi.ar_count - reads);
+      if (status != 32'h0C) tb_fail($sformatf("%s: STATUS 0x%02h, expected 0x0C", what, status));
+      if (env.axi.ar_count - reads != (held ? LOAD_BURSTS : 0))
+        tb_fail($sformatf("%s: %0d read bursts, expected %0d", what, env.axi.ar_count - reads, held ? LOAD_BURSTS : 0));
+      void'(env.sb.compare(c, what));
+    end
+  endtask
+
+  // read beats placed on a chosen edge
+
+  function automatic void arm_r_hold(bit [39:0] addr);
+    env.axi.r_hold_beat = 1;
+    env.axi.r_hold_addr = addr;
+    env.axi.r_release_at = -1;
+  endfunction
+
+  // until the held beat is the only read data left and is due
+  task automatic wait_last_r(longint unsigned timeout);
+    longint deadline = env.now() + longint'(timeout);
+    while (!(env.axi.reads_out == 1 && env.axi.held_beat(0) && env.axi.rd_q[0].due <= env.axi.cyc && !env.axi.r_drv) &&
+           env.now() < deadline)
+      env.cycles(1);
+    env.cycles(4);
+    if (!(env.axi.reads_out == 1 && env.axi.held_beat(0)))
+      tb_fail($sformatf("test setup: %0d reads outstanding where one held beat was planned", env.axi.reads_out));
+  endtask
+
+  // the held beat is taken on the clock edge after the sample at cycle target
+  task automatic release_r(longint target);
+    env.axi.r_release_at = target;
+    while (env.now() <= target) env.cycles(1);
+    env.cycles(1);
+    if (env.axi.last_r_hold_cycle != target)
+      tb_fail($sformatf("test setup: held read beat taken at %0d, planned %0d", env.axi.last_r_hold_cycle, target));
+  endtask
+
+  // halt_disable_race
+
+  // A malformed descriptor on an idle queue halts it a fixed number of cycles after the last beat of
+  // its fetch, so holding that beat places the halt on a chosen edge. A DQ_CTRL write of 0 landing
+  // in the halt's cycle or later leaves ERR_DESC_BAD set with ENABLE and QUEUE_HALTED clear; one
+  // landing earlier drops the descriptor with its fault.
+  task automatic test_halt_disable_race();
+    case_data good = get_case("CASE");
+    case_data busy = get_case("CASE_B");
+    int offsets[5] = '{-2, -1, 0, 1, 2};
+    int unsigned entry = 2;
+    int unsigned ctrl_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] irq;
+    bit [39:0] last_beat;
+    queued_frame bad;
+    if (good == null || busy == null) return;
+    same_scene(good, busy);
+    prepare_queue(good, entry);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_ERR_DESC_BAD));
+    write_timing(REG_DQ_CTRL, 0, ctrl_wait);
+    bad = new_frame(busy, "zero-width frame");
+    bad.words[16][7:0] = 0;
+    put(bad, entry);
+    last_beat = entry_addr(entry) + 40'(32 * (DESC_BEATS - 1));
+
+    arm_r_hold(last_beat);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    env.apb.write(REG_DQ_CTRL, 1);
+    wait_last_r(20_000);
+    release_r(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_ERR_DESC_BAD), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
+    $display("halt %0d cycles after the last beat of the fetch, irq_o %0d cycles behind IRQ_STATUS, DQ_CTRL write %0d cycles",
+             latency, irq_delay, ctrl_wait);
+    check_halt(entry, "halt for the timing");
+    disable_queue("halt for the timing");
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("ENABLE cleared by a write completing %0d cycles from the halt", offsets[k]);
+      bit halted = (offsets[k] >= 0);
+      longint r_edge, done;
+      bit [31:0] status;
+      arm_r_hold(last_beat);
+      env.apb.write(REG_DQ_CTRL, 1);
+      wait_last_r(20_000);
+      r_edge = env.now() + 8 + ctrl_wait;
+      env.axi.r_release_at = r_edge;
+      write_at(REG_DQ_CTRL, 0, r_edge + latency + offsets[k], ctrl_wait, done);
+      while (env.now() <= r_edge + latency + 2) env.cycles(1);
+      if (env.axi.last_r_hold_cycle != r_edge || done != r_edge + latency + offsets[k])
+        tb_fail($sformatf("%s: test setup missed its timing, beat at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_r_hold_cycle, r_edge, done, r_edge + latency + offsets[k]));
+      env.cycles(200);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      env.read_status(status);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (halted ? irq_bit(IRQ_ERR_DESC_BAD) : 32'h0))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, expected %s", what, irq_text(irq),
+                          halted ? "ERR_DESC_BAD" : "none, the descriptor dropped"));
+      if (status != 32'h0C) tb_fail($sformatf("%s: STATUS 0x%02h, expected 0x0C", what, status));
+      env.apb.read_expect(REG_DQ_CONS, entry, '1, {what, ": DQ_CONS"});
+      env.apb.read_expect(REG_DQ_CTRL, 0, '1, {what, ": DQ_CTRL"});
+    end
+    check_not_started(bad, "halt and ENABLE in one cycle");
+    check_no_stray("halt and ENABLE in one cycle");
+  endtask
+
+  // ring_write_at_frame_end
+
+  // A DQ_CONS write is checked in its first access cycle: while FRAME_BUSY is set there it is
+  // refused with PSLVERR, even when the frame ends before the write completes.
+  task automatic test_ring_write_at_frame_end();
+    case_data c = get_case("CASE");
+    int unsigned tiles2, cons_wait;
+    longint latency;
+    bit [31:0] cons = 0;
+    if (c == null) return;
+    tiles2 = 2 * c.tiles();
+    env.prepare(c);
+    setup_ring(0);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_DQ_CONS, 0, cons_wait);
+
+    frame_end_latency(c, latency);
+    $display("DQ_CONS write %0d cycles from setup to completion", cons_wait);
+
+    // the first access cycle is cons_wait - 1 cycles before the completion
+    for (int offset = -1; offset <= int'(cons_wait) + 1; offset++) begin
+      string what = $sformatf("DQ_CONS write completing %0d cycles from the frame's last cycle", offset);
+      bit accept = (offset >= int'(cons_wait));
+      bit [31:0] value = (cons + 1) % (ring_size + 1);
+      bit [31:0] data;
+      bit err;
+      longint b_edge, write_edge;
+      env.clear_surfaces(c);
+      arm_b_hold(tiles2);
+      env.start_frame();
+      wait_last_b();
+      b_edge = env.now() + 8 + cons_wait;
+      write_edge = b_edge + latency + offset;
+      env.axi.b_release_at = b_edge;
+      @(negedge env.ctl.clk);
+      while (env.now() < write_edge - longint'(cons_wait) - 1) @(negedge env.ctl.clk);
+      env.apb.xfer(1'b1, REG_DQ_CONS, value, 4'hF, data, err);
+      while (env.now() <= b_edge + latency + 2) env.cycles(1);
+      env.axi.b_hold = 0;
+      if (env.axi.last_b_cycle != b_edge || env.apb.done_cycle != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, response at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_b_cycle, b_edge, env.apb.done_cycle, write_edge));
+      env.expect_irq(irq_bit(IRQ_FRAME_DONE), what);
+      env.apb.read(REG_DQ_CONS, data);
+      $display("%s: PSLVERR %0b, DQ_CONS %0d", what, err, data);
+      if (err == accept)
+        tb_fail($sformatf("%s: PSLVERR %0b, the write should be %s", what, err, accept ? "taken" : "refused"));
+      if (data != (accept ? value : cons))
+        tb_fail($sformatf("%s: DQ_CONS %0d, expected %0d", what, data, accept ? value : cons));
+      cons = data;
+      env.check_idle_after(what);
+      void'(env.sb.compare(c, what));
+    end
+    env.apb.write(REG_DQ_CONS, 0);
+  endtask
+
+  // start_at_load_end
+
+  // SCENE_VALID and SCENE_DONE set a fixed number of cycles after the load's last read beat, so
+  // holding that beat places the end of the load on a chosen edge. A FRAME_START write completing
+  // in the load's last cycle or later is decided with SCENE_VALID set and accepted, an earlier one
+  // is refused with ERR_NO_SCENE.
+  task automatic test_start_at_load_end();
+    case_data c = get_case("CASE");
+    int offsets[4] = '{-2, -1, 0, 1};
+    int unsigned ctrl_wait;
+    int irq_delay;
+    longint set_edge, latency;
+    bit [31:0] irq, status;
+    bit [39:0] last_beat;
+    if (c == null) return;
+    env.prepare(c);
+    env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
+    write_timing(REG_CTRL, 32'h0, ctrl_wait);
+    last_beat = c.scene_base + 40'(32 * (c.scene_beats - 1));
+
+    arm_r_hold(last_beat);
+    env.apb.write(REG_CTRL, 32'h2);
+    wait_last_r(400_000);
+    release_r(env.now() + 6);
+    first_irq(set_edge, 20_000);
+    clear_delay(irq_bit(IRQ_SCENE_DONE), irq_delay);
+    latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
+    $display("load's last cycle %0d cycles after its last read beat, irq_o %0d cycles behind IRQ_STATUS, CTRL write %0d cycles",
+             latency, irq_delay, ctrl_wait);
+    env.read_status(status);
+    if (status != 32'h0C) tb_fail($sformatf("STATUS 0x%02h after the load for the timing", status));
+
+    foreach (offsets[k]) begin
+      string what = $sformatf("FRAME_START completing %0d cycles from the load's last cycle", offsets[k]);
+      bit accept = (offsets[k] >= 0);
+      longint r_edge, write_edge, done;
+      env.clear_surfaces(c);
+      arm_r_hold(last_beat);
+      env.apb.write(REG_CTRL, 32'h2);
+      wait_last_r(400_000);
+      r_edge = env.now() + 8 + ctrl_wait;
+      write_edge = r_edge + latency + offsets[k];
+      env.axi.r_release_at = r_edge;
+      env.mlp.clear_stats();
+      write_at(REG_CTRL, 32'h1, write_edge, ctrl_wait, done);
+      while (env.now() <= r_edge + latency + 2) env.cycles(1);
+      if (env.axi.last_r_hold_cycle != r_edge || done != write_edge)
+        tb_fail($sformatf("%s: test setup missed its timing, beat at %0d (planned %0d), write at %0d (planned %0d)",
+                          what, env.axi.last_r_hold_cycle, r_edge, done, write_edge));
+      env.read_status(status);
+      env.apb.read(REG_IRQ_STATUS, irq);
+      env.apb.write(REG_IRQ_STATUS, irq);
+      $display("%s: STATUS 0x%02h, IRQ_STATUS %s", what, status, irq_text(irq));
+      if (irq != (irq_bit(IRQ_SCENE_DONE) | (accept ? 32'h0 : irq_bit(IRQ_ERR_NO_SCENE))))
+        tb_fail($sformatf("%s: IRQ_STATUS %s, the start should be %s", what, irq_text(irq), accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY] != accept || !status[STATUS_SCENE_VALID])
+        tb_fail($sformatf("%s: STATUS 0x%02h, the start should be %s", what, status, accept ? "accepted" : "refused"));
+      if (status[STATUS_FRAME_BUSY]) begin
+        env.frame_start_cycle = done;
+        env.wait_frame(c, env.frame_timeout(c), 0, what);
+        void'(env.sb.compare(c, what));
+      end else begin
+        env.cycles(300);
+        if (env.axi.write_log.size() != 0) tb_fail($sformatf("%s: a refused start wrote to memory", what));
+      end
+    end
   endtask
 
   // timed transfers
