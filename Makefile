@@ -230,7 +230,7 @@ mutants-equiv:
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_UNITS  := tagmgr compositor binner raytable
 # units whose induction does not close run their bounded check instead
-FORMAL_BOUNDED :=
+FORMAL_BOUNDED := raytable
 FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_$(if $(filter $(unit),$(FORMAL_BOUNDED)),bmc,prove) $(unit)_cover)
 
 formal:
