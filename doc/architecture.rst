@@ -789,39 +789,70 @@ second B response.
 Formal proofs
 -------------
 
-The ordering and ownership rules of the tag manager, the compositor and the
-binner are proved without a depth bound with SymbiYosys at small sizes: 8 slots,
-2-sample segments, 4 compositor contexts, an MLP limit of 4 outstanding with
-a 2-cycle quiet window, and a binner of 4 bins of 4 samples with an age limit
-of 4 cycles. The harnesses elaborate the unit RTL with these parameters only.
-Each harness in ``dv/formal`` starts from reset, drives the unit from free
-inputs restricted by the rules below, and states every property as a
-one-expression assertion over helper registers. Reset is applied in the
-first cycle only, by the block shared in ``dv/formal/ftb_formal_reset.svh``.
+The ordering and ownership rules of the ray table, the tag manager, the
+compositor and the binner are checked with SymbiYosys at small sizes: 8
+slots (two in each of the ray table's four lanes), 2-sample segments (every
+segment table entry 1 or 2), 4 compositor contexts, an MLP limit of 4
+outstanding with a 2-cycle quiet window, and a binner of 4 bins of 4 samples
+with an age limit of 4 cycles. The harnesses elaborate the unit RTL with
+these parameters only. Each harness in ``dv/formal`` starts from reset,
+drives the unit from free inputs restricted by the rules below, and states
+every property as a one-expression assertion over helper registers. Reset is
+applied in the first cycle only.
 
-The proofs are by k-induction (the ``prove`` task of each ``.sby`` file,
-smtbmc with Bitwuzla). The base case checks every assertion for the first k
-cycles from reset, and the step shows that k cycles in which all assertions
-hold, starting from any state, are followed by a cycle in which they still
-hold. The properties alone are not inductive, because the step may start in a
-state that reset never reaches. Each harness therefore also asserts helper
-invariants over the unit's registers and its own, which rule those states
-out. A helper is an assertion like the properties, not an assumption, so a
-wrong helper fails the proof. ``make formal`` runs the proof and a cover run
-of each harness, all six at once. A task passes only when SymbiYosys reports
-it as passed, so a failure, a time-out of its 1,200 s limit or an undecided
-result fails the target. ``make formal-prove`` runs the three proofs alone.
+The tag manager, compositor and binner are proved without a depth bound, by
+k-induction (the ``prove`` task of each ``.sby`` file, smtbmc with
+Bitwuzla). The base case checks every assertion for the first k cycles from
+reset, and the step shows that k cycles in which all assertions hold,
+starting from any state, are followed by a cycle in which they still hold.
+The properties alone are not inductive, because the step may start in a
+state that reset never reaches. Each of these harnesses therefore also
+asserts helper invariants over the unit's registers and its own, which rule
+those states out. A helper is an assertion like the properties, not an
+assumption, so a wrong helper fails the proof. The ray table's proof has not
+concluded, so it is checked to a bounded depth (see below). ``make formal``
+runs the proof, or for a unit listed in ``FORMAL_BOUNDED`` in the Makefile
+the bounded check, and a cover run of each harness, six at a time. A task
+passes only when SymbiYosys reports it as passed, so a failure, a time-out of
+its 1,200 s limit or an undecided result fails the target. ``make
+formal-prove`` runs the unbounded proofs alone, that of the ray table
+included.
 
-The tag manager and the compositor are proved separately, each against a
-model of the other that allows everything the other unit's own proof
-guarantees. Both also prove what the ray table assumes of them:
+Each unit is checked against a model of its neighbors that allows
+everything the neighbors' own checks guarantee. The table lists every such
+assumption with the check that discharges it. Where no harness asserts the
+rule, its status is given instead, and the named concurrent assertion checks
+it in every top-level test.
 
 .. list-table::
    :header-rows: 1
 
    * - rule
      - assumed by
-     - proved in
+     - checked in
+   * - a segment opens (its request is taken by the marcher) only for a slot
+       with no open segment, and the slot is free again at its ``seg_done``
+       strobe
+     - tag manager
+     - ``ftb_formal_raytable`` (``req_closed``)
+   * - a segment's count n is at most SegMax
+     - tag manager
+     - ``ftb_formal_raytable`` (``req_length``, ``count_in_range``), with
+       the marcher's rule below
+   * - the count reaches the tag manager once, while the segment is open,
+       with the value the marcher reported
+     - tag manager
+     - ``ftb_formal_raytable`` (``count_of_segment``)
+   * - each sample of an open segment with an index below n reaches the tag
+       manager exactly once, as a live sample held on the encoder handshake
+       until taken or as a squash token while the slot's dead flag is set
+     - tag manager
+     - no harness, since the marcher, binner and encoder input are in none
+       (top level ``sample_once``, ``squash_once``)
+   * - the MLP answers only tags it holds, in any order and after any delay
+     - tag manager
+     - a rule of the MLP neighbor (interface specification, MLP streams),
+       not checked by a proof
    * - a slot is picked only while the compositor does not hold it, and the
        picked index is at most SegMax
      - compositor
@@ -829,38 +860,51 @@ guarantees. Both also prove what the ray table assumes of them:
    * - the valid entries of a held slot stay valid until its hand-back
      - compositor
      - ``ftb_formal_tagmgr`` (``held_valid_kept``)
+   * - an entry read returns two cycles later with its own valid bit and the
+       next entry's as at the read
+     - compositor
+     - not checked by a proof, because the tag manager harness leaves the
+       read port idle
    * - one hand-back per pick, for a held slot, composited from the picked
        index over a run of valid entries, ending at most at SegMax, and
        terminating only after a composite
      - tag manager
      - ``ftb_formal_compositor`` (``handback_*``,
        ``terminate_after_composite``)
-   * - a slot is accounted (``seg_done``) only while the compositor neither
-       holds it nor takes its pick in that cycle, a pick is only of an open
-       segment, and no slot is picked after its terminating hand-back until
-       its ``seg_done``
+   * - every segment table entry is 1 or 2
      - ray table
-     - ``ftb_formal_tagmgr`` (``done_unheld``, ``pick_of_open``,
-       ``pick_live``)
-   * - the accumulator is read exactly one cycle after each pick, at the
-       picked slot, and written with every hand-back, at its slot and with
-       its terminate flag
+     - the small size's configuration (an entry of 0 or above 8 means 8)
+   * - one segment end per request taken, in the request's lane, with a
+       count of at most the requested length
      - ray table
-     - ``ftb_formal_compositor`` (``acc_read_of_pick``,
-       ``acc_write_with_handback``)
+     - no harness, since the marcher is in none (interface specification,
+       Marching; top level ``end_of_request``)
+   * - a segment is accounted only after its count has arrived, and never
+       while the compositor holds the slot or takes its pick
+     - ray table
+     - ``ftb_formal_tagmgr`` (``done_settled`` for the count,
+       ``done_unheld`` for the hold and the pick)
+   * - an accumulator read (a pick-up) comes one cycle after a pick, at the
+       picked slot, and a pick is only of a slot whose segment is open,
+       which the compositor does not hold and whose ray has not terminated
+     - ray table
+     - ``ftb_formal_compositor`` (``acc_read_of_pick``) for the read,
+       ``ftb_formal_tagmgr`` (``pick_of_open``, ``pick_unheld``,
+       ``pick_live``) for the pick
+   * - an accumulator write only for a held slot, one per read
+     - ray table
+     - ``ftb_formal_compositor`` (``handback_of_held``, and
+       ``acc_write_with_handback`` for the write and the hand-back being one
+       event)
 
 The tag manager harness stands in for the marcher, binner, encoder and ray
-table as follows. A segment opens on a free slot with a count n of at most
-SegMax. Each of its samples reaches the tag manager exactly once, either as a
-live sample held on the encoder handshake until taken, or as a squash token
-while the slot's dead flag is set. The count reaches the tag manager once, at
-any time while the segment is open. The slot is free again at its
-``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
-only tags it holds, in any order and after any delay. The compositor harness
-returns each entry two cycles after its read with its own valid bit and the
-next entry's as at the read, and any payload. The transmittance after each
-sample is cut free in the compositor proof, so termination may fall on any
-composited sample.
+table by the rules above and takes a segment's count n at its opening. The
+MLP takes requests whenever it is ready. The compositor harness returns each
+entry with any payload, and the transmittance after each sample is cut free,
+so termination may fall on any composited sample. The ray table harness
+leaves rays, tile contexts, ready signals and accumulator values free. It
+follows every slot through admission, segment requests and ends, counts,
+accounting, pick-ups and hand-backs, the finalize read and the free.
 
 .. list-table::
    :header-rows: 1
@@ -872,25 +916,41 @@ composited sample.
      - ``composite_once``, ``composite_returned``, ``drop_once``,
        ``drop_sent``, ``done_settled``
      - tag manager
+   * - every issued sample is composited or squashed exactly once
+     - ``count_of_segment``
+     - ray table
    * - each ray's samples are composited in increasing t
      - ``composite_in_order``, ``read_in_order``
      - tag manager, compositor
+   * - each ray's samples are composited in increasing t
+     - ``req_closed``, ``req_first``
+     - ray table
    * - no slot is reallocated while a tag for it is outstanding
      - ``done_nothing_out``, ``done_settled``
      - tag manager
+   * - no slot is reallocated while a tag for it is outstanding
+     - ``req_closed``, ``req_live``, ``admit_unallocated``,
+       ``free_finalized``, ``free_settled``, ``finalize_once``,
+       ``finalize_ended``
+     - ray table
    * - every bin flushes within its age bound
      - ``bin_age``
      - binner
 
 Samples are emitted by the marcher in increasing t within a ray, so the order
 properties are stated on indices: every hand-back continues from the
-previous one's next index, and a context reads its entries in increasing
-index from the pick. The binner property follows one brick, chosen freely at
-reset, and counts the cycles since its bin opened. The ray table is in no
-harness, so its share of slot ownership (a new first segment only for a slot
-whose samples and tags are all settled) is checked only in simulation.
+previous one's next index, a context reads its entries in increasing index
+from the pick, and the ray table requests a ray's segments one at a time,
+the first one first. The ray table's share of slot ownership is that a
+segment is requested only for a live ray whose previous segment is
+accounted, that a slot is finalized once, after its last segment is
+accounted or at its termination, and that it is freed only at or after that
+finalize read with no segment, count or hand-back outstanding. Its harness
+also checks that no queue of the ray table is written when full. The binner
+property follows one brick, chosen freely at reset, and counts the cycles
+since its bin opened.
 
-The helper invariants state the following:
+The helper invariants of the unbounded proofs state the following:
 
 .. list-table::
    :header-rows: 1
@@ -922,38 +982,53 @@ The helper invariants state the following:
        window. The watched brick, while open, is listed with its own
        deadline, and its age and deadline add up to the age limit.
 
-The figures below were measured by ``make formal``, with the six tasks
-running at once on a shared machine. The whole target took 4 minutes.
+The ray table's check is bounded at 16 cycles. That depth exceeds the step
+at which its cover run reaches its deepest case, one slot from its admission
+through a continuation to its reuse after a finalize. This shows that the
+interesting cases fall inside the depth, not that no longer history reaches
+a failing state. Its unbounded proof (``make formal-prove``, PDR) did not
+conclude within 1,200 s and proved 8 of its 52 assertions.
+
+The figures below were measured by ``make formal`` (eight tasks, six at a
+time) on a shared machine. The whole target took 6 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - harness
      - result
-     - induction length
-     - proof time
+     - depth or induction length
+     - check time
      - deepest cover reached
      - cover time
+   * - ``ftb_formal_raytable``
+     - bounded check passes
+     - depth 16
+     - 232 s
+     - step 13 (a continuation requested), a slot reused after its
+       finalize and after a termination at step 12, and a terminated ray
+       finalized ahead of its accounting at step 8
+     - 120 s
    * - ``ftb_formal_tagmgr``
      - proved
-     - 4
-     - 73 s
+     - induction 4
+     - 79 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - 249 s
+     - 357 s
    * - ``ftb_formal_compositor``
      - proved
-     - 4
-     - 38 s
+     - induction 4
+     - 27 s
      - step 26 (both samples of a segment composited), a termination and a
        resumed segment at step 22
-     - 96 s
+     - 127 s
    * - ``ftb_formal_binner``
      - proved
-     - 3
-     - 24 s
+     - induction 3
+     - 23 s
      - step 6 (a bin closed by age at the limit)
-     - 59 s
+     - 57 s
 
 Each proof was also run by hand on a copy of the RTL with one planted change,
 to see that it can fail. A binner that sets each deadline one cycle late
@@ -962,13 +1037,14 @@ helpers, and its proof fails on a helper. A compositor that hands back one compo
 ``handback_from_pick``. A tag manager slot that wakes while already queued
 fails ``slot_queued_once``. These copies are not part of any make target.
 
-The ``.sby`` files keep a bounded task (``bmc``) for each harness. A unit
-listed in ``FORMAL_BOUNDED`` in the Makefile runs that task in ``make
-formal`` in place of its proof, and none is listed.
+The ``.sby`` files keep a bounded task (``bmc``) for each harness, which
+``make formal`` runs for the units listed in ``FORMAL_BOUNDED``.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every
 top-level test. There the per-tag history covers all 1,024 slots, the
 marcher's t values and the ray table's first segment requests
-(``admit_slot_clear``), and the bin age is checked for all 64 bricks at the
-full age limit.
+(``admit_slot_clear``), the ray table's slot life is followed for all 1,024
+slots together with the rules its proof assumes of the marcher, the tag
+manager and the compositor, and the bin age is checked for all 64 bricks at
+the full age limit.

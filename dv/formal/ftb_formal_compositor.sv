@@ -189,7 +189,8 @@ module ftb_formal_compositor
 
   // context state as the induction sees it
   // token stages run from the entry register through the side line to the accumulator
-  // stage, and a sample is composited while its token sits in the loop's last stage
+  // stage, and a sample is composited while its token sits in the loop's last stage. The
+  // stage counts copy the compositor's side line, so a change there fails the helpers.
   localparam int unsigned CtxW = $clog2(NumContexts);
   localparam int unsigned SideStages = 10;
   localparam int unsigned TokenStages = SideStages + 4;

@@ -386,9 +386,9 @@ module ftb_formal_tagmgr
 
 
   // slot state as the induction sees it
-  // a slot waits for its pick in exactly one place: its wake flag, the wake drain, the
-  // ready queue or the pick buffer; an accounted slot waits for its done strobe in its
-  // done flag or the done drain
+  // a slot waits for its pick in exactly one place (its wake flag, the wake drain, the
+  // ready queue or the pick buffer), and an accounted slot waits for its done strobe in
+  // its done flag or the done drain
   localparam int unsigned QueuePtrW = $clog2(NumSlots);
 
   logic     [NumSlots-1:0]             slot_held;
