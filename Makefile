@@ -16,6 +16,7 @@ ci:
 	$(MAKE) coverage
 	$(MAKE) formal
 	$(MAKE) mutants
+	$(MAKE) mutants-equiv
 
 # lint
 

@@ -38,7 +38,7 @@ lane added the last four.
        accounting, no new first request for a slot before its final
        accounting), ``unit-marcher-*`` (a slot going dead in mid-segment),
        ``top-term_first``, ``top-term_middle``, ``top-term_last`` and
-       ``top-reset_dead``, the bounded tag manager check (``done_nothing_out``,
+       ``top-reset_dead``, the tag manager proof (``done_nothing_out``,
        ``done_settled``, ``make formal``) and ``admit_slot_clear`` in every
        top-level test
    * - The compositor decides to stop on an invalid entry, the entry's
@@ -49,7 +49,7 @@ lane added the last four.
        arrival of n.
      - ``unit-tagmgr-*`` (a return at every offset from -3 to +3 cycles
        around a hand-back of the same slot, with a cycle watchdog), the
-       bounded tag manager check (``composite_once``, ``done_settled``,
+       tag manager proof (``composite_once``, ``done_settled``,
        ``make formal``)
    * - A slot is handed back and picked up again two cycles later, and the
        accumulator read returns the values from before the hand-back write.
