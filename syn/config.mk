@@ -27,6 +27,9 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$
 export ADDITIONAL_LIBS  = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
+# FIFOs of up to 16,384 bits are built from flops, as in synthesis of the whole design
+export SYNTH_MEMORY_MAX_BITS = 16384
+
 # timed at the slow corner, checked at both
 export CORNER       = WC
 export CORNERS      = WC BC
@@ -40,11 +43,14 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# hold is repaired against the fast corner with a little margin
-export HOLD_SLACK_MARGIN  = 30
+# extraction after routing took back up to 31 ps of hold at the fast corner,
+# on an output port of the writeback unit, so hold is repaired with 60 ps in hand
+export HOLD_SLACK_MARGIN  = 60
 export SETUP_SLACK_MARGIN = 0
 
-# hooks: memories onto the M4 tracks, M5 blocked over them, figures for the layout check
-export POST_MACRO_PLACE_TCL  = $(LAYOUT_ROOT)/syn/macro_snap.tcl
-export POST_PDN_TCL          = $(LAYOUT_ROOT)/syn/macro_block.tcl
-export POST_FINAL_REPORT_TCL = $(LAYOUT_ROOT)/syn/signoff.tcl
+# hooks: memories onto the M4 tracks, M5 blocked over them, markers and
+# figures for the layout check
+export POST_MACRO_PLACE_TCL   = $(LAYOUT_ROOT)/syn/macro_snap.tcl
+export POST_PDN_TCL           = $(LAYOUT_ROOT)/syn/macro_block.tcl
+export POST_DETAIL_ROUTE_TCL  = $(LAYOUT_ROOT)/syn/route_check.tcl
+export POST_FINAL_REPORT_TCL  = $(LAYOUT_ROOT)/syn/signoff.tcl
