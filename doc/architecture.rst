@@ -800,23 +800,21 @@ drives the unit from free inputs restricted by the rules below, and states
 every property as a one-expression assertion over helper registers. Reset is
 applied in the first cycle only.
 
-The tag manager, compositor and binner are proved without a depth bound, by
+All four units are proved without a depth bound, by
 k-induction (the ``prove`` task of each ``.sby`` file, smtbmc with
 Bitwuzla). The base case checks every assertion for the first k cycles from
 reset, and the step shows that k cycles in which all assertions hold,
 starting from any state, are followed by a cycle in which they still hold.
 The properties alone are not inductive, because the step may start in a
-state that reset never reaches. Each of these harnesses therefore also
+state that reset never reaches. Each harness therefore also
 asserts helper invariants over the unit's registers and its own, which rule
 those states out. A helper is an assertion like the properties, not an
-assumption, so a wrong helper fails the proof. The ray table's proof has not
-concluded, so it is checked to a bounded depth (see below). ``make formal``
+assumption, so a wrong helper fails the proof. ``make formal``
 runs the proof, or for a unit listed in ``FORMAL_BOUNDED`` in the Makefile
 the bounded check, and a cover run of each harness, six at a time. A task
 passes only when SymbiYosys reports it as passed, so a failure, a time-out of
 its 1,200 s limit or an undecided result fails the target. ``make
-formal-prove`` runs the unbounded proofs alone, that of the ray table
-included.
+formal-prove`` runs the unbounded proofs alone.
 
 Each unit is checked against a model of its neighbors that allows
 everything the neighbors' own checks guarantee. The table lists every such
@@ -950,7 +948,7 @@ also checks that no queue of the ray table is written when full. The binner
 property follows one brick, chosen freely at reset, and counts the cycles
 since its bin opened.
 
-The helper invariants of the unbounded proofs state the following:
+The helper invariants state the following:
 
 .. list-table::
    :header-rows: 1
@@ -981,16 +979,26 @@ The helper invariants of the unbounded proofs state the following:
        waiting to enter with deadlines rising along it and within the age
        window. The watched brick, while open, is listed with its own
        deadline, and its age and deadline add up to the age limit.
-
-The ray table's check is bounded at 16 cycles. That depth exceeds the step
-at which its cover run reaches its deepest case, one slot from its admission
-through a continuation to its reuse after a finalize. This shows that the
-interesting cases fall inside the depth, not that no longer history reaches
-a failing state. Its unbounded proof (``make formal-prove``, PDR) did not
-conclude within 1,200 s and proved 8 of its 52 assertions.
+   * - ``ftb_formal_raytable``
+     - A slot is allocated exactly when it is below its lane's count of
+       slots ever used and is neither in the free list nor on its way there,
+       and an unallocated slot is in no queue and has no segment, count or
+       hold. A slot waiting for its first request is in exactly one of the
+       first-segment queue, the request stage and the marcher request queue.
+       Between segments it is in exactly one of the accounting register, the
+       continuation queue, the request stage and the request queue, or,
+       once its ray has ended, of the accounting register and the finalize
+       queue. An open segment is marching, has its end queued or its count
+       sent, or awaits accounting, exactly one of these, and a queued end
+       carries the count and stop flag of the model. A terminated slot stays
+       in the termination queue until its finalize read, and the lane's
+       terminate, accounted and read flags match the model. The finalize
+       reservations are the ended slots between their count and their
+       accounting, and every queue's count, pointers and entries are in
+       range.
 
 The figures below were measured by ``make formal`` (eight tasks, six at a
-time) on a shared machine. The whole target took 6 minutes.
+time) on a shared machine. The whole target took 7 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1002,43 +1010,47 @@ time) on a shared machine. The whole target took 6 minutes.
      - deepest cover reached
      - cover time
    * - ``ftb_formal_raytable``
-     - bounded check passes
-     - depth 16
-     - 232 s
+     - proved
+     - induction 3
+     - 168 s
      - step 13 (a continuation requested), a slot reused after its
        finalize and after a termination at step 12, and a terminated ray
        finalized ahead of its accounting at step 8
-     - 120 s
+     - 169 s
    * - ``ftb_formal_tagmgr``
      - proved
      - induction 4
-     - 79 s
+     - 94 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - 357 s
+     - 427 s
    * - ``ftb_formal_compositor``
      - proved
      - induction 4
-     - 27 s
+     - 31 s
      - step 26 (both samples of a segment composited), a termination and a
        resumed segment at step 22
-     - 127 s
+     - 149 s
    * - ``ftb_formal_binner``
      - proved
      - induction 3
-     - 23 s
+     - 19 s
      - step 6 (a bin closed by age at the limit)
-     - 57 s
+     - 64 s
 
 Each proof was also run by hand on a copy of the RTL with one planted change,
 to see that it can fail. A binner that sets each deadline one cycle late
 fails ``bin_age`` in a 16-cycle bounded check of the harness without its
 helpers, and its proof fails on a helper. A compositor that hands back one composite too many fails
 ``handback_from_pick``. A tag manager slot that wakes while already queued
-fails ``slot_queued_once``. These copies are not part of any make target.
+fails ``slot_queued_once``. A ray table that frees a terminated slot at its
+accounting without waiting for its finalize read fails ``free_finalized``,
+at step 10 of the bounded check and in the induction step of the proof.
+These copies are not part of any make target.
 
 The ``.sby`` files keep a bounded task (``bmc``) for each harness, which
-``make formal`` runs for the units listed in ``FORMAL_BOUNDED``.
+``make formal`` runs for the units listed in ``FORMAL_BOUNDED``, and none is
+listed.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every
