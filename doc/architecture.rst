@@ -468,12 +468,12 @@ The skip (``ftb_marcher_skip``, thirteen stages) finds a t offset E up to which
 the ray provably stays in the current coarse cell, or block, and moves the
 thread to the first grid point past it. For each axis, with g the distance
 in position units from the point to the face of the cell or block it moves
-towards, less one, the position after an offset x grows by less than x |d|
+towards, less one, the position after an offset x grows by less than x ``|d|``
 2^-17 + 1, so every offset up to ``floor(g b / 2^21)`` stays inside when b
-is at most 2^38 / |d|. The bound b is the reciprocal magnitude less its
+is at most 2^38 / ``|d|``. The bound b is the reciprocal magnitude less its
 2^-13 share and one, and 2^28 on a parallel axis. An exhaustive check of
 every magnitude from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run
-by ``make unit-marcher-1``) shows b |d| below 2^38. The reciprocal of the
+by ``make unit-marcher-1``) shows b ``|d|`` below 2^38. The reciprocal of the
 Camera section overestimates by at most 4.5 x 10^-5. The position is clamped
 to the grid, so an axis in an outer cell or block moving outwards never
 leaves it and gives no limit. E is the smallest of the three. The number of
