@@ -17,24 +17,29 @@ module ftb_feature_store
   logic [NUM_LEVELS-1:0] level_writes;
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+    logic level_hit;
     logic write_q;
     logic [BANK_ADDR_W-1:0] write_index_q;
     logic [AXI_DATA_W-1:0] write_data_q;
 
-    // Each level takes its own copy of the write, so that no register drives the write data
-    // of all 128 banks across the macro array. The copies have no enable and change only
-    // with a beat, because the loader holds its data between beats.
+    assign level_hit = wr_valid_i && (wr_i.level == LEVEL_W'(level));
+
+    // Each level loads its own copy of the write only for its own beats, so that no register
+    // drives the write data of all 128 banks across the macro array. Copies loaded on every
+    // beat would be identical, and synthesis merges them back into one.
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         write_q <= 1'b0;
       end else begin
-        write_q <= wr_valid_i && (wr_i.level == LEVEL_W'(level));
+        write_q <= level_hit;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      write_index_q <= wr_i.index;
-      write_data_q  <= wr_i.data;
+      if (level_hit) begin
+        write_index_q <= wr_i.index;
+        write_data_q  <= wr_i.data;
+      end
     end
 
     assign level_writes[level] = write_q;
