@@ -48,6 +48,19 @@ def read_drc(layout):
     return int(metrics[DRC_KEY])
 
 
+def read_markers(layout, report):
+    path = stage_dir(layout, "reports") / report
+    if not path.is_file():
+        raise Missing(f"{path} not found")
+    markers = 0
+    for line in path.read_text().splitlines():
+        if line.startswith("violation type:"):
+            markers += 1
+        elif line and not line.startswith("\t"):
+            raise Missing(f"{path}: unparsed line '{line}'")
+    return markers
+
+
 def read_equivalence(layout):
     path = layout / "equiv" / "equiv.rc"
     if not path.is_file():
@@ -58,11 +71,17 @@ def read_equivalence(layout):
 def check(layout):
     figures = read_signoff(layout)
     figures["drc"] = read_drc(layout)
+    figures["route_markers"] = read_markers(layout, "5_route_markers.rpt")
+    figures["final_markers"] = read_markers(layout, "6_drc.rpt")
     faults = []
     if figures["unrouted"] > 0:
         faults.append(f"{int(figures['unrouted'])} nets unrouted")
     if figures["drc"] > 0:
         faults.append(f"{figures['drc']} DRC violations")
+    if figures["route_markers"] > 0:
+        faults.append(f"{figures['route_markers']} DRC markers on the routed design")
+    if figures["final_markers"] > 0:
+        faults.append(f"{figures['final_markers']} DRC markers on the final layout")
     for check_kind in ("setup", "hold"):
         for corner in CORNERS:
             if figures[(check_kind, corner)] < 0:
@@ -80,6 +99,7 @@ def line(layout, figures):
         f"{layout.name}: cells={int(figures['cells'])} macros={int(figures['macros'])} "
         f"area={figures['area']:.0f}um2 utilization={figures['utilization']:.1f}% {slacks} "
         f"nets={int(figures['nets'])} unrouted={int(figures['unrouted'])} drc={figures['drc']} "
+        f"markers={figures['route_markers']}/{figures['final_markers']} "
         f"equivalence={read_equivalence(layout)}"
     )
 

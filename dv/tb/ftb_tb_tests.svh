@@ -59,6 +59,7 @@ class ftb_tests;
       "origin_range":    test_origin_range();
       "reset_frame":     test_reset_frame();
       "reset_load":      test_reset_load();
+      "reset_in_write":  test_reset_in_write();
       "err_axi_read":    test_err_axi_read();
       "err_axi_write":   test_err_axi_write();
       "err_mlp_tag":     test_err_mlp_tag();
@@ -67,7 +68,9 @@ class ftb_tests;
       "start_busy":      test_start_busy();
       "late_bresp":      test_late_bresp();
       "mlp_fixed256":    test_mlp_fixed256();
+      "mlp_latency_one": test_mlp_latency_one();
       "load_after_done": test_load_after_done();
+      "load_pending_requests": test_load_pending_requests();
       "bin_stall":       test_bin_stall();
       default: begin
         ftb_queue_tests queue = new(env);
@@ -463,7 +466,7 @@ class ftb_tests;
     real rate;
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.render(c, "all-miss frame");
     env.clear_surfaces(c);
@@ -475,17 +478,19 @@ class ftb_tests;
     if (env.perf["emitted"] != 0) tb_fail($sformatf("all-miss frame emitted %0d samples", env.perf["emitted"]));
     env.metric("miss_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("miss_ray_path_rays_per_cycle", env.ray_path_rate(c));
+    env.metric("miss_write_bound_rays_per_cycle", env.write_bound_rate());
   endtask
 
   task automatic test_frame_empty();
     real rate;
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.render(c, "empty-scene frame");
     env.metric("empty_frame_rays_per_cycle", env.ratio(env.perf["rays"], env.perf["cycles"]));
     env.metric("empty_ray_path_rays_per_cycle", env.ray_path_rate(c));
+    env.metric("empty_write_bound_rays_per_cycle", env.write_bound_rate());
     if (env.perf["emitted"] != 0 || env.mlp.handshakes != 0)
       tb_fail($sformatf("empty scene emitted %0d samples and sent %0d MLP requests", env.perf["emitted"],
                         env.mlp.handshakes));
@@ -1006,6 +1011,44 @@ class ftb_tests;
     env.render(c, "frame after refused starts");
   endtask
 
+  // reset_in_write
+
+  // A write whose access phase is under way when the reset is asserted is held and lands on the
+  // reset values once the block is out of reset. The byte strobe covers IMG_TILES bits 7:0 only,
+  // so the other byte shows which value it landed on.
+  task automatic test_reset_in_write();
+    bit [31:0] data;
+    bit err;
+    longint asserted_at = -1, released_at = -1;
+    env.mlp.reset_with_block = 1;
+    env.apb.write(REG_IMG_TILES, 32'h0000_0505);
+    env.apb.write(REG_IRQ_ENABLE, 32'h0000_0003);
+    env.cycles(3);
+    fork
+      begin
+        wait (env.apb.vif.psel === 1'b1 && env.apb.vif.penable === 1'b1);
+        #1;
+        env.ctl.rst_async_n = 1'b0;
+        asserted_at = env.now();
+        repeat (6) @(negedge env.ctl.clk);
+        env.ctl.rst_req_n = 1'b0;
+        @(negedge env.ctl.clk);
+        env.ctl.rst_async_n = 1'b1;
+        env.ctl.rst_req_n = 1'b1;
+        released_at = env.now();
+      end
+    join_none
+    env.apb.xfer(1'b1, REG_IMG_TILES, 32'h0000_0A0A, 4'h1, data, err);
+    $display("write to IMG_TILES: reset asserted in its access phase at %0d, released at %0d, write completed at %0d",
+             asserted_at, released_at, env.apb.done_cycle);
+    if (err) tb_fail("write held across a reset completed with PSLVERR");
+    if (asserted_at < 0 || released_at < 0 || env.apb.done_cycle <= released_at)
+      tb_fail("write held across a reset completed before the block left reset");
+    env.apb.read_expect(REG_IMG_TILES, 32'h0000_010A, '1, "IMG_TILES after a write held across a reset");
+    env.apb.read_expect(REG_IRQ_ENABLE, 32'h0, '1, "IRQ_ENABLE after the reset");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after the reset");
+  endtask
+
   // timing
 
   task automatic test_late_bresp();
@@ -1023,41 +1066,36 @@ class ftb_tests;
 
   // load_after_done
 
+  bit          holding_dead;
+  int unsigned held_dead;
+
   // With every ray ended on its first sample, the responses of its later samples are held to the
   // 256-cycle latency limit while the others come within 40 to 60 cycles, so some are still
-  // outstanding at FRAME_DONE and the engine is not idle when the load is requested.
-  task automatic test_load_after_done();
-    case_data c = get_case("CASE");
-    bit [31:0] status, irq;
-    int unsigned reads;
-    int unsigned pending_busy = 0;
-    int unsigned held = 0;
-    bit holding = 1;
-    bit requested = 0;
-    longint done_at, deadline;
-    if (c == null) return;
-    env.prepare(c);
-
+  // outstanding at FRAME_DONE and the engine is not idle when the load is requested. Up to six
+  // frames are tried; the holding goes on until the caller clears holding_dead.
+  task automatic load_at_busy_done(case_data c, output bit requested, output int unsigned reads,
+                                   output longint done_at, output bit [31:0] status);
+    requested = 0;
+    reads = 0;
+    done_at = 0;
+    status = 0;
+    holding_dead = 1;
+    held_dead = 0;
     fork
-      while (holding) begin
+      while (holding_dead) begin
         @(negedge env.ctl.clk);
         foreach (env.mlp.pending[i])
           if (env.mlp.pending[i].due < env.mlp.pending[i].issued + 255 && env.mlp.is_dead(env.mlp.pending[i].tag, 0)) begin
             env.mlp.pending[i].due = env.mlp.pending[i].issued + 255;
-            held++;
+            held_dead++;
           end
       end
     join_none
 
-    // writes answered at once, so FRAME_DONE follows the last pixel closely
+    // writes answered quickly, so FRAME_DONE follows the last pixel closely
     env.mlp.set_latency("short");
-    env.axi.aw_ready_pct = 100;
-    env.axi.w_ready_pct  = 100;
-    env.axi.b_valid_pct  = 100;
-    env.axi.b_lat_min    = 1;
-    env.axi.b_lat_max    = 1;
+    env.axi.set_timing("quick");
 
-    // the load is requested in the first frame that ends with the engine busy
     for (int k = 0; k < 6 && !requested; k++) begin
       string what = $sformatf("frame %0d", k);
       env.clear_surfaces(c);
@@ -1070,19 +1108,31 @@ class ftb_tests;
         done_at = env.apb.done_cycle;
         env.read_status(status);
         $display("%s: STATUS 0x%02h after a load request at frame done, %0d responses held, %0d of them outstanding",
-                 what, status, held, env.mlp.count_dead_outstanding(0));
+                 what, status, held_dead, env.mlp.count_dead_outstanding(0));
         requested = 1;
       end else begin
-        $display("%s: engine idle at frame done, %0d responses held", what, held);
+        $display("%s: engine idle at frame done, %0d responses held", what, held_dead);
         env.expect_irq(irq_bit(IRQ_FRAME_DONE), what);
         void'(env.sb.compare(c, what));
       end
     end
     if (!requested) begin
-      holding = 0;
+      holding_dead = 0;
       tb_fail("test setup: every frame ended with the engine idle, no load was requested");
-      return;
     end
+  endtask
+
+  task automatic test_load_after_done();
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq;
+    int unsigned reads;
+    int unsigned pending_busy = 0;
+    bit requested;
+    longint done_at, deadline;
+    if (c == null) return;
+    env.prepare(c);
+    load_at_busy_done(c, requested, reads, done_at, status);
+    if (!requested) return;
 
     // pending until idle, with no scene read and SCENE_VALID clear
     deadline = env.now() + 20_000;
@@ -1093,7 +1143,7 @@ class ftb_tests;
       if (!status[STATUS_ENGINE_IDLE]) pending_busy++;
       env.read_status(status);
     end
-    holding = 0;
+    holding_dead = 0;
     env.mlp.set_latency("random");
     $display("load pending for about %0d cycles, %0d status reads with ENGINE_IDLE clear", env.now() - done_at,
              pending_busy);
@@ -1111,6 +1161,76 @@ class ftb_tests;
       tb_fail($sformatf("%0d read bursts for the load after the frame", env.axi.ar_count - reads));
     void'(env.sb.compare(c, "frame ended by a load request"));
     env.render(c, "frame after the held load");
+  endtask
+
+  // load_pending_requests
+
+  // A frame start, a second load request and both in one write, all made while a load waits for the
+  // engine to go idle: each start is refused with ERR_NO_SCENE and leaves the counters, and the
+  // load requests are ignored, so exactly one load runs. SCENE_BASE written while the load is
+  // pending moves it to a copy of the scene.
+  task automatic test_load_pending_requests();
+    localparam bit [39:0] MovedBase = 40'h07_0080_0000;
+    case_data c = get_case("CASE");
+    bit [31:0] status, irq, rays;
+    int unsigned reads, writes, moved = 0, stale = 0;
+    bit requested;
+    longint done_at, deadline;
+    if (c == null) return;
+    env.prepare(c);
+    foreach (c.scene[i]) env.axi.write_beat(MovedBase + 40'(32 * i), c.scene[i]);
+    load_at_busy_done(c, requested, reads, done_at, status);
+    if (!requested) return;
+    if (!status[STATUS_LOAD_PENDING]) begin
+      holding_dead = 0;
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the load is not pending after its request", status));
+      return;
+    end
+
+    writes = env.axi.aw_count;
+    env.apb.write(REG_CTRL, 32'h1);
+    env.apb.write(REG_CTRL, 32'h2);
+    env.apb.write(REG_CTRL, 32'h3);
+    env.apb.write(REG_SCENE_BASE_LO, MovedBase[31:0]);
+    env.apb.write(REG_SCENE_BASE_HI, {24'h0, MovedBase[39:32]});
+    env.read_status(status);
+    $display("STATUS 0x%02h after the requests made %0d cycles after the load request", status, env.now() - done_at);
+    if (!status[STATUS_LOAD_PENDING])
+      tb_fail($sformatf("test setup: STATUS 0x%02h, the load left LOAD_PENDING before the requests made in it", status));
+    if (status[STATUS_FRAME_BUSY] || status[STATUS_SCENE_VALID])
+      tb_fail($sformatf("STATUS 0x%02h after a frame start made while a load was pending", status));
+    env.apb.read(REG_PERF_RAYS, rays);
+    if (rays != 32'(c.counts["rays"]))
+      tb_fail($sformatf("PERF_RAYS %0d after frame starts refused while a load was pending, the frame took %0d",
+                        rays, c.counts["rays"]));
+
+    deadline = env.now() + 20_000;
+    while (status[STATUS_LOAD_PENDING] && env.now() < deadline) env.read_status(status);
+    holding_dead = 0;
+    env.mlp.set_latency("random");
+    if (status[STATUS_LOAD_PENDING]) tb_fail($sformatf("load still pending 20000 cycles after frame done, STATUS 0x%02h", status));
+
+    env.wait_irq(irq_bit(IRQ_SCENE_DONE), 400_000, "load with requests made while it was pending", irq);
+    env.cycles(3000);
+    env.expect_irq(irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_ERR_NO_SCENE),
+                   "load with requests made while it was pending");
+    env.read_status(status);
+    if (!status[STATUS_SCENE_VALID] || status[STATUS_LOAD_PENDING] || status[STATUS_SCENE_LOADING])
+      tb_fail($sformatf("STATUS 0x%02h after the load", status));
+    if (env.axi.ar_count - reads != LOAD_BURSTS)
+      tb_fail($sformatf("%0d read bursts after the load requests, one load of %0d expected", env.axi.ar_count - reads,
+                        LOAD_BURSTS));
+    if (env.axi.aw_count != writes) tb_fail("a frame start refused while a load was pending wrote to memory");
+    foreach (env.axi.read_log[i])
+      if (i >= reads && env.axi.read_log[i].id == AXI_ID_SCENE) begin
+        if (env.axi.read_log[i].addr >= MovedBase && env.axi.read_log[i].addr < MovedBase + 40'(32 * c.scene_beats)) moved++;
+        else stale++;
+      end
+    if (moved != LOAD_BURSTS || stale != 0)
+      tb_fail($sformatf("%0d scene reads from the SCENE_BASE written while the load was pending and %0d elsewhere, %0d and 0 expected",
+                        moved, stale, LOAD_BURSTS));
+    void'(env.sb.compare(c, "frame that ended before the pending load"));
+    env.render(c, "frame after the pending load");
   endtask
 
   // bin_stall
@@ -1139,10 +1259,27 @@ class ftb_tests;
                         env.perf["squashed"]));
   endtask
 
+  // every MLP response in the cycle of its own request handshake, with request backpressure
+  task automatic test_mlp_latency_one();
+    case_data c = get_case("CASE");
+    if (c == null) return;
+    env.prepare(c);
+    env.mlp.same_cycle = 1;
+    env.mlp.ready_pct = 70;
+    env.render(c, "frame with MLP latency 1");
+    $display("frame with MLP latency 1: %0d requests, %0d answered in their own cycle, %0d stalled cycles",
+             env.mlp.handshakes, env.mlp.same_cycle_responses, env.mlp.stall_cycles);
+    if (env.mlp.handshakes == 0 || env.mlp.same_cycle_responses != env.mlp.handshakes || env.mlp.pending.size() != 0)
+      tb_fail($sformatf("frame with MLP latency 1: %0d requests, %0d same-cycle responses, %0d pending",
+                        env.mlp.handshakes, env.mlp.same_cycle_responses, env.mlp.pending.size()));
+    env.mlp.same_cycle = 0;
+    env.mlp.ready_pct = 100;
+  endtask
+
   task automatic test_mlp_fixed256();
     case_data c = get_case("CASE");
     if (c == null) return;
-    env.axi.set_timing("fast");
+    env.axi.set_timing("quick");
     env.prepare(c);
     env.mlp.set_latency("fixed256");
     env.render(c, "frame with fixed MLP latency");
