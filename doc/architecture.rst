@@ -671,11 +671,12 @@ at the encoder's ports.
 Each level of the store registers its own copy of the ``feat_wr`` strobe,
 index and data, loaded only by a strobe for that level, and its eight banks
 are written from that copy one cycle after the strobe. No register therefore
-drives the write data of all 128 banks. The last write of a scene load lands in the cycle after the loader
-reports the load done, which is the earliest cycle in which a frame can be
-accepted, and the first feature read of that frame follows by the depth of
-the ray generator, marcher, binner and encoder. The store asserts that no
-read meets a write at its input or in its copies.
+drives the write data of all 128 banks. The last write of a scene load lands
+in the cycle after the loader reports the load done, which is the earliest
+cycle in which a frame can be accepted, and the first feature read of that
+frame follows by the depth of the ray generator, marcher, binner and
+encoder. The store asserts that no read meets a write at its input or in its
+copies.
 
 Tag manager
 ~~~~~~~~~~~
