@@ -71,20 +71,21 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
 make -j8 ci
 ```
 
-runs six targets in turn. `lint` runs Verilator `-Wall` with the waivers in
+runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers in
 `rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped build,
 the proof-size blocks and the register header. `test` runs the unit
 testbenches, the model's own tests and the float64 comparison, every
 top-level test of `dv/tests/ftb_tests.txt`, the Verilator build of the same
 testbench with one test, and prints the figures below. `elab` is the
 synthesis read of the whole design, which refuses latches, loops and
-undriven or multiply driven nets. `coverage` runs 18 top-level tests on the
-Verilator build and measures line, branch and cover-point coverage
-(`dv/tb/README.rst`). `formal` runs the bounded checks and cover runs of
+undriven or multiply driven nets. `coverage` runs top-level and unit tests
+on the Verilator build and measures line, branch and cover-point coverage
+(`dv/tb/README.rst`). `formal` runs the proofs and cover runs of
 `dv/formal` (`doc/architecture.rst`, Formal proofs). `mutants` applies each
 deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and
-runs its test. `.ci/run` installs what is missing and runs the same command
-from a clean clone.
+runs its test, and `mutants-equiv` proves the two waived rows equivalent.
+`.ci/run` installs what is missing and runs the same command from a clean
+clone.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -135,13 +136,19 @@ scene or overflows a sum), the reciprocal square root seed table (the test
 cameras address few of its entries) and the exp2 unit, whose three missed
 lines were not examined.
 
-Formal (`make formal`): bounded checks of the tag manager (20 cycles), the
-compositor (28) and the binner (16) at the small sizes pass, with their cover
-runs. The unbounded proofs (`make formal-prove`) did not conclude.
+Formal (`make formal`): the ordering, ownership and age rules are proved
+unbounded, by k-induction at the small sizes, for the tag manager (induction
+length 4), the compositor (4), the binner (3) and the ray table (3), each
+with its cover run, in 7 minutes with all eight tasks at once. Each
+assumption a harness makes of a neighbor is an assertion of that neighbor's
+harness, or is listed in `doc/architecture.rst` (Formal proofs) with its
+status.
 
 Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
-28 of the 30 rows killed, m12 and m24 surviving and waived (see known
-issues), in 3 minutes.
+28 of the 30 rows killed in 3 minutes. The other two, m12 and m24, are
+waived as equivalent, each proved by `make mutants-equiv` (Yosys's
+sequential equivalence by induction over paired registers, 66 s; m24 with
+the AXI read buffers at 2 beats, see known issues).
 
 ### Synthesis
 
@@ -153,102 +160,141 @@ to about 100 ps from run to run.
 
 | unit | worst slack (ps) | layout estimate (ps) | cells | flops | area (um^2) |
 |---|---|---|---|---|---|
-| ray generator | -89.5 (reciprocal to slab product) | met, +185 | 160,884 | 28,049 | 28,019 |
+| ray generator | +25.2 | met, +122 | 183,994 | 36,371 | 31,809 |
 | ray table | +19.8 | met, +16 | 195,014 | 50,663 | 51,181 |
 | marcher | +0.3 | met, +190 | 542,832 | 135,737 | 182,823 |
 | binner | +81.1 | met, +167 | 21,768 | 5,729 | 16,651 |
 | encoder | -106.0 (FP16 add of the level sum tree) | met, +160 | 468,356 | 61,824 | 62,658 |
 | level engine (one of 16) | +41.8 | met, +150 | 26,210 | 3,012 | 3,427 |
-| feature store | +101.0 | met, +591 | 14,568 | 4,352 | 431,385 (128 macros) |
+| feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
 | tag manager | +68.4 | met, +126 | 330,980 | 40,937 | 82,093 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
 | writeback | +39.0 | met, +183 | 22,830 | 6,282 | 12,212 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
 | job unit | +127.0 | met, +3 | 19,527 | 5,120 | 3,181 |
 
-The whole design (`make synth`, 17 minutes on two threads) has 1,731,163
-cells, 339,246 flops, 872,100 um^2 and 533 macros (128 feature banks, 32
-occupancy memories and 373 register files). The layout estimate meets the
-clock with 9 ps to spare, on the tag manager's path from the response tag
-to `mlp_req_valid_o`. The report before buffering reads -487.9 ps, on the
-scene loader's write data register, which drives the write data of all 128
-feature banks, and per unit -78.7 ps in the ray table (the compositor's
-hand-back into the forwarding register), -20.2 ps in the marcher, -15.1 ps
-in the ray generator and -2.3 ps in the compositor.
+The whole design (`make synth`, 15 minutes on two threads, 4.9 GB) has
+1,766,655 cells, 351,813 flops, 877,941 um^2 and 533 macros (128 feature
+banks, 32 occupancy memories and 373 register files). Its layout estimate
+misses the clock by 54 ps, on the tag manager's path from the response tag
+register to `mlp_req_valid_o` (see known issues). Before buffering the
+worst paths per unit read -94.8 ps in the ray table (the compositor's
+hand-back into the forwarding register), -75.6 ps in the encoder (a level
+engine's resolution multiply), -28.4 ps in the marcher, -24.0 ps in the ray
+generator, and are positive elsewhere (compositor +54.5, writeback +150.8,
+tag manager +169.3, binner +215.7, job +310.2, AXI +640.1, feature store
++1,101.4).
+
+The synthesized netlist of the whole design runs in the simulator with the
+cell models and without timing checks. It passes the frame test
+`mlp_fixed256` (`make gate GATE_TEST=mlp_fixed256`, scene load over AXI, a
+frame rendered and compared with the model, 16 minutes), `reg_access`
+(`make gate`) and, started from unknown state, leaves reset with every
+control output known (`make gate-reset`).
 
 ### Layout
 
 Each unit is laid out alone with the stock OpenROAD flow on ASAP7, from one
 `syn/config.mk` and one `syn/layout.sdc`, at the 2,083 ps clock, with arrays
 over 4,096 bits as the platform's fakeram macros and timing signed off at the
-slow (WC) and fast (BC) corners after extraction. Port delays come from a
-virtual clock with 250 ps source latency, 625 ps maximum and 20 ps minimum.
-`make pnr-NAME` lays out one line of `syn/layouts.txt` and fails when a net
-is unrouted, the router leaves a DRC violation or a slack is negative at
-either corner, and `make eqcheck-NAME` proves the routed netlist equal to
-its RTL. The encoder is 16 level engines with a small input and output
-stage, and the ray generator four lanes with the row and camera set-up, so
-one level engine and one lane stand for them. The tag manager, ray table and
-marcher are listed at 64 slots, 128 slots and 4 threads a walker, since
-their per-slot and per-thread state scales with those sizes.
+slow (WC) and fast (BC) corners after extraction. Every input and output has
+its own minimum (20 ps) and maximum (625 ps) delay against a port clock that
+follows the clock tree's earliest and latest arrival at the unit's
+registers, since the ports meet other units' registers on the same tree.
+M5 is blocked over each memory, so that the router reaches its pins on M4
+from the side. `make pnr-NAME` lays out one line of `syn/layouts.txt` and
+fails when a net is unrouted, the router's check finds a DRC violation with
+the blockages in or in the final layout, or a slack is negative at either
+corner. `make eqcheck-NAME` proves the routed netlist equal to its RTL, and
+`make pnr` runs every line.
 
-| layout | cells | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
-|---|---|---|---|---|---|---|
-| job | 30,278 | 4,006 | 50.4% | +283.5 / +878.9 | +59.9 / +10.4 | proved |
-| compositor | 24,940 | 3,689 | 43.4% | +140.8 / +885.3 | +61.5 / +17.2 | proved |
-| level_engine | 27,882 | 3,601 | 42.6% | +199.4 / +819.1 | +62.0 / +16.5 | proved |
-| raygen_lane | 38,717 | 5,674 | 43.5% | +162.0 / +753.1 | +56.5 / +9.1 | proved |
-| writeback | not routed: 2,433 router DRC violations left at the memory pins after the third pass, best of four tries | | | | | |
-| axi | not routed: 8,259 router DRC violations after the third pass | | | | | |
+The whole design (1.77 million cells) is past what the flow lays out here,
+so the units are laid out at full size where they fit and otherwise as the
+piece that repeats. The encoder is 16 level engines with a small input and
+output stage, so one level engine stands for it (no parameter sets the
+level count). The ray table is four lanes with admission and finalize
+logic, laid out as one full lane and as the whole table at 8 slots. The
+marcher is four lanes of two walkers, laid out as one walker at 4 threads
+(its thread state scales with the thread count, its occupancy memories do
+not), and the tag manager at 64 slots, since its per-slot state scales with
+the slot count. The ray generator is laid out whole, and its row logic and
+one lane alone.
 
-Every net of the four passing layouts is routed with no router DRC
-violation (`make pnr-NAME eqcheck-NAME`). The binner, feature store, tag
-manager, ray table and marcher were not laid out (see known issues). The
-synthesized netlist of the whole design passes `reg_access` in the simulator
-from unknown state (`make gate`), and leaves reset with every control output
-known (`make gate-reset`).
+| layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
+|---|---|---|---|---|---|---|---|
+| job | 34,006 | 0 | 4,339 | 54.6% | +258.0 / +861.5 | +44.4 / +48.9 | proved |
+| compositor | 29,979 | 0 | 4,125 | 48.5% | +112.4 / +942.7 | +59.3 / +57.6 | proved |
+| level_engine | 31,310 | 0 | 3,871 | 45.8% | +222.6 / +850.7 | +63.3 / +56.8 | proved |
+| raygen | 240,273 | 15 | 37,196 | 48.4% | +9.4 / +398.4 | +68.3 / +46.6 | proved |
+| raygen_lane | 53,532 | 0 | 7,417 | 49.1% | +156.3 / +759.4 | +79.8 / +53.6 | proved |
+| raygen_row | 10,130 | 0 | 1,342 | 51.4% | +158.0 / +948.7 | +93.7 / +57.9 | proved |
+| writeback | 42,304 | 32 | 13,908 | 45.1% | +248.3 / +465.4 | +72.2 / +43.6 | proved |
+| binner | 38,215 | 48 | 18,128 | 32.1% | +77.3 / +362.6 | +68.5 / +47.5 | proved |
+| tagmgr_64 | 40,506 | 8 | 7,116 | 48.5% | +287.7 / +812.8 | +74.6 / +56.3 | proved |
+| raytable_lane | 77,200 | 16 | 13,798 | 48.6% | +22.7 / +327.9 | +59.7 / +13.1 | proved |
+| marcher_walk_4 | 74,176 | 4 | 20,571 | 45.2% | +123.9 / +483.9 | +67.9 / +53.1 | proved |
+| axi | 19,404 | 15 | 6,372 | 34.5% | +38.9 / +378.7 | **-30.0** / +4.5 | proved |
+| feature_store | 82,466 | 128 | 441,931 | 50.7% | +58.7 / +338.1 | +29.3 / **-250.6** | proved |
+| raytable_8 | 78,862 | 0 | 9,629 | 53.6% | +303.0 / +532.2 | +32.7 / **-17.0** | proved |
+
+Every layout of the table routes every net with no router DRC violation.
+Eleven pass; axi, feature_store and raytable_8 fail on hold (see known
+issues). The whole marcher, the whole encoder and the whole ray table at
+1,024 slots were not laid out.
 
 ## Known issues
 
-- Layouts of units with memory macros fail: the router leaves thousands of
-  DRC violations at the macros' M4 and M5 pin edges. Writeback (four tries,
-  best 2,433 after the third pass) and AXI (8,259) were stopped during
-  routing, and the binner, feature store, tag manager, ray table and marcher,
-  which all hold macros, were not laid out. The encoder's input and output
-  stage and the ray generator's row and camera logic were not laid out alone.
-- Timing at 480 MHz is not met in every report. The ray generator
-  synthesized alone reads -89.5 ps before buffering (reciprocal to slab
-  product) and the encoder -106 ps (first stage of an FP16 add in the level
-  sum tree), though both meet the layout estimate. In the whole design (`make synth`) the layout estimate
-  meets the clock by only 9 ps, and the report before buffering is negative
-  in the job unit (-487.9 ps, the scene loader's write data register, which
-  fans out to the write data of all 128 feature banks), the ray table
-  (-78.7 ps, the compositor's hand-back into the forwarding register), the
-  marcher (-20.2 ps), the ray generator (-15.1 ps) and the compositor
-  (-2.3 ps).
-- The empty scene renders at 3.14 rays a cycle over the frame against the
-  target of four. Every pixel writes 80 bits, so the 256-bit write port
-  bounds a frame at 3.2 pixels a cycle. The ray table takes 4.0 rays a
-  cycle on the all-miss frame.
-- The formal checks are bounded (tag manager 20 cycles, compositor 28,
-  binner 16 from reset), and each depth is only shown to contain the
-  harness's deepest cover case. The unbounded proofs did not conclude within
-  300 s. The ray table has no formal harness, so its share of "no slot is
-  reallocated while a tag is outstanding" is checked only in simulation
-  (`admit_slot_clear`, bound into every top-level test). The harnesses reset
-  in the first cycle only.
-- Mutants m12 and m24 survive and stay waived as equivalent by reading the
-  code only. Their equivalence runs (`make mutants-equiv`) did not prove
-  either, and are outside CI.
-- Three test plan cover points are reached by no coverage run:
-  `event_pickup_same_cycle_write` and `event_pickup_after_write` (a handed-back
-  slot passes several register stages before its next pick-up, so they
-  cannot occur at the top level) and `event_enable_clear_at_start`, whose
-  test `queue_stop_race` passes in the simulator but stops under the
-  Verilator build on the register file's `apb_stable_access` assertion
-  before its first step, with the cause not found.
-- Coverage runs start from a zero state, not a random one, and unit tests
-  are not run under coverage.
+- The empty scene renders at 3.02 rays a cycle over the frame
+  (`top-frame_empty`) against the target of four. Every pixel writes 80
+  bits, so the 256-bit write port bounds a frame at 3.2 pixels a cycle, and
+  the test memory's gaps on the write data channel lower that bound to 3.04
+  in the same run. The ray table takes 4.0 rays a cycle on the all-miss
+  frame.
+- The whole design's layout estimate (`make synth`) misses the clock by
+  54 ps, on the tag manager's path from the response tag register to
+  `mlp_req_valid_o`, which checks the response against its slot's reserved
+  entries and selects the credit limit from the result. The path read -81
+  to -295 ps across three runs, the last after the two credit limits were
+  moved a cycle ahead. The tag manager synthesized alone meets the clock.
+- Before buffering, the whole design reports negative slack in the ray
+  table (-94.8 ps), encoder (-75.6 ps), marcher (-28.4 ps) and ray
+  generator (-24.0 ps), and the encoder synthesized alone -106.0 ps on the
+  first stage of an FP16 add of the level sum tree. A three-stage add was
+  tried and left the resolution multiply at -166 ps and the encoder at its
+  depth budget, so it was not kept.
+- Three layouts fail on hold, each with every net routed and no DRC
+  violation: axi by 30.0 ps at WC (hold repair stops at its buffer limit
+  at the 60 ps margin; with a 30 ps margin it passes, which is not the
+  committed setting), feature_store by 250.6 ps at BC on its outputs (best
+  of two attempts; the port clock keeps one early and one late latency over
+  both corners, so outputs at BC are held against the slow corner's tree),
+  and raytable_8 by 17.0 ps at BC on the combinational path from
+  `ray_valid_i` to `perf_rays_o` (best of two attempts).
+- The port clock's one early and late latency over both corners checks
+  input hold at WC and output hold at BC against the other corner's tree.
+  This is pessimistic, and hold buffers make up a quarter to a third of the
+  cells of most layouts.
+- The whole encoder, the whole marcher and the whole ray table were not laid
+  out (see Layout for the pieces that stand for them). No signal wire
+  crosses a memory on M5.
+- The proofs hold at the small sizes only (8 slots, 2-sample segments,
+  4 compositor contexts, 4 bins of 4 samples, age limit 4), with the
+  compositor's transmittance cut free, the binner followed through one
+  chosen brick, the ray table's segment table entries at 1 or 2, and reset in
+  the first cycle only. The ray table proof covers slot ownership and
+  counts, not accumulator data.
+- The marcher is in no harness, so the rules the proofs assume of it (one
+  segment end per request with a count at most the requested length, each
+  sample reaching the tag manager once) are checked only in simulation
+  (`end_of_request`, `sample_once`, `squash_once`). That the return buffer
+  answers a read two cycles later with its valid bits, and that the MLP
+  answers only tags it holds, are assumed and not proved.
+- m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy:
+  eqy cuts both designs at the matched valid register that guards the
+  mutated one and fails the partition (`dv/mutants/README.rst`); mcy was
+  not tried. m24 is proved with the AXI read buffers at 2 beats, because
+  both full-size runs gave no result. The proofs take registers without
+  reset to power up alike in both copies.
 - The constant-sigma ball of the termination cases differs from the float64
   model by more than 2^-8 on 5 of 1,024 pixels (99.51%). Each gains or
   loses grid point 0 on the entry face through fixed-point rounding
@@ -259,13 +305,24 @@ known (`make gate-reset`).
   loss on the content frames is cycles with samples held in open bins only.
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
   exact only for a frame started with the engine idle, and are checked only
-  on such frames.
+  on such frames. An event in the cycle before an accepted frame start is
+  counted in neither frame.
+- Some outcomes stated in `doc/interface.rst` (Concurrent events) are not
+  tested at the top level, because no port can place the cycle: a counter
+  event in the cycle before a frame start, a sample meeting its bin's age
+  limit, a pending load reading SCENE_BASE in its start cycle, and DQ_BASE
+  or DQ_SIZE writes at a frame's end.
+- The cycle sweeps (`start_at_frame_end`, `start_at_load_end`,
+  `halt_disable_race`, `ring_write_at_frame_end`) measure the delay to the
+  event once and assume it in every step. `queue_stop_race` answers its
+  descriptor fetch with fixed gaps, because its sweep needs the frame start
+  on a fixed cycle. `load_after_done` and `load_pending_requests` retry up
+  to six frames to get one that ends with the engine still busy.
+- Reads of different AXI IDs overlap only while a descriptor fetch runs
+  beside a scene load, which `queue_drop_bad` and `queue_load_waits`
+  provoke. Every test prints its overlap count.
 - `reset_dead` takes a request as one of a terminated ray from the MLP
   model's own record, not from inside the block.
-- Reads of different AXI IDs overlap only while a descriptor fetch runs
-  beside a scene load, which only `queue_drop_bad` provokes. `frame_miss`,
-  `frame_empty` and `mlp_fixed256` run against a memory without gaps or
-  back-pressure, because they measure rates.
 - `lane_walk` cannot see lane 0's request queue fill at the ports. It shows
   102 lane-0 hit rays against the lane's threads while slots are free, and
   every ray taken long before lane 0 has walked them.
@@ -274,28 +331,25 @@ known (`make gate-reset`).
 - The marcher keeps its thread state in flops (135,737 flops), because each
   array is below the RAM wrappers' macro threshold and two pipeline stages
   read different threads in the same cycle. The ray generator holds about
-  28,000 flops, of which about 5,000 are the partial-product stages added for
-  timing.
+  36,000 flops, of which about 13,000 are the partial-product stages added
+  for timing.
+- The last feature write of a scene load lands one cycle after the load
+  ends, before any frame's first feature read only because the front of the
+  pipeline takes far longer. An assertion in the feature store checks it in
+  simulation.
 - The binner's ready depends on the brick of the sample at its input through
   the brick table, as the insert rule requires, and its opening-order array
   holds 128 entries of which at most 80 are used.
 - The AXI read-address readies depend combinationally on the clients' own
-  valid and length through the round-robin choice. They meet the clock with
-  the port delays of the constraints. The AXI slice data registers are not
-  reset (their valids are).
-- The tag manager's request valid is a register ANDed with the credit check.
-  The wake-up bound is tested by the drain's own testbench, and the tag
-  manager testbench's compositor model holds one slot at a time.
+  valid and length through the round-robin choice. The AXI slice data
+  registers are not reset (their valids are).
+- The wake-up bound is tested by the tag manager drain's own testbench, and
+  the tag manager testbench's compositor model holds one slot at a time.
 - The synthesis read warns that a read of the encoder's 22-entry output
   buffer could pass the end of the array. Its pointers wrap at 21 and never
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills or ages, so that cycle counts as OPEN.
-- The gate-level top-level test is `reg_access` only, because `frame_small`
-  on the netlist gave no result within 20 minutes.
-- `.ci/run` was not timed in one piece after the last change. Its targets
-  were last run from clean clones with an empty HOME on this machine (eight
-  cores) side by side with one another and a synthesis run, so each took
-  longer than alone: lint and test 22 minutes, coverage 26 (15 of them the
-  Verilator build), formal 7, mutants 3 and elab under 2. The 30 minutes
-  aimed at are likely exceeded when they run one after another.
+- The gate-level tests use the cell models without timing checks, so they
+  check function and reset, not timing, and run outside CI (16 minutes for
+  the frame test).
