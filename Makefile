@@ -177,18 +177,22 @@ top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt
 
 # the same testbench built by Verilator with line, branch and user coverage, shared by
 # test-verilator and coverage; the slow paths, which run once, are compiled without optimization
+# a change at time zero from the start value counts as an edge, as a change from x does in a
+# four-state simulator, so the testbench's reset at time zero reaches the flops
 VL_DIR     := $(BUILD)/verilator
 VL_OPT     ?= -O1
 VL_JOBS    ?= 8
-VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv)
+VL_FLAGS    = --binary --timing --assert --coverage-line --coverage-user --x-initial unique --x-initial-edge --x-assign unique \
+	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VL_OPT)" dv/coverage/coverage.vlt
+VL_BINDS   := dv/coverage/ftb_cover_raytable.sv
+VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv \
+	dv/coverage/*.vlt)
 
 $(VL_DIR)/vtb: $(VL_SOURCES)
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
-	verilator --binary --timing --assert --coverage-line --coverage-user --x-initial unique --x-assign unique \
-		-Wno-fatal -Wno-lint -Wno-style --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f \
-		$(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb -j $(VL_JOBS) \
-		-MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VL_OPT)" \
+	verilator $(VL_FLAGS) -j $(VL_JOBS) --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(VL_BINDS) \
+		$(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb \
 		> $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
 
 test-verilator: $(VL_DIR)/vtb
@@ -197,23 +201,64 @@ test-verilator: $(VL_DIR)/vtb
 		|| { tail -30 $(VL_DIR)/reg_access.log; exit 1; }
 	grep -q "TEST PASSED reg_access" $(VL_DIR)/reg_access.log
 
-# coverage of the top-level tests run on that build, each from a zero start state; the set is
-# cut down to fit the CI time, see dv/tb/README.rst
-COV_DIR   := $(BUILD)/coverage
+# unit testbenches on the same flags, one build each: file list, top and parameters
+VL_UNIT_DIR := $(BUILD)/verilator-unit
+VL_UNIT_JOBS ?= 2
+vl_unit_raytable       := -f dv/unit/raytable/files.f --top-module tb_raytable
+vl_unit_raytable_small := -f dv/unit/raytable/files.f --top-module tb_raytable -GSlots=8
+vl_unit_writeback      := -f dv/unit/raytable/files_writeback.f --top-module tb_writeback
+vl_unit_tagmgr_drain   := -f dv/unit/tagmgr/files_drain.f --top-module tb_tagmgr_drain
+vl_unit_compositor     := -f dv/unit/compositor/files.f --top-module tb_compositor
+vl_unit_marcher        := -f dv/unit/marcher/files.f --top-module tb_marcher
+vl_unit_job_loader     := -f dv/unit/job/files.f --top-module tb_job_loader
+vl_unit_job_perf       := -f dv/unit/job/files_perf.f --top-module tb_job_perf
+vl_unit_job_queue      := -f dv/unit/job/files_queue.f --top-module tb_job_queue
+
+$(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f)
+	@test -n "$(vl_unit_$*)" || { echo "no Verilator build named $*"; exit 1; }
+	@mkdir -p $(@D)
+	verilator $(VL_FLAGS) -j $(VL_UNIT_JOBS) $(vl_unit_$*) $(VL_BINDS) --Mdir $(@D) -o vtb \
+		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+
+# coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed;
+# the unit runs start from a random state and the top-level runs from zeros, because the testbench's
+# reset does not reach every flop before the first clock from a random start (see dv/tb/README.rst,
+# where the top-level set, cut down to fit the CI time, is given as well)
+COV_DIR        := $(BUILD)/coverage
+COV_TOP_START  := +verilator+rand+reset+0
+COV_UNIT_START := +verilator+rand+reset+2
 COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
-	queue_reset bin_stall load_after_done
+	queue_reset bin_stall load_after_done queue_stop_race
+COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
+	job_loader-1 job_perf-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	@mkdir -p $(COV_DIR)
 	@rm -f $@
-	$(VL_DIR)/vtb +TEST=$* $(call top_args,$*) +verilator+seed+$(call top_seed,$*) +verilator+rand+reset+0 \
+	$(VL_DIR)/vtb +TEST=$* $(call top_args,$*) +verilator+seed+$(call top_seed,$*) $(COV_TOP_START) \
 		+verilator+coverage+file+$@.part > $(COV_DIR)/$*.log 2>&1 || { tail -30 $(COV_DIR)/$*.log; exit 1; }
 	grep -q "TEST PASSED $*" $(COV_DIR)/$*.log || { tail -30 $(COV_DIR)/$*.log; exit 1; }
 	mv $@.part $@
 
-coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_FILES)
+# a unit run is named after its build and seed, raytable_small-5 for example
+cov_unit_build = $(firstword $(subst -, ,$(1)))
+cov_unit_seed  = $(lastword $(subst -, ,$(1)))
+cov_unit_pass  = $(or $(cov_pass_$(call cov_unit_build,$(1))),PASS)
+cov_pass_marcher := marcher: 1 passed, 0 failed
+
+COV_UNIT_DATA = $(addprefix $(COV_DIR)/unit/,$(addsuffix .dat,$(COV_UNITS)))
+
+$(COV_UNIT_DATA): $(COV_DIR)/unit/%.dat: $(VL_UNIT_DIR)/$$(call cov_unit_build,$$*)/vtb
+	@mkdir -p $(@D)
+	@rm -f $@
+	$< +seed=$(call cov_unit_seed,$*) +verilator+seed+$(call cov_unit_seed,$*) $(COV_UNIT_START) \
+		+verilator+coverage+file+$@.part > $(@D)/$*.log 2>&1 || { tail -30 $(@D)/$*.log; exit 1; }
+	grep -q "$(call cov_unit_pass,$*)" $(@D)/$*.log || { tail -30 $(@D)/$*.log; exit 1; }
+	mv $@.part $@
+
+coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_UNIT_DATA) $(COV_FILES)
 	$(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.txt --points dv/coverage/cover_points.txt \
 		--known-misses dv/coverage/known_misses.txt \
 		$(filter %.dat,$^) > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status

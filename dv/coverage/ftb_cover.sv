@@ -48,10 +48,6 @@ module ftb_cover
     input logic [NUM_LANES-1:0] const_px_ready_i,
     input logic [NUM_LANES-1:0] lane_admit_i,
     input logic [NUM_LANES-1:0] lane_free_i,
-    input logic                 acc_rd_valid_i,
-    input logic [   SLOT_W-1:0] acc_rd_slot_i,
-    input logic                 acc_wr_valid_i,
-    input logic [   SLOT_W-1:0] acc_wr_slot_i,
 
     // marcher
     input logic [2*NUM_LANES-1:0] dead_close_i,
@@ -260,15 +256,6 @@ module ftb_cover
   event_rsp_at_handback :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
       |(rsp_hit_i & handback_hit_i) && rsp_at_handback_next_i);
-  event_pickup_same_cycle_write :
-  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
-      acc_rd_valid_i && acc_wr_valid_i && acc_rd_slot_i == acc_wr_slot_i);
-  event_pickup_after_write :
-  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) acc_rd_valid_i && $past(
-      acc_wr_valid_i
-  ) && acc_rd_slot_i == $past(
-      acc_wr_slot_i
-  ));
   event_squash_with_rsp :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) |(squash_hit_i & rsp_hit_i));
   event_rsp_at_termination :
@@ -390,10 +377,6 @@ bind ftb_top ftb_cover u_cover (
       u_raytable.g_lane[1].u_lane.free_valid_i,
       u_raytable.g_lane[0].u_lane.free_valid_i
     }),
-    .acc_rd_valid_i(acc_rd_valid),
-    .acc_rd_slot_i(acc_rd_slot),
-    .acc_wr_valid_i(acc_wr_valid),
-    .acc_wr_slot_i(acc_wr.slot),
     .dead_close_i({
       u_marcher.g_lane[3].u_lane.g_walker[1].u_walk.dec_close && u_marcher.g_lane[3].u_lane.g_walker[1].u_walk.dec_dead_q,
       u_marcher.g_lane[3].u_lane.g_walker[0].u_walk.dec_close && u_marcher.g_lane[3].u_lane.g_walker[0].u_walk.dec_dead_q,
