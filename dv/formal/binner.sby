@@ -1,19 +1,20 @@
 [tasks]
 bmc
-cover
 prove
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 timeout 1200
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
+prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
@@ -26,3 +27,4 @@ opt -full
 [files]
 rtl rtl
 ftb_formal_binner.sv dv/formal/ftb_formal_binner.sv
+ftb_formal_reset.svh dv/formal/ftb_formal_reset.svh
