@@ -228,9 +228,9 @@ mutants-equiv:
 
 # proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
-FORMAL_UNITS  := tagmgr compositor binner
+FORMAL_UNITS  := tagmgr compositor binner raytable
 # units whose induction does not close run their bounded check instead
-FORMAL_BOUNDED := tagmgr
+FORMAL_BOUNDED := raytable
 FORMAL_TASKS ?= $(foreach unit,$(FORMAL_UNITS),$(unit)_$(if $(filter $(unit),$(FORMAL_BOUNDED)),bmc,prove) $(unit)_cover)
 
 formal:

@@ -266,15 +266,22 @@ latest path of the layout estimate, met with 235 ps to spare
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 40 stages (camera 7, normalize 17,
-reciprocal 10, slab 5, hit test 1) behind an issue register, one pixel per
-lane a cycle. The rotation products of the camera and row stages, the scale
-product of the normalization and the slab products are each formed as two or
-four partial products of at most 16 by 14 bits and summed in the next stage.
+``ftb_raygen`` runs four lane pipelines of 45 stages (camera 8, normalize 18,
+reciprocal 12, slab 6, hit test 1) behind an issue register, one pixel per
+lane a cycle. The scale product of the normalization is formed as four
+partial products of at most 16 by 14 bits and summed in the next stage. The
+rotation products of the camera and row stages and the slab products take
+one stage more, because each register that feeds them drives a dozen or more
+multipliers. They are formed as pieces of at most 13 by 7 bits (rotation) and
+16 by 8 bits (slab), which the next stage sums into the partial products. In
+the same way each Newton step of the reciprocal forms ``m y`` as two 16 by 8
+bit products and sums them in the next stage, so a step takes four stages.
 The squares of the normalization are taken from the low 13 bits and the high
-14 bits of each component, as three products that the next stage sums. Terms shared by a row (the y products and the z term) are
-computed once in ``ftb_raygen_row`` and added in each lane's last camera
-stage. The frame constants of the slab test (``box_lo - o``, the box extent
+14 bits of each component, as three products that the next stage sums. Each
+of these is formed a stage earlier from two pieces of its second factor
+(14 by 8 bits), since the camera's output register drives all of them.
+Terms shared by a row (the y products and the z term) are computed once in
+``ftb_raygen_row`` and added in each lane's last camera stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
 flag) are computed once from ``cfg`` and ``occ_box_i`` and copied into each
 lane. The slab test uses ``ta = (box_lo - o) inv`` and ``tb = ta + 2^15
@@ -297,11 +304,11 @@ through a two-entry tile queue.
 
 Nearly all of the ray generator's flops are pipeline registers, written and
 read in every cycle. Its delay lines stay in flops as well. The largest, the
-direction held across the reciprocal square root (13 stages of 81 bits in
-each lane), is 1,053 bits, which the RAM wrapper would keep in flops. Mapped
+direction held across the reciprocal square root (14 stages of 81 bits in
+each lane), is 1,134 bits, which the RAM wrapper would keep in flops. Mapped
 to the register-file macro it would take two 128 x 64 macros of 275 um^2
-each against about 307 um^2 of flops, and one buffer shared by the four
-lanes would take six macros.
+each, more than its flops take, and one buffer shared by the four lanes
+would take six macros.
 
 Ray table
 ~~~~~~~~~
@@ -783,28 +790,38 @@ Formal proofs
 -------------
 
 The ordering and ownership rules of the tag manager, the compositor and the
-binner are checked with SymbiYosys at small sizes: 8 slots, 2-sample segments,
-4 compositor contexts, an MLP limit of 4 outstanding with a 2-cycle quiet
-window, and a binner of 4 bins of 4 samples with an age limit of 4 cycles.
-The harnesses elaborate the unit RTL with these parameters only. Each harness in
-``dv/formal`` starts from reset, drives the unit from free inputs restricted
-by the rules below, and states every property as a one-expression assertion
-over helper registers. Reset is applied in the first cycle only. ``make
-formal`` runs a bounded check and a cover run for each harness, all six at
-once, and ``make formal-prove`` runs the unbounded proofs (PDR). A check
-passes only when SymbiYosys reports it as passed, so a failure, a time-out
-of its 1,200 s limit or an undecided result fails the target.
+binner are proved without a depth bound with SymbiYosys at small sizes: 8 slots,
+2-sample segments, 4 compositor contexts, an MLP limit of 4 outstanding with
+a 2-cycle quiet window, and a binner of 4 bins of 4 samples with an age limit
+of 4 cycles. The harnesses elaborate the unit RTL with these parameters only.
+Each harness in ``dv/formal`` starts from reset, drives the unit from free
+inputs restricted by the rules below, and states every property as a
+one-expression assertion over helper registers. Reset is applied in the
+first cycle only, by the block shared in ``dv/formal/ftb_formal_reset.svh``.
 
-The tag manager and the compositor are checked separately, each against a
-model of the other that allows everything the other unit's own check
-guarantees:
+The proofs are by k-induction (the ``prove`` task of each ``.sby`` file,
+smtbmc with Bitwuzla). The base case checks every assertion for the first k
+cycles from reset, and the step shows that k cycles in which all assertions
+hold, starting from any state, are followed by a cycle in which they still
+hold. The properties alone are not inductive, because the step may start in a
+state that reset never reaches. Each harness therefore also asserts helper
+invariants over the unit's registers and its own, which rule those states
+out. A helper is proved together with the properties, never assumed, so a
+wrong helper fails the proof. ``make formal`` runs the proof and a cover run
+of each harness, all six at once. A task passes only when SymbiYosys reports
+it as passed, so a failure, a time-out of its 1,200 s limit or an undecided
+result fails the target. ``make formal-prove`` runs the three proofs alone.
+
+The tag manager and the compositor are proved separately, each against a
+model of the other that allows everything the other unit's own proof
+guarantees. Both also prove what the ray table assumes of them:
 
 .. list-table::
    :header-rows: 1
 
    * - rule
      - assumed by
-     - checked in
+     - proved in
    * - a slot is picked only while the compositor does not hold it, and the
        picked index is at most SegMax
      - compositor
@@ -818,6 +835,19 @@ guarantees:
      - tag manager
      - ``ftb_formal_compositor`` (``handback_*``,
        ``terminate_after_composite``)
+   * - a slot is accounted (``seg_done``) only while the compositor neither
+       holds it nor takes its pick in that cycle, a pick is only of an open
+       segment, and no slot is picked after its terminating hand-back until
+       its ``seg_done``
+     - ray table
+     - ``ftb_formal_tagmgr`` (``done_unheld``, ``pick_of_open``,
+       ``pick_live``)
+   * - the accumulator is read exactly one cycle after each pick, at the
+       picked slot, and written with every hand-back, at its slot and with
+       its terminate flag
+     - ray table
+     - ``ftb_formal_compositor`` (``acc_read_of_pick``,
+       ``acc_write_with_handback``)
 
 The tag manager harness stands in for the marcher, binner, encoder and ray
 table as follows. A segment opens on a free slot with a count n of at most
@@ -828,8 +858,9 @@ any time while the segment is open. The slot is free again at its
 ``seg_done`` strobe. The MLP takes requests whenever it is ready and answers
 only tags it holds, in any order and after any delay. The compositor harness
 returns each entry two cycles after its read with its own valid bit and the
-next entry's as at the read, and any payload. The transmittance after each sample is cut free in the
-compositor proof, so termination may fall on any composited sample.
+next entry's as at the read, and any payload. The transmittance after each
+sample is cut free in the compositor proof, so termination may fall on any
+composited sample.
 
 .. list-table::
    :header-rows: 1
@@ -859,36 +890,81 @@ reset, and counts the cycles since its bin opened. The ray table is in no
 harness, so its share of slot ownership (a new first segment only for a slot
 whose samples and tags are all settled) is checked only in simulation.
 
-The checks are bounded. Each depth is chosen to exceed the step at which
-the harness's cover run reaches its deepest case, so that every bounded
-check contains at least one whole segment from its first sample to its
-accounting, or one bin from its opening to its close by age. This shows that
-the interesting cases fall inside the depth, not that no longer history
-reaches a failing state. The unbounded proofs have not concluded. The
-steps below were measured by ``make formal`` and the last column by ``make
-formal-prove``, which had a limit of 300 s.
+The helper invariants state the following:
 
 .. list-table::
    :header-rows: 1
 
    * - harness
-     - bounded depth
-     - deepest cover reached
-     - unbounded proof
+     - helper invariants
    * - ``ftb_formal_tagmgr``
-     - 20
+     - A slot waits for its pick in exactly one place (its wake flag, the
+       wake drain, the ready queue or the pick buffer) and never while it is
+       held or dead, and only with a valid entry at its next index. An
+       accounted slot waits for its done strobe in exactly one place, idle,
+       with all its samples settled and none at the MLP. Its reserved entries
+       are the tags at the MLP and the response in flight. Its settled
+       entries are the composited prefix below its next index and, once
+       dead, the squashed ones, and they add up to its next index and
+       squash count. A sample between the source and the MLP is sent and not
+       settled. The slot's hold, next index and count match the model.
+   * - ``ftb_formal_compositor``
+     - A context has at most one read in flight, and a free context has no
+       read or token anywhere in the pipeline. A hand-back token is the
+       context's last, behind no other token of it. The context's start,
+       count, samples in flight and reads in flight add up to its read
+       index, and the entries from its start up to its count plus the samples
+       in flight are valid. Busy contexts hold distinct, held slots, and the
+       read tag and returned valid bits match the context that read them.
+   * - ``ftb_formal_binner``
+     - The opening order holds the oldest entry, the queue and the entry
+       waiting to enter with deadlines rising along it and within the age
+       window. The watched brick, while open, is listed with its own
+       deadline, and its age and deadline add up to the age limit.
+
+The figures below were measured by ``make formal``, with the six tasks
+running at once on a shared machine. The whole target took 6 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - harness
+     - result
+     - induction length
+     - proof time
+     - deepest cover reached
+     - cover time
+   * - ``ftb_formal_tagmgr``
+     - proved
+     - 4
+     - 162 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - not concluded in 300 s
+     - 365 s
    * - ``ftb_formal_compositor``
-     - 28
+     - proved
+     - 4
+     - 67 s
      - step 26 (both samples of a segment composited), a termination and a
        resumed segment at step 22
-     - not concluded in 300 s
+     - 183 s
    * - ``ftb_formal_binner``
-     - 16
+     - proved
+     - 3
+     - 53 s
      - step 6 (a bin closed by age at the limit)
-     - not concluded in 300 s
+     - 114 s
+
+Each proof was also run by hand on a copy of the RTL with one planted change,
+to see that it can fail. A binner that sets each deadline one cycle late
+fails ``bin_age`` in a 16-cycle bounded check of the harness without its
+helpers, and its proof fails on a helper. A compositor that hands back one composite too many fails
+``handback_from_pick``. A tag manager slot that wakes while already queued
+fails ``slot_queued_once``. These copies are not part of any make target.
+
+The ``.sby`` files keep a bounded task (``bmc``) for each harness. A unit
+listed in ``FORMAL_BOUNDED`` in the Makefile runs that task in ``make
+formal`` in place of its proof, and none is listed.
 
 Every property is also written as a concurrent assertion in
 ``dv/formal/ftb_props.sv``, bound into ``ftb_top`` and compiled into every

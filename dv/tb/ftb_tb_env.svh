@@ -56,8 +56,9 @@ class scoreboard;
     end
   endfunction
 
-  // both surfaces against the model, every beat written exactly once
-  function automatic bit compare(case_data c, string what);
+  // both surfaces against the model, every beat written exactly once, or times over for
+  // frames run again on the same surfaces
+  function automatic bit compare(case_data c, string what, int unsigned times = 1);
     int unsigned bad_color = 0, bad_depth = 0, unwritten = 0, rewritten = 0, stray = 0;
     int unsigned reported = 0;
     int unsigned color_bursts = 0, depth_bursts = 0;
@@ -82,7 +83,7 @@ class scoreboard;
         if (unwritten <= 4) $display("  color beat %0d (tile %0d) never written", i, i / RGBA_TILE_BEATS);
         continue;
       end
-      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.beat_writes[key] != times) rewritten++;
       if (mem.mem[key] != c.exp_rgba[i]) begin
         bad_color++;
         describe_color(c, i, c.exp_rgba[i], mem.mem[key], reported);
@@ -96,7 +97,7 @@ class scoreboard;
         if (unwritten <= 4) $display("  depth beat %0d (tile %0d) never written", i, i / DEPTH_TILE_BEATS);
         continue;
       end
-      if (mem.beat_writes[key] != 1) rewritten++;
+      if (mem.beat_writes[key] != times) rewritten++;
       if (mem.mem[key] != c.exp_depth[i]) begin
         bad_depth++;
         describe_depth(c, i, c.exp_depth[i], mem.mem[key], reported);
@@ -104,9 +105,9 @@ class scoreboard;
     end
     frames_checked++;
     if (bad_color || bad_depth || unwritten || rewritten || stray ||
-        color_bursts != c.tiles() || depth_bursts != c.tiles()) begin
-      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written twice, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
-                        what, bad_color, bad_depth, unwritten, rewritten, stray, color_bursts,
+        color_bursts != times * c.tiles() || depth_bursts != times * c.tiles()) begin
+      tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written other than %0d times, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
+                        what, bad_color, bad_depth, unwritten, rewritten, times, stray, color_bursts,
                         depth_bursts, c.tiles()));
       return 0;
     end
@@ -149,6 +150,7 @@ class ftb_env;
   // last frame
   longint  frame_start_cycle;
   longint  frame_done_cycle;
+  longint  w_ready_at_start, live_at_start, w_ready_at_done, live_at_done;
   bit [31:0] perf[string];
 
   function new(virtual ftb_ctl_if ctl, virtual ftb_apb_if apb_vif, virtual ftb_axi_if axi_vif,
@@ -189,6 +191,7 @@ class ftb_env;
   endfunction
 
   task automatic finish();
+    axi.report_overlap();
     if (fail_count == 0) begin
       $display("TEST PASSED %s", test_name);
       $finish;
@@ -315,6 +318,8 @@ class ftb_env;
     clear_stats();
     apb.write(REG_CTRL, 32'h1);
     frame_start_cycle = apb.done_cycle;
+    w_ready_at_start = axi.w_ready_cycles;
+    live_at_start = axi.live_cycles;
   endtask
 
   function automatic void clear_stats();
@@ -334,6 +339,8 @@ class ftb_env;
     bit [31:0] irq, status;
     wait_irq(irq_bit(IRQ_FRAME_DONE), timeout, what, irq);
     frame_done_cycle = now();
+    w_ready_at_done = axi.w_ready_cycles;
+    live_at_done = axi.live_cycles;
     if (axi.writes_out != 0)
       tb_fail($sformatf("%s: FRAME_DONE with %0d write responses outstanding", what, axi.writes_out));
     apb.read(REG_STATUS, status);
@@ -574,6 +581,13 @@ class ftb_env;
     foreach (axi.write_log[i])
       if (i < axi.write_log.size() - 1 && axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
     return real'(c.tiles() * TILE_PIXELS) / real'(last - frame_start_cycle);
+  endfunction
+
+  // pixels a cycle that the memory's write ready allowed over the last frame, at 80 beats a tile
+  function automatic real write_bound_rate();
+    if (live_at_done <= live_at_start) return 0.0;
+    return real'(TILE_PIXELS) / real'(RGBA_TILE_BEATS + DEPTH_TILE_BEATS) *
+           real'(w_ready_at_done - w_ready_at_start) / real'(live_at_done - live_at_start);
   endfunction
 
   function automatic void metric(string name, real value);
