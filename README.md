@@ -90,10 +90,10 @@ clone.
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
 `syn/layouts.txt` and checks each routed netlist for equivalence, `make
-gate` and `make gate-reset` run the synthesized netlist in the simulator,
-`make formal-prove` runs the unbounded proofs and `make mutants-equiv` the
-equivalence runs of the waived mutants. Which tool runs each step is listed
-in `tools/README.rst`.
+gate` (with `GATE_TEST` naming a top-level test) and `make gate-reset` run
+the synthesized netlist in the simulator, and `make formal-prove` runs the
+unbounded proofs alone. Which tool runs each step is listed in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -128,13 +128,14 @@ first-segment request queue 3,258, walk 385, bin dwell 130, encoder and
 issue 19, MLP 160, reorder wait 76, compositor 25, hand-back to next request
 5.
 
-Coverage (`make coverage`, 18 tests): lines 98.2% (3,207 of 3,266),
-branches 95.7% (1,199 of 1,253), 56 of the 59 test plan cover points hit and the other three listed in
-`dv/coverage/known_misses.txt`. Files below 90% are the FP16 add, multiply
-and fixed-to-FP16 converter (no test puts an infinite or NaN feature into a
+Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
+test runs from a random start, listed in `dv/tb/README.rst`): lines 98.2%
+(3,210 of 3,266), branches 96.3% (1,207 of 1,253) and all 59 test plan
+cover points hit. Files below 90% are the FP16 add, multiply and
+fixed-to-FP16 converter (no test puts an infinite or NaN feature into a
 scene or overflows a sum), the reciprocal square root seed table (the test
-cameras address few of its entries) and the exp2 unit, whose three missed
-lines were not examined.
+cameras address few of its entries) and the exp2 unit, whose missed lines
+were not examined.
 
 Formal (`make formal`): the ordering, ownership and age rules are proved
 unbounded, by k-induction at the small sizes, for the tag manager (induction
@@ -350,6 +351,17 @@ issues). The whole marcher, the whole encoder and the whole ray table at
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills or ages, so that cycle counts as OPEN.
+- Top-level coverage runs start from zeros. From a random start some
+  stopped on `thread_one_stepping` at time zero or the first clock, because
+  the testbench's reset then gave the design no falling edge after time
+  zero. The testbench now starts its reset flop high, which gives that edge
+  in the simulator's top-level tests, but the coverage runs were not
+  repeated from a random start since.
+- The unit testbenches of the tag manager and binner are not run under
+  coverage (their Verilator builds did not finish within 15 minutes), those
+  of the tag manager drain and job queue fail under Verilator in the
+  testbench, and those of the encoder, FP16 units, ray generator, RAM and
+  FIFO were not tried.
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (16 minutes for
   the frame test).
