@@ -168,7 +168,7 @@ to about 100 ps from run to run.
 | encoder | -106.0 (FP16 add of the level sum tree) | met, +160 | 468,356 | 61,824 | 62,658 |
 | level engine (one of 16) | +41.8 | met, +150 | 26,210 | 3,012 | 3,427 |
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
-| tag manager | +68.4 | met, +126 | 330,980 | 40,937 | 82,093 |
+| tag manager | +17.3 | met, +67 | 329,216 | 40,941 | 81,904 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
 | writeback | +39.0 | met, +183 | 22,830 | 6,282 | 12,212 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
