@@ -240,8 +240,11 @@ one lane alone.
 
 Every layout of the table routes every net with no router DRC violation.
 Eleven pass; axi, feature_store and raytable_8 fail on hold (see known
-issues). The whole marcher, the whole encoder and the whole ray table at
-1,024 slots were not laid out.
+issues). The whole ray table at 1,024 slots was laid out once outside the
+list (`make pnr-raytable LAYOUT_UNIT=ftb_raytable`): 322,212 cells, 80
+macros, 62,170 um^2, setup +15.6 / +295.1 ps, hold +33.6 / -26.8 ps, every
+net routed with no DRC violation, equivalence proved, failing on hold at
+BC. The whole marcher and the whole encoder were not laid out.
 
 ## Known issues
 
@@ -269,15 +272,23 @@ issues). The whole marcher, the whole encoder and the whole ray table at
   committed setting), feature_store by 250.6 ps at BC on its outputs (best
   of two attempts; the port clock keeps one early and one late latency over
   both corners, so outputs at BC are held against the slow corner's tree),
-  and raytable_8 by 17.0 ps at BC on the combinational path from
-  `ray_valid_i` to `perf_rays_o` (best of two attempts).
+  and raytable_8 by 17.0 ps at BC, with the combinational path from
+  `ray_valid_i` to `perf_rays_o` among its 108 hold violations (best of two
+  attempts -0.4 ps, with the earlier fixed port clock latency). The whole
+  ray table, laid out outside the list, fails hold at BC by 26.8 ps.
 - The port clock's one early and late latency over both corners checks
   input hold at WC and output hold at BC against the other corner's tree.
   This is pessimistic, and hold buffers make up a quarter to a third of the
   cells of most layouts.
-- The whole encoder, the whole marcher and the whole ray table were not laid
-  out (see Layout for the pieces that stand for them). No signal wire
-  crosses a memory on M5.
+- The whole encoder and the whole marcher were not laid out (see Layout for
+  the pieces that stand for them). The encoder's input and output stage was
+  never laid out alone, nor were the marcher lane's geometry and resume
+  memories and its request queue. No signal wire crosses a memory on M5.
+- OpenROAD's own DRC check run on a routed layout read back from DEF finds
+  markers that the router's check does not (313 on tagmgr_64, 49 on
+  raygen_row, mostly one-net end-of-line and corner spacing on M1 to M3).
+  Whether the DEF round trip or a rule the router leaves out causes them
+  was not found.
 - The proofs hold at the small sizes only (8 slots, 2-sample segments,
   4 compositor contexts, 4 bins of 4 samples, age limit 4), with the
   compositor's transmittance cut free, the binner followed through one
