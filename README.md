@@ -104,28 +104,24 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame | at least 0.90 | 0.917 | `top-frame_content` |
-| encoder issue fraction after fill, second content seed | none | 0.833 | `top-frame_content_b` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.913 | `top-frame_content` |
+| encoder issue fraction after fill, second content seed | none | 0.838 | `top-frame_content_b` |
 | encoder issue fraction after fill, sparse frame | none | 0.413 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
 | squashed over emitted samples, second content seed | under 10% | 1.2% | `top-frame_content_b` |
 | pixels whose color is within 2^-8 of the float64 model, content frame | at least 99% | 100.0% | `test-model` |
 | the same, second content seed | at least 99% | 99.998% (1 pixel missed) | `test-model` |
-| empty scene, rays a cycle over the frame | 4 | 3.14 (missed, see known issues) | `top-frame_empty` |
+| empty scene, rays a cycle over the frame | 4 | 3.02 (missed, see known issues) | `top-frame_empty` |
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
 | MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-2` |
-| ray table slots in use, content frame, peak and mean | none | 1,023 and 914 | `top-frame_content` |
+| ray table slots in use, content frame, peak and mean | none | 1,023 and 904 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
 | MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.85, bounded by the sample supply (encoder 0.57) | `top-mlp_fixed256` |
 
-The encoder's cycles of the content frame's encoder window (169,874 cycles)
-split by cause as the counters give them: 155,773 live issues, 1,563 takes
-of samples of terminated rays, 0 held from downstream, 617 with a closed bin
-waiting, 8,061 with samples in open bins only and 3,860 with the binner
-empty. The parts of a segment's round trip on the same frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 193,
-first-segment request queue 3,258, walk 385, bin dwell 130, encoder and
-issue 19, MLP 160, reorder wait 76, compositor 25, hand-back to next request
+The parts of a segment's round trip on the content frame, from the
+testbench's probe, are in cycles (mean): continuation request queue 189,
+first-segment request queue 3,260, walk 385, bin dwell 133, encoder and
+issue 19, MLP 160, reorder wait 78, compositor 26, hand-back to next request
 5.
 
 Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
@@ -312,7 +308,7 @@ BC. The whole marcher and the whole encoder were not laid out.
   loses grid point 0 on the entry face through fixed-point rounding
   (`doc/interface.rst`, Marching), and that sample carries half the pixel's
   weight.
-- The encoder issues on 0.833 of cycles after fill on the second content
+- The encoder issues on 0.838 of cycles after fill on the second content
   seed and 0.413 on the sparse frame (neither is a target). Most of the
   loss on the content frames is cycles with samples held in open bins only.
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
