@@ -85,7 +85,9 @@ on the Verilator build and measures line, branch and cover-point coverage
 deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and
 runs its test, and `mutants-equiv` proves the two waived rows equivalent.
 `.ci/run` installs what is missing and runs the same command from a clean
-clone.
+clone. From a clean clone with an empty HOME it passed in 46 minutes on an
+eight-core machine, with layout runs on three of its cores during the first
+half.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -125,8 +127,8 @@ issue 19, MLP 160, reorder wait 78, compositor 26, hand-back to next request
 5.
 
 Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
-test runs from a random start, listed in `dv/tb/README.rst`): lines 98.2%
-(3,210 of 3,266), branches 96.3% (1,207 of 1,253) and all 59 test plan
+test runs from a random start, listed in `dv/tb/README.rst`): lines 98.3%
+(3,264 of 3,320), branches 96.4% (1,221 of 1,267) and all 59 test plan
 cover points hit. Files below 90% are the FP16 add, multiply and
 fixed-to-FP16 converter (no test puts an infinite or NaN feature into a
 scene or overflows a sum), the reciprocal square root seed table (the test
@@ -369,6 +371,11 @@ BC. The whole marcher and the whole encoder were not laid out.
   of the tag manager drain and job queue fail under Verilator in the
   testbench, and those of the encoder, FP16 units, ray generator, RAM and
   FIFO were not tried.
+- `.ci/run` takes 46 minutes against the 30 aimed at (measured with layout
+  runs beside it for part of the time). `test` and `coverage` take most of
+  it: every top-level test runs in the simulator and again partly under the
+  Verilator build, which with the unit coverage builds takes over 15
+  minutes to compile.
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (16 minutes for
   the frame test).
