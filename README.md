@@ -11,6 +11,9 @@ brick before encoding, and a ray stops once its transmittance falls below a
 threshold. Memory is reached through one 256-bit AXI4 manager and software
 through APB4, with frames started from registers or from a descriptor queue.
 
+This is release 1.0. The targets it misses and the layouts that fail are
+listed under Known issues.
+
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
             │ scene load                     │   ▲  ▲ acc                          ▲
