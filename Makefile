@@ -222,9 +222,10 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f)
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed;
-# the unit runs start from a random state and the top-level runs from zeros, because the testbench's
-# reset does not reach every flop before the first clock from a random start (see dv/tb/README.rst,
-# where the top-level set, cut down to fit the CI time, is given as well)
+# the unit runs start from a random state and the top-level runs from zeros, because from a random
+# start some top-level runs stopped before the testbench's reset reached every flop; they were not
+# repeated since that reset was made to fall after time zero (see dv/tb/README.rst, where the
+# top-level set, cut down to fit the CI time, is given as well)
 COV_DIR        := $(BUILD)/coverage
 COV_TOP_START  := +verilator+rand+reset+0
 COV_UNIT_START := +verilator+rand+reset+2
