@@ -4,7 +4,8 @@ Foulard-TBR interface specification
 Foulard-TBR renders a hash-grid radiance field into tile-major RGBA16F and
 16-bit depth surfaces. Software loads a scene image into the block over AXI,
 programs the camera and rendering parameters over APB and starts a frame.
-The block generates one ray per pixel, samples each ray at a fixed spacing
+The block generates one ray per pixel, or with foveation one ray per 2x2 or
+4x4 pixel block away from a gaze point, samples each ray at a fixed spacing
 inside the unit box, encodes every sample through 16 hash-grid levels held on
 chip, sends the 32 features to an external MLP and composites the returned
 density and color front to back. Empty space is skipped with a two-level
@@ -173,7 +174,7 @@ starts.
    * - 0x000
      - ID
      - RO
-     - 0x46544201
+     - 0x46544202
      - block identifier
    * - 0x004
      - CTRL
@@ -306,6 +307,21 @@ starts.
      - RW S
      - 0x30025795
      - hash constant of z, bits 10:0 are used
+   * - 0x0B0
+     - FOV_CTRL
+     - RW S
+     - 0
+     - bit 0 ENABLE of foveation, see Foveation
+   * - 0x0B4
+     - FOV_GAZE
+     - RW S
+     - 0
+     - bits 15:0 gaze X, bits 31:16 gaze Y, signed pixels
+   * - 0x0B8
+     - FOV_RADII
+     - RW S
+     - 0
+     - bits 15:0 R1, bits 31:16 R2, unsigned pixels
    * - 0x0C0 to 0x0FC
      - LEVEL[16]
      - RW S
@@ -320,7 +336,7 @@ starts.
      - PERF_RAYS
      - RO
      - 0
-     - rays taken by the ray table, hits and misses
+     - rays taken by the ray table, hits and misses, not counting rays outside the image
    * - 0x108
      - PERF_EMITTED
      - RO
@@ -421,6 +437,11 @@ starts.
      - RO
      - 0
      - window cycles with no sample offered and no sample in the binner
+   * - 0x158
+     - PERF_TILES
+     - RO
+     - 0
+     - output tiles whose color and depth write responses have both returned
    * - 0x200 + 0x20 k
      - PERF_LANE_ISSUE[k]
      - RO
@@ -455,7 +476,8 @@ starts.
      - DQ_CTRL
      - RW
      - 0
-     - bit 0 ENABLE of the descriptor queue
+     - bit 0 ENABLE of the descriptor queue, bit 1 FORMAT, set when the ring holds descriptors with
+       the foveation words
    * - 0x184
      - DQ_BASE_LO
      - RW
@@ -591,8 +613,9 @@ made in that order and only the first failing one is flagged. A refused frame
 changes nothing else. A frame with a width or height of zero tiles writes
 nothing and is done in the cycle after it starts. An accepted frame latches the shadow registers, clears
 the performance counters, sets FRAME_BUSY and starts ray generation. The
-frame ends when every tile has been written and every write response has
-returned, which clears FRAME_BUSY and sets FRAME_DONE.
+frame ends when all W H output tiles have been written and every write
+response has returned, which clears FRAME_BUSY and sets FRAME_DONE. This
+count is the same with foveation on or off.
 
 A write of 1 to CTRL.SCENE_LOAD requests a scene load. It is refused with
 ERR_LOAD_BUSY while FRAME_BUSY is set. Otherwise the request is held as
@@ -648,6 +671,17 @@ words 8 and 9 (the offsets of SCENE_BASE_LO and SCENE_BASE_HI) before the
 frame. Every other word and bit is ignored. A descriptor changes no register
 that software can read, so the registers keep the values software wrote.
 
+The foveation words 44 to 46 (FOV_CTRL, FOV_GAZE and FOV_RADII) and flag
+bit 2 LATE_GAZE are read only when DQ_CTRL.FORMAT is set in the cycle the
+descriptor's frame is accepted. With FORMAT clear they are ignored, as ring
+contents written for an earlier version of the block may hold anything
+there, and the frame runs with foveation off. With FORMAT set, the frame
+takes its FOV_CTRL from word 44, and its gaze and radii from words 45 and 46,
+or, when LATE_GAZE is set, from the FOV_GAZE and FOV_RADII registers as they
+stand in the accept cycle. A register write that completes in the accept
+cycle lands at the end of it and is therefore not taken, so eye tracking can
+move the fovea of a queued frame up to the cycle before it starts.
+
 .. list-table::
    :header-rows: 1
 
@@ -656,7 +690,7 @@ that software can read, so the registers keep the values software wrote.
      - content
    * - 0x004
      - 1
-     - flags, bit 1 SCENE_LOAD
+     - flags, bit 1 SCENE_LOAD, bit 2 LATE_GAZE (read with DQ_CTRL.FORMAT only)
    * - 0x020, 0x024
      - 8, 9
      - scene image address, bits 31:0 and bits 39:32 in bits 7:0
@@ -669,6 +703,9 @@ that software can read, so the registers keep the values software wrote.
    * - 0x0A0 to 0x0A8
      - 40 to 42
      - HASH_K0 to HASH_K2
+   * - 0x0B0 to 0x0B8
+     - 44 to 46
+     - FOV_CTRL, FOV_GAZE and FOV_RADII, read with DQ_CTRL.FORMAT only
    * - 0x0C0 to 0x0FC
      - 48 to 63
      - LEVEL[0] to LEVEL[15]
@@ -785,9 +822,68 @@ block, as four little-endian FP16 values R, G, B and A in that order. The
 depth surface holds 512 bytes per tile at ``DEPTH_BASE + 512 n`` and pixel (x,
 y) takes the little-endian 16-bit value at ``2 (16 y + x)``.
 
-Each tile is written as one 64-beat burst of color and one 16-beat burst of
-depth. Tiles are written in the order they complete, which need not be the
-raster order.
+Each output tile inside the image is written exactly once per frame, as one
+64-beat burst of color followed by one 16-beat burst of depth, and nothing
+is written outside the image surfaces. A work tile's output tiles (see Work
+tiles and foveation) are written in raster order within the work tile, and
+work tiles in the order their rays complete, which need not be the walk
+order. An output tile is counted in PERF_TILES, and towards the frame's end,
+when both of its write responses have returned.
+
+
+Work tiles and foveation
+------------------------
+
+The image is walked in regions of 4x4 output tiles (64x64 pixels), regions
+in raster order, RY from 0 to ``ceil(H / 4) - 1`` and within each row RX from
+0 to ``ceil(W / 4) - 1``. Each region has a rate r of 1, 2 or 4 and is cut
+into ``(4 / r)^2`` work tiles of r x r output tiles, which are taken in
+raster order within the region. Work tile (i, j) of region (RX, RY) has its
+top-left output tile at ``tx = 4 RX + r i`` and ``ty = 4 RY + r j``. A work
+tile whose top-left output tile lies outside the image (``tx >= W`` or ``ty
+>= H``) is skipped, so with the image a multiple of 4 tiles on each axis no
+work tile is skipped.
+
+A work tile always has 256 rays, one for each r x r pixel block (bx, by) with
+bx and by from 0 to 15, in raster order, four rays a cycle. The block's top
+left pixel is ``X0 = 16 tx + r bx`` and ``Y0 = 16 ty + r by``, and its ray goes
+through the block's center, pixel coordinate ``X0 + r / 2`` and ``Y0 + r /
+2`` (see Camera). At rate 1 this is the center of pixel (X0, Y0). A block lies
+wholly inside or wholly outside the image, because image sizes are whole
+tiles. A ray whose block lies outside (``X0 >= 16 W`` or ``Y0 >= 16 H``) is an
+outside ray. It is taken by the ray table as a miss, is not counted in
+PERF_RAYS and writes nothing.
+
+The work tile's output tiles are (tx + i, ty + j) for i and j from 0 to r - 1,
+in raster order, those outside the image left out. Pixel (x, y) of output
+tile (tx + i, ty + j) takes the result of block ``bx = (16 i + x) >> log2(r)``
+and ``by = (16 j + y) >> log2(r)``, so a block's result fills its r x r
+pixels.
+
+With FOV_CTRL.ENABLE clear every region has rate 1, and the walk still goes
+region by region. The image is then the same as that of a walk in raster
+order of tiles. With ENABLE set, the rate of region (RX, RY) follows from the
+squared distance between the gaze point and the nearest point of the
+region's rectangle, with gx and gy the signed fields of FOV_GAZE and R1 and
+R2 the unsigned fields of FOV_RADII:
+
+.. code-block:: text
+
+   x0 = 64 RX        x1 = x0 + 63
+   y0 = 64 RY        y1 = y0 + 63
+   dx = gx - clamp(gx, x0, x1)                 # 17-bit signed
+   dy = gy - clamp(gy, y0, y1)
+   d2 = dx^2 + dy^2                            # 33-bit unsigned
+   r  = 1  when d2 <= R1^2                     # 32-bit squares
+   r  = 2  when d2 > R1^2 and d2 <= R2^2
+   r  = 4  when d2 > R1^2 and d2 > R2^2
+
+The rectangle is the whole 64x64 region, also for a region that the image
+edge cuts. A gaze inside the rectangle gives d2 = 0 and rate 1 for any R1.
+Every pixel within R1 of the gaze is traced at rate 1, and every pixel within
+R2 at rate 2 or better. R2 below R1 leaves no region at rate 2, and R1 = R2 = 0
+gives rate 1 only to the region that holds the gaze. The gaze may lie
+outside the image.
 
 
 AXI manager
@@ -903,13 +999,13 @@ Camera
 POSE holds a 3x4 matrix ``[R | T]`` mapping camera space to box
 coordinates. Register ``POSE[4 i + j]`` holds ``R[i][j]`` for j below 3 and
 ``T[i]`` for j = 3. The camera looks along +z, with x to the right and y
-down the image. For pixel (X, Y) of the image, with CX, CY, INV_FX and INV_FY
-from the registers:
+down the image. For the block of rate r whose top-left pixel is (X0, Y0) (see
+Work tiles and foveation), with CX, CY, INV_FX and INV_FY from the registers:
 
 .. code-block:: text
 
-   u  = 16 X + 8 - CX
-   v  = 16 Y + 8 - CY
+   u  = 16 X0 + 8 r - CX
+   v  = 16 Y0 + 8 r - CY
    xc = sat_s24((u * INV_FX) >> 12)            # Q3.20
    yc = sat_s24((v * INV_FY) >> 12)
    zc = 2^20
@@ -1200,6 +1296,14 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        keep completing
      - it is queued for compositing, or its segment is accounted, at most
        1,090 cycles after the response, hand-back or count that made it so
+   * - FOV_GAZE or FOV_RADII written by a transfer that completes in the
+       accept cycle of a queued frame with LATE_GAZE
+     - the frame takes the value from before the write, and the next frame
+       the written one. A write that completes in the cycle before the accept
+       cycle is taken by the frame
+   * - DQ_CTRL.FORMAT written in the accept cycle of a queued frame
+     - the frame reads its descriptor with FORMAT as it stood before the
+       write
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write

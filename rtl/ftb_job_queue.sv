@@ -253,6 +253,11 @@ module ftb_job_queue
       end
       if (beat_q == beat_of(REG_IMG_TILES)) begin
         desc_q.width_tiles  <= beat_words[lane_of(REG_IMG_TILES)][TILES_W-1:0];
+        desc_q.fov_enable   <= 1'b0;
+        desc_q.gaze_x       <= '0;
+        desc_q.gaze_y       <= '0;
+        desc_q.radius1      <= '0;
+        desc_q.radius2      <= '0;
         desc_q.height_tiles <= beat_words[lane_of(REG_IMG_TILES)][2*TILES_W-1:TILES_W];
         desc_q.cx           <= beat_words[lane_of(REG_PRINCIPAL)][15:0];
         desc_q.cy           <= beat_words[lane_of(REG_PRINCIPAL)][31:16];

@@ -463,6 +463,11 @@ module ftb_job_regs
     cfg_d.level       = level_q;
     cfg_d.rgba_base   = {rgba_hi_q, rgba_lo_q, 12'h000};
     cfg_d.depth_base  = {depth_hi_q, depth_lo_q, 12'h000};
+    cfg_d.fov_enable  = 1'b0;
+    cfg_d.gaze_x      = '0;
+    cfg_d.gaze_y      = '0;
+    cfg_d.radius1     = '0;
+    cfg_d.radius2     = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -40,6 +40,12 @@ package ftb_pkg;
   parameter int unsigned BOX_W = 4;
   parameter int unsigned SQUASH_CNT_W = $clog2(SEG_MAX + 3);
 
+  // foveation: regions of 4x4 tiles, each traced at one ray per r x r pixels
+  parameter int unsigned REGION_TILES = 4;
+  parameter int unsigned GAZE_W = 16;
+  parameter int unsigned RADIUS_W = 16;
+  parameter int unsigned RATE_MAX = 4;
+
   // buses
   parameter int unsigned APB_ADDR_W = 12;
   parameter int unsigned APB_DATA_W = 32;
@@ -79,6 +85,7 @@ package ftb_pkg;
   parameter int unsigned DESC_WORDS = DESC_BYTES / 4;
   parameter int unsigned DQ_INDEX_W = 8;
   parameter int unsigned DESC_FLAG_SCENE_LOAD = 1;
+  parameter int unsigned DESC_FLAG_LATE_GAZE = 2;
 
   // output surfaces
   parameter int unsigned RGBA_TILE_BYTES = 2048;
@@ -118,6 +125,9 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K0 = 12'h0A0;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K1 = 12'h0A4;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K2 = 12'h0A8;
+  parameter logic [APB_ADDR_W-1:0] REG_FOV_CTRL = 12'h0B0;
+  parameter logic [APB_ADDR_W-1:0] REG_FOV_GAZE = 12'h0B4;
+  parameter logic [APB_ADDR_W-1:0] REG_FOV_RADII = 12'h0B8;
   parameter logic [APB_ADDR_W-1:0] REG_LEVEL_BASE = 12'h0C0;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_CYCLES = 12'h100;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_RAYS = 12'h104;
@@ -141,7 +151,8 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_GAP = 12'h14C;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_OPEN = 12'h150;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_EMPTY = 12'h154;
-  parameter int unsigned NUM_PERF = 22;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_TILES = 12'h158;
+  parameter int unsigned NUM_PERF = 23;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
   parameter int unsigned PERF_LANE_STRIDE = 32;
   parameter int unsigned PERF_LANE_ISSUE = 0;
@@ -158,7 +169,7 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_PROD = 12'h190;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CONS = 12'h194;
 
-  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4201;
+  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4202;
 
   // control and status bits
   typedef enum int unsigned {
@@ -194,6 +205,20 @@ package ftb_pkg;
 
   parameter int unsigned NUM_IRQ = 13;
 
+  typedef enum int unsigned {
+    DQ_CTRL_ENABLE = 0,
+    DQ_CTRL_FORMAT = 1
+  } dq_ctrl_bit_e;
+
+  typedef enum int unsigned {FOV_CTRL_ENABLE = 0} fov_ctrl_bit_e;
+
+  // a work tile's rate as its log2: one ray per 1x1, 2x2 or 4x4 pixel block
+  typedef enum logic [1:0] {
+    RATE_1 = 2'd0,
+    RATE_2 = 2'd1,
+    RATE_4 = 2'd2
+  } rate_e;
+
   // per-level encoder setup
   typedef struct packed {
     logic             dense;
@@ -220,6 +245,11 @@ package ftb_pkg;
     level_cfg_t [NUM_LEVELS-1:0]       level;
     logic [AXI_ADDR_W-1:0]             rgba_base;
     logic [AXI_ADDR_W-1:0]             depth_base;
+    logic                              fov_enable;
+    logic [GAZE_W-1:0]                 gaze_x;
+    logic [GAZE_W-1:0]                 gaze_y;
+    logic [RADIUS_W-1:0]               radius1;
+    logic [RADIUS_W-1:0]               radius2;
   } frame_cfg_t;
 
   // box of occupied coarse cells, inclusive bounds per axis, from the scene loader
@@ -238,18 +268,23 @@ package ftb_pkg;
     logic [FIX_W-1:0]      t_far;
   } geom_t;
 
+  // pix is the ray's block in its work tile, 16 by + bx; an outside ray's block lies
+  // outside the image and only completes its context's count
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [PIX_W-1:0] pix;
+    logic             outside;
     logic             hit;
     logic [FIX_W-1:0] t_near;
     geom_t            geom;
   } ray_t;
 
+  // a granted work tile: its top-left output tile and its rate
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [TILES_W-1:0] tile_x;
     logic [TILES_W-1:0] tile_y;
+    rate_e              rate;
   } tile_open_t;
 
   // ray table to marcher, one per lane
@@ -366,6 +401,7 @@ package ftb_pkg;
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
     logic [PIX_W-1:0]       pix;
+    logic                   outside;
     logic [3:0][FP16_W-1:0] rgba;
     logic [DEPTH_W-1:0]     depth;
   } pixel_t;
@@ -438,6 +474,7 @@ package ftb_pkg;
     logic                           term_last;
     enc_cycle_e                     enc_cycle;
     lane_perf_t [NUM_LANES-1:0]     lane;
+    logic                           tile_written;
   } perf_event_t;
 
 endpackage

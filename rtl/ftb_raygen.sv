@@ -73,6 +73,7 @@ module ftb_raygen
   assign tile_open_o.ctx    = ctx_grant_i;
   assign tile_open_o.tile_x = open_x_q;
   assign tile_open_o.tile_y = open_y_q;
+  assign tile_open_o.rate   = RATE_1;
 
   // granted tiles waiting for issue, the next one taken while the current one issues
   ftb_fifo #(
@@ -361,6 +362,7 @@ module ftb_raygen
     for (int k = 0; k < NUM_LANES; k++) begin
       ray_o[k].ctx           = out_bundle.ctx;
       ray_o[k].pix           = {out_bundle.row, out_bundle.group, 2'(k)};
+      ray_o[k].outside       = 1'b0;
       ray_o[k].hit           = out_bundle.lane[k].hit;
       ray_o[k].t_near        = out_bundle.lane[k].t_near;
       ray_o[k].geom.org      = out_bundle.lane[k].hit ? cfg_i.trans : '0;

@@ -208,6 +208,7 @@ module ftb_raytable_finalize
 
   assign pixel.ctx = p3_ctx_q;
   assign pixel.pix = p3_pix_q;
+  assign pixel.outside = 1'b0;
   assign pixel.depth = p3_depth_q;
 
   // converted pixel, registered ahead of the output queue

@@ -461,9 +461,10 @@ module ftb_raytable_lane
   pixel_t const_in;
 
   always_comb begin
-    const_in.ctx   = ray_i.ctx;
-    const_in.pix   = ray_i.pix;
-    const_in.rgba  = bg_rgba_i;
+    const_in.ctx = ray_i.ctx;
+    const_in.pix = ray_i.pix;
+    const_in.outside = 1'b0;
+    const_in.rgba = bg_rgba_i;
     const_in.depth = '0;
   end
 

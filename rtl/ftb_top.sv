@@ -541,6 +541,7 @@ module ftb_top
     perf_event.term_last      = perf_term_last;
     perf_event.enc_cycle      = perf_enc_cycle;
     perf_event.lane           = perf_lane;
+    perf_event.tile_written   = tile_done;
   end
 
   // encoder input, one cause a cycle

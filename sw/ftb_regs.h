@@ -2,7 +2,7 @@
 #ifndef FTB_REGS_H
 #define FTB_REGS_H
 
-#define FTB_ID_VALUE 0x46544201u
+#define FTB_ID_VALUE 0x46544202u
 
 #define FTB_REG_ID 0x000u
 #define FTB_REG_CTRL 0x004u
@@ -31,6 +31,9 @@
 #define FTB_REG_HASH_K0 0x0A0u
 #define FTB_REG_HASH_K1 0x0A4u
 #define FTB_REG_HASH_K2 0x0A8u
+#define FTB_REG_FOV_CTRL 0x0B0u
+#define FTB_REG_FOV_GAZE 0x0B4u
+#define FTB_REG_FOV_RADII 0x0B8u
 #define FTB_REG_LEVEL_BASE 0x0C0u
 #define FTB_REG_PERF_CYCLES 0x100u
 #define FTB_REG_PERF_RAYS 0x104u
@@ -54,6 +57,7 @@
 #define FTB_REG_PERF_ENC_GAP 0x14Cu
 #define FTB_REG_PERF_ENC_OPEN 0x150u
 #define FTB_REG_PERF_ENC_EMPTY 0x154u
+#define FTB_REG_PERF_TILES 0x158u
 #define FTB_REG_PERF_LANE_BASE 0x200u
 #define FTB_REG_DQ_CTRL 0x180u
 #define FTB_REG_DQ_BASE_LO 0x184u
@@ -98,11 +102,19 @@
 #define FTB_IRQ_ERR_DESC_BAD (1u << 11)
 #define FTB_IRQ_ERR_QUEUE_BUSY (1u << 12)
 
+#define FTB_DQ_CTRL_ENABLE (1u << 0)
+#define FTB_DQ_CTRL_FORMAT (1u << 1)
+
+#define FTB_FOV_CTRL_ENABLE (1u << 0)
+
 #define FTB_LEVEL_DENSE (1u << 16)
 #define FTB_SEG_TABLE_SHIFT(k) (4u * ((k) & 7u))
 #define FTB_SEG_TABLE_ENTRY_MASK 0xFu
 #define FTB_CONTACT_MASK 0xFu
-#define FTB_DQ_CTRL_ENABLE (1u << 0)
+#define FTB_FOV_GAZE_X(value) ((unsigned)(value) & 0xFFFFu)
+#define FTB_FOV_GAZE_Y(value) (((unsigned)(value) & 0xFFFFu) << 16)
+#define FTB_FOV_RADIUS1(value) ((unsigned)(value) & 0xFFFFu)
+#define FTB_FOV_RADIUS2(value) (((unsigned)(value) & 0xFFFFu) << 16)
 #define FTB_DQ_BASE_LO_MASK 0xFFFFFF00u
 #define FTB_DQ_INDEX_MASK 0xFFu
 
@@ -110,6 +122,7 @@
 #define FTB_DESC_WORDS 64u
 #define FTB_DESC_WORD_FLAGS 1u
 #define FTB_DESC_FLAG_SCENE_LOAD (1u << 1)
+#define FTB_DESC_FLAG_LATE_GAZE (1u << 2)
 #define FTB_DESC_WORD_SCENE_BASE_LO 8u
 #define FTB_DESC_WORD_SCENE_BASE_HI 9u
 #define FTB_DESC_WORD_RGBA_BASE_LO 10u
@@ -132,6 +145,9 @@
 #define FTB_DESC_WORD_HASH_K0 40u
 #define FTB_DESC_WORD_HASH_K1 41u
 #define FTB_DESC_WORD_HASH_K2 42u
+#define FTB_DESC_WORD_FOV_CTRL 44u
+#define FTB_DESC_WORD_FOV_GAZE 45u
+#define FTB_DESC_WORD_FOV_RADII 46u
 #define FTB_DESC_WORD_LEVEL_BASE 48u
 #define FTB_DESC_WORD_POSE(i, j) (FTB_DESC_WORD_POSE_BASE + 4u * (i) + (j))
 #define FTB_DESC_WORD_LEVEL(l) (FTB_DESC_WORD_LEVEL_BASE + (l))

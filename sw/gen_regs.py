@@ -48,7 +48,10 @@ def render(offsets, enums, ident, desc, lane):
     out.append("#define FTB_SEG_TABLE_SHIFT(k) (4u * ((k) & 7u))")
     out.append("#define FTB_SEG_TABLE_ENTRY_MASK 0xFu")
     out.append("#define FTB_CONTACT_MASK 0xFu")
-    out.append("#define FTB_DQ_CTRL_ENABLE (1u << 0)")
+    out.append("#define FTB_FOV_GAZE_X(value) ((unsigned)(value) & 0xFFFFu)")
+    out.append("#define FTB_FOV_GAZE_Y(value) (((unsigned)(value) & 0xFFFFu) << 16)")
+    out.append("#define FTB_FOV_RADIUS1(value) ((unsigned)(value) & 0xFFFFu)")
+    out.append("#define FTB_FOV_RADIUS2(value) (((unsigned)(value) & 0xFFFFu) << 16)")
     out.append("#define FTB_DQ_BASE_LO_MASK 0xFFFFFF00u")
     out.append(f"#define FTB_DQ_INDEX_MASK 0x{(1 << desc['DQ_INDEX_W']) - 1:X}u")
 
@@ -58,6 +61,7 @@ def render(offsets, enums, ident, desc, lane):
     out.append(f"#define FTB_DESC_WORDS {desc['DESC_WORDS']}u")
     out.append("#define FTB_DESC_WORD_FLAGS 1u")
     out.append(f"#define FTB_DESC_FLAG_SCENE_LOAD (1u << {desc['DESC_FLAG_SCENE_LOAD']})")
+    out.append(f"#define FTB_DESC_FLAG_LATE_GAZE (1u << {desc['DESC_FLAG_LATE_GAZE']})")
     for name, value in offsets:
         offset = int(value, 16)
         if offset < desc["DESC_BYTES"] and name not in NOT_IN_DESCRIPTOR:
