@@ -48,7 +48,7 @@ LEVEL_RESET = [16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 
 
 # offset: name, access, reset, mask, shadowed
 REGISTERS = {
-    0x000: ("ID", RO, 0x46544201, 0xFFFFFFFF, False),
+    0x000: ("ID", RO, 0x46544202, 0xFFFFFFFF, False),
     0x004: ("CTRL", WO, 0, 0x3, False),
     0x008: ("STATUS", RO, 0x8, 0x7F, False),
     0x00C: ("IRQ_STATUS", W1C, 0, 0x1FFF, False),
@@ -74,7 +74,10 @@ REGISTERS = {
     0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
     0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
     0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
-    0x180: ("DQ_CTRL", RW, 0, 0x1, False),
+    0x0B0: ("FOV_CTRL", RW, 0, 0x1, True),
+    0x0B4: ("FOV_GAZE", RW, 0, 0xFFFFFFFF, True),
+    0x0B8: ("FOV_RADII", RW, 0, 0xFFFFFFFF, True),
+    0x180: ("DQ_CTRL", RW, 0, 0x3, False),
     0x184: ("DQ_BASE_LO", RW, 0, 0xFFFFFF00, False),
     0x188: ("DQ_BASE_HI", RW, 0, 0xFF, False),
     0x18C: ("DQ_SIZE", RW, 0, 0xFF, False),
@@ -83,9 +86,15 @@ REGISTERS = {
 }
 PERF_NAMES = ["CYCLES", "RAYS", "EMITTED", "ISSUED", "COMPOSITED", "SQUASHED", "ENC_ISSUE",
               "ENC_WINDOW", "MLP_STALL", "SEGMENTS", "SLOT_CYCLES", "SLOTS_PEAK", "BINS_FULL",
-              "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST"]
+              "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST", "ENC_KILL", "ENC_HELD",
+              "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES"]
+LANE_NAMES = ["ISSUE", "CREDIT", "NO_ELIGIBLE", "NO_THREAD", "POINTS", "SKIPS"]
+LANES = 4
 for _i, _name in enumerate(PERF_NAMES):
     REGISTERS[0x100 + 4 * _i] = (f"PERF_{_name}", RO, 0, 0xFFFFFFFF, False)
+for _k in range(LANES):
+    for _i, _name in enumerate(LANE_NAMES):
+        REGISTERS[0x200 + 0x20 * _k + 4 * _i] = (f"PERF_LANE_{_name}{_k}", RO, 0, 0xFFFFFFFF, False)
 for _i in range(12):
     _row, _col = divmod(_i, 4)
     REGISTERS[0x050 + 4 * _i] = (f"POSE{_i}", RW, 0x400000 if _col == _row else 0,
@@ -214,6 +223,9 @@ class FrameConfig:
             word = v[0x0C0 + 4 * level]
             res = (word & 0xFFF) or 1
             self.levels.append((res, bool(word >> 16 & 1) and res <= 23))
+        self.fov_enable = bool(v[0x0B0] & 1)
+        self.gaze = (signed(v[0x0B4], 16), signed(v[0x0B4] >> 16, 16))
+        self.radii = (v[0x0B8] & 0xFFFF, v[0x0B8] >> 16)
         self.rgba_base = (v[0x02C] << 32) | v[0x028]
         self.depth_base = (v[0x034] << 32) | v[0x030]
 
@@ -396,14 +408,93 @@ class Frame:
         return np.ascontiguousarray(tiles).astype("<u2").tobytes()
 
 
-def generate_rays(config, box):
-    """geometry of every pixel in raster order, as int64 arrays"""
+# foveation
+
+REGION_TILES = 4
+REGION_PIXELS = 64
+
+
+def region_rate(config, rx, ry):
+    if not config.fov_enable:
+        return 1
+    gx, gy = config.gaze
+    x0, y0 = REGION_PIXELS * rx, REGION_PIXELS * ry
+    dx = gx - max(x0, min(x0 + REGION_PIXELS - 1, gx))
+    dy = gy - max(y0, min(y0 + REGION_PIXELS - 1, gy))
+    d2 = dx * dx + dy * dy
+    r1, r2 = config.radii
+    if d2 <= r1 * r1:
+        return 1
+    if d2 <= r2 * r2:
+        return 2
+    return 4
+
+
+def region_rates(config):
+    """rates indexed [RY][RX]"""
+    columns = -(-config.width // REGION_TILES)
+    rows = -(-config.height // REGION_TILES)
+    return [[region_rate(config, rx, ry) for rx in range(columns)] for ry in range(rows)]
+
+
+def work_tiles(config):
+    """(tx, ty, r) of every work tile in walk order"""
+    tiles = []
+    for ry, row in enumerate(region_rates(config)):
+        for rx, r in enumerate(row):
+            for j in range(REGION_TILES // r):
+                for i in range(REGION_TILES // r):
+                    tx, ty = REGION_TILES * rx + r * i, REGION_TILES * ry + r * j
+                    if tx < config.width and ty < config.height:
+                        tiles.append((tx, ty, r))
+    return tiles
+
+
+def output_tiles(config, tx, ty, r):
+    """the output tiles of a work tile in the order they are written"""
+    return [(tx + i, ty + j) for j in range(r) for i in range(r)
+            if tx + i < config.width and ty + j < config.height]
+
+
+def walk_counts(config):
+    """work tiles, inside and outside rays and output tiles of the walk"""
+    inside = 0
+    written = 0
+    tiles = work_tiles(config)
+    for tx, ty, r in tiles:
+        columns = min(16, 16 * (config.width - tx) // r)
+        rows = min(16, 16 * (config.height - ty) // r)
+        inside += columns * rows
+        written += len(output_tiles(config, tx, ty, r))
+    return {"work_tiles": len(tiles), "inside": inside, "outside": 256 * len(tiles) - inside,
+            "tiles": written}
+
+
+def pixel_blocks(config):
+    """the inside blocks and, for every pixel, the block that fills it
+
+    Blocks are listed by their top-left pixel in raster order, so with
+    foveation off they are the pixels themselves in raster order.
+    """
     rows, cols = 16 * config.height, 16 * config.width
     py, px = np.meshgrid(np.arange(rows, dtype=np.int64),
                          np.arange(cols, dtype=np.int64), indexing="ij")
     px, py = px.ravel(), py.ravel()
-    u = 16 * px + 8 - config.cx
-    v = 16 * py + 8 - config.cy
+    rates = np.array(region_rates(config), dtype=np.int64).reshape(-(-rows // 64), -(-cols // 64))
+    rate = rates[py >> 6, px >> 6]
+    top_left = (px % rate == 0) & (py % rate == 0)
+    rank = np.cumsum(top_left) - 1
+    source = rank[(py - py % rate) * cols + (px - px % rate)]
+    keep = np.nonzero(top_left)[0]
+    return {"x0": px[keep], "y0": py[keep], "rate": rate[keep], "source": source}
+
+
+def generate_rays(config, box, blocks=None):
+    """geometry of the ray of every inside block, as int64 arrays"""
+    if blocks is None:
+        blocks = pixel_blocks(config)
+    u = 16 * blocks["x0"] + 8 * blocks["rate"] - config.cx
+    v = 16 * blocks["y0"] + 8 * blocks["rate"] - config.cy
     xc = _sat((u * config.inv_fx) >> 12)
     yc = _sat((v * config.inv_fy) >> 12)
     zc = 1 << 20
@@ -651,26 +742,34 @@ def finalize(config, trans, color, depth):
 
 
 def render(config, scene, keep=False):
-    rays = generate_rays(config, scene.box)
+    blocks = pixel_blocks(config)
+    rays = generate_rays(config, scene.box, blocks)
     samples = march(config, scene, rays)
     acc = composite(config, scene, samples)
     histogram, where = segments(config, samples, acc)
 
-    pixels = len(rays["hit"])
-    all_trans = np.full(pixels, ONE, dtype=np.int64)
-    all_color = np.zeros((pixels, 3), dtype=np.int64)
-    all_depth = np.zeros(pixels, dtype=np.int64)
+    # finalize once per block, then fill its pixels
+    count = len(rays["hit"])
+    block_trans = np.full(count, ONE, dtype=np.int64)
+    block_color = np.zeros((count, 3), dtype=np.int64)
+    block_depth = np.zeros(count, dtype=np.int64)
     hit_index = samples["hit_index"]
-    all_trans[hit_index] = acc["trans"]
-    all_color[hit_index] = acc["color"]
-    all_depth[hit_index] = acc["depth"]
-    rgba, out_depth = finalize(config, all_trans, all_color, all_depth)
+    block_trans[hit_index] = acc["trans"]
+    block_color[hit_index] = acc["color"]
+    block_depth[hit_index] = acc["depth"]
+    block_rgba, block_out_depth = finalize(config, block_trans, block_color, block_depth)
+    source = blocks["source"]
+    rgba, out_depth = block_rgba[source], block_out_depth[source]
 
+    walk = walk_counts(config)
     composited = int(acc["used"].sum())
     counts = {
-        "rays": pixels,
+        "rays": count,
         "hits": int(len(hit_index)),
-        "misses": pixels - int(len(hit_index)),
+        "misses": count - int(len(hit_index)),
+        "outside": walk["outside"],
+        "work_tiles": walk["work_tiles"],
+        "tiles": walk["tiles"],
         "composited": composited,
         "terminated": int(acc["terminated"].sum()),
         "occupied": int(samples["count"].sum()),
@@ -683,8 +782,10 @@ def render(config, scene, keep=False):
     }
     frame = Frame(config, rgba, out_depth, counts)
     if keep:
+        frame.blocks, frame.walk = blocks, walk
         frame.rays, frame.samples = rays, samples
         frame.features, frame.result = acc["features"], acc["result"]
         frame.acc = acc
-        frame.trans, frame.color_acc, frame.depth_acc = all_trans, all_color, all_depth
+        frame.trans, frame.color_acc, frame.depth_acc = (block_trans[source], block_color[source],
+                                                         block_depth[source])
     return frame

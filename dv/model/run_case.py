@@ -11,7 +11,8 @@ import ftb_model  # noqa: E402
 import scene  # noqa: E402
 
 
-COUNT_FILE_KEYS = ("rays", "hits", "composited", "terminated", "occupied", "segments", "term_last")
+COUNT_FILE_KEYS = ("rays", "hits", "composited", "terminated", "occupied", "segments", "term_last",
+                   "tiles")
 
 
 def beats(data):
@@ -70,7 +71,7 @@ def write_case(name, out, seed=scene.SEED):
     with open(os.path.join(out, "counts.txt"), "w") as handle:
         for key in COUNT_FILE_KEYS:
             handle.write(f"{key} {counts[key]:x}\n")
-    summary = dict(case=name, seed=scene.case_seed(name, seed), tiles=[config.width, config.height],
+    summary = dict(case=name, seed=scene.case_seed(name, seed), size=[config.width, config.height],
                    model_seconds=round(elapsed, 2), **counts)
     with open(os.path.join(out, "model.json"), "w") as handle:
         json.dump(summary, handle, indent=2)
