@@ -27,12 +27,37 @@ def occupancy(image):
     return fine, box
 
 
-def generate_rays(config, box):
+def rates(config):
+    """rate of every pixel from the real distance of its 64 x 64 region to the gaze"""
     rows, cols = 16 * config.height, 16 * config.width
-    py, px = np.meshgrid(np.arange(rows, dtype=np.float64),
-                         np.arange(cols, dtype=np.float64), indexing="ij")
-    xc = (px.ravel() + 0.5 - config.cx / 16.0) * (config.inv_fx * 2.0 ** -28)
-    yc = (py.ravel() + 0.5 - config.cy / 16.0) * (config.inv_fy * 2.0 ** -28)
+    py, px = np.meshgrid(np.arange(rows), np.arange(cols), indexing="ij")
+    if not config.fov_enable:
+        return np.ones((rows, cols), dtype=np.int64)
+    gx, gy = config.gaze
+    left, top = px - px % 64, py - py % 64
+    dx = np.maximum(np.maximum(left - gx, gx - (left + 63)), 0)
+    dy = np.maximum(np.maximum(top - gy, gy - (top + 63)), 0)
+    distance = np.hypot(dx, dy)
+    return np.where(distance <= config.radii[0], 1, np.where(distance <= config.radii[1], 2, 4))
+
+
+def blocks_of(config):
+    """top-left pixels and rates of the inside blocks, and the block of every pixel"""
+    rate = rates(config)
+    rows, cols = rate.shape
+    py, px = np.meshgrid(np.arange(rows), np.arange(cols), indexing="ij")
+    corner = (px % rate == 0) & (py % rate == 0)
+    number = np.full((rows, cols), -1, dtype=np.int64)
+    number[corner] = np.arange(int(corner.sum()))
+    source = number[py - py % rate, px - px % rate]
+    return {"x0": px[corner], "y0": py[corner], "rate": rate[corner], "source": source.ravel()}
+
+
+def generate_rays(config, box, blocks):
+    """rays through the centers of the inside blocks"""
+    half = blocks["rate"] / 2.0
+    xc = (blocks["x0"] + half - config.cx / 16.0) * (config.inv_fx * 2.0 ** -28)
+    yc = (blocks["y0"] + half - config.cy / 16.0) * (config.inv_fy * 2.0 ** -28)
     rotation = np.array(config.rot, dtype=np.float64) * 2.0 ** -22
     camera = np.stack([xc, yc, np.ones_like(xc)])
     direction = rotation @ camera
@@ -93,7 +118,8 @@ def encode(config, scene, pos):
 def render(config, scene, chunk=1 << 16):
     """float64 RGBA in [0, 1] and depth per pixel, in raster order"""
     fine, box = occupancy(scene.image)
-    hit, t_near, t_far, direction, origin = generate_rays(config, box)
+    blocks = blocks_of(config)
+    hit, t_near, t_far, direction, origin = generate_rays(config, box, blocks)
     dt = config.dt * 2.0 ** -19
     hit_index = np.nonzero(hit)[0]
     points = np.floor((t_far[hit_index] - t_near[hit_index]) / dt).astype(np.int64) + 1
@@ -150,7 +176,7 @@ def render(config, scene, chunk=1 << 16):
     out[:, 3] = 1.0 - all_trans
     out_depth = np.zeros(pixels)
     out_depth[hit_index] = np.minimum(0xFFFF, depth * config.depth_scale)
-    return out, out_depth
+    return out[blocks["source"]], out_depth[blocks["source"]]
 
 
 def compare(frame, reference, limit=20, out=print):
