@@ -145,6 +145,8 @@ test-model:
 	mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/check_float.py --case content > $(BUILD)/model/float_check.log
 	cat $(BUILD)/model/float_check.log
+	$(PYTHON) dv/model/check_float.py --case fov_content > $(BUILD)/model/float_check_fov_content.log
+	cat $(BUILD)/model/float_check_fov_content.log
 	$(PYTHON) dv/model/check_float.py --case content_b > $(BUILD)/model/float_check_content_b.log
 	cat $(BUILD)/model/float_check_content_b.log
 	$(PYTHON) dv/model/check_float.py --case term_first > $(BUILD)/model/float_check_term_first.log
@@ -154,7 +156,8 @@ test-model:
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
-MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan
+MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan \
+	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))

@@ -380,6 +380,56 @@ def case_term_nan(rng):
     return constant_ball(rng, control=nan_control)
 
 
+# foveation
+
+def fov_registers(gaze, radii, enable=1):
+    gx, gy = gaze
+    r1, r2 = radii
+    return [("FOV_CTRL", enable), ("FOV_GAZE", (gx & 0xFFFF) | ((gy & 0xFFFF) << 16)),
+            ("FOV_RADII", r1 | (r2 << 16))]
+
+
+def foveated(case, gaze, radii, enable=1):
+    def build_case(rng):
+        image, regs = case(rng)
+        return image, regs + fov_registers(gaze, radii, enable)
+    return build_case
+
+
+# the content scene on 8 x 8 tiles at four times the sample spacing
+def case_fov_small(rng):
+    image, regs = case_content(rng, 8, 8)
+    return image, regs + [("DT", 0x10000)]
+
+
+# 17 x 13 tiles, so the last region column and row hold one tile each
+def case_fov_odd_scene(rng):
+    image, regs = case_content(rng, 17, 13)
+    return image, regs + [("DT", 0x10000)]
+
+
+def case_empty_720(rng):
+    regs = content_registers(80, 45) + bg_registers(0x2000, 0x4000, 0x6000)
+    return scene_image(None, None, None, rng, empty=True), regs
+
+
+# gaze and radii (R1, R2) in pixels of the foveated cases
+FOVEATION = {
+    "fov_content": (case_content, (96, 96), (40, 100)),
+    "fov_content_r1all": (case_content, (128, 128), (400, 600)),
+    # ENABLE clear, gaze and radii that would make every region rate 4
+    "fov_small_off": (case_fov_small, (-3000, 5000), (0, 0)),
+    "fov_corner": (case_fov_small, (127, 127), (40, 70)),
+    "fov_far": (case_fov_small, (-32768, -32768), (1000, 46340)),
+    "fov_zero": (case_fov_small, (70, 30), (0, 0)),
+    "fov_r2_below": (case_fov_small, (20, 20), (50, 20)),
+    # nearest points at exactly R1 and R2 and one unit of d2 beyond each
+    "fov_exact": (case_fov_small, (-20, 64), (20, 84)),
+    "fov_odd": (case_fov_odd_scene, (230, 170), (10, 70)),
+    "fov_empty_720": (case_empty_720, (700, 400), (150, 400)),
+}
+
+
 CASES = {
     "content": case_content,
     "content_b": case_content,
@@ -396,6 +446,8 @@ CASES = {
     "term_inf": case_term_inf,
     "term_nan": case_term_nan,
 }
+for _name, (_case, _gaze, _radii) in FOVEATION.items():
+    CASES[_name] = foveated(_case, _gaze, _radii, 0 if _name.endswith("_off") else 1)
 
 
 # cases that take their own seed: the content scene drawn a second time
