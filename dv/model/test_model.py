@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fp16  # noqa: E402
+import ftb_float  # noqa: E402
 import ftb_model  # noqa: E402
 import mlp  # noqa: E402
 import run_case  # noqa: E402
@@ -511,6 +512,294 @@ class FrameTest(unittest.TestCase):
             self.assertEqual(frame.counts["composited"], frames[0].counts["composited"])
         self.assertNotEqual(frames[1].counts["segments"], frames[0].counts["segments"])
 
+def fov_config(tiles, gaze=(0, 0), radii=(0, 0), enable=1, extra=()):
+    width, height = tiles
+    writes = [("IMG_TILES", width | (height << 8))] + scene.fov_registers(gaze, radii, enable)
+    return program(writes + list(extra)).start_frame()
+
+
+def rates_of(tiles, gaze, radii, enable=1):
+    return ftb_model.region_rates(fov_config(tiles, gaze, radii, enable))
+
+
+def build_registers(name, extra=()):
+    image, writes = scene.build(name)
+    registers = ftb_model.Registers()
+    for offset, value in writes:
+        assert not registers.write(offset, value)
+    for name_, value in extra:
+        assert not registers.write(ftb_model.OFFSETS[name_], value)
+    registers.load_scene()
+    return image, registers
+
+
+def render_with(name, extra=()):
+    image, registers = build_registers(name, extra)
+    return ftb_model.render(registers.start_frame(), ftb_model.Scene(image), keep=True)
+
+
+class FoveationRateTest(unittest.TestCase):
+    def test_nearest_point_at_r1(self):
+        # region (0, 0) spans pixels 0 to 63, the gaze lies 20 to its left
+        self.assertEqual(rates_of((4, 4), (-20, 30), (20, 1000))[0][0], 1)
+        self.assertEqual(rates_of((4, 4), (-21, 30), (20, 1000))[0][0], 2)
+        # d2 = 20^2 + 1, one unit of d2 beyond R1
+        self.assertEqual(rates_of((4, 8), (-20, 64), (20, 1000))[0][0], 2)
+        self.assertEqual(rates_of((4, 8), (-20, 64), (20, 1000))[1][0], 1)
+        # 3 4 5 on the diagonal from the corner (63, 63)
+        self.assertEqual(rates_of((8, 8), (66, 67), (5, 5))[0][0], 1)
+        self.assertEqual(rates_of((8, 8), (66, 67), (4, 5))[0][0], 2)
+
+    def test_nearest_point_at_r2(self):
+        self.assertEqual(rates_of((8, 4), (150, 10), (0, 87))[0][0], 2)
+        self.assertEqual(rates_of((8, 4), (151, 10), (0, 87))[0][0], 4)
+        self.assertEqual(rates_of((8, 8), (150, 64), (0, 87))[0][0], 4)
+        self.assertEqual(rates_of((8, 8), (150, 64), (0, 87))[1][0], 2)
+        self.assertEqual(rates_of((8, 8), (150, 64), (23, 87))[1][1], 1)
+        self.assertEqual(rates_of((8, 8), (150, 64), (22, 87))[1][1], 2)
+
+    def test_exact_case_layout(self):
+        # R1^2, R1^2 + 1, R2^2 and R2^2 + 1 in one walk
+        config = render_case_config("fov_exact")
+        self.assertEqual(config.gaze, (-20, 64))
+        self.assertEqual(ftb_model.region_rates(config), [[2, 4], [1, 2]])
+
+    def test_zero_radii(self):
+        rates = rates_of((8, 8), (63, 10), (0, 0))
+        self.assertEqual(rates, [[1, 4], [4, 4]])
+        rates = rates_of((8, 8), (64, 64), (0, 0))
+        self.assertEqual(rates, [[4, 4], [4, 1]])
+
+    def test_r2_below_r1(self):
+        rng = np.random.default_rng(3)
+        for _ in range(200):
+            gaze = tuple(int(g) for g in rng.integers(-300, 600, size=2))
+            r2 = int(rng.integers(0, 200))
+            r1 = r2 + int(rng.integers(1, 200))
+            rates = rates_of((16, 16), gaze, (r1, r2))
+            self.assertNotIn(2, sum(rates, []))
+        self.assertEqual(rates_of((8, 8), (20, 20), (50, 20)), [[1, 1], [1, 4]])
+
+    def test_far_gaze(self):
+        for gaze in ((-32768, -32768), (32767, 32767), (-32768, 32767)):
+            self.assertEqual(sum(rates_of((16, 16), gaze, (1000, 30000)), []), [4] * 16)
+            # 65535^2 still fits the 32-bit square and exceeds every d2 here
+            self.assertEqual(sum(rates_of((16, 16), gaze, (0, 65535)), []), [2] * 16)
+        # read as unsigned, this gaze would lie 32641 pixels from region (1, 1)
+        self.assertEqual(rates_of((8, 8), (-32768, -32768), (1000, 46340)), [[4, 4], [4, 4]])
+        self.assertEqual(rates_of((8, 8), (32768 - 63, 32768 - 63), (1000, 46340))[1][1], 2)
+
+    def test_gaze_at_corner(self):
+        self.assertEqual(rates_of((8, 8), (127, 127), (40, 70)), [[4, 2], [2, 1]])
+        self.assertEqual(rates_of((8, 8), (0, 0), (0, 0)), [[1, 4], [4, 4]])
+        # just outside the top-left corner, d2 = 2
+        self.assertEqual(rates_of((8, 8), (-1, -1), (1, 2))[0][0], 2)
+
+    def test_gaze_inside(self):
+        for gaze in ((64, 64), (127, 64), (100, 127)):
+            self.assertEqual(rates_of((8, 8), gaze, (0, 0))[1][1], 1)
+        # the rectangle is the whole region, also where the image edge cuts it
+        rates = rates_of((17, 13), (300, 250), (0, 0))
+        self.assertEqual(rates[3][4], 1)
+        self.assertEqual(sum(rates, []).count(1), 1)
+
+    def test_enable_clear(self):
+        self.assertEqual(rates_of((8, 8), (-3000, 5000), (0, 0), enable=0), [[1, 1], [1, 1]])
+
+    def test_float_model_layout(self):
+        # the float64 model takes its rates from the real distance and fills pixels on its own
+        rng = np.random.default_rng(7)
+        configs = [fov_config((17, 13), (230, 170), (10, 70)), fov_config((8, 8), (-20, 64), (20, 84)),
+                   fov_config((8, 8), (20, 20), (50, 20)), fov_config((5, 3), (0, 0), (0, 0), 0)]
+        for _ in range(30):
+            gaze = tuple(int(g) for g in rng.integers(-200, 500, size=2))
+            radii = tuple(int(r) for r in rng.integers(0, 300, size=2))
+            tiles = tuple(int(t) for t in rng.integers(1, 24, size=2))
+            configs.append(fov_config(tiles, gaze, radii))
+        for config in configs:
+            ours, theirs = ftb_model.pixel_blocks(config), ftb_float.blocks_of(config)
+            for key in ("x0", "y0", "rate", "source"):
+                self.assertTrue(np.array_equal(ours[key], theirs[key]), key)
+
+
+def render_case_config(name):
+    return build_registers(name)[1].start_frame()
+
+
+def expected_walk_rays(config):
+    """inside rays from the clipped area of every region"""
+    total = 0
+    for ry, row in enumerate(ftb_model.region_rates(config)):
+        for rx, r in enumerate(row):
+            width = min(64, 16 * config.width - 64 * rx)
+            height = min(64, 16 * config.height - 64 * ry)
+            total += width * height // (r * r)
+    return total
+
+
+class WalkTest(unittest.TestCase):
+    def test_walk_order_17x13(self):
+        config = fov_config((17, 13), (230, 170), (10, 70))
+        self.assertEqual(ftb_model.region_rates(config),
+                         [[4, 4, 4, 4, 4], [4, 4, 2, 2, 2], [4, 4, 2, 1, 2], [4, 4, 2, 2, 2]])
+        tiles = ftb_model.work_tiles(config)
+        self.assertEqual(tiles[:7], [(0, 0, 4), (4, 0, 4), (8, 0, 4), (12, 0, 4), (16, 0, 4),
+                                     (0, 4, 4), (4, 4, 4)])
+        # region (2, 1) at rate 2, then the partial region (4, 1) loses its right column
+        self.assertEqual(tiles[7:15], [(8, 4, 2), (10, 4, 2), (8, 6, 2), (10, 6, 2),
+                                       (12, 4, 2), (14, 4, 2), (12, 6, 2), (14, 6, 2)])
+        self.assertEqual(tiles[15:17], [(16, 4, 2), (16, 6, 2)])
+        rate_one = [tile for tile in tiles if tile[2] == 1]
+        self.assertEqual(rate_one, [(12 + i, 8 + j, 1) for j in range(4) for i in range(4)])
+        # the bottom row keeps only its top work tiles
+        self.assertEqual(tiles[-7:], [(0, 12, 4), (4, 12, 4), (8, 12, 2), (10, 12, 2),
+                                      (12, 12, 2), (14, 12, 2), (16, 12, 2)])
+        self.assertEqual(len(tiles), 48)
+        self.assertTrue(all(tx < 17 and ty < 13 for tx, ty, _r in tiles))
+        self.assertEqual(ftb_model.output_tiles(config, 16, 4, 2), [(16, 4), (16, 5)])
+        self.assertEqual(ftb_model.output_tiles(config, 16, 12, 4), [(16, 12)])
+        self.assertEqual(ftb_model.output_tiles(config, 8, 12, 2), [(8, 12), (9, 12)])
+
+    def test_full_rate_walk_goes_by_region(self):
+        tiles = ftb_model.work_tiles(fov_config((17, 13), enable=0))
+        self.assertEqual(len(tiles), 221)
+        self.assertEqual(tiles[:5], [(0, 0, 1), (1, 0, 1), (2, 0, 1), (3, 0, 1), (0, 1, 1)])
+        self.assertEqual(tiles[16], (4, 0, 1))
+        self.assertEqual(tiles[64], (16, 0, 1))
+        self.assertEqual(tiles[65], (16, 1, 1))
+        self.assertEqual(tiles[-1], (16, 12, 1))
+
+    def test_every_output_tile_once(self):
+        rng = np.random.default_rng(9)
+        configs = [render_case_config(name) for name in scene.FOVEATION]
+        for _ in range(40):
+            tiles = tuple(int(t) for t in rng.integers(1, 30, size=2))
+            gaze = tuple(int(g) for g in rng.integers(-100, 500, size=2))
+            radii = tuple(int(r) for r in rng.integers(0, 200, size=2))
+            configs.append(fov_config(tiles, gaze, radii))
+        for config in configs:
+            written = []
+            for tx, ty, r in ftb_model.work_tiles(config):
+                written += ftb_model.output_tiles(config, tx, ty, r)
+            everything = [(tx, ty) for ty in range(config.height) for tx in range(config.width)]
+            self.assertEqual(sorted(written, key=lambda t: (t[1], t[0])), everything)
+            counts = ftb_model.walk_counts(config)
+            self.assertEqual(counts["tiles"], config.width * config.height)
+            self.assertEqual(counts["inside"], expected_walk_rays(config))
+            self.assertEqual(len(ftb_model.pixel_blocks(config)["x0"]), counts["inside"])
+
+    def test_outside_rays(self):
+        config = fov_config((17, 13), (230, 170), (10, 70))
+        counts = ftb_model.walk_counts(config)
+        # right column 192 + 2 x 256 + 192, bottom row 192 + 192 + 256 + 256
+        self.assertEqual(counts["outside"], 1792)
+        self.assertEqual(counts["inside"], 256 * 48 - 1792)
+        full = ftb_model.walk_counts(fov_config((17, 13), enable=0))
+        self.assertEqual((full["outside"], full["inside"]), (0, 221 * 256))
+        # no work tile is cut with whole regions
+        self.assertEqual(ftb_model.walk_counts(fov_config((8, 8), (-20, 64), (20, 84)))["outside"], 0)
+
+    def test_empty_image(self):
+        config = fov_config((0, 5), (10, 10), (0, 0))
+        self.assertEqual(ftb_model.walk_counts(config), {"work_tiles": 0, "inside": 0, "outside": 0,
+                                                        "tiles": 0})
+
+
+class FoveatedFrameTest(unittest.TestCase):
+    def test_block_centers(self):
+        # a block of rate r has the ray of the full-rate pixel at its top left with the
+        # principal point moved back by 8 (r - 1) sixteenths on each axis
+        frame = render_with("fov_corner")
+        config = frame.config
+        self.assertEqual(ftb_model.region_rates(config), [[4, 2], [2, 1]])
+        cx, cy = config.cx, config.cy
+        rows, cols = 16 * config.height, 16 * config.width
+        for r in (1, 2, 4):
+            shift = 8 * (r - 1)
+            full = render_with("fov_small_off", [("PRINCIPAL", (cx - shift) | ((cy - shift) << 16))])
+            for ry in range(2):
+                for rx in range(2):
+                    if ftb_model.region_rates(config)[ry][rx] != r:
+                        continue
+                    y, x = np.meshgrid(np.arange(64 * ry, 64 * ry + 64), np.arange(64 * rx, 64 * rx + 64),
+                                       indexing="ij")
+                    pixel = (y * cols + x).ravel()
+                    block = ((y - y % r) * cols + (x - x % r)).ravel()
+                    self.assertTrue(np.array_equal(frame.rgba[pixel], full.rgba[block]), r)
+                    self.assertTrue(np.array_equal(frame.depth[pixel], full.depth[block]), r)
+        self.assertEqual(len(frame.rgba), rows * cols)
+
+    def test_rate_one_regions_match_full_rate(self):
+        fov = render_with("fov_content")
+        full = render_case("content")
+        rates = np.array(ftb_model.region_rates(fov.config))
+        y, x = np.divmod(np.arange(256 * 256), 256)
+        one = rates[y >> 6, x >> 6] == 1
+        self.assertGreater(int(one.sum()), 4 * 4096)
+        self.assertTrue(np.array_equal(fov.rgba[one], full.rgba[one]))
+        self.assertTrue(np.array_equal(fov.depth[one], full.depth[one]))
+        self.assertFalse(np.array_equal(fov.rgba[~one], full.rgba[~one]))
+        self.assertEqual(fov.counts["rays"], expected_walk_rays(fov.config))
+        self.assertLess(fov.counts["composited"], full.counts["composited"])
+
+    def test_r1_covering_the_image_is_full_rate(self):
+        fov = render_with("fov_content_r1all")
+        full = render_case("content")
+        self.assertEqual(sum(ftb_model.region_rates(fov.config), []), [1] * 16)
+        self.assertEqual(fov.rgba_surface(), full.rgba_surface())
+        self.assertEqual(fov.depth_surface(), full.depth_surface())
+        self.assertEqual(fov.counts, full.counts)
+        # the same on the small scene, against ENABLE clear
+        fov = render_with("fov_small_off", [("FOV_CTRL", 1), ("FOV_GAZE", 0), ("FOV_RADII", 200)])
+        off = render_with("fov_small_off")
+        self.assertEqual(fov.rgba_surface(), off.rgba_surface())
+        self.assertEqual(fov.depth_surface(), off.depth_surface())
+
+    def test_enable_clear_ignores_gaze(self):
+        off = render_with("fov_small_off")
+        plain = render_with("fov_small_off", [("FOV_GAZE", 0), ("FOV_RADII", 0)])
+        self.assertEqual(off.rgba_surface(), plain.rgba_surface())
+        self.assertEqual(off.counts["rays"], 128 * 128)
+
+    def test_block_fills_its_pixels(self):
+        frame = render_with("fov_odd")
+        config = frame.config
+        cols = 16 * config.width
+        blocks = frame.blocks
+        for tx, ty, r in ftb_model.work_tiles(config):
+            for otx, oty in ftb_model.output_tiles(config, tx, ty, r):
+                i, j = otx - tx, oty - ty
+                y, x = np.meshgrid(np.arange(16), np.arange(16), indexing="ij")
+                bx, by = (16 * i + x) // r, (16 * j + y) // r
+                pixel = ((16 * oty + y) * cols + 16 * otx + x).ravel()
+                x0, y0 = (16 * tx + r * bx).ravel(), (16 * ty + r * by).ravel()
+                source = blocks["source"][pixel]
+                self.assertTrue(np.array_equal(blocks["x0"][source], x0))
+                self.assertTrue(np.array_equal(blocks["y0"][source], y0))
+                self.assertTrue(np.all(blocks["rate"][source] == r))
+        self.assertEqual(frame.counts["rays"], len(blocks["x0"]))
+
+    def test_counts(self):
+        expected = {
+            "fov_content": (27904, 0, 109), "fov_content_r1all": (65536, 0, 256),
+            "fov_small_off": (16384, 0, 64), "fov_corner": (6400, 0, 25), "fov_far": (1024, 0, 4),
+            "fov_zero": (4864, 0, 19), "fov_r2_below": (12544, 0, 49), "fov_exact": (6400, 0, 25),
+            "fov_odd": (10496, 1792, 48), "fov_empty_720": (251328, 4416, 999),
+        }
+        self.assertEqual(sorted(expected), sorted(scene.FOVEATION))
+        for name, (rays, outside, work_tiles) in expected.items():
+            frame = render_with(name) if name in ("fov_far", "fov_empty_720") else None
+            config = render_case_config(name)
+            walk = ftb_model.walk_counts(config)
+            self.assertEqual((walk["inside"], walk["outside"], walk["work_tiles"]),
+                             (rays, outside, work_tiles), name)
+            self.assertEqual(walk["inside"], expected_walk_rays(config), name)
+            self.assertEqual(walk["tiles"], config.width * config.height, name)
+            if frame is not None:
+                self.assertEqual(frame.counts["rays"], rays, name)
+                self.assertEqual(frame.counts["hits"] + frame.counts["misses"], rays, name)
+                self.assertEqual(frame.counts["tiles"], config.width * config.height, name)
+
 
 def frame_rays(config, scene_image):
     return ftb_model.render(config, scene_image).counts["rays"]
@@ -519,20 +808,20 @@ def frame_rays(config, scene_image):
 class RegisterTest(unittest.TestCase):
     def test_reset_and_access(self):
         registers = ftb_model.Registers()
-        self.assertEqual(registers.read(0x000), (0x46544201, False))
+        self.assertEqual(registers.read(0x000), (0x46544202, False))
         self.assertEqual(registers.read(0x0C4), (22 | (1 << 16), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
         self.assertEqual(registers.read(0x084), (0x13578882, False))
         self.assertEqual(registers.read(0x098), (0x86428318, False))
         self.assertEqual(registers.read(0x09C), (0x7, False))
-        for offset in range(0x100, 0x144, 4):
+        for offset in list(range(0x100, 0x15C, 4)) + [0x200 + 0x20 * k + 4 * i
+                                                         for k in range(4) for i in range(6)]:
             self.assertEqual(registers.read(offset), (0, False))
             self.assertTrue(registers.write(offset, 1))
-        self.assertEqual(registers.read(0x144), (0, True))
+        for offset in (0x15C, 0x218, 0x21C, 0x280, 0x0AC, 0x0BC):
+            self.assertEqual(registers.read(offset), (0, True), hex(offset))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
-        self.assertTrue(registers.write(0x200, 1))
-        self.assertEqual(registers.read(0x200), (0, True))
         self.assertFalse(registers.write(0x020, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x020)[0], 0xFFFFF000)
         self.assertFalse(registers.write(0x0C0, 0xFFFFFFFF, strobe=0x5))
@@ -563,7 +852,7 @@ class RegisterTest(unittest.TestCase):
         registers.write(0x194, 0x12)
         registers.write(0x190, 0x12)
         self.assertFalse(registers.write(0x180, 0xFF))
-        self.assertEqual(registers.read(0x180)[0], 1)
+        self.assertEqual(registers.read(0x180)[0], 3)
         for offset in ftb_model.QUEUE_LOCKED:
             before = registers.read(offset)[0]
             self.assertTrue(registers.write(offset, 0))
@@ -588,6 +877,36 @@ class RegisterTest(unittest.TestCase):
                                 (0xC00000, True), (0xBFFFFF, False)):
             registers.write(0x05C, value)
             self.assertEqual(registers.start_frame() is not None, accepted, hex(value))
+
+    def test_foveation_registers(self):
+        registers = ftb_model.Registers()
+        for offset in (0x0B0, 0x0B4, 0x0B8):
+            self.assertEqual(registers.read(offset), (0, False))
+        self.assertFalse(registers.write(0x0B0, 0xFFFFFFFF))
+        self.assertEqual(registers.read(0x0B0)[0], 1)
+        self.assertFalse(registers.write(0x0B4, 0x8000FFEC))
+        self.assertFalse(registers.write(0x0B8, 0xFFFF0014))
+        self.assertFalse(registers.write(0x0B8, 0x00000000, strobe=0x1))
+        self.assertEqual(registers.read(0x0B8)[0], 0xFFFF0000)
+        registers.load_scene()
+        config = registers.start_frame()
+        self.assertTrue(config.fov_enable)
+        self.assertEqual(config.gaze, (-20, -32768))
+        self.assertEqual(config.radii, (0, 65535))
+        # shadowed: a later write applies to the next frame
+        registers.write(0x0B0, 0)
+        registers.write(0x0B4, 0x00400030)
+        self.assertTrue(config.fov_enable)
+        self.assertEqual(config.gaze, (-20, -32768))
+        later = registers.start_frame()
+        self.assertFalse(later.fov_enable)
+        self.assertEqual(later.gaze, (48, 64))
+
+    def test_queue_format_bit(self):
+        registers = ftb_model.Registers()
+        self.assertFalse(registers.write(0x180, 0xFFFFFFFE))
+        self.assertEqual(registers.read(0x180)[0], 2)
+        self.assertFalse(registers.queue_running())
 
     def test_shadow_copy(self):
         registers = program([("DT", 0x1234), ("SEG_TABLE1", 0x9ABCDEF0), ("CONTACT", 5)])
