@@ -191,7 +191,7 @@ module ftb_raytable
   logic [SLOT_W-1:0] fin_head;
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane_take
-    assign lane_take[k] = ray_i[k].hit ? lane_hit_ok[k] : lane_miss_ok[k];
+    assign lane_take[k] = (ray_i[k].hit && !ray_i[k].outside) ? lane_hit_ok[k] : lane_miss_ok[k];
 
     `FTB_ASSERT_HS(seg_end_in_hs, seg_end_valid_i[k], seg_end_ready_o[k], seg_end_i[k])
   end
@@ -509,7 +509,24 @@ module ftb_raytable
   end
 
   assign slots_idle_o = slots_idle_q;
-  assign perf_rays_o  = admit ? 3'(NUM_LANES) : '0;
+
+  // admitted rays, outside rays left out
+  logic [2:0] perf_rays_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_rays_q <= '0;
+    end else begin
+      logic [2:0] rays;
+      rays = '0;
+      for (int k = 0; k < NUM_LANES; k++) begin
+        rays += 3'(admit && !ray_i[k].outside);
+      end
+      perf_rays_q <= rays;
+    end
+  end
+
+  assign perf_rays_o = perf_rays_q;
 
   // slots in use, one segment strobe per segment end as its count goes out
   logic [SLOT_W:0] slots_in_use_q;
@@ -560,7 +577,7 @@ module ftb_raytable
   logic seg_open;
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_shadow
-    assign admit_hit[k]  = admit && ray_i[k].hit;
+    assign admit_hit[k]  = admit && ray_i[k].hit && !ray_i[k].outside;
     assign admit_slot[k] = SLOT_W'({alloc_index[k], LaneW'(k)});
   end
 

@@ -121,14 +121,17 @@ module ftb_raytable_lane
   logic [UsedW-1:0] free_count;
   logic free_in_ready;
   logic slot_available;
+  logic traced;
   logic admit_hit;
   logic admit_miss;
 
   assign never_used_left = 32'(used_q) < LaneSlots;
   assign slot_available = never_used_left || free_out_valid;
   assign alloc_index_o = never_used_left ? IndexW'(used_q) : free_out;
-  assign admit_hit = admit_i && ray_i.hit;
-  assign admit_miss = admit_i && !ray_i.hit;
+  // an outside ray takes the constant path whatever its hit flag
+  assign traced = ray_i.hit && !ray_i.outside;
+  assign admit_hit = admit_i && traced;
+  assign admit_miss = admit_i && !traced;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,15 +404,16 @@ module ftb_raytable_lane
       .wdata_i({ray_i.ctx, ray_i.pix})
   );
 
-  // accumulators with forwarding of a same-cycle write
+  // accumulators; a write in the cycle of a read is registered and matched against the
+  // read a cycle later, to keep the compositor's write port off the read decode
   acc_t acc_rdata;
   acc_t fresh_acc;
-  acc_t forward_acc_q;
-  logic forward_q;
+  acc_t wr_acc_q;
+  logic wr_valid_q;
+  logic [IndexW-1:0] wr_index_q;
+  logic [IndexW-1:0] rd_index_q;
   logic fresh_read_q;
-  logic same_write;
-
-  assign same_write = wr_valid_i && (wr_index_i == rd_index_i);
+  logic forward;
 
   always_comb begin
     fresh_acc = '0;
@@ -431,25 +435,33 @@ module ftb_raytable_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_q    <= 1'b0;
+      wr_valid_q   <= 1'b0;
       fresh_read_q <= 1'b0;
-    end else if (rd_valid_i) begin
-      forward_q    <= same_write;
-      fresh_read_q <= fresh_q[rd_index_i] && !same_write;
+    end else begin
+      wr_valid_q <= wr_valid_i;
+      if (rd_valid_i) begin
+        fresh_read_q <= fresh_q[rd_index_i];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_valid_i && same_write) begin
-      forward_acc_q <= wr_acc_i;
+    if (wr_valid_i) begin
+      wr_index_q <= wr_index_i;
+      wr_acc_q   <= wr_acc_i;
+    end
+    if (rd_valid_i) begin
+      rd_index_q <= rd_index_i;
     end
   end
 
+  assign forward = wr_valid_q && (wr_index_q == rd_index_q);
+
   always_comb begin
-    if (fresh_read_q) begin
+    if (forward) begin
+      rd_acc_o = wr_acc_q;
+    end else if (fresh_read_q) begin
       rd_acc_o = fresh_acc;
-    end else if (forward_q) begin
-      rd_acc_o = forward_acc_q;
     end else begin
       rd_acc_o = acc_rdata;
     end
@@ -463,7 +475,7 @@ module ftb_raytable_lane
   always_comb begin
     const_in.ctx = ray_i.ctx;
     const_in.pix = ray_i.pix;
-    const_in.outside = 1'b0;
+    const_in.outside = ray_i.outside;
     const_in.rgba = bg_rgba_i;
     const_in.depth = '0;
   end

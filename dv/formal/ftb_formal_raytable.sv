@@ -101,7 +101,7 @@ module ftb_formal_raytable
     assign end_take[k]   = seg_end_valid_i[k] && seg_end_ready[k];
     assign end_slot[k]   = SlotW'(seg_end_i[k].slot);
     assign end_stop[k]   = seg_end_i[k].ended || seg_end_i[k].count == '0;
-    assign admit_hit[k]  = u_rt.admit && ray_i[k].hit;
+    assign admit_hit[k]  = u_rt.admit && ray_i[k].hit && !ray_i[k].outside;
     assign admit_slot[k] = SlotW'({u_rt.alloc_index[k], LaneW'(k)});
     assign free_take[k]  = u_rt.free_valid[k];
     assign free_slot[k]  = SlotW'({u_rt.free_index[k], LaneW'(k)});

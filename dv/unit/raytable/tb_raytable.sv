@@ -100,6 +100,8 @@ module tb_raytable;
   int errors = 0;
   longint cyc = 0;
   int rays_admitted = 0;
+  int rays_inside = 0;
+  int rays_outside = 0;
   int rays_finished = 0;
   int perf_sum = 0;
   int pixels_fin = 0;
@@ -117,6 +119,7 @@ module tb_raytable;
   int band_high = 0;
   int slots_peak = 0;
   int term_percent;
+  int outside_percent = 0;
   int fin_held_by_read = 0;
   int held_with_room = 0;
   int held_lane_admits = 0;
@@ -141,6 +144,7 @@ module tb_raytable;
   // rays by key {ctx, pix}
   bit key_live[Keys];
   bit key_hit[Keys];
+  bit key_outside[Keys];
   logic [23:0] key_t_near[Keys];
   geom_t key_geom[Keys];
   logic [3:0][15:0] key_expect[Keys];
@@ -533,6 +537,8 @@ module tb_raytable;
         pixels_const++;
         if (!key_live[key] || key_hit[key]) begin
           fail($sformatf("constant pixel %0d not of a live missing ray", key));
+        end else if (const_px[k].outside !== key_outside[key]) begin
+          fail($sformatf("constant pixel %0d outside flag %b", key, const_px[k].outside));
         end else if (int'(const_px[k].pix) % NUM_LANES != k) begin
           fail("constant pixel on the wrong lane");
         end else if (const_px[k].rgba !== bg_rgba || const_px[k].depth !== 16'd0) begin
@@ -548,6 +554,8 @@ module tb_raytable;
       pixels_fin++;
       if (!key_live[key] || !key_hit[key] || !key_finished[key]) begin
         fail($sformatf("finalized pixel %0d not of an ended ray", key));
+      end else if (fin_px.outside !== 1'b0) begin
+        fail($sformatf("finalized pixel %0d marked outside", key));
       end else if (fin_px.rgba !== key_expect[key] || fin_px.depth !== key_expect_depth[key]) begin
         fail($sformatf(
              "pixel %0d got %h/%h expected %h/%h",
@@ -596,6 +604,7 @@ module tb_raytable;
           ray[k].ctx = CTX_W'(key >> PIX_W);
           ray[k].pix = PIX_W'(key);
           ray[k].hit = ($urandom % 100) < hit_percent;
+          ray[k].outside = ($urandom % 100) < outside_percent;
           ray[k].t_near = rand_fix(24'hFFFFFF);
           ray[k].geom = {
             $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
@@ -616,19 +625,25 @@ module tb_raytable;
     // a bundle of hit rays is taken whenever every lane has a free slot, however full the
     // request queues are
     for (int k = 0; k < NUM_LANES; k++) begin
-      all_hit &= ray[k].hit;
+      all_hit &= ray[k].hit && !ray[k].outside;
       room &= 32'(dut.lane_allocated[k]) < LaneSlots;
     end
     if (ray_valid && all_hit && room && !ray_ready) begin
       held_with_room++;
       fail("hit rays held while every lane has a free slot");
     end
-    if (ray_valid && ray_ready && hold_lane && ray[HeldLane].hit) held_lane_admits++;
+    if (ray_valid && ray_ready && hold_lane && ray[HeldLane].hit && !ray[HeldLane].outside) begin
+      held_lane_admits++;
+    end
     if (ray_valid && ray_ready) begin
       for (int k = 0; k < NUM_LANES; k++) begin
         int key = {ray[k].ctx, ray[k].pix};
         key_live[key] = 1;
-        key_hit[key] = ray[k].hit;
+        // an outside ray is taken as a miss whatever its hit flag
+        key_hit[key] = ray[k].hit && !ray[k].outside;
+        key_outside[key] = ray[k].outside;
+        rays_inside += !ray[k].outside;
+        rays_outside += ray[k].outside;
         key_finished[key] = 0;
         key_t_near[key] = ray[k].t_near;
         key_geom[key] = ray[k].geom;
@@ -688,6 +703,7 @@ module tb_raytable;
     clear_models();
     perf_sum = 0;
     rays_admitted = 0;
+    rays_inside = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
   endtask
@@ -712,6 +728,7 @@ module tb_raytable;
 
     // miss-only stream at four rays a cycle
     hit_percent = 0;
+    outside_percent = 25;
     term_percent = 0;
     req_ready_percent = 100;
     end_percent = 4;
@@ -744,6 +761,7 @@ module tb_raytable;
         px_ready_percent = 20 + $urandom_range(80);
         read_percent = 30 + $urandom_range(70);
         hit_percent = 50 + $urandom_range(50);
+        outside_percent = ($urandom % 2 == 0) ? 0 : 1 + $urandom_range(20);
         term_percent = ($urandom % 3 == 0) ? 0 : $urandom_range(40);
       end
       if (i == ResetCycle) begin
@@ -756,6 +774,7 @@ module tb_raytable;
     // one lane's marcher takes nothing: rays keep coming until that lane has no free slot,
     // far past its request queue, and the lane's rays all complete once it takes again
     hit_percent = 100;
+    outside_percent = 0;
     term_percent = 10;
     offer_percent = 100;
     req_ready_percent = 100;
@@ -779,7 +798,8 @@ module tb_raytable;
     hold_lane = 0;
     drain("held lane");
 
-    if (perf_sum != rays_admitted) fail($sformatf("perf rays %0d of %0d", perf_sum, rays_admitted));
+    if (perf_sum != rays_inside) fail($sformatf("perf rays %0d of %0d inside", perf_sum, rays_inside));
+    if (rays_outside == 0) fail("no outside ray admitted");
     if (rays_finished == 0 || pixels_fin == 0 || forward_same == 0 || forward_next == 0
         || fresh_reads == 0 || slot_reuses == 0) begin
       fail("traffic did not reach every case");
@@ -791,8 +811,8 @@ module tb_raytable;
                      band_high, fin_held_by_read));
     end
     if (perf_slots_used != 0) fail($sformatf("%0d slots in use after the drain", perf_slots_used));
-    $display("tb_raytable: slots %0d, rays %0d, finished %0d, fin %0d, const %0d", Slots,
-             rays_admitted, rays_finished, pixels_fin, pixels_const);
+    $display("tb_raytable: slots %0d, rays %0d, outside %0d, finished %0d, fin %0d, const %0d", Slots,
+             rays_admitted, rays_outside, rays_finished, pixels_fin, pixels_const);
     $display("tb_raytable: forwarded same %0d next %0d, fresh reads %0d, slot reuses %0d",
              forward_same, forward_next, fresh_reads, slot_reuses);
     $display("tb_raytable: terminations before the end %0d, after it %0d, on the last sample %0d",
