@@ -57,31 +57,43 @@ module ftb_writeback
     end
   end
 
-  // per-lane pixel queue; a finalized pixel goes ahead of a constant one
-  // because the finalize pipeline runs on credits and must not back up
+  // per-lane pixel stage; a finalized pixel goes ahead of a constant one because the
+  // finalize pipeline runs on credits and must not back up, and a constant pixel that
+  // loses its bank waits in a hold register, so that the constant ready comes from a flop
   logic   [NUM_LANES-1:0] stage_valid_q;
   pixel_t [NUM_LANES-1:0] stage_q;
   logic   [NUM_LANES-1:0] fin_here;
+  logic   [NUM_LANES-1:0] hold_valid_q;
+  pixel_t [NUM_LANES-1:0] hold_q;
+  logic   [NUM_LANES-1:0] const_take;
 
   assign fin_px_ready_o = 1'b1;
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane_queue
     assign fin_here[k] = fin_px_valid_i && (fin_px_i.pix[LaneW-1:0] == LaneW'(k));
-    assign const_px_ready_o[k] = !fin_here[k];
+    assign const_px_ready_o[k] = !hold_valid_q[k];
+    assign const_take[k] = const_px_valid_i[k] && !hold_valid_q[k];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stage_valid_q[k] <= 1'b0;
+        hold_valid_q[k]  <= 1'b0;
       end else begin
-        stage_valid_q[k] <= fin_here[k] || const_px_valid_i[k];
+        stage_valid_q[k] <= fin_here[k] || hold_valid_q[k] || const_take[k];
+        hold_valid_q[k]  <= fin_here[k] && (hold_valid_q[k] || const_take[k]);
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (fin_here[k]) begin
         stage_q[k] <= fin_px_i;
-      end else if (const_px_valid_i[k]) begin
+      end else if (hold_valid_q[k]) begin
+        stage_q[k] <= hold_q[k];
+      end else if (const_take[k]) begin
         stage_q[k] <= const_px_i[k];
+      end
+      if (fin_here[k] && const_take[k]) begin
+        hold_q[k] <= const_px_i[k];
       end
     end
   end
@@ -100,7 +112,7 @@ module ftb_writeback
         .re_i   (drain_read),
         .raddr_i(drain_addr),
         .rdata_o(bank_rdata[k]),
-        .we_i   (stage_valid_q[k]),
+        .we_i   (stage_valid_q[k] && !stage_q[k].outside),
         .waddr_i({stage_q[k].ctx, stage_q[k].pix[PIX_W-1:LaneW]}),
         .wdata_i({stage_q[k].depth, stage_q[k].rgba})
     );
@@ -182,17 +194,24 @@ module ftb_writeback
       .count_o    ()
   );
 
+  tile_open_t ready_tile;
+
+  always_comb begin
+    ready_tile = tile_q[ready_ctx];
+    ready_tile.ctx = ready_ctx;
+  end
+
   ftb_writeback_drain u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .frame_start_i   (frame_start_i),
       .width_tiles_i   (cfg_i.width_tiles),
+      .height_tiles_i  (cfg_i.height_tiles),
       .rgba_base_i     (cfg_i.rgba_base),
       .depth_base_i    (cfg_i.depth_base),
       .ready_valid_i   (ready_valid),
       .ready_pop_o     (ready_pop),
-      .ready_ctx_i     (ready_ctx),
-      .ready_tile_x_i  (tile_q[ready_ctx].tile_x),
-      .ready_tile_y_i  (tile_q[ready_ctx].tile_y),
+      .ready_tile_i    (ready_tile),
       .bank_read_o     (drain_read),
       .bank_addr_o     (drain_addr),
       .bank_rdata_i    (bank_rdata),
@@ -216,7 +235,10 @@ module ftb_writeback
     `FTB_ASSERT_HS(const_px_in_hs, const_px_valid_i[k], const_px_ready_o[k], const_px_i[k])
     `FTB_ASSERT(const_px_lane, const_px_valid_i[k] |-> const_px_i[k].pix[LaneW-1:0] == LaneW'(k))
     `FTB_ASSERT(stage_not_full, stage_valid_q[k] |-> !full_q[stage_q[k].ctx])
+    `FTB_ASSERT(hold_lane, hold_valid_q[k] |-> hold_q[k].pix[LaneW-1:0] == LaneW'(k))
   end
+
+  `FTB_ASSERT(fin_px_inside, fin_px_valid_i |-> !fin_px_i.outside)
 
   `FTB_ASSERT(ready_room, ready_push |-> ready_in_ready)
   `FTB_ASSERT(ctx_free_drained, ctx_free_valid_o |-> queued_q[ctx_free_o])

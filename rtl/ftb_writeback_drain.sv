@@ -9,18 +9,20 @@ module ftb_writeback_drain
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                  frame_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [   TILES_W-1:0] width_tiles_i,
+    input logic [   TILES_W-1:0] height_tiles_i,
     input logic [AXI_ADDR_W-1:0] rgba_base_i,
     input logic [AXI_ADDR_W-1:0] depth_base_i,
 
-    // full tiles
-    input  logic               ready_valid_i,
-    output logic               ready_pop_o,
-    input  logic [  CTX_W-1:0] ready_ctx_i,
-    input  logic [TILES_W-1:0] ready_tile_x_i,
-    input  logic [TILES_W-1:0] ready_tile_y_i,
+    // full work tiles
+    input  logic       ready_valid_i,
+    output logic       ready_pop_o,
+    input  tile_open_t ready_tile_i,
 
-    // tile buffer reads
+    // tile buffer reads, one address for every bank
     output logic                            bank_read_o,
     output logic [BankAddrW-1:0]            bank_addr_o,
     input  logic [NUM_LANES-1:0][BankW-1:0] bank_rdata_i,
@@ -53,6 +55,10 @@ module ftb_writeback_drain
   localparam int unsigned WCountW = $clog2(WDepth + 1);
   localparam int unsigned CtxDepth = 2;
   localparam int unsigned AheadW = 4;
+  localparam int unsigned SubW = $clog2(RATE_MAX);
+  localparam int unsigned DimW = $clog2(TILE_DIM);
+  localparam int unsigned BlockW = PIX_W / 2;
+  localparam int unsigned QuadW = DimW - LaneW;
 
   typedef enum logic [1:0] {
     AwIdle,
@@ -60,35 +66,121 @@ module ftb_writeback_drain
     AwDepth
   } aw_state_e;
 
-  // tile number and addresses, from registered copies of the frame width and bases, which
-  // are held for the whole frame and first read long after the start
-  logic prep_valid_q;
-  logic [CTX_W-1:0] prep_ctx_q;
-  logic [TileNumW-1:0] prep_num_q;
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic             last;
+  } ctx_entry_t;
+
+  // registered copies of the frame size and bases, which are held for the whole frame and
+  // first read long after the start
   logic [TILES_W-1:0] width_tiles_q;
+  logic [TILES_W-1:0] height_tiles_q;
   logic [AXI_ADDR_W-1:0] rgba_base_q;
   logic [AXI_ADDR_W-1:0] depth_base_q;
-  logic start;
 
   always_ff @(posedge clk_i) begin
-    width_tiles_q <= width_tiles_i;
-    rgba_base_q   <= rgba_base_i;
-    depth_base_q  <= depth_base_i;
+    width_tiles_q  <= width_tiles_i;
+    height_tiles_q <= height_tiles_i;
+    rgba_base_q    <= rgba_base_i;
+    depth_base_q   <= depth_base_i;
   end
 
-  assign ready_pop_o = ready_valid_i && (!prep_valid_q || start);
+  // output tiles of the work tile, in raster order, those past the image edge left out
+  logic walk_valid_q;
+  logic [CTX_W-1:0] walk_ctx_q;
+  rate_e walk_rate_q;
+  logic [TILES_W-1:0] walk_x_q;
+  logic [TILES_W-1:0] walk_y_q;
+  logic [SubW-1:0] walk_i_q;
+  logic [SubW-1:0] walk_j_q;
+  logic [SubW-1:0] walk_last_i_q;
+  logic [SubW-1:0] walk_last_j_q;
+  logic walk_advance;
+  logic walk_end;
+  logic [TILES_W-1:0] cols_left;
+  logic [TILES_W-1:0] rows_left;
+  logic [TILES_W-1:0] rate_tiles;
+  logic start;
+  logic prep_valid_q;
+
+  function automatic logic [SubW-1:0] last_sub(input logic [TILES_W-1:0] left,
+                                               input logic [TILES_W-1:0] tiles);
+    return (left >= tiles) ? SubW'(tiles - 1'b1) : SubW'(left - 1'b1);
+  endfunction
+
+  assign rate_tiles = TILES_W'(1) << ready_tile_i.rate;
+  assign cols_left = width_tiles_q - ready_tile_i.tile_x;
+  assign rows_left = height_tiles_q - ready_tile_i.tile_y;
+  assign walk_end = (walk_i_q == walk_last_i_q) && (walk_j_q == walk_last_j_q);
+  assign walk_advance = walk_valid_q && (!prep_valid_q || start);
+  assign ready_pop_o = ready_valid_i && (!walk_valid_q || (walk_advance && walk_end));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q  <= 1'b0;
+      walk_ctx_q    <= '0;
+      walk_rate_q   <= RATE_1;
+      walk_x_q      <= '0;
+      walk_y_q      <= '0;
+      walk_i_q      <= '0;
+      walk_j_q      <= '0;
+      walk_last_i_q <= '0;
+      walk_last_j_q <= '0;
+    end else begin
+      if (ready_pop_o) begin
+        walk_valid_q  <= 1'b1;
+        walk_ctx_q    <= ready_tile_i.ctx;
+        walk_rate_q   <= ready_tile_i.rate;
+        walk_x_q      <= ready_tile_i.tile_x;
+        walk_y_q      <= ready_tile_i.tile_y;
+        walk_i_q      <= '0;
+        walk_j_q      <= '0;
+        walk_last_i_q <= last_sub(cols_left, rate_tiles);
+        walk_last_j_q <= last_sub(rows_left, rate_tiles);
+      end else if (walk_advance) begin
+        if (walk_end) begin
+          walk_valid_q <= 1'b0;
+        end else if (walk_i_q == walk_last_i_q) begin
+          walk_i_q <= '0;
+          walk_j_q <= walk_j_q + 1'b1;
+        end else begin
+          walk_i_q <= walk_i_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // output tile number and its place in the work tile
+  logic [CTX_W-1:0] prep_ctx_q;
+  logic [TileNumW-1:0] prep_num_q;
+  logic [SubW-1:0] prep_i_q;
+  logic [SubW-1:0] prep_j_q;
+  rate_e prep_rate_q;
+  logic prep_last_q;
+  logic [TILES_W-1:0] walk_tile_x;
+  logic [TILES_W-1:0] walk_tile_y;
+
+  assign walk_tile_x = walk_x_q + TILES_W'(walk_i_q);
+  assign walk_tile_y = walk_y_q + TILES_W'(walk_j_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prep_valid_q <= 1'b0;
       prep_ctx_q   <= '0;
       prep_num_q   <= '0;
+      prep_i_q     <= '0;
+      prep_j_q     <= '0;
+      prep_rate_q  <= RATE_1;
+      prep_last_q  <= 1'b0;
     end else begin
-      if (ready_pop_o) begin
+      if (walk_advance) begin
         prep_valid_q <= 1'b1;
-        prep_ctx_q <= ready_ctx_i;
-        prep_num_q   <= TileNumW'(width_tiles_q) * TileNumW'(ready_tile_y_i)
-            + TileNumW'(ready_tile_x_i);
+        prep_ctx_q   <= walk_ctx_q;
+        prep_num_q   <= TileNumW'(width_tiles_q) * TileNumW'(walk_tile_y) + TileNumW'(walk_tile_x);
+        prep_i_q     <= walk_i_q;
+        prep_j_q     <= walk_j_q;
+        prep_rate_q  <= walk_rate_q;
+        prep_last_q  <= walk_end;
       end else if (start) begin
         prep_valid_q <= 1'b0;
       end
@@ -103,8 +195,11 @@ module ftb_writeback_drain
   logic active_q;
   logic ctx_in_ready;
 
+  logic last_issue;
+
+  // the next output tile starts as the last beat of the current one issues
   assign aw_take = aw_valid_o && aw_ready_i;
-  assign start   = prep_valid_q && !active_q && (aw_state_q == AwIdle) && ctx_in_ready;
+  assign start   = prep_valid_q && (!active_q || last_issue) && (aw_state_q == AwIdle) && ctx_in_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,32 +238,61 @@ module ftb_writeback_drain
 
   // beat issue against the room left in the W queue
   logic [CTX_W-1:0] ctx_q;
+  logic [SubW-1:0] tile_i_q;
+  logic [SubW-1:0] tile_j_q;
+  rate_e rate_q;
   logic [BeatW-1:0] beat_q;
   logic issue;
   logic pipe_valid_q;
   logic [BeatW-1:0] pipe_beat_q;
   logic [WCountW-1:0] w_count;
   logic w_in_ready;
+  logic [DimW-1:0] beat_row;
+  logic [QuadW-1:0] beat_quad;
+  logic [BlockW-1:0] block_y;
+  logic [QuadW-1:0] block_quad;
+  logic [NUM_LANES-1:0][LaneW-1:0] beat_lane;
+  logic [NUM_LANES-1:0][LaneW-1:0] pipe_lane_q;
 
+  // a color beat holds 4 pixels of a row; pixel (x, y) of output tile (i, j) takes block
+  // ((16 i + x) >> rate, (16 j + y) >> rate), and the beat's blocks share one bank address
+  assign beat_row = DimW'(beat_q >> QuadW);
+  assign beat_quad = QuadW'(beat_q);
+  assign block_y = BlockW'({tile_j_q, beat_row} >> rate_q);
+  assign block_quad = QuadW'({tile_i_q, beat_quad} >> rate_q);
+
+  for (genvar m = 0; m < NUM_LANES; m++) begin : g_beat_lane
+    assign beat_lane[m] = LaneW'({tile_i_q, beat_quad, LaneW'(m)} >> rate_q);
+  end
+
+  assign last_issue = issue && (32'(beat_q) == TileBeats - 1);
   assign issue = active_q && ((32'(w_count) + 32'(pipe_valid_q)) < WDepth);
   assign bank_read_o = issue && (32'(beat_q) < RGBA_TILE_BEATS);
-  assign bank_addr_o = {ctx_q, RgbaBeatW'(beat_q)};
+  assign bank_addr_o = {ctx_q, block_y, block_quad};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
       ctx_q        <= '0;
+      tile_i_q     <= '0;
+      tile_j_q     <= '0;
+      rate_q       <= RATE_1;
       beat_q       <= '0;
       pipe_valid_q <= 1'b0;
       pipe_beat_q  <= '0;
+      pipe_lane_q  <= '0;
     end else begin
       pipe_valid_q <= issue;
       if (issue) begin
         pipe_beat_q <= beat_q;
+        pipe_lane_q <= beat_lane;
       end
       if (start) begin
         active_q <= 1'b1;
         ctx_q    <= prep_ctx_q;
+        tile_i_q <= prep_i_q;
+        tile_j_q <= prep_j_q;
+        rate_q   <= prep_rate_q;
         beat_q   <= '0;
       end else if (issue) begin
         if (32'(beat_q) == TileBeats - 1) begin
@@ -183,17 +307,22 @@ module ftb_writeback_drain
   logic [DEPTH_TILE_BEATS-1:0][TILE_DIM-1:0][DEPTH_W-1:0] depth_q;
   logic pipe_rgba;
   logic [DepthBeatW-1:0] depth_row;
+  logic [NUM_LANES-1:0][BankW-1:0] pipe_pixel;
   axi_wdata_t beat;
 
   assign pipe_rgba = 32'(pipe_beat_q) < RGBA_TILE_BEATS;
   assign depth_row = DepthBeatW'(pipe_beat_q - BeatW'(RGBA_TILE_BEATS));
 
+  for (genvar m = 0; m < NUM_LANES; m++) begin : g_pipe_pixel
+    assign pipe_pixel[m] = bank_rdata_i[pipe_lane_q[m]];
+  end
+
   always_ff @(posedge clk_i) begin
     if (pipe_valid_q && pipe_rgba) begin
-      for (int k = 0; k < NUM_LANES; k++) begin
-        depth_q[pipe_beat_q[RgbaBeatW-1:LaneW]][{
-          pipe_beat_q[LaneW-1:0], LaneW'(k)
-        }] <= bank_rdata_i[k][PixelW+:DEPTH_W];
+      for (int m = 0; m < NUM_LANES; m++) begin
+        depth_q[pipe_beat_q[RgbaBeatW-1:QuadW]][{
+          pipe_beat_q[QuadW-1:0], LaneW'(m)
+        }] <= pipe_pixel[m][PixelW+:DEPTH_W];
       end
     end
   end
@@ -201,8 +330,8 @@ module ftb_writeback_drain
   always_comb begin
     beat = '0;
     if (pipe_rgba) begin
-      for (int k = 0; k < NUM_LANES; k++) begin
-        beat.data[k*PixelW+:PixelW] = bank_rdata_i[k][PixelW-1:0];
+      for (int m = 0; m < NUM_LANES; m++) begin
+        beat.data[m*PixelW+:PixelW] = pipe_pixel[m][PixelW-1:0];
       end
       beat.last = 32'(pipe_beat_q) == RGBA_TILE_BEATS - 1;
     end else begin
@@ -245,25 +374,28 @@ module ftb_writeback_drain
     end
   end
 
-  // context released after the tile's last beat
+  // context released after the last beat of its last output tile
   logic [BeatW-1:0] w_beat_q;
   logic ctx_out_valid;
-  logic [CTX_W-1:0] ctx_out;
+  ctx_entry_t ctx_out;
   logic tile_sent;
   logic ctx_free_valid_q;
   logic [CTX_W-1:0] ctx_free_q;
+  ctx_entry_t ctx_in;
 
-  assign tile_sent = w_take && (32'(w_beat_q) == TileBeats - 1);
+  assign ctx_in.ctx  = prep_ctx_q;
+  assign ctx_in.last = prep_last_q;
+  assign tile_sent   = w_take && (32'(w_beat_q) == TileBeats - 1);
 
   ftb_fifo #(
-      .Width(CTX_W),
+      .Width($bits(ctx_entry_t)),
       .Depth(CtxDepth)
   ) u_ctx_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (start),
       .in_ready_o (ctx_in_ready),
-      .in_i       (prep_ctx_q),
+      .in_i       (ctx_in),
       .out_valid_o(ctx_out_valid),
       .out_ready_i(tile_sent),
       .out_o      (ctx_out),
@@ -279,9 +411,9 @@ module ftb_writeback_drain
       if (w_take) begin
         w_beat_q <= tile_sent ? '0 : w_beat_q + 1'b1;
       end
-      ctx_free_valid_q <= tile_sent;
+      ctx_free_valid_q <= tile_sent && ctx_out.last;
       if (tile_sent) begin
-        ctx_free_q <= ctx_out;
+        ctx_free_q <= ctx_out.ctx;
       end
     end
   end
@@ -325,5 +457,59 @@ module ftb_writeback_drain
   `FTB_ASSERT(w_after_aw, w_take |-> aw_ahead_q != '0)
   `FTB_ASSERT_KNOWN(aw_valid_known, aw_valid_o)
   `FTB_ASSERT_KNOWN(w_valid_known, w_valid_o)
+  `FTB_ASSERT(walk_tile_inside,
+              walk_valid_q |-> walk_tile_x < width_tiles_q && walk_tile_y < height_tiles_q)
+  `FTB_ASSERT(
+      ready_tile_inside,
+      ready_pop_o |-> ready_tile_i.tile_x < width_tiles_q && ready_tile_i.tile_y < height_tiles_q && ready_tile_i.rate != 2'd3)
+  `FTB_ASSERT(start_drained, start && active_q |-> last_issue)
+
+`ifndef FTB_NO_ASSERT
+  // output tiles started in this frame, by position, kept for the checks only; a frame
+  // start checks that the frame before it, if it wrote anything, wrote every tile of its image
+  localparam int unsigned MaxTiles = 2 ** (2 * TILES_W);
+
+  logic tile_written_q[MaxTiles];
+  logic [TileNumW:0] tiles_written_q;
+  logic [TILES_W-1:0] prep_x_q;
+  logic [TILES_W-1:0] prep_y_q;
+  logic [TileNumW-1:0] prep_place;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_advance) begin
+      prep_x_q <= walk_tile_x;
+      prep_y_q <= walk_tile_y;
+    end
+  end
+
+  assign prep_place = {prep_y_q, prep_x_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int n = 0; n < MaxTiles; n++) begin
+        tile_written_q[n] <= 1'b0;
+      end
+      tiles_written_q <= '0;
+    end else if (frame_start_i) begin
+      for (int n = 0; n < MaxTiles; n++) begin
+        tile_written_q[n] <= 1'b0;
+      end
+      tiles_written_q <= '0;
+    end else if (start) begin
+      tile_written_q[prep_place] <= 1'b1;
+      tiles_written_q <= tiles_written_q + 1'b1;
+    end
+  end
+
+  `FTB_ASSERT(tile_inside, start |-> prep_x_q < width_tiles_q && prep_y_q < height_tiles_q)
+  `FTB_ASSERT(tile_once, start |-> !tile_written_q[prep_place])
+  `FTB_ASSERT(
+      tile_number,
+      start |-> prep_num_q == TileNumW'(width_tiles_q) * TileNumW'(prep_y_q) + TileNumW'(prep_x_q))
+  `FTB_ASSERT(
+      frame_tiles_all,
+      frame_start_i && tiles_written_q != '0 |-> 32'(tiles_written_q) == 32'(width_tiles_q) * 32'(height_tiles_q))
+  `FTB_ASSERT(no_start_at_frame_start, !(frame_start_i && start))
+`endif
 
 endmodule

@@ -2,11 +2,11 @@ module tb_writeback;
 
   import ftb_pkg::*;
 
-  parameter int unsigned WidthTiles = 5;
-  parameter int unsigned HeightTiles = 4;
-
-  localparam int unsigned Tiles = WidthTiles * HeightTiles;
-  localparam longint CycleLimit = 200_000;
+  localparam int unsigned MaxWidth = 17;
+  localparam int unsigned MaxHeight = 13;
+  localparam int unsigned MaxTiles = MaxWidth * MaxHeight;
+  localparam int unsigned Region = 4;
+  localparam longint CycleLimit = 2_000_000;
 
   logic clk;
   logic rst_n;
@@ -75,20 +75,42 @@ module tb_writeback;
     if (errors <= 20) $error("cycle %0d: %s", cyc, what);
   endtask
 
-  // image as sent
-  logic [63:0] img_rgba[Tiles][TILE_PIXELS];
-  logic [15:0] img_depth[Tiles][TILE_PIXELS];
+  // frame: size and rate of each region (log2), 3 for a random rate per region
+  int width;
+  int height;
+  int tiles;
+  int rate_mode;
+
+  // work tiles in walk order, with the value of each block as sent
+  int wt_count;
+  int wt_x[$];
+  int wt_y[$];
+  int wt_rate[$];
+  logic [63:0] blk_rgba[$][TILE_PIXELS];
+  logic [15:0] blk_depth[$][TILE_PIXELS];
+  bit blk_outside[$][TILE_PIXELS];
+
+  // output tiles: the work tile holding each, its place in it, and what was written
+  int tile_wt[MaxTiles];
+  bit tile_started[MaxTiles];
+  bit tile_sent[MaxTiles];
+  int wt_tiles_left[$];
 
   // contexts and their pixels still to send
   bit ctx_busy[NUM_CTX];
-  int ctx_tile[NUM_CTX];
+  int ctx_wt[NUM_CTX];
   int ctx_todo[NUM_CTX][$];
-  int next_tile;
-  int tiles_freed;
+  int next_wt;
+  int wts_freed;
   int tiles_done;
   int errors_sent;
   int errors_seen;
-  bit tile_freed[Tiles];
+  int outside_sent;
+  int multi_error_tile;
+  bit multi_error_sent;
+
+  // output tiles of the work tile being drained, in the order expected
+  int drain_order[$];
 
   // address and data channels
   typedef struct {
@@ -103,30 +125,117 @@ module tb_writeback;
 
   bit const_hold[NUM_LANES];
   bit fin_hold;
-  int fin_ctx;
 
   // reset release and the accesses forced into its first cycle
   bit release_pending;
   bit open_now;
   bit error_now;
 
+  // the work tiles of the frame, regions in raster order and work tiles in raster order
+  // within each, those whose top-left output tile lies outside the image skipped
+  task automatic build_frame(int w_tiles, int h_tiles, int mode);
+    width = w_tiles;
+    height = h_tiles;
+    tiles = w_tiles * h_tiles;
+    rate_mode = mode;
+    wt_x.delete();
+    wt_y.delete();
+    wt_rate.delete();
+    blk_rgba.delete();
+    blk_depth.delete();
+    blk_outside.delete();
+    wt_tiles_left.delete();
+    wt_count = 0;
+    for (int ry = 0; ry < (height + Region - 1) / Region; ry++) begin
+      for (int rx = 0; rx < (width + Region - 1) / Region; rx++) begin
+        int s = (mode == 3) ? $urandom_range(2) : mode;
+        int r = 1 << s;
+        for (int j = 0; j < Region / r; j++) begin
+          for (int i = 0; i < Region / r; i++) begin
+            int tx = Region * rx + r * i;
+            int ty = Region * ry + r * j;
+            int left = 0;
+            logic [63:0] rgba[TILE_PIXELS];
+            logic [15:0] depth[TILE_PIXELS];
+            bit outside[TILE_PIXELS];
+            if (tx >= width || ty >= height) continue;
+            for (int p = 0; p < TILE_PIXELS; p++) begin
+              int x0 = TILE_DIM * tx + r * (p % TILE_DIM);
+              int y0 = TILE_DIM * ty + r * (p / TILE_DIM);
+              rgba[p] = {$urandom, $urandom};
+              depth[p] = 16'($urandom);
+              outside[p] = x0 >= TILE_DIM * width || y0 >= TILE_DIM * height;
+            end
+            for (int oj = 0; oj < r; oj++) begin
+              for (int oi = 0; oi < r; oi++) begin
+                if (tx + oi < width && ty + oj < height) begin
+                  tile_wt[(ty+oj)*width+tx+oi] = wt_count;
+                  left++;
+                end
+              end
+            end
+            wt_x.push_back(tx);
+            wt_y.push_back(ty);
+            wt_rate.push_back(s);
+            blk_rgba.push_back(rgba);
+            blk_depth.push_back(depth);
+            blk_outside.push_back(outside);
+            wt_tiles_left.push_back(left);
+            wt_count++;
+          end
+        end
+      end
+    end
+    for (int t = 0; t < tiles; t++) begin
+      tile_started[t] = 0;
+      tile_sent[t] = 0;
+    end
+    // an error response in the middle of the drain of a work tile of several output tiles
+    multi_error_tile = -1;
+    for (int k = 0; k < wt_count && multi_error_tile < 0; k++) begin
+      if (wt_tiles_left[k] >= 3) multi_error_tile = wt_y[k] * width + wt_x[k] + 1;
+    end
+    multi_error_sent = 0;
+  endtask
+
+  // pixel (x, y) of output tile n: block ((16 i + x) >> s, (16 j + y) >> s) of its work tile
+  function automatic int block_of(int n, int pixel);
+    int k = tile_wt[n];
+    int i = n % width - wt_x[k];
+    int j = n / width - wt_y[k];
+    int bx = (TILE_DIM * i + pixel % TILE_DIM) >> wt_rate[k];
+    int by = (TILE_DIM * j + pixel / TILE_DIM) >> wt_rate[k];
+    return TILE_DIM * by + bx;
+  endfunction
+
+  function automatic logic [63:0] expect_rgba(int n, int pixel);
+    return blk_rgba[tile_wt[n]][block_of(n, pixel)];
+  endfunction
+
+  function automatic logic [15:0] expect_depth(int n, int pixel);
+    return blk_depth[tile_wt[n]][block_of(n, pixel)];
+  endfunction
+
   function automatic pixel_t make_pixel(int c, int pix);
     pixel_t p;
-    p.ctx   = CTX_W'(c);
-    p.pix   = PIX_W'(pix);
-    p.rgba  = img_rgba[ctx_tile[c]][pix];
-    p.depth = img_depth[ctx_tile[c]][pix];
+    p.ctx = CTX_W'(c);
+    p.pix = PIX_W'(pix);
+    p.outside = blk_outside[ctx_wt[c]][pix];
+    p.rgba = blk_rgba[ctx_wt[c]][pix];
+    p.depth = blk_depth[ctx_wt[c]][pix];
     return p;
   endfunction
 
-  // take a random pending pixel of lane k from any context
+  // take a random pending pixel of lane k from any context; outside pixels come from the
+  // constant path only
   function automatic bit pick_pixel(int lane, output pixel_t p);
     for (int tries = 0; tries < NUM_CTX; tries++) begin
       int c = $urandom % NUM_CTX;
       if (ctx_busy[c]) begin
         for (int j = 0; j < ctx_todo[c].size(); j++) begin
-          if (lane < 0 || ctx_todo[c][j] % NUM_LANES == lane) begin
-            p = make_pixel(c, ctx_todo[c][j]);
+          int pix = ctx_todo[c][j];
+          if ((lane < 0 && !blk_outside[ctx_wt[c]][pix]) || (lane >= 0 && pix % NUM_LANES == lane)) begin
+            p = make_pixel(c, pix);
             ctx_todo[c].delete(j);
             return 1;
           end
@@ -135,6 +244,26 @@ module tb_writeback;
     end
     return 0;
   endfunction
+
+  // a color burst starts a work tile's drain or continues it in raster order
+  task automatic check_order(int n);
+    if (drain_order.size() == 0) begin
+      int k = tile_wt[n];
+      bit full = 0;
+      for (int c = 0; c < NUM_CTX; c++) full |= ctx_busy[c] && ctx_wt[c] == k && ctx_todo[c].size() == 0;
+      if (n != wt_y[k] * width + wt_x[k]) fail($sformatf("tile %0d starts work tile %0d", n, k));
+      if (!full) fail($sformatf("work tile %0d drained before its pixels", k));
+      for (int oj = 0; oj < (1 << wt_rate[k]); oj++) begin
+        for (int oi = 0; oi < (1 << wt_rate[k]); oi++) begin
+          if (wt_x[k] + oi < width && wt_y[k] + oj < height) begin
+            drain_order.push_back((wt_y[k] + oj) * width + wt_x[k] + oi);
+          end
+        end
+      end
+    end
+    if (n != drain_order[0]) fail($sformatf("tile %0d written, expected %0d", n, drain_order[0]));
+    void'(drain_order.pop_front());
+  endtask
 
   task automatic step();
     @(negedge clk);
@@ -153,31 +282,32 @@ module tb_writeback;
     if (ctx_free_valid) begin
       int c = int'(ctx_free);
       if (!ctx_busy[c] || ctx_todo[c].size() != 0) fail("context freed early");
-      else if (tile_freed[ctx_tile[c]]) fail("tile freed twice");
-      else begin
-        tile_freed[ctx_tile[c]] = 1;
-        tiles_freed++;
+      else if (wt_tiles_left[ctx_wt[c]] != 0) begin
+        fail($sformatf("context %0d freed with %0d output tiles unsent", c, wt_tiles_left[ctx_wt[c]]));
+      end else begin
+        wts_freed++;
         ctx_busy[c] = 0;
       end
     end
     if (tile_done) tiles_done++;
     if (write_error) errors_seen++;
 
-    // tile open
+    // work tile open
     tile_open_valid = 0;
-    if (next_tile < Tiles && (open_now || ($urandom % 4) == 0)) begin
+    if (next_wt < wt_count && (open_now || ($urandom % 4) == 0)) begin
       open_now = 0;
       for (int c = 0; c < NUM_CTX; c++) begin
         if (!ctx_busy[c]) begin
           ctx_busy[c] = 1;
-          ctx_tile[c] = next_tile;
+          ctx_wt[c] = next_wt;
           ctx_todo[c].delete();
           for (int p = 0; p < TILE_PIXELS; p++) ctx_todo[c].push_back(p);
           tile_open_valid = 1;
           tile_open.ctx = CTX_W'(c);
-          tile_open.tile_x = TILES_W'(next_tile % WidthTiles);
-          tile_open.tile_y = TILES_W'(next_tile / WidthTiles);
-          next_tile++;
+          tile_open.tile_x = TILES_W'(wt_x[next_wt]);
+          tile_open.tile_y = TILES_W'(wt_y[next_wt]);
+          tile_open.rate = rate_e'(wt_rate[next_wt]);
+          next_wt++;
           break;
         end
       end
@@ -198,6 +328,7 @@ module tb_writeback;
         if (pick_pixel(k, p)) begin
           const_hold[k] = 1;
           const_px[k]   = p;
+          outside_sent += p.outside;
         end
       end
       const_valid[k] = const_hold[k];
@@ -212,33 +343,49 @@ module tb_writeback;
       offset  = b.depth ? aw.addr - cfg.depth_base : aw.addr - cfg.rgba_base;
       b.tile  = int'(offset / (b.depth ? 512 : 2048));
       b.beats = b.depth ? 16 : 64;
-      if (offset % (b.depth ? 512 : 2048) != 0 || b.tile >= Tiles
-          || !(aw.len == 8'd15 || aw.len == 8'd63)) begin
+      if (offset % (b.depth ? 512 : 2048) != 0 || b.tile >= tiles || !(aw.len == 8'd15 || aw.len == 8'd63)) begin
         fail($sformatf("bad write address %h len %0d", aw.addr, aw.len));
+      end else if (!b.depth) begin
+        if (tile_started[b.tile]) fail($sformatf("tile %0d written twice", b.tile));
+        tile_started[b.tile] = 1;
+        check_order(b.tile);
+      end else if (!tile_started[b.tile] || tile_sent[b.tile]) begin
+        fail($sformatf("depth burst of tile %0d out of place", b.tile));
       end
       aw_queue.push_back(b);
     end
-    w_ready = ($urandom % 4) != 0;
+    w_ready = ((cyc / 700) % 3) == 0 ? 1'b1 : ($urandom % 4) != 0;
     if (w_valid && w_ready) begin
       if (aw_queue.size() == 0) begin
         fail("W beat before its address");
       end else begin
         burst_t b = aw_queue[0];
         logic [255:0] expected = '0;
-        if (b.depth) begin
-          for (int x = 0; x < 16; x++) expected[16*x+:16] = img_depth[b.tile][16*w_beat+x];
-        end else begin
-          for (int j = 0; j < 4; j++) expected[64*j+:64] = img_rgba[b.tile][4*w_beat+j];
+        if (b.tile < tiles) begin
+          if (b.depth) begin
+            for (int x = 0; x < 16; x++) expected[16*x+:16] = expect_depth(b.tile, 16 * w_beat + x);
+          end else begin
+            for (int j = 0; j < 4; j++) expected[64*j+:64] = expect_rgba(b.tile, 4 * w_beat + j);
+          end
         end
-        if (w.data !== expected) fail($sformatf("tile %0d beat %0d data", b.tile, w_beat));
+        if (w.data !== expected) fail($sformatf("tile %0d %s beat %0d data", b.tile, b.depth ? "depth" : "color", w_beat));
         if (w.last !== (w_beat == b.beats - 1)) fail("wlast misplaced");
         w_beat++;
         if (w_beat == b.beats) begin
+          bit e = error_now || ($urandom % 10) == 0;
+          if (b.tile == multi_error_tile && !b.depth) begin
+            e = 1;
+            multi_error_sent = 1;
+          end
           w_beat = 0;
           void'(aw_queue.pop_front());
           b_due.push_back(cyc + 1 + $urandom_range(30));
-          b_error.push_back(error_now || ($urandom % 10) == 0);
+          b_error.push_back(e);
           error_now = 0;
+          if (b.depth && b.tile < tiles) begin
+            tile_sent[b.tile] = 1;
+            wt_tiles_left[tile_wt[b.tile]]--;
+          end
         end
       end
     end
@@ -250,6 +397,7 @@ module tb_writeback;
       b_resp  = e ? 2'($urandom_range(2, 3)) : 2'b00;
       errors_sent += e;
     end
+    if (b_ready !== 1'b1 && b_valid) fail("B response not taken");
 
     #1;
     if (fin_valid && fin_ready) fin_hold = 0;
@@ -258,30 +406,25 @@ module tb_writeback;
     end
   endtask
 
-  // a new image and an empty model, as after a reset of the block and its subordinate
+  // an empty model for a new frame, as after a reset of the block and its subordinate
   task automatic clear_model();
-    for (int t = 0; t < Tiles; t++) begin
-      for (int p = 0; p < TILE_PIXELS; p++) begin
-        img_rgba[t][p]  = {$urandom, $urandom};
-        img_depth[t][p] = 16'($urandom);
-      end
-      tile_freed[t] = 0;
-    end
     for (int c = 0; c < NUM_CTX; c++) begin
       ctx_busy[c] = 0;
       ctx_todo[c].delete();
     end
     for (int k = 0; k < NUM_LANES; k++) const_hold[k] = 0;
     fin_hold = 0;
-    next_tile = 0;
-    tiles_freed = 0;
+    next_wt = 0;
+    wts_freed = 0;
     tiles_done = 0;
     errors_sent = 0;
     errors_seen = 0;
+    outside_sent = 0;
     w_beat = 0;
     aw_queue.delete();
     b_due.delete();
     b_error.delete();
+    drain_order.delete();
     tile_open_valid = 0;
     const_valid = '0;
     fin_valid = 0;
@@ -289,6 +432,14 @@ module tb_writeback;
     w_ready = 0;
     b_valid = 0;
     b_resp = '0;
+  endtask
+
+  task automatic set_frame(int w_tiles, int h_tiles, int mode);
+    build_frame(w_tiles, h_tiles, mode);
+    cfg.width_tiles = TILES_W'(w_tiles);
+    cfg.height_tiles = TILES_W'(h_tiles);
+    cfg.rgba_base = {8'($urandom), $urandom} & ~40'hFFF;
+    cfg.depth_base = {8'($urandom), $urandom} & ~40'hFFF;
   endtask
 
   // reset asserted away from the clock edge; no output may show a transfer or an event in reset
@@ -305,23 +456,44 @@ module tb_writeback;
     end
   endtask
 
-  // a whole frame after the reset, its first tile opened in the first cycle out of reset
-  task automatic run_frame(string name);
-    release_pending = 1;
+  // the frame start of the next frame, with its size and rates
+  task automatic next_frame(int w_tiles, int h_tiles, int mode);
+    @(negedge clk);
+    cyc++;
+    frame_start = 1;
+    clear_model();
+    set_frame(w_tiles, h_tiles, mode);
+    @(negedge clk);
+    cyc++;
+    frame_start = 0;
+  endtask
+
+  // a whole frame; after a reset its first work tile is opened in the first cycle out of it
+  task automatic run_frame(string name, bit after_reset);
+    int rate_tiles[3] = '{0, 0, 0};
+    release_pending = after_reset;
+    open_now = 1;
     error_now = 1;
-    while (tiles_done < Tiles) begin
+    while (tiles_done < tiles) begin
       step();
       if (cyc > CycleLimit - 1000) break;
     end
     repeat (10) step();
-    if (tiles_freed != Tiles || tiles_done != Tiles) begin
-      fail($sformatf("%s: tiles freed %0d done %0d of %0d", name, tiles_freed, tiles_done, Tiles));
+    if (wts_freed != wt_count || tiles_done != tiles) begin
+      fail($sformatf("%s: work tiles freed %0d of %0d, output tiles done %0d of %0d", name, wts_freed,
+                     wt_count, tiles_done, tiles));
+    end
+    for (int t = 0; t < tiles; t++) begin
+      if (!tile_sent[t]) fail($sformatf("%s: tile %0d not written", name, t));
     end
     if (errors_sent == 0) fail($sformatf("%s: no error response sent", name));
+    if (multi_error_tile >= 0 && !multi_error_sent) fail($sformatf("%s: no error inside a work tile", name));
     if (errors_seen != errors_sent) begin
       fail($sformatf("%s: write errors %0d of %0d", name, errors_seen, errors_sent));
     end
-    $display("tb_writeback: %s: tiles %0d, error responses %0d, cycle %0d", name, Tiles, errors_sent, cyc);
+    for (int k = 0; k < wt_count; k++) rate_tiles[wt_rate[k]]++;
+    $display("tb_writeback: %s: %0d x %0d tiles, work tiles at rate 1/2/4 %0d/%0d/%0d, outside pixels %0d, error responses %0d, cycle %0d",
+             name, width, height, rate_tiles[0], rate_tiles[1], rate_tiles[2], outside_sent, errors_sent, cyc);
   endtask
 
   initial begin
@@ -329,26 +501,29 @@ module tb_writeback;
     int busy_tiles;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     cfg = '0;
-    cfg.width_tiles = TILES_W'(WidthTiles);
-    cfg.height_tiles = TILES_W'(HeightTiles);
-    cfg.rgba_base = {8'($urandom), $urandom} & ~40'hFFF;
-    cfg.depth_base = {8'($urandom), $urandom} & ~40'hFFF;
     release_pending = 0;
     open_now = 0;
     error_now = 0;
     frame_start = 0;
     rst_n = 0;
     clear_model();
+    set_frame(5, 4, 0);
     repeat (3) @(negedge clk);
-    run_frame("frame");
+    run_frame("full rate", 1);
+
+    next_frame(MaxWidth, MaxHeight, 3);
+    run_frame("mixed rates", 0);
+    next_frame(6, 5, 1);
+    run_frame("rate 2", 0);
+    next_frame(MaxWidth, MaxHeight, 2);
+    run_frame("rate 4", 0);
+    next_frame(3, 2, 2);
+    run_frame("rate 4, one work tile", 0);
 
     // reset with tiles open, bursts issued and responses due
-    frame_start = 1;
-    @(negedge clk);
-    frame_start = 0;
-    clear_model();
-    busy_tiles = 2 + $urandom % (Tiles / 2);
-    release_pending = 1;
+    next_frame(MaxWidth, MaxHeight, 3);
+    busy_tiles = 2 + $urandom % 20;
+    open_now = 1;
     while (!(tiles_done >= busy_tiles && aw_queue.size() != 0 && b_due.size() != 0)) begin
       step();
       if (cyc > CycleLimit / 2) begin
@@ -359,7 +534,9 @@ module tb_writeback;
     $display("tb_writeback: reset at cycle %0d, %0d tiles done, %0d bursts open, %0d responses due", cyc,
              tiles_done, aw_queue.size(), b_due.size());
     reset_block(3 + $urandom % 4);
-    run_frame("frame after reset");
+    set_frame(MaxWidth, MaxHeight, 3);
+    run_frame("mixed rates after reset", 1);
+    next_frame(1, 1, 0);
 
     if (errors != 0) $error("tb_writeback: %0d errors", errors);
     else $display("tb_writeback: PASS");
