@@ -317,7 +317,25 @@ Ray table
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
 one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
-win the RAM port, and writes in flight are forwarded.
+win the RAM port. A write lands in the RAM in its own cycle, so a read in a
+later cycle finds it there. A write in the cycle of a read is kept in a
+register with its index and taken instead of the RAM data when the read
+index, registered with the read, matches it a cycle later. The comparison
+therefore runs between registers, and the compositor's write port drives
+only the RAM and that register.
+
+A ray with ``outside`` set takes the constant path whatever its hit flag.
+Its pixel carries ``outside`` and completes its context's count at the
+writeback, which writes nothing for it, and it is left out of
+``perf_rays_o``, which is registered.
+
+The ray ready still depends on the rays offered. A lane takes a hit ray when
+it has a free slot and any other ray when its constant queue has room, and
+``ray_ready_o`` is the AND of the four lanes. The path from the ray
+generator's output register through that choice back into it is short, one
+multiplexer and one AND gate, and a ready from registers alone would either
+hold a bundle of misses whenever some lane is out of slots or cost a
+four-ray skid buffer.
 
 A hit ray is taken whenever its lane has a free slot. Its first-segment
 request (slot, t_near and geometry, 293 bits) waits in a per-lane queue of
@@ -780,12 +798,27 @@ the tag manager drops the entries read after it.
 Tile writeback
 ~~~~~~~~~~~~~~
 
-``ftb_writeback`` keeps four lane banks of 8 contexts x 64 pixels x 80 bits.
-Finalized pixels have priority over constant pixels on a bank. Tiles drain in
-the order they fill, one 64-beat color burst followed by one 16-beat depth
-burst assembled from the depths read with the color beats. A context is freed
-when its last W beat is accepted and the tile is reported done after its
-second B response.
+``ftb_writeback`` keeps four lane banks of 8 contexts x 64 pixels x 80 bits,
+which hold a work tile's 256 block results, block (bx, by) in bank ``bx mod
+4``. Finalized pixels have priority over constant pixels on a bank. A
+constant pixel that loses its bank waits in a one-pixel hold register of its
+lane, and the constant ready is the hold register's empty flag, so that no
+path runs from the pixel inputs to the readies. Every pixel adds to its
+context's count of 256, but an outside pixel is not written into the bank.
+
+Work tiles drain in the order they fill. The drain walks a work tile's
+output tiles in raster order, skipping those past the right or bottom edge
+of the image, and writes each as one 64-beat color burst followed by one
+16-beat depth burst at the output tile's own address. A color beat holds
+four pixels of a row, which at rate r fall in one to four blocks with the
+same entry index, so the banks are read with one shared address and each
+pixel's bank is selected from its block column. The depths are taken from
+the same reads into a staging buffer and sent after the color beats, at
+every rate. The next output tile starts as the last beat of the previous
+one is issued, so the W channel carries 80 beats per output tile without a
+gap. A context is freed when the last W beat of its last output tile is
+accepted, and each output tile is reported done after its second B
+response.
 
 Formal proofs
 -------------
