@@ -26,65 +26,128 @@ module ftb_raygen
   localparam int unsigned BundlesPerTile = TILE_PIXELS / NUM_LANES;
   localparam int unsigned BundleW = $clog2(BundlesPerTile);
   localparam int unsigned TileQueueDepth = 2;
-  localparam int unsigned MetaW = CTX_W + BundleW;
+  localparam int unsigned MetaW = CTX_W + BundleW + NUM_LANES;
 
-  // tile walk and context grants
+  // rate of each region, computed ahead of the walk
+  logic  rate_valid;
+  logic  rate_pop;
+  rate_e rate;
+  logic  rate_idle;
+
+  ftb_raygen_rate u_rate (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .frame_start_i(frame_start_i),
+      .rate_valid_o (rate_valid),
+      .rate_ready_i (rate_pop),
+      .rate_o       (rate),
+      .idle_o       (rate_idle)
+  );
+
+  // walk of regions and of the work tiles inside each, one work tile a grant
+  localparam int unsigned StepW = TILES_W + 1;
+  localparam int unsigned RegionMask = REGION_TILES - 1;
+
   logic                                      opening_q;
+  logic       [                 TILES_W-1:0] region_x_q;
+  logic       [                 TILES_W-1:0] region_y_q;
   logic       [                 TILES_W-1:0] open_x_q;
   logic       [                 TILES_W-1:0] open_y_q;
   logic                                      grant;
-  logic                                      last_column;
-  logic                                      last_row;
+  logic       [                   StepW-1:0] step;
+  logic       [                   StepW-1:0] next_x;
+  logic       [                   StepW-1:0] next_y;
+  logic       [                   StepW-1:0] next_region_x;
+  logic       [                   StepW-1:0] next_region_y;
+  logic                                      column_ahead;
+  logic                                      row_ahead;
+  logic                                      region_column_ahead;
+  logic                                      region_row_ahead;
+  logic       [                 TILES_W-1:0] cols_left;
+  logic       [                 TILES_W-1:0] rows_left;
   logic                                      tile_queue_ready;
   logic                                      tile_valid;
   logic                                      tile_pop;
-  tile_open_t                                tile;
+  work_tile_t                                granted;
+  work_tile_t                                tile;
   logic       [$clog2(TileQueueDepth+1)-1:0] tile_count;
 
-  assign grant       = ctx_grant_valid_i && ctx_grant_ready_o;
-  assign last_column = open_x_q == cfg_i.width_tiles - 1'b1;
-  assign last_row    = open_y_q == cfg_i.height_tiles - 1'b1;
+  assign grant = ctx_grant_valid_i && ctx_grant_ready_o;
+  assign step = StepW'(1) << rate;
+  assign next_x = StepW'(open_x_q) + step;
+  assign next_y = StepW'(open_y_q) + step;
+  assign next_region_x = StepW'(region_x_q) + StepW'(REGION_TILES);
+  assign next_region_y = StepW'(region_y_q) + StepW'(REGION_TILES);
+  assign column_ahead = ((next_x & StepW'(RegionMask)) != '0) && (next_x < StepW'(cfg_i.width_tiles));
+  assign row_ahead = ((next_y & StepW'(RegionMask)) != '0) && (next_y < StepW'(cfg_i.height_tiles));
+  assign region_column_ahead = next_region_x < StepW'(cfg_i.width_tiles);
+  assign region_row_ahead = next_region_y < StepW'(cfg_i.height_tiles);
+  assign rate_pop = grant && !column_ahead && !row_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      opening_q <= 1'b0;
-      open_x_q  <= '0;
-      open_y_q  <= '0;
+      opening_q  <= 1'b0;
+      region_x_q <= '0;
+      region_y_q <= '0;
+      open_x_q   <= '0;
+      open_y_q   <= '0;
     end else if (frame_start_i) begin
-      opening_q <= (cfg_i.width_tiles != '0) && (cfg_i.height_tiles != '0);
-      open_x_q  <= '0;
-      open_y_q  <= '0;
+      opening_q  <= (cfg_i.width_tiles != '0) && (cfg_i.height_tiles != '0);
+      region_x_q <= '0;
+      region_y_q <= '0;
+      open_x_q   <= '0;
+      open_y_q   <= '0;
     end else if (grant) begin
-      if (last_column) begin
-        open_x_q <= '0;
-        if (last_row) begin
-          opening_q <= 1'b0;
-        end else begin
-          open_y_q <= open_y_q + 1'b1;
-        end
+      if (column_ahead) begin
+        open_x_q <= TILES_W'(next_x);
+      end else if (row_ahead) begin
+        open_x_q <= region_x_q;
+        open_y_q <= TILES_W'(next_y);
+      end else if (region_column_ahead) begin
+        region_x_q <= TILES_W'(next_region_x);
+        open_x_q   <= TILES_W'(next_region_x);
+        open_y_q   <= region_y_q;
       end else begin
-        open_x_q <= open_x_q + 1'b1;
+        region_x_q <= '0;
+        region_y_q <= TILES_W'(next_region_y);
+        open_x_q   <= '0;
+        open_y_q   <= TILES_W'(next_region_y);
+        opening_q  <= region_row_ahead;
       end
     end
   end
 
-  assign ctx_grant_ready_o  = opening_q && tile_queue_ready;
+  assign ctx_grant_ready_o  = opening_q && rate_valid && tile_queue_ready;
   assign tile_open_valid_o  = grant;
   assign tile_open_o.ctx    = ctx_grant_i;
   assign tile_open_o.tile_x = open_x_q;
   assign tile_open_o.tile_y = open_y_q;
-  assign tile_open_o.rate   = RATE_1;
+  assign tile_open_o.rate   = rate;
+
+  // output tiles of the work tile inside the image, at most four per axis
+  assign cols_left = cfg_i.width_tiles - open_x_q;
+  assign rows_left = cfg_i.height_tiles - open_y_q;
+
+  always_comb begin
+    granted.ctx = ctx_grant_i;
+    granted.tile_x = open_x_q;
+    granted.tile_y = open_y_q;
+    granted.rate = rate;
+    granted.cols   = (cols_left > TILES_W'(REGION_TILES)) ? SPAN_W'(REGION_TILES) : SPAN_W'(cols_left);
+    granted.rows   = (rows_left > TILES_W'(REGION_TILES)) ? SPAN_W'(REGION_TILES) : SPAN_W'(rows_left);
+  end
 
   // granted tiles waiting for issue, the next one taken while the current one issues
   ftb_fifo #(
-      .Width($bits(tile_open_t)),
+      .Width($bits(work_tile_t)),
       .Depth(TileQueueDepth)
   ) u_tile_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (grant),
       .in_ready_o (tile_queue_ready),
-      .in_i       (tile_open_o),
+      .in_i       (granted),
       .out_valid_o(tile_valid),
       .out_ready_i(tile_pop),
       .out_o      (tile),
@@ -113,12 +176,13 @@ module ftb_raygen
     end
   end
 
-  // issue register
-  logic               issue_valid_q;
-  logic [  CTX_W-1:0] issue_ctx_q;
-  logic [TILES_W-1:0] issue_tile_x_q;
-  logic [TILES_W-1:0] issue_tile_y_q;
-  logic [BundleW-1:0] issue_bundle_q;
+  // issue register: the block centers of the bundle and the blocks outside the image
+  logic                                      issue_valid_q;
+  logic [       CTX_W-1:0]                   issue_ctx_q;
+  logic [     BundleW-1:0]                   issue_bundle_q;
+  logic [   NUM_LANES-1:0][HALF_PIXEL_W-1:0] issue_center_x_q;
+  logic [HALF_PIXEL_W-1:0]                   issue_center_y_q;
+  logic [   NUM_LANES-1:0]                   issue_outside_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,10 +194,21 @@ module ftb_raygen
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      issue_ctx_q    <= tile.ctx;
-      issue_tile_x_q <= tile.tile_x;
-      issue_tile_y_q <= tile.tile_y;
-      issue_bundle_q <= bundle_q;
+      logic [3:0] block_y;
+      logic       outside_y;
+      block_y   = bundle_q[BundleW-1:2];
+      outside_y = SPAN_W'(block_tile(block_y[3:2], tile.rate)) >= tile.rows;
+      issue_ctx_q      <= tile.ctx;
+      issue_bundle_q   <= bundle_q;
+      issue_center_y_q <= block_center(tile.tile_y, block_y, tile.rate);
+      for (int k = 0; k < NUM_LANES; k++) begin
+        logic [3:0] block_x;
+        block_x = {bundle_q[1:0], 2'(k)};
+        issue_center_x_q[k] <= block_center(tile.tile_x, block_x, tile.rate);
+        issue_outside_q[k] <= outside_y || (SPAN_W'(block_tile(
+            block_x[3:2], tile.rate
+        )) >= tile.cols);
+      end
     end
   end
 
@@ -179,7 +254,7 @@ module ftb_raygen
 
   ftb_raygen_row u_row (
       .clk_i     (clk_i),
-      .pixel_y_i ({issue_tile_y_q, issue_bundle_q[BundleW-1:2]}),
+      .coord_y_i (issue_center_y_q),
       .cy_i      (cfg_i.cy),
       .inv_fy_i  (cfg_i.inv_fy),
       .rot_yz_i  (rot_col_yz),
@@ -189,7 +264,7 @@ module ftb_raygen
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_lane
     ftb_raygen_lane u_lane (
         .clk_i       (clk_i),
-        .pixel_x_i   ({issue_tile_x_q, issue_bundle_q[1:0], 2'(k)}),
+        .coord_x_i   (issue_center_x_q[k]),
         .cx_i        (cfg_i.cx),
         .inv_fx_i    (cfg_i.inv_fx),
         .rot_col_i   (rot_col_x),
@@ -225,17 +300,24 @@ module ftb_raygen
       .Depth(RAY_LATENCY)
   ) u_meta_delay (
       .clk_i(clk_i),
-      .in_i ({issue_ctx_q, issue_bundle_q}),
+      .in_i ({issue_ctx_q, issue_bundle_q, issue_outside_q}),
       .out_o(done_meta)
   );
 
-  assign dir_valid         = stage_valid_q[DIR_LATENCY-1];
-  assign inv_valid         = stage_valid_q[INV_LATENCY-1];
-  assign done_valid        = stage_valid_q[RAY_LATENCY-1];
-  assign done_bundle.ctx   = done_meta[MetaW-1:BundleW];
-  assign done_bundle.row   = done_meta[BundleW-1:2];
-  assign done_bundle.group = done_meta[1:0];
-  assign done_bundle.lane  = lane_range;
+  assign dir_valid           = stage_valid_q[DIR_LATENCY-1];
+  assign inv_valid           = stage_valid_q[INV_LATENCY-1];
+  assign done_valid          = stage_valid_q[RAY_LATENCY-1];
+  assign done_bundle.ctx     = done_meta[MetaW-1:BundleW+NUM_LANES];
+  assign done_bundle.row     = done_meta[BundleW+NUM_LANES-1:NUM_LANES+2];
+  assign done_bundle.group   = done_meta[NUM_LANES+1:NUM_LANES];
+  assign done_bundle.outside = done_meta[NUM_LANES-1:0];
+
+  // an outside ray takes the constant path, with the range of a miss
+  always_comb begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      done_bundle.lane[k] = done_bundle.outside[k] ? '0 : lane_range[k];
+    end
+  end
 
   // output buffer in three arrays, each written at the stage where its fields are final, so the
   // direction and reciprocals are not carried to the end of the pipeline; an entry is never
@@ -362,7 +444,7 @@ module ftb_raygen
     for (int k = 0; k < NUM_LANES; k++) begin
       ray_o[k].ctx           = out_bundle.ctx;
       ray_o[k].pix           = {out_bundle.row, out_bundle.group, 2'(k)};
-      ray_o[k].outside       = 1'b0;
+      ray_o[k].outside       = out_bundle.outside[k];
       ray_o[k].hit           = out_bundle.lane[k].hit;
       ray_o[k].t_near        = out_bundle.lane[k].t_near;
       ray_o[k].geom.org      = out_bundle.lane[k].hit ? cfg_i.trans : '0;
@@ -374,23 +456,41 @@ module ftb_raygen
   end
 
 `ifndef FTB_NO_ASSERT
-  // live contexts and the emitted bundle order, for the checks below
-  logic [NUM_CTX-1:0] granted_q;
-  logic [BundleW-1:0] out_bundle_q;
-  logic               tile_done;
+  // live contexts, their work tiles and ray counts, and the emitted bundle order
+  localparam int unsigned RayCountW = PIX_W + 1;
+
+  logic  [NUM_CTX-1:0]                granted_q;
+  logic  [NUM_CTX-1:0][  TILES_W-1:0] granted_x_q;
+  logic  [NUM_CTX-1:0][  TILES_W-1:0] granted_y_q;
+  rate_e [NUM_CTX-1:0]                granted_rate_q;
+  logic  [NUM_CTX-1:0][RayCountW-1:0] ray_count_q;
+  logic  [BundleW-1:0]                out_bundle_q;
+  logic                               tile_done;
 
   assign tile_done = ray_pop && (ray_o[0].pix[PIX_W-1:2] == BundleW'(BundlesPerTile - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      granted_q    <= '0;
-      out_bundle_q <= '0;
+      granted_q      <= '0;
+      granted_x_q    <= '0;
+      granted_y_q    <= '0;
+      granted_rate_q <= '{default: RATE_1};
+      ray_count_q    <= '0;
+      out_bundle_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (grant && (ctx_grant_i == CTX_W'(c))) begin
-          granted_q[c] <= 1'b1;
+          granted_q[c]      <= 1'b1;
+          granted_x_q[c]    <= tile_open_o.tile_x;
+          granted_y_q[c]    <= tile_open_o.tile_y;
+          granted_rate_q[c] <= tile_open_o.rate;
         end else if (tile_done && (ray_o[0].ctx == CTX_W'(c))) begin
           granted_q[c] <= 1'b0;
+        end
+        if (tile_done && (ray_o[0].ctx == CTX_W'(c))) begin
+          ray_count_q[c] <= '0;
+        end else if (ray_pop && (ray_o[0].ctx == CTX_W'(c))) begin
+          ray_count_q[c] <= ray_count_q[c] + RayCountW'(NUM_LANES);
         end
       end
       if (ray_pop) begin
@@ -398,6 +498,22 @@ module ftb_raygen
       end
     end
   end
+
+  // a work tile is granted inside the image, on a multiple of its rate, and its 256 rays
+  // leave in block order before its context is granted again
+  `FTB_ASSERT(
+      work_tile_inside,
+      grant |-> (tile_open_o.tile_x < cfg_i.width_tiles) && (tile_open_o.tile_y < cfg_i.height_tiles))
+  `FTB_ASSERT(
+      work_tile_aligned,
+      grant |-> ((tile_open_o.tile_x | tile_open_o.tile_y) & ((TILES_W'(1) << tile_open_o.rate) - 1'b1)) == '0)
+  `FTB_ASSERT(work_tile_rate, grant |-> tile_open_o.rate inside {RATE_1, RATE_2, RATE_4})
+  `FTB_ASSERT(tile_rays_start, grant |-> ray_count_q[ctx_grant_i] == '0)
+  `FTB_ASSERT(tile_rays_in_order,
+              ray_valid_o |-> RayCountW'(ray_o[0].pix) == ray_count_q[ray_o[0].ctx])
+  `FTB_ASSERT(tile_rays_all,
+              tile_done |-> ray_count_q[ray_o[0].ctx] == RayCountW'(TILE_PIXELS - NUM_LANES))
+  `FTB_ASSERT(walk_idle_at_start, frame_start_i |-> !opening_q && rate_idle && (tile_count == '0))
 
   `FTB_ASSERT_HS(ray_stable, ray_valid_o, ray_ready_i, ray_o)
   `FTB_ASSERT_HS(ctx_grant_stable, ctx_grant_valid_i, ctx_grant_ready_o, ctx_grant_i)
@@ -426,12 +542,36 @@ module ftb_raygen
     `FTB_ASSERT(lane_range, ray_valid_o && ray_o[k].hit |-> ray_o[k].t_near <= ray_o[k].geom.t_far)
     `FTB_ASSERT(lane_miss_zero,
                 ray_valid_o && !ray_o[k].hit |-> (ray_o[k].t_near == '0) && (ray_o[k].geom == '0))
+    `FTB_ASSERT(lane_outside_miss, ray_valid_o && ray_o[k].outside |-> !ray_o[k].hit)
+
+    // the block's top-left pixel against the image, X0 = 16 tx + r bx
+    logic [PIXEL_W+1:0] block_x0;
+    logic [PIXEL_W+1:0] block_y0;
+    logic               block_outside;
+
+    assign block_x0 = ((PIXEL_W + 2)'(granted_x_q[ray_o[k].ctx]) << $clog2(
+        TILE_DIM
+    )) + ((PIXEL_W + 2)'(ray_o[k].pix[3:0]) << granted_rate_q[ray_o[k].ctx]);
+    assign block_y0 = ((PIXEL_W + 2)'(granted_y_q[ray_o[k].ctx]) << $clog2(
+        TILE_DIM
+    )) + ((PIXEL_W + 2)'(ray_o[k].pix[7:4]) << granted_rate_q[ray_o[k].ctx]);
+    assign block_outside = (block_x0 >= ((PIXEL_W + 2)'(cfg_i.width_tiles) << $clog2(
+        TILE_DIM
+    ))) || (block_y0 >= ((PIXEL_W + 2)'(cfg_i.height_tiles) << $clog2(
+        TILE_DIM
+    )));
+
+    `FTB_ASSERT(lane_outside_exact, ray_valid_o |-> ray_o[k].outside == block_outside)
   end
 
   `FTB_COVER(tile_back_to_back, tile_done ##1 ray_pop)
   `FTB_COVER(grant_while_issuing, grant && issue)
   `FTB_COVER(next_tile_waiting, tile_count == 2'(TileQueueDepth))
   `FTB_COVER(credits_exhausted, tile_valid && !issue)
+  `FTB_COVER(rate_2_tile, grant && (tile_open_o.rate == RATE_2))
+  `FTB_COVER(rate_4_tile, grant && (tile_open_o.rate == RATE_4))
+  `FTB_COVER(outside_ray, ray_pop && ray_o[0].outside)
+  `FTB_COVER(partial_outside_bundle, ray_pop && ray_o[0].outside != ray_o[NUM_LANES-1].outside)
 `endif
 
 endmodule

@@ -2,19 +2,19 @@ module ftb_raygen_lane
   import ftb_pkg::*;
   import ftb_raygen_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic        [PIXEL_W-1:0]               pixel_x_i,
-    input  logic        [       15:0]               cx_i,
-    input  logic        [  FIX_W-1:0]               inv_fx_i,
-    input  logic        [        2:0][   FIX_W-1:0] rot_col_i,
-    input  logic        [        2:0][  TERM_W-1:0] row_term_i,
-    input  logic        [        2:0][   ORG_W-1:0] lo_org_i,
-    input  logic        [        2:0][EXTENT_W-1:0] extent_i,
-    input  logic        [        2:0]               org_inside_i,
-    input  logic                                    box_empty_i,
-    output logic        [        2:0][   FIX_W-1:0] dir_o,
-    output lane_inv_t                               inv_o,
-    output lane_range_t                             range_o
+    input  logic                                         clk_i,
+    input  logic        [HALF_PIXEL_W-1:0]               coord_x_i,
+    input  logic        [            15:0]               cx_i,
+    input  logic        [       FIX_W-1:0]               inv_fx_i,
+    input  logic        [             2:0][   FIX_W-1:0] rot_col_i,
+    input  logic        [             2:0][  TERM_W-1:0] row_term_i,
+    input  logic        [             2:0][   ORG_W-1:0] lo_org_i,
+    input  logic        [             2:0][EXTENT_W-1:0] extent_i,
+    input  logic        [             2:0]               org_inside_i,
+    input  logic                                         box_empty_i,
+    output logic        [             2:0][   FIX_W-1:0] dir_o,
+    output lane_inv_t                                    inv_o,
+    output lane_range_t                                  range_o
 );
 
   logic        [          2:0][ DW_W-1:0] dw;
@@ -30,7 +30,7 @@ module ftb_raygen_lane
 
   ftb_raygen_camera u_camera (
       .clk_i     (clk_i),
-      .pixel_x_i (pixel_x_i),
+      .coord_x_i (coord_x_i),
       .cx_i      (cx_i),
       .inv_fx_i  (inv_fx_i),
       .rot_col_i (rot_col_i),

@@ -4,8 +4,10 @@ package ftb_raygen_pkg;
 
   // datapath widths
   parameter int unsigned PIXEL_W = TILES_W + $clog2(TILE_DIM);
-  parameter int unsigned COORD_W = PIXEL_W + 5;
+  parameter int unsigned HALF_PIXEL_W = PIXEL_W + 1;
+  parameter int unsigned COORD_W = HALF_PIXEL_W + 4;
   parameter int unsigned HALF_W = FIX_W / 2;
+  parameter int unsigned ROT_PROD_W = FIX_W + HALF_W + 1;
   parameter int unsigned TERM_W = 2 * FIX_W + 1;
   parameter int unsigned DW_W = 27;
   parameter int unsigned N2_W = 52;
@@ -47,8 +49,41 @@ package ftb_raygen_pkg;
     logic [CTX_W-1:0]            ctx;
     logic [3:0]                  row;
     logic [1:0]                  group;
+    logic [NUM_LANES-1:0]        outside;
     lane_range_t [NUM_LANES-1:0] lane;
   } bundle_range_t;
+
+  // a granted work tile waiting for issue, with its output tiles inside the image per axis
+  parameter int unsigned SPAN_W = $clog2(REGION_TILES + 1);
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [TILES_W-1:0] tile_x;
+    logic [TILES_W-1:0] tile_y;
+    rate_e              rate;
+    logic [SPAN_W-1:0]  cols;
+    logic [SPAN_W-1:0]  rows;
+  } work_tile_t;
+
+  // block center in half pixels, 2 X0 + r with X0 = 16 tile + r block; a work tile starts on a
+  // multiple of its rate, so the low tile bits are zero and no add is needed
+  function automatic logic [HALF_PIXEL_W-1:0] block_center(
+      input logic [TILES_W-1:0] tile, input logic [3:0] block, input rate_e rate);
+    case (rate)
+      RATE_2:  return {tile[TILES_W-1:1], block, 2'b10};
+      RATE_4:  return {tile[TILES_W-1:2], block, 3'b100};
+      default: return {tile, block, 1'b1};
+    endcase
+  endfunction
+
+  // output tile of the block within its work tile, from the top two bits of the block index
+  function automatic logic [1:0] block_tile(input logic [1:0] block_high, input rate_e rate);
+    case (rate)
+      RATE_2:  return {1'b0, block_high[1]};
+      RATE_4:  return block_high;
+      default: return 2'd0;
+    endcase
+  endfunction
 
   function automatic logic [FIX_W-1:0] sat_s24(input logic signed [63:0] value);
     if (value > 64'sd8388607) begin

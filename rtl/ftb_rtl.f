@@ -29,10 +29,13 @@ rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_raygen.sv
 rtl/ftb_raygen_camera.sv
+rtl/ftb_raygen_coord.sv
 rtl/ftb_raygen_delay.sv
 rtl/ftb_raygen_lane.sv
 rtl/ftb_raygen_norm.sv
+rtl/ftb_raygen_rate.sv
 rtl/ftb_raygen_recip.sv
+rtl/ftb_raygen_rotate.sv
 rtl/ftb_raygen_row.sv
 rtl/ftb_raygen_rsqrt.sv
 rtl/ftb_raygen_slab.sv

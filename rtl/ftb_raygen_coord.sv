@@ -1,0 +1,47 @@
+module ftb_raygen_coord
+  import ftb_pkg::*;
+  import ftb_raygen_pkg::*;
+(
+    input  logic                    clk_i,
+    input  logic [HALF_PIXEL_W-1:0] coord_i,
+    input  logic [            15:0] center_i,
+    input  logic [       FIX_W-1:0] inv_focal_i,
+    output logic [       FIX_W-1:0] camera_o
+);
+
+  localparam int unsigned ProdW = COORD_W + HALF_W + 1;
+
+  logic        [       15:0] center_q;
+  logic        [  FIX_W-1:0] inv_focal_q;
+  logic signed [COORD_W-1:0] offset_q;
+  logic signed [  ProdW-1:0] low_q;
+  logic signed [  ProdW-1:0] high_q;
+  logic signed [    ProdW:0] scaled;
+  logic        [  FIX_W-1:0] camera_q;
+
+  // a local copy of the frame constants keeps the multiplier fanout short
+  always_ff @(posedge clk_i) begin
+    center_q    <= center_i;
+    inv_focal_q <= inv_focal_i;
+  end
+
+  // u = 16 X0 + 8 r - CX from the block center in half pixels
+  always_ff @(posedge clk_i) begin
+    offset_q <= $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
+  end
+
+  // u * INV_F in two halves
+  always_ff @(posedge clk_i) begin
+    low_q  <= offset_q * $signed({1'b0, inv_focal_q[HALF_W-1:0]});
+    high_q <= offset_q * $signed({1'b0, inv_focal_q[FIX_W-1:HALF_W]});
+  end
+
+  assign scaled = (ProdW + 1)'(high_q) + (ProdW + 1)'(low_q >>> HALF_W);
+
+  always_ff @(posedge clk_i) begin
+    camera_q <= sat_s24(64'(scaled));
+  end
+
+  assign camera_o = camera_q;
+
+endmodule
