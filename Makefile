@@ -88,7 +88,7 @@ unit-tagmgr-%:
 
 unit-raygen-%:
 	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
-	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
+	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +tiles=$(BUILD)/vectors/raygen-$*/tiles.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
 
 # binner tests at the full size and at four bins of four, each on its own, failing once all have run
 BINNER_TESTS := one_brick many_bricks every_bin_full age_exact backpressure full_at_age closing_brick reset \

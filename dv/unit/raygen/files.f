@@ -6,6 +6,8 @@ rtl/ftb_fifo.sv
 rtl/ftb_rsqrt_seed.sv
 rtl/ftb_recip_seed.sv
 rtl/ftb_raygen_delay.sv
+rtl/ftb_raygen_coord.sv
+rtl/ftb_raygen_rotate.sv
 rtl/ftb_raygen_row.sv
 rtl/ftb_raygen_camera.sv
 rtl/ftb_raygen_rsqrt.sv
@@ -13,5 +15,6 @@ rtl/ftb_raygen_norm.sv
 rtl/ftb_raygen_recip.sv
 rtl/ftb_raygen_slab.sv
 rtl/ftb_raygen_lane.sv
+rtl/ftb_raygen_rate.sv
 rtl/ftb_raygen.sv
 dv/unit/raygen/tb_raygen.sv

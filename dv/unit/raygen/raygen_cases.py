@@ -3,10 +3,13 @@
 
 The frames file holds one line of hexadecimal words per frame: W, H, CX, CY,
 INV_FX, INV_FY, the nine rotation entries, the three translations, the ready
-and grant percentages of the testbench, the full-rate flag, and the occupied
-box as the empty flag, the three low and the three high coarse bounds. The
-rays file holds the rays in emission order as packed ray_t words with a zero
-context.
+and grant percentages of the testbench, the full-rate flag, the occupied box
+as the empty flag, the three low and the three high coarse bounds, the
+foveation enable, gaze X and Y (16-bit two's complement), R1 and R2, and the
+number of work tiles. The tiles file holds the work tiles in walk order, one
+word each with the top-left tile X in bits 23:16, Y in bits 15:8 and log2 of
+the rate in bits 1:0. The rays file holds the rays in emission order as
+packed ray_t words with a zero context.
 """
 
 import argparse
@@ -109,7 +112,15 @@ def frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans, ready=100, grant=10
     return {"w": width, "h": height, "cx": cx, "cy": cy, "inv_fx": inv_fx,
             "inv_fy": inv_fy, "rot": rot, "trans": trans, "ready": ready,
             "grant": grant, "full_rate": full_rate,
-            "box": dict(box or model.WHOLE_GRID)}
+            "box": dict(box or model.WHOLE_GRID),
+            "fov_enable": 0, "gaze": [0, 0], "radii": [0, 0]}
+
+
+def foveate(f, gaze, radii, enable=1):
+    f["fov_enable"] = enable
+    f["gaze"] = list(gaze)
+    f["radii"] = list(radii)
+    return f
 
 
 def box(lo, hi):
@@ -253,6 +264,7 @@ def frames(rng):
     out.append(f)
     # t_near one above a multiple of 2^16, which only an odd reciprocal gives
     out += near_rounding_frames()
+    out += foveated_frames(rng)
     return out
 
 
@@ -281,15 +293,100 @@ def near_rounding_frames():
     return out
 
 
+def rates_of(f):
+    return {r for _, _, r in model.work_tiles(f)}
+
+
+def region_d2(f, rx, ry):
+    gx, gy = f["gaze"]
+    x0, y0 = model.REGION_DIM * rx, model.REGION_DIM * ry
+    dx = gx - model.clamp(gx, x0, x0 + model.REGION_DIM - 1)
+    dy = gy - model.clamp(gy, y0, y0 + model.REGION_DIM - 1)
+    return dx * dx + dy * dy
+
+
+def foveated_frames(rng):
+    out = []
+    # all three rates around a gaze inside the image, at full rate to show that the region
+    # rates keep up with the walk
+    f = foveate(viewing_frame(rng, 20, 12), (100 + rng.randint(-8, 8), 96 + rng.randint(-8, 8)),
+                (40, 90))
+    f["full_rate"] = 1
+    assert rates_of(f) == {1, 2, 4}
+    out.append(f)
+    # every region at rate 4, back to back
+    f = foveate(viewing_frame(rng, 12, 4), (-1000, -1000), (0, 0))
+    f["full_rate"] = 1
+    assert rates_of(f) == {4}
+    out.append(f)
+    # gaze at each corner of an image that the regions overhang
+    f = foveate(viewing_frame(rng, 9, 6), (0, 0), (64, 128))
+    f["ready"], f["grant"] = 70, 60
+    assert rates_of(f) == {1, 2, 4}
+    out.append(f)
+    f = foveate(viewing_frame(rng, 9, 6), (16 * 9 - 1, 16 * 6 - 1), (20, 60))
+    assert rates_of(f) == {1, 2, 4}
+    out.append(f)
+    # gaze far outside, the radii between the distances of the regions
+    for gaze in ((-32768, 32767), (32767, -32768), (-32768, -32768)):
+        f = foveate(viewing_frame(rng, 8, 7), gaze, (0, 0))
+        d2 = sorted({region_d2(f, rx, ry) for rx in range(2) for ry in range(2)})
+        f["radii"] = [math.isqrt(d2[0] - 1) + 1, math.isqrt(d2[-1] - 1) + 1]
+        assert rates_of(f) == {1, 2}
+        out.append(f)
+    # R1 = R2 = 0: only the region that holds the gaze is at rate 1
+    f = foveate(viewing_frame(rng, 8, 8), (64 + rng.randint(0, 63), 64 + rng.randint(0, 63)), (0, 0))
+    assert [t for t in model.work_tiles(f) if t[2] == 1] == [(4 + i, 4 + j, 1) for j in range(4)
+                                                            for i in range(4)]
+    out.append(f)
+    # R2 below R1 leaves no region at rate 2
+    f = foveate(viewing_frame(rng, 16, 16), (100, 90), (60, 30))
+    assert rates_of(f) == {1, 4}
+    out.append(f)
+    # a region exactly at R1 or R2 and the one beside it one unit beyond, the gaze beyond the
+    # right edge of region column 0 and then before the left edge of region column 1
+    a = rng.randint(20, 60)
+    for gaze, exact, beyond in (((63 + a, 64), (0, 1), (0, 0)), ((64 - a, 127), (1, 1), (1, 2))):
+        for radii, rate in (((a, 0), 1), ((0, a), 2)):
+            f = foveate(viewing_frame(rng, 8, 12), gaze, radii)
+            assert region_d2(f, *exact) == a * a and region_d2(f, *beyond) == a * a + 1
+            assert model.region_rate(f, *exact) == rate and model.region_rate(f, *beyond) == 4
+            out.append(f)
+    # the image of 17 x 13 tiles, regions cut by both edges at each rate
+    for gaze, radii in (((16 * 17 - 1, 16 * 13 - 1), (40, 120)), ((0, 0), (60, 100)),
+                        ((16 * 17 - 70, 40), (60, 200))):
+        f = foveate(viewing_frame(rng, 17, 13), gaze, radii)
+        f["ready"] = rng.choice((100, 80))
+        out.append(f)
+    # foveation off with a gaze set, and a region walk at rate 1 over several region rows
+    f = foveate(viewing_frame(rng, 6, 5), (40, 40), (10, 20), enable=0)
+    assert rates_of(f) == {1}
+    out.append(f)
+    # random gaze and radii under back pressure
+    for _ in range(4):
+        w, h = rng.randint(1, 9), rng.randint(1, 9)
+        f = foveate(viewing_frame(rng, w, h),
+                    (rng.randint(-300, 16 * w + 300), rng.randint(-300, 16 * h + 300)),
+                    (rng.randint(0, 200), rng.randint(0, 300)))
+        f["ready"], f["grant"] = rng.choice((100, 60)), rng.choice((100, 40))
+        out.append(f)
+    # a foveated frame of zero height
+    out.append(foveate(frame(2, 0, 0, 0, 1, 1, fixed_rot(rotation(0, 0, 0)), [0, 0, 0]),
+                       (10, 10), (5, 5)))
+    return out
+
+
 def expected_rays(f):
     rays = []
-    for ty in range(f["h"]):
-        for tx in range(f["w"]):
-            for y in range(16):
-                for x in range(16):
-                    r = model.ray(f, 16 * tx + x, 16 * ty + y)
-                    rays.append(model.pack_ray(r, 0, 16 * y + x))
+    for tx, ty, r in model.work_tiles(f):
+        for result, pix in model.tile_rays(f, tx, ty, r):
+            rays.append(model.pack_ray(result, 0, pix))
     return rays
+
+
+def tile_word(tile):
+    tx, ty, r = tile
+    return (tx << 16) | (ty << 8) | (r.bit_length() - 1)
 
 
 def frame_words(f):
@@ -298,6 +395,8 @@ def frame_words(f):
     words += [t & MASK24 for t in f["trans"]]
     words += [f["ready"], f["grant"], f["full_rate"]]
     words += [f["box"]["empty"]] + f["box"]["lo"] + f["box"]["hi"]
+    words += [f["fov_enable"], f["gaze"][0] & 0xFFFF, f["gaze"][1] & 0xFFFF]
+    words += f["radii"] + [len(model.work_tiles(f))]
     return words
 
 
@@ -320,15 +419,23 @@ def main():
     total = 0
     hits = 0
     digits = (model.RAY_BITS + 3) // 4
+    rates = {1: 0, 2: 0, 4: 0}
+    outside = 0
     with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
+            open(os.path.join(args.out, "tiles.hex"), "w", encoding="ascii") as th, \
             open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh:
         for f in all_frames:
             fh.write(" ".join(f"{w:08x}" for w in frame_words(f)) + "\n")
+            for tile in model.work_tiles(f):
+                th.write(f"{tile_word(tile):08x}\n")
+                rates[tile[2]] += 1
             for word in expected_rays(f):
                 rh.write(f"{word:0{digits}x}\n")
-                hits += (word >> (model.RAY_BITS - 12)) & 1
+                outside += (word >> (model.RAY_BITS - 12)) & 1
+                hits += (word >> (model.RAY_BITS - 13)) & 1
                 total += 1
-    print(f"{len(all_frames)} frames, {total} rays, {hits} hits")
+    print(f"{len(all_frames)} frames, {total} rays, {hits} hits, {outside} outside, "
+          f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}")
 
 
 if __name__ == "__main__":

@@ -1,10 +1,13 @@
-"""Integer model of the camera, the normalization and the slab test against the occupied box."""
+"""Integer model of the work tile walk, the camera, the normalization and the slab test against the
+occupied box."""
 
 import math
 
 FIX_W = 24
 INV_W = 30
 TILE_DIM = 16
+REGION_TILES = 4
+REGION_DIM = REGION_TILES * TILE_DIM
 CELL = 1 << 15
 WHOLE_GRID = {"empty": 0, "lo": [0, 0, 0], "hi": [15, 15, 15]}
 
@@ -77,19 +80,72 @@ def recip(d):
     return -inv if d < 0 else inv
 
 
-def ray(cfg, px, py):
-    """Ray of image pixel (px, py) as a dict of signed field values."""
+def region_rate(cfg, rx, ry):
+    """Rate of region (rx, ry) from the squared distance of the gaze to its rectangle."""
+    if not cfg.get("fov_enable"):
+        return 1
+    gx, gy = cfg["gaze"]
+    r1, r2 = cfg["radii"]
+    x0 = REGION_DIM * rx
+    y0 = REGION_DIM * ry
+    x1 = x0 + REGION_DIM - 1
+    y1 = y0 + REGION_DIM - 1
+    dx = gx - clamp(gx, x0, x1)
+    dy = gy - clamp(gy, y0, y1)
+    d2 = dx * dx + dy * dy
+    if d2 <= r1 * r1:
+        return 1
+    if d2 <= r2 * r2:
+        return 2
+    return 4
+
+
+def work_tiles(cfg):
+    """Work tiles in walk order as (tx, ty, r), regions and their work tiles in raster order."""
+    width, height = cfg["w"], cfg["h"]
+    tiles = []
+    for ry in range(-(-height // REGION_TILES)):
+        for rx in range(-(-width // REGION_TILES)):
+            r = region_rate(cfg, rx, ry)
+            for j in range(REGION_TILES // r):
+                for i in range(REGION_TILES // r):
+                    tx = REGION_TILES * rx + r * i
+                    ty = REGION_TILES * ry + r * j
+                    if tx < width and ty < height:
+                        tiles.append((tx, ty, r))
+    return tiles
+
+
+MISS = {"outside": 0, "hit": 0, "t_near": 0, "org": [0, 0, 0], "dir": [0, 0, 0],
+        "inv": [0, 0, 0], "parallel": [0, 0, 0], "t_far": 0}
+
+
+def tile_rays(cfg, tx, ty, r):
+    """The 256 rays of a work tile in block order, each with its block index."""
+    rays = []
+    for by in range(TILE_DIM):
+        for bx in range(TILE_DIM):
+            x0 = TILE_DIM * tx + r * bx
+            y0 = TILE_DIM * ty + r * by
+            if x0 >= TILE_DIM * cfg["w"] or y0 >= TILE_DIM * cfg["h"]:
+                rays.append((dict(MISS, outside=1), TILE_DIM * by + bx))
+            else:
+                rays.append((ray(cfg, x0, y0, r), TILE_DIM * by + bx))
+    return rays
+
+
+def ray(cfg, x0, y0, r=1):
+    """Ray of the r x r block with top-left pixel (x0, y0) as a dict of signed field values."""
     rot = cfg["rot"]
     org = cfg["trans"]
-    u = 16 * px + 8 - cfg["cx"]
-    v = 16 * py + 8 - cfg["cy"]
+    u = 16 * x0 + 8 * r - cfg["cx"]
+    v = 16 * y0 + 8 * r - cfg["cy"]
     xc = sat_s24((u * cfg["inv_fx"]) >> 12)
     yc = sat_s24((v * cfg["inv_fy"]) >> 12)
     zc = 1 << 20
     dw = [(rot[i][0] * xc + rot[i][1] * yc + rot[i][2] * zc) >> 22 for i in range(3)]
     n2 = sum(w * w for w in dw)
-    miss = {"hit": 0, "t_near": 0, "org": [0, 0, 0], "dir": [0, 0, 0],
-            "inv": [0, 0, 0], "parallel": [0, 0, 0], "t_far": 0}
+    miss = dict(MISS)
     if n2 == 0:
         return miss
     y, j = rsqrt(n2)
@@ -120,14 +176,14 @@ def ray(cfg, px, py):
     t_far = min((1 << 24) - 1, hi[0], hi[1], hi[2])
     if missed or t_near > t_far:
         return miss
-    return {"hit": 1, "t_near": t_near, "org": list(org), "dir": d,
+    return {"outside": 0, "hit": 1, "t_near": t_near, "org": list(org), "dir": d,
             "inv": inv, "parallel": parallel, "t_far": t_far}
 
 
 def pack_ray(r, ctx, pix):
     """ray_t of ftb_pkg as an integer, fields from the most significant end."""
     fields = [
-        (ctx, 3), (pix, 8), (r["hit"], 1), (r["t_near"], FIX_W),
+        (ctx, 3), (pix, 8), (r["outside"], 1), (r["hit"], 1), (r["t_near"], FIX_W),
         (r["org"][2], FIX_W), (r["org"][1], FIX_W), (r["org"][0], FIX_W),
         (r["dir"][2], FIX_W), (r["dir"][1], FIX_W), (r["dir"][0], FIX_W),
         (r["inv"][2], INV_W), (r["inv"][1], INV_W), (r["inv"][0], INV_W),
@@ -141,4 +197,4 @@ def pack_ray(r, ctx, pix):
     return word
 
 
-RAY_BITS = 3 + 8 + 1 + FIX_W + 3 * FIX_W + 3 * FIX_W + 3 * INV_W + 3 + FIX_W
+RAY_BITS = 3 + 8 + 1 + 1 + FIX_W + 3 * FIX_W + 3 * FIX_W + 3 * INV_W + 3 + FIX_W

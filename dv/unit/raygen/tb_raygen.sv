@@ -1,8 +1,8 @@
 module tb_raygen;
   import ftb_pkg::*;
 
-  localparam int unsigned FrameWords = 28;
-  localparam int unsigned MaxRays = 1 << 17;
+  localparam int unsigned FrameWords = 34;
+  localparam int unsigned MaxRays = 1 << 18;
   localparam int unsigned MaxTiles = 1 << 12;
   localparam int unsigned FrameCycleLimit = 400_000;
   localparam int unsigned RayW = $bits(ray_t);
@@ -42,6 +42,7 @@ module tb_raygen;
   );
 
   logic [RayW-1:0] expect_mem[MaxRays];
+  logic [31:0] expect_tile[MaxTiles];
   logic [CTX_W-1:0] tile_ctx[MaxTiles];
 
   // testbench state, written at the rising edge only
@@ -49,8 +50,8 @@ module tb_raygen;
   int unsigned cycle = 0;
   int unsigned ready_pct = 100;
   int unsigned grant_pct = 100;
-  int unsigned frame_w = 0;
-  int unsigned frame_h = 0;
+  int unsigned frame_tiles = 0;
+  int unsigned tile_base = 0;
   int unsigned ray_base = 0;
   int unsigned frame_rays = 0;
   int unsigned rays_seen = 0;
@@ -103,18 +104,28 @@ module tb_raygen;
     ray_ready <= rst_ni && (($urandom % 100) < ready_pct);
   end
 
-  // tile opens follow the raster order of the frame
+  // work tiles open in the walk order of the model, each with its rate
   always @(posedge clk_i) begin
     if (rst_ni && tile_open_valid) begin
+      logic [31:0] want;
+      want = expect_tile[tile_base+tiles_opened];
       if (!(grant_valid && grant_ready) || (tile_open.ctx != grant_ctx)) begin
         report($sformatf("tile open without its grant, ctx %0d", tile_open.ctx));
       end
-      if ((frame_w == 0) || (tiles_opened >= frame_w * frame_h)) begin
+      if (tiles_opened >= frame_tiles) begin
         report("tile open beyond the frame");
-      end else if ((tile_open.tile_x != TILES_W'(tiles_opened % frame_w))
-          || (tile_open.tile_y != TILES_W'(tiles_opened / frame_w))) begin
+      end else if ((tile_open.tile_x != TILES_W'(want[23:16]))
+          || (tile_open.tile_y != TILES_W'(want[15:8])) || (tile_open.rate != rate_e'(want[1:0]))) begin
         report($sformatf(
-               "tile %0d opened as (%0d, %0d)", tiles_opened, tile_open.tile_x, tile_open.tile_y));
+               "work tile %0d opened as (%0d, %0d) rate %0d, want (%0d, %0d) rate %0d",
+               tiles_opened,
+               tile_open.tile_x,
+               tile_open.tile_y,
+               tile_open.rate,
+               want[23:16],
+               want[15:8],
+               want[1:0]
+               ));
       end
       tile_ctx[tiles_opened] <= tile_open.ctx;
       tiles_opened <= tiles_opened + 1;
@@ -170,15 +181,18 @@ module tb_raygen;
   initial begin
     string frames_path;
     string rays_path;
+    string tiles_path;
     int fd;
     int unsigned words[FrameWords];
     int unsigned frames;
     bit full_rate;
 
-    if (!$value$plusargs("frames=%s", frames_path) || !$value$plusargs("rays=%s", rays_path)) begin
-      $fatal(1, "tb_raygen: +frames= and +rays= are required");
+    if (!$value$plusargs("frames=%s", frames_path) || !$value$plusargs("rays=%s", rays_path)
+        || !$value$plusargs("tiles=%s", tiles_path)) begin
+      $fatal(1, "tb_raygen: +frames=, +tiles= and +rays= are required");
     end
     $readmemh(rays_path, expect_mem);
+    $readmemh(tiles_path, expect_tile);
     fd = $fopen(frames_path, "r");
     if (fd == 0) begin
       $fatal(1, "tb_raygen: cannot open %s", frames_path);
@@ -230,12 +244,16 @@ module tb_raygen;
         occ_box.lo[i] = BOX_W'(words[22+i]);
         occ_box.hi[i] = BOX_W'(words[25+i]);
       end
+      cfg.fov_enable = words[28] != 0;
+      cfg.gaze_x = GAZE_W'(words[29]);
+      cfg.gaze_y = GAZE_W'(words[30]);
+      cfg.radius1 = RADIUS_W'(words[31]);
+      cfg.radius2 = RADIUS_W'(words[32]);
       ready_pct = words[18];
       grant_pct = words[19];
       full_rate = words[20] != 0;
-      frame_w = words[0];
-      frame_h = words[1];
-      frame_rays = words[0] * words[1] * TILE_PIXELS;
+      frame_tiles = words[33];
+      frame_rays = frame_tiles * TILE_PIXELS;
       tiles_opened = 0;
 
       @(negedge clk_i);
@@ -265,8 +283,8 @@ module tb_raygen;
       end
       repeat (8) @(negedge clk_i);
 
-      if (tiles_opened != frame_w * frame_h) begin
-        report($sformatf("frame %0d opened %0d tiles", frames, tiles_opened));
+      if (tiles_opened != frame_tiles) begin
+        report($sformatf("frame %0d opened %0d of %0d work tiles", frames, tiles_opened, frame_tiles));
       end
       if (rays_seen - ray_base != frame_rays) begin
         report($sformatf("frame %0d emitted %0d rays", frames, rays_seen - ray_base));
@@ -280,12 +298,16 @@ module tb_raygen;
                ));
       end
       ray_base = rays_seen;
+      tile_base += frame_tiles;
       frames++;
       repeat ($urandom % 6) @(negedge clk_i);
     end
 
     if (!$isunknown(expect_mem[ray_base])) begin
       report("the rays file holds more rays than the frames");
+    end
+    if (!$isunknown(expect_tile[tile_base])) begin
+      report("the tiles file holds more work tiles than the frames");
     end
     $display("tb_raygen: %0d frames, %0d rays, %0d errors", frames, rays_seen, errors);
     if (errors != 0) begin
