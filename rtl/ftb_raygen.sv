@@ -203,11 +203,11 @@ module ftb_raygen
       issue_center_y_q <= block_center(tile.tile_y, block_y, tile.rate);
       for (int k = 0; k < NUM_LANES; k++) begin
         logic [3:0] block_x;
-        block_x = {bundle_q[1:0], 2'(k)};
+        logic       outside_x;
+        block_x   = {bundle_q[1:0], 2'(k)};
+        outside_x = SPAN_W'(block_tile(block_x[3:2], tile.rate)) >= tile.cols;
         issue_center_x_q[k] <= block_center(tile.tile_x, block_x, tile.rate);
-        issue_outside_q[k] <= outside_y || (SPAN_W'(block_tile(
-            block_x[3:2], tile.rate
-        )) >= tile.cols);
+        issue_outside_q[k]  <= outside_x || outside_y;
       end
     end
   end
@@ -312,10 +312,10 @@ module ftb_raygen
   assign done_bundle.group   = done_meta[NUM_LANES+1:NUM_LANES];
   assign done_bundle.outside = done_meta[NUM_LANES-1:0];
 
-  // an outside ray takes the constant path, with the range of a miss
+  // an outside ray, flagged in the low bits of the tag, takes the range of a miss
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      done_bundle.lane[k] = done_bundle.outside[k] ? '0 : lane_range[k];
+      done_bundle.lane[k] = done_meta[k] ? '0 : lane_range[k];
     end
   end
 

@@ -16,6 +16,8 @@ module ftb_raygen_norm
   localparam int unsigned ScaleProdW = DW_W + ScaleSplit + 1;
   localparam int unsigned DwSplit = 13;
   localparam int unsigned ScalePartW = DwSplit + ScaleSplit + 2;
+  localparam int unsigned NibbleSplit = ScaleSplit / 2;
+  localparam int unsigned ScalePieceW = DwSplit + NibbleSplit + 2;
   localparam int unsigned ScaledW = DW_W + SEED_W;
   localparam int unsigned RsqrtLatency = 10;
 
@@ -31,6 +33,8 @@ module ftb_raygen_norm
   logic        [          SEED_W-1:0]            y;
   logic        [        N2_EXP_W-2:0]            j;
   logic        [                 2:0][ DW_W-1:0] dw_late;
+  logic signed [     ScalePieceW-1:0]            p_piece_q    [3] [4] [2];
+  logic        [        N2_EXP_W-2:0]            piece_j_q;
   logic signed [      ScalePartW-1:0]            p_part_q     [3] [4];
   logic        [        N2_EXP_W-2:0]            part_j_q;
   logic signed [      ScaleProdW-1:0]            p_low_q      [3];
@@ -104,27 +108,31 @@ module ftb_raygen_norm
       .out_o(dw_late)
   );
 
-  // dw y in four parts, then in two halves of y
+  // dw y in four parts, each from two nibbles of its byte of y to keep the product trees short
+  // under the fan-out of y, then in two halves of y
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
-      p_part_q[i][0] <= $signed(
-          {1'b0, dw_late[i][DwSplit-1:0]}
-      ) * $signed(
-          {1'b0, y[ScaleSplit-1:0]}
-      );
-      p_part_q[i][1] <= $signed(dw_late[i][DW_W-1:DwSplit]) * $signed({1'b0, y[ScaleSplit-1:0]});
-      p_part_q[i][2] <= $signed(
-          {1'b0, dw_late[i][DwSplit-1:0]}
-      ) * $signed(
-          {1'b0, y[SEED_W-1:ScaleSplit]}
-      );
-      p_part_q[i][3] <= $signed(
-          dw_late[i][DW_W-1:DwSplit]
-      ) * $signed(
-          {1'b0, y[SEED_W-1:ScaleSplit]}
-      );
+      for (int part = 0; part < 4; part++) begin
+        logic signed [     DwSplit:0] dw_part;
+        logic        [ScaleSplit-1:0] y_byte;
+        dw_part = ((part & 1) == 0) ? $signed({1'b0, dw_late[i][DwSplit-1:0]}) :
+            (DwSplit + 1)'($signed(dw_late[i][DW_W-1:DwSplit]));
+        y_byte = (part < 2) ? y[ScaleSplit-1:0] : y[SEED_W-1:ScaleSplit];
+        p_piece_q[i][part][0] <= dw_part * $signed({1'b0, y_byte[NibbleSplit-1:0]});
+        p_piece_q[i][part][1] <= dw_part * $signed({1'b0, y_byte[ScaleSplit-1:NibbleSplit]});
+      end
     end
-    part_j_q <= j;
+    piece_j_q <= j;
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      for (int part = 0; part < 4; part++) begin
+        p_part_q[i][part] <= ScalePartW'(p_piece_q[i][part][0])
+            + (ScalePartW'(p_piece_q[i][part][1]) <<< NibbleSplit);
+      end
+    end
+    part_j_q <= piece_j_q;
   end
 
   always_ff @(posedge clk_i) begin

@@ -22,7 +22,7 @@ package ftb_raygen_pkg;
 
   // issue register to slab result
   parameter int unsigned CAMERA_LATENCY = 8;
-  parameter int unsigned NORM_LATENCY = 18;
+  parameter int unsigned NORM_LATENCY = 19;
   parameter int unsigned RECIP_LATENCY = 12;
   parameter int unsigned SLAB_LATENCY = 6;
   parameter int unsigned HIT_LATENCY = 1;
