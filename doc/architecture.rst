@@ -266,22 +266,60 @@ latest path of the layout estimate, met with 235 ps to spare
 Ray generator
 ~~~~~~~~~~~~~
 
-``ftb_raygen`` runs four lane pipelines of 45 stages (camera 8, normalize 18,
-reciprocal 12, slab 6, hit test 1) behind an issue register, one pixel per
-lane a cycle. The scale product of the normalization is formed as four
-partial products of at most 16 by 14 bits and summed in the next stage. The
-rotation products of the camera and row stages and the slab products take
-one stage more, because each register that feeds them drives a dozen or more
-multipliers. They are formed as pieces of at most 13 by 7 bits (rotation) and
-16 by 8 bits (slab), which the next stage sums into the partial products. In
-the same way each Newton step of the reciprocal forms ``m y`` as two 16 by 8
-bit products and sums them in the next stage, so a step takes four stages.
-The squares of the normalization are taken from the low 13 bits and the high
-14 bits of each component, as three products that the next stage sums. Each
-of these is formed a stage earlier from two pieces of its second factor
-(14 by 8 bits), since the camera's output register drives all of them.
-Terms shared by a row (the y products and the z term) are computed once in
-``ftb_raygen_row`` and added in each lane's last camera stage. The frame constants of the slab test (``box_lo - o``, the box extent
+``ftb_raygen`` walks the image in regions of 4x4 tiles and issues one work
+tile of 256 rays per context grant. Region rates come from
+``ftb_raygen_rate``, which issues the regions in raster order into a
+six-stage pipeline: the gaps between the gaze and the region's first and
+last pixel on each axis (a subtraction each), the distance per axis (a
+select, zero when the gaze lies within the region's span), each square as
+two 16 by 8 bit pieces, the sum of the pieces, the sum of the two squares,
+and the comparisons against R1 squared and R2 squared with the rate
+select. The squared radii are formed in the same way from the frame's
+shadow values in the three cycles after the start, before the first
+comparison. Rates wait in a four-entry queue, and a region is issued only
+while the pipeline and the queue together hold fewer than four, so the
+rates run up to four regions ahead of the walk. With foveation off the
+pipeline still runs and every rate is 1.
+
+The walk holds the region's origin and the current work tile, and a grant
+is taken only while the rate of the region is at the head of the queue. A
+grant steps the work tile by the rate within the region, to the next row
+of work tiles, or to the next region, whose rate is then popped. Work
+tiles that start outside the image are never visited, because the step
+tests the next position against the image edge. Since a work tile takes 64
+issue cycles and the tile queue holds the next one, the rate of the next
+region is known long before the ray path could run dry. The unit test
+checks this on frames at full rate with every region at rate 4.
+
+At issue, each lane's block center is formed in half pixels, ``2 X0 + r``.
+A work tile starts on a multiple of its rate, so the center is the work
+tile coordinate above the rate's bits, followed by the block index and
+the offset ``r``, without an adder. The walk counts the work tile's output
+tiles inside the image on each axis at the grant, and a lane's block is
+outside when its output tile within the work tile is not below that
+count. The outside flags travel with the bundle tag, and the range of an
+outside ray is cleared before it enters the output buffer, so it leaves
+as a miss with ``outside`` set.
+
+Four lane pipelines of 46 stages (camera 8, normalize 19, reciprocal 12,
+slab 6, hit test 1) run behind the issue register, one block per lane a
+cycle. The coordinate stages (``ftb_raygen_coord``, ``u = 8 (2 X0 + r) -
+CX`` and its product with INV_FX) and the rotation products
+(``ftb_raygen_rotate``) are one module each, used by every lane's camera
+and by the row. The scale product of the normalization is formed from
+pieces of at most 14 by 4 bits, summed into four partial products in the
+next stage. The rotation products of the camera and row stages and the slab
+products take one stage more, because each register that feeds them drives
+a dozen or more multipliers. They are formed as pieces of at most 13 by 7
+bits (rotation) and 16 by 8 bits (slab), which the next stage sums into the
+partial products. In the same way each Newton step of the reciprocal forms
+``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
+step takes four stages. The squares of the normalization are taken from
+the low 13 bits and the high 14 bits of each component, as three products
+that the next stage sums. Each of these is formed a stage earlier from two
+pieces of its second factor (14 by 8 bits), since the camera's output
+register drives all of them. Terms shared by a row (the y products and the
+z term) are computed once in ``ftb_raygen_row`` and added in each lane's last camera stage. The frame constants of the slab test (``box_lo - o``, the box extent
 ``bhi + 1 - blo`` and the parallel-axis inside flags per axis, and the empty
 flag) are computed once from ``cfg`` and ``occ_box_i`` and copied into each
 lane. The slab test uses ``ta = (box_lo - o) inv`` and ``tb = ta + 2^15
