@@ -69,6 +69,8 @@ module ftb_job
   logic queue_prod_write;
   logic queue_cons_write;
   logic [APB_DATA_W-1:0] write_data;
+  logic [APB_DATA_W-1:0] fov_gaze;
+  logic [APB_DATA_W-1:0] fov_radii;
   logic origin_bad;
   logic [AXI_ADDR_W-1:0] scene_base;
 
@@ -96,6 +98,7 @@ module ftb_job
 
   // descriptor queue
   logic queue_enable;
+  logic queue_format;
   logic queue_running;
   logic queue_halted;
   logic [APB_DATA_W-1:0] queue_base_lo;
@@ -136,6 +139,7 @@ module ftb_job
       .engine_idle_i        (engine_idle),
       .load_pending_i       (load_pending_q || queue_load_wait),
       .queue_enable_i       (queue_enable),
+      .queue_format_i       (queue_format),
       .queue_running_i      (queue_running),
       .queue_halted_i       (queue_halted),
       .queue_base_lo_i      (queue_base_lo),
@@ -157,6 +161,8 @@ module ftb_job
       .queue_prod_write_o   (queue_prod_write),
       .queue_cons_write_o   (queue_cons_write),
       .write_data_o         (write_data),
+      .fov_gaze_o           (fov_gaze),
+      .fov_radii_o          (fov_radii),
       .origin_bad_o         (origin_bad),
       .tiles_total_o        (tiles_total),
       .scene_base_o         (scene_base),
@@ -289,6 +295,7 @@ module ftb_job
       .cons_write_i   (queue_cons_write),
       .write_data_i   (write_data),
       .enable_o       (queue_enable),
+      .format_o       (queue_format),
       .running_o      (queue_running),
       .halted_o       (queue_halted),
       .base_lo_o      (queue_base_lo),
@@ -304,6 +311,8 @@ module ftb_job
       .scene_valid_i  (scene_valid_q),
       .loader_done_i  (loader_done),
       .loader_error_i (loader_error),
+      .fov_gaze_i     (fov_gaze),
+      .fov_radii_i    (fov_radii),
       .load_wait_o    (queue_load_wait),
       .load_start_o   (queue_load_start),
       .load_base_o    (queue_load_base),

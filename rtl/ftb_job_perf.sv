@@ -3,7 +3,7 @@
 module ftb_job_perf
   import ftb_pkg::*;
 #(
-    localparam int unsigned NumCounters = 22,
+    localparam int unsigned NumCounters = NUM_PERF,
     localparam int unsigned NumLaneCounters = 6
 ) (
     input  logic                                                               clk_i,
@@ -37,7 +37,8 @@ module ftb_job_perf
     PerfEncHeld    = 18,
     PerfEncGap     = 19,
     PerfEncOpen    = 20,
-    PerfEncEmpty   = 21
+    PerfEncEmpty   = 21,
+    PerfTiles      = 22
   } perf_index_e;
 
   typedef enum int unsigned {
@@ -94,6 +95,7 @@ module ftb_job_perf
     increment[PerfBinsAged]   = APB_DATA_W'(event_q.bin_aged);
     increment[PerfTerminated] = APB_DATA_W'(event_q.terminated);
     increment[PerfTermLast]   = APB_DATA_W'(event_q.term_last);
+    increment[PerfTiles]      = APB_DATA_W'(event_q.tile_written);
   end
 
   always_comb begin

@@ -15,6 +15,7 @@ module ftb_job_queue
     input  logic                  cons_write_i,
     input  logic [APB_DATA_W-1:0] write_data_i,
     output logic                  enable_o,
+    output logic                  format_o,
     output logic                  running_o,
     output logic                  halted_o,
     output logic [APB_DATA_W-1:0] base_lo_o,
@@ -32,6 +33,10 @@ module ftb_job_queue
     input logic scene_valid_i,
     input logic loader_done_i,
     input logic loader_error_i,
+
+    // live foveation registers, taken by a LATE_GAZE descriptor
+    input logic [APB_DATA_W-1:0] fov_gaze_i,
+    input logic [APB_DATA_W-1:0] fov_radii_i,
 
     // scene load and frame start from a descriptor
     output logic                        load_wait_o,
@@ -85,6 +90,7 @@ module ftb_job_queue
 
   // registers
   logic enable_q;
+  logic format_q;
   logic halted_q;
   logic [RING_W-1:0] base_q;
   logic [DQ_INDEX_W-1:0] size_q;
@@ -117,6 +123,7 @@ module ftb_job_queue
   frame_cfg_t desc_q;
   logic [AXI_ADDR_W-1:0] scene_base_q;
   logic scene_load_q;
+  logic late_gaze_q;
   logic address_bad_q;
   logic scene_address_bad_q;
   logic origin_bad;
@@ -141,13 +148,15 @@ module ftb_job_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
+      format_q <= 1'b0;
       base_q   <= '0;
       size_q   <= '0;
       prod_q   <= '0;
       cons_q   <= '0;
     end else begin
       if (ctrl_write_i) begin
-        enable_q <= write_data_i[0];
+        enable_q <= write_data_i[DQ_CTRL_ENABLE];
+        format_q <= write_data_i[DQ_CTRL_FORMAT];
       end
       if (base_lo_write_i) begin
         base_q[APB_DATA_W-9:0] <= write_data_i[APB_DATA_W-1:8];
@@ -181,6 +190,7 @@ module ftb_job_queue
   end
 
   assign enable_o  = enable_q;
+  assign format_o  = format_q;
   assign running_o = running;
   assign halted_o  = halted_q;
   assign base_lo_o = {base_q[APB_DATA_W-9:0], 8'h00};
@@ -253,11 +263,6 @@ module ftb_job_queue
       end
       if (beat_q == beat_of(REG_IMG_TILES)) begin
         desc_q.width_tiles  <= beat_words[lane_of(REG_IMG_TILES)][TILES_W-1:0];
-        desc_q.fov_enable   <= 1'b0;
-        desc_q.gaze_x       <= '0;
-        desc_q.gaze_y       <= '0;
-        desc_q.radius1      <= '0;
-        desc_q.radius2      <= '0;
         desc_q.height_tiles <= beat_words[lane_of(REG_IMG_TILES)][2*TILES_W-1:TILES_W];
         desc_q.cx           <= beat_words[lane_of(REG_PRINCIPAL)][15:0];
         desc_q.cy           <= beat_words[lane_of(REG_PRINCIPAL)][31:16];
@@ -289,6 +294,13 @@ module ftb_job_queue
         if (beat_q == beat_of(REG_HASH_K0 + APB_ADDR_W'(4 * k))) begin
           desc_q.hash_k[k] <= beat_words[lane_of(REG_HASH_K0+APB_ADDR_W'(4*k))][HASH_W-1:0];
         end
+      end
+      if (beat_q == beat_of(REG_FOV_CTRL)) begin
+        desc_q.fov_enable <= beat_words[lane_of(REG_FOV_CTRL)][FOV_CTRL_ENABLE];
+        desc_q.gaze_x     <= beat_words[lane_of(REG_FOV_GAZE)][GAZE_W-1:0];
+        desc_q.gaze_y     <= beat_words[lane_of(REG_FOV_GAZE)][2*GAZE_W-1:GAZE_W];
+        desc_q.radius1    <= beat_words[lane_of(REG_FOV_RADII)][RADIUS_W-1:0];
+        desc_q.radius2    <= beat_words[lane_of(REG_FOV_RADII)][2*RADIUS_W-1:RADIUS_W];
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
         if (beat_q == beat_of(REG_LEVEL_BASE + APB_ADDR_W'(4 * l))) begin
@@ -347,6 +359,7 @@ module ftb_job_queue
       drop_q        <= 1'b0;
       queue_frame_q <= 1'b0;
       scene_load_q  <= 1'b0;
+      late_gaze_q   <= 1'b0;
     end else begin
       unique case (state_q)
         QueueIdle: begin
@@ -394,6 +407,10 @@ module ftb_job_queue
         scene_load_q <= beat_words[lane_of(REG_CTRL)][DESC_FLAG_SCENE_LOAD];
       end
 
+      if (beat_take && (beat_q == beat_of(REG_CTRL))) begin
+        late_gaze_q <= beat_words[lane_of(REG_CTRL)][DESC_FLAG_LATE_GAZE];
+      end
+
       if (frame_start_o) begin
         queue_frame_q <= 1'b1;
       end else if (frame_done_i) begin
@@ -402,8 +419,25 @@ module ftb_job_queue
     end
   end
 
+  // the foveation words count only under FORMAT as it stands in the accept cycle, so stale
+  // ring contents written for an older block cannot turn foveation on
+  always_comb begin
+    cfg_o = desc_q;
+    if (!format_q) begin
+      cfg_o.fov_enable = 1'b0;
+      cfg_o.gaze_x     = '0;
+      cfg_o.gaze_y     = '0;
+      cfg_o.radius1    = '0;
+      cfg_o.radius2    = '0;
+    end else if (late_gaze_q) begin
+      cfg_o.gaze_x  = fov_gaze_i[GAZE_W-1:0];
+      cfg_o.gaze_y  = fov_gaze_i[2*GAZE_W-1:GAZE_W];
+      cfg_o.radius1 = fov_radii_i[RADIUS_W-1:0];
+      cfg_o.radius2 = fov_radii_i[2*RADIUS_W-1:RADIUS_W];
+    end
+  end
+
   assign load_base_o  = scene_base_q;
-  assign cfg_o        = desc_q;
   assign tiles_o      = tiles_q;
 
   assign empty_o      = frame_done_i && queue_frame_q && (cons_next == prod_q);

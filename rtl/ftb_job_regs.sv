@@ -25,6 +25,7 @@ module ftb_job_regs
     input logic                                                     engine_idle_i,
     input logic                                                     load_pending_i,
     input logic                                                     queue_enable_i,
+    input logic                                                     queue_format_i,
     input logic                                                     queue_running_i,
     input logic                                                     queue_halted_i,
     input logic [APB_DATA_W-1:0]                                    queue_base_lo_i,
@@ -48,6 +49,8 @@ module ftb_job_regs
     output logic                  queue_prod_write_o,
     output logic                  queue_cons_write_o,
     output logic [APB_DATA_W-1:0] write_data_o,
+    output logic [APB_DATA_W-1:0] fov_gaze_o,
+    output logic [APB_DATA_W-1:0] fov_radii_o,
 
     // frame setup
     output logic                        origin_bad_o,
@@ -118,6 +121,9 @@ module ftb_job_regs
   localparam logic [WORD_W-1:0] W_BG_RG = REG_BG_RG[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_BG_B = REG_BG_B[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_HASH_K0 = REG_HASH_K0[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_FOV_CTRL = REG_FOV_CTRL[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_FOV_GAZE = REG_FOV_GAZE[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_FOV_RADII = REG_FOV_RADII[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_LEVEL_BASE = REG_LEVEL_BASE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_PERF_BASE = REG_PERF_CYCLES[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_LANE_BASE = REG_PERF_LANE_BASE[APB_ADDR_W-1:2];
@@ -173,6 +179,11 @@ module ftb_job_regs
   logic [15:0] bg_b_q;
   logic [2:0][APB_DATA_W-1:0] hash_k_q;
   level_cfg_t [NUM_LEVELS-1:0] level_q;
+  logic fov_enable_q;
+  logic [GAZE_W-1:0] gaze_x_q;
+  logic [GAZE_W-1:0] gaze_y_q;
+  logic [RADIUS_W-1:0] radius1_q;
+  logic [RADIUS_W-1:0] radius2_q;
   logic [NUM_IRQ-1:0] irq_enable_q;
   logic start_req_q;
   logic load_req_q;
@@ -273,7 +284,13 @@ module ftb_job_regs
         W_DEPTH_SCALE:   read_word = APB_DATA_W'(depth_scale_q);
         W_BG_RG:         read_word = bg_rg_q;
         W_BG_B:          read_word = APB_DATA_W'(bg_b_q);
-        W_DQ_CTRL:       read_word = APB_DATA_W'(queue_enable_i);
+        W_FOV_CTRL:      read_word[FOV_CTRL_ENABLE] = fov_enable_q;
+        W_FOV_GAZE:      read_word = {gaze_y_q, gaze_x_q};
+        W_FOV_RADII:     read_word = {radius2_q, radius1_q};
+        W_DQ_CTRL: begin
+          read_word[DQ_CTRL_ENABLE] = queue_enable_i;
+          read_word[DQ_CTRL_FORMAT] = queue_format_i;
+        end
         W_DQ_BASE_LO: begin
           addr_ring = 1'b1;
           read_word = queue_base_lo_i;
@@ -363,6 +380,11 @@ module ftb_job_regs
         level_q[l].dense <= LEVEL_DENSE_RESET[l];
       end
       irq_enable_q <= '0;
+      fov_enable_q <= 1'b0;
+      gaze_x_q     <= '0;
+      gaze_y_q     <= '0;
+      radius1_q    <= '0;
+      radius2_q    <= '0;
     end else if (write_en) begin
       if ((word >= W_POSE_BASE) && (word < W_POSE_BASE + WORD_W'(NUM_POSE))) begin
         pose_q[4'(word-W_POSE_BASE)] <= merged[FIX_W-1:0];
@@ -397,6 +419,15 @@ module ftb_job_regs
         W_DEPTH_SCALE: depth_scale_q <= merged[DEPTH_W-1:0];
         W_BG_RG: bg_rg_q <= merged;
         W_BG_B: bg_b_q <= merged[15:0];
+        W_FOV_CTRL: fov_enable_q <= merged[FOV_CTRL_ENABLE];
+        W_FOV_GAZE: begin
+          gaze_x_q <= merged[GAZE_W-1:0];
+          gaze_y_q <= merged[2*GAZE_W-1:GAZE_W];
+        end
+        W_FOV_RADII: begin
+          radius1_q <= merged[RADIUS_W-1:0];
+          radius2_q <= merged[2*RADIUS_W-1:RADIUS_W];
+        end
         default: ;
       endcase
     end
@@ -463,11 +494,11 @@ module ftb_job_regs
     cfg_d.level       = level_q;
     cfg_d.rgba_base   = {rgba_hi_q, rgba_lo_q, 12'h000};
     cfg_d.depth_base  = {depth_hi_q, depth_lo_q, 12'h000};
-    cfg_d.fov_enable  = 1'b0;
-    cfg_d.gaze_x      = '0;
-    cfg_d.gaze_y      = '0;
-    cfg_d.radius1     = '0;
-    cfg_d.radius2     = '0;
+    cfg_d.fov_enable  = fov_enable_q;
+    cfg_d.gaze_x      = gaze_x_q;
+    cfg_d.gaze_y      = gaze_y_q;
+    cfg_d.radius1     = radius1_q;
+    cfg_d.radius2     = radius2_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -495,6 +526,8 @@ module ftb_job_regs
   assign queue_prod_write_o = write_en && (word == W_DQ_PROD);
   assign queue_cons_write_o = write_en && (word == W_DQ_CONS);
   assign write_data_o = merged;
+  assign fov_gaze_o = {gaze_y_q, gaze_x_q};
+  assign fov_radii_o = {radius2_q, radius1_q};
 
   logic unused_inputs;
   assign unused_inputs = ^pprot_i;

@@ -7,7 +7,7 @@ module tb_job_perf;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  localparam int unsigned NumCounters = 22;
+  localparam int unsigned NumCounters = 23;
   localparam int unsigned NumLaneCounters = 6;
   localparam int unsigned FirstCause = 17;
   localparam int unsigned Cycles = 40000;
@@ -37,6 +37,7 @@ module tb_job_perf;
   longint unsigned pending[5];
   longint unsigned windows_checked = 0;
   longint unsigned causes_seen[6] = '{default: 0};
+  longint unsigned tiles_seen = 0;
   longint cycle = 0;
   longint first_issue = -1;
   int unsigned failures = 0;
@@ -69,6 +70,7 @@ module tb_job_perf;
           expected[14] = event_seen.bin_aged_count;
         expected[15] += event_seen.terminated;
         expected[16] += event_seen.term_last;
+        expected[22] += event_seen.tile_written;
         if (event_seen.enc_issue) begin
           if (first_issue < 0) first_issue = cycle;
           expected[7] = cycle - first_issue + 1;
@@ -149,11 +151,13 @@ module tb_job_perf;
     event_in.bin_aged_count = ($clog2(BIN_DEPTH + 1))'($urandom % (BIN_DEPTH + 1));
     event_in.terminated     = ($urandom % 11) == 0;
     event_in.term_last      = ($urandom % 13) == 0;
+    event_in.tile_written   = ($urandom % 5) == 0;
     // issues come in runs and gaps, so that some frames end on a gap
     event_in.enc_cycle      = ($urandom % 3 == 0) ? ENC_CYCLE_TOOK : enc_cycle_e'(1 + $urandom % 5);
     if (cycle % 1000 > 700) event_in.enc_cycle = enc_cycle_e'(1 + $urandom % 5);
     event_in.enc_issue      = event_in.enc_cycle == ENC_CYCLE_TOOK;
     causes_seen[int'(event_in.enc_cycle)]++;
+    tiles_seen += event_in.tile_written;
     for (int k = 0; k < NUM_LANES; k++) begin
       event_in.lane[k].cycle  = lane_cycle_e'($urandom % 4);
       event_in.lane[k].points = LANE_EVENT_W'($urandom);
@@ -174,6 +178,7 @@ module tb_job_perf;
     if (clears < 5) $error("only %0d frame starts", clears);
     else if (windows_checked == 0) $error("no encoder window was checked");
     else if (0 inside {causes_seen}) $error("an encoder cause was never driven");
+    else if (tiles_seen == 0) $error("no tile was written");
     else if (failures == 0) $display("PASS tb_job_perf after %0d frame starts", clears);
     else $error("FAIL tb_job_perf: %0d mismatches", failures);
     $finish;
