@@ -630,8 +630,10 @@ SCENE_VALID clears when a load request is taken, pending or not. A load
 latches SCENE_BASE when it starts and reads the
 whole scene image in 16-beat bursts in address order: the coarse grid, the
 fine grid and the feature tables. Every beat is written into all four marcher
-occupancy copies or into the feature store, and its write lands before any
-frame started after the load can read it. When a
+occupancy copies or into the feature store. The load ends only after the
+last of these writes has landed, so SCENE_LOADING clears and SCENE_VALID and
+SCENE_DONE set once no write of the load is in flight, and a frame accepted
+after the load reads the whole scene whatever its own latency. When a
 response other than OKAY arrives, the loader stops issuing bursts, drains the
 bursts already issued and ends the load with SCENE_VALID clear and
 ERR_AXI_READ set. A clean load sets SCENE_VALID. Both set SCENE_DONE.

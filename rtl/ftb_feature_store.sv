@@ -66,9 +66,9 @@ module ftb_feature_store
     end
   end
 
-  // The last write of a scene load lands one cycle after the loader reports the load done.
-  // A frame can start no earlier than that cycle and its first feature read comes far behind,
-  // so a read never meets a write still held in the copies.
+  // The loader counts the cycle a write waits in the level copies and reports a load done only
+  // after its last write has landed, so a frame started after the load never meets a write
+  // still held here.
   `FTB_ASSERT(no_read_during_write, !(rd_en_i && (wr_valid_i || (|level_writes))))
   `FTB_ASSERT_KNOWN(rd_en_known, rd_en_i)
   `FTB_ASSERT_KNOWN(wr_valid_known, wr_valid_i)

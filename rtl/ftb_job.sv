@@ -93,6 +93,7 @@ module ftb_job
   logic loading;
   logic loader_done;
   logic loader_error;
+  logic load_writes_pending;
   logic [NUM_PERF-1:0][APB_DATA_W-1:0] perf_count;
   logic [NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count;
 
@@ -264,24 +265,25 @@ module ftb_job
   );
 
   ftb_job_loader u_loader (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (loader_start),
-      .base_i         (queue_load_start ? queue_load_base : scene_base),
-      .busy_o         (loading),
-      .done_o         (loader_done),
-      .error_o        (loader_error),
-      .ar_valid_o     (scene_ar_valid_o),
-      .ar_ready_i     (scene_ar_ready_i),
-      .ar_o           (scene_ar_o),
-      .r_valid_i      (scene_r_valid_i),
-      .r_ready_o      (scene_r_ready_o),
-      .r_i            (scene_r_i),
-      .occ_wr_valid_o (occ_wr_valid_o),
-      .occ_wr_o       (occ_wr_o),
-      .feat_wr_valid_o(feat_wr_valid_o),
-      .feat_wr_o      (feat_wr_o),
-      .occ_box_o      (occ_box_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (loader_start),
+      .base_i          (queue_load_start ? queue_load_base : scene_base),
+      .busy_o          (loading),
+      .done_o          (loader_done),
+      .error_o         (loader_error),
+      .writes_pending_o(load_writes_pending),
+      .ar_valid_o      (scene_ar_valid_o),
+      .ar_ready_i      (scene_ar_ready_i),
+      .ar_o            (scene_ar_o),
+      .r_valid_i       (scene_r_valid_i),
+      .r_ready_o       (scene_r_ready_o),
+      .r_i             (scene_r_i),
+      .occ_wr_valid_o  (occ_wr_valid_o),
+      .occ_wr_o        (occ_wr_o),
+      .feat_wr_valid_o (feat_wr_valid_o),
+      .feat_wr_o       (feat_wr_o),
+      .occ_box_o       (occ_box_o)
   );
 
   ftb_job_queue u_queue (
@@ -336,6 +338,7 @@ module ftb_job
   `FTB_ASSERT(tile_done_in_frame, tile_done_i |-> frame_busy_q && (tiles_left_q != '0))
   `FTB_ASSERT(no_scene_writes_in_frame, occ_wr_valid_o || feat_wr_valid_o |-> !frame_busy_q)
   `FTB_ASSERT(load_and_frame_exclusive, !(loading && frame_busy_q))
+  `FTB_ASSERT(frame_after_load_writes, frame_accept |-> !load_writes_pending)
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
   `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req, refuse_busy, refuse_no_scene,
                                      refuse_origin, register_accept}))

@@ -11,6 +11,7 @@ module ftb_job_loader
     output logic                  busy_o,
     output logic                  done_o,
     output logic                  error_o,
+    output logic                  writes_pending_o,
 
     output logic       ar_valid_o,
     input  logic       ar_ready_i,
@@ -75,6 +76,8 @@ module ftb_job_loader
   logic wr_fine_q;
   logic [FEAT_INDEX_W-1:0] wr_index_q;
   logic [AXI_DATA_W-1:0] wr_data_q;
+  logic feat_landing_q;
+  logic writes_pending;
 
   // occupied box
   logic [COARSE_DIM-1:0] plane_rows;
@@ -139,8 +142,10 @@ module ftb_job_loader
     end
   end
 
+  // the load ends only once its last write has landed, so that a frame accepted after it
+  // never depends on its own latency to read behind that write
   assign finished = busy_q && !ar_valid_q && (outstanding_q == '0)
-      && (error_q || (32'(issued_q) == BURSTS_TOTAL));
+      && (error_q || (32'(issued_q) == BURSTS_TOTAL)) && !writes_pending;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,8 +163,9 @@ module ftb_job_loader
     end
   end
 
-  assign busy_o  = busy_q;
-  assign done_o  = finished;
+  assign busy_o = busy_q;
+  assign writes_pending_o = writes_pending;
+  assign done_o = finished;
   assign error_o = error_q;
 
   // beats arrive in address order, one counter walks the three regions
@@ -199,13 +205,20 @@ module ftb_job_loader
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      occ_valid_q  <= 1'b0;
-      feat_valid_q <= 1'b0;
+      occ_valid_q    <= 1'b0;
+      feat_valid_q   <= 1'b0;
+      feat_landing_q <= 1'b0;
     end else begin
-      occ_valid_q  <= beat_ok && (region_q != RegionFeat);
-      feat_valid_q <= beat_ok && (region_q == RegionFeat);
+      occ_valid_q    <= beat_ok && (region_q != RegionFeat);
+      feat_valid_q   <= beat_ok && (region_q == RegionFeat);
+      feat_landing_q <= feat_valid_q;
     end
   end
+
+  // An occupancy write lands in the cycle it is offered. A feature write waits one cycle in
+  // the feature store's level copies and lands at the end of the next, which feat_landing_q
+  // follows.
+  assign writes_pending = occ_valid_q || feat_valid_q || feat_landing_q;
 
   always_ff @(posedge clk_i) begin
     if (beat_ok) begin
@@ -322,6 +335,7 @@ module ftb_job_loader
               beat_ok && (region_q == RegionFeat) |-> 32'(beat_index_q) < SCENE_FEAT_BEATS)
   `FTB_ASSERT(one_write_strobe, !(occ_wr_valid_o && feat_wr_valid_o))
   `FTB_ASSERT(box_settled_at_finish, finished |-> !plane_valid_q)
+  `FTB_ASSERT(writes_only_in_load, writes_pending |-> busy_q)
   `FTB_ASSERT(box_empty_in_load, busy_q |-> occ_box_o.empty)
   `FTB_ASSERT_KNOWN(occ_valid_known, occ_wr_valid_o)
   `FTB_ASSERT_KNOWN(feat_valid_known, feat_wr_valid_o)
