@@ -20,6 +20,12 @@ module tb_job_loader;
   occ_wr_t occ_wr;
   feat_wr_t feat_wr;
   occ_box_t box;
+  logic writes_pending;
+
+  // feature store behind the loader, read back in the cycle the load reports done
+  logic store_read;
+  feat_addr_t store_addr;
+  feat_data_t store_data;
 
   ftb_job_loader u_dut (
       .clk_i          (clk),
@@ -29,6 +35,7 @@ module tb_job_loader;
       .busy_o         (busy),
       .done_o         (done),
       .error_o        (error),
+      .writes_pending_o(writes_pending),
       .ar_valid_o     (ar_valid),
       .ar_ready_i     (ar_ready),
       .ar_o           (ar),
@@ -42,6 +49,16 @@ module tb_job_loader;
       .occ_box_o      (box)
   );
 
+  ftb_feature_store u_store (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .rd_en_i   (store_read),
+      .rd_addr_i (store_addr),
+      .rd_data_o (store_data),
+      .wr_valid_i(feat_wr_valid),
+      .wr_i      (feat_wr)
+  );
+
   // scene memory: the coarse grid of the scenario, anything else random
   logic [CoarseBits-1:0] coarse;
   int unsigned error_beat;
@@ -50,6 +67,16 @@ module tb_job_loader;
   int unsigned failures = 0;
   axi_addr_t pending[$];
   int unsigned beat_in_burst;
+
+  // the last clean feature beat before any error, and the writes of the load
+  bit error_seen;
+  bit feat_seen;
+  int unsigned feat_level;
+  int unsigned feat_index;
+  logic [AXI_DATA_W-1:0] feat_data;
+  int unsigned occ_writes;
+  int unsigned feat_writes;
+  bit done_seen;
 
   function automatic logic [AXI_DATA_W-1:0] beat_data(logic [AXI_ADDR_W-1:0] addr);
     logic [AXI_ADDR_W-1:0] offset = addr - base;
@@ -77,6 +104,14 @@ module tb_job_loader;
       if (pending.size() > AXI_MAX_READS) fail("more reads outstanding than the manager allows");
     end
     if (rst_n && r_valid && r_ready) begin
+      automatic logic [AXI_ADDR_W-1:0] offset = pending[0].addr + AXI_ADDR_W'(32 * beat_in_burst) - base;
+      if (r.resp != AXI_RESP_OKAY) error_seen = 1'b1;
+      if (!error_seen && offset >= SCENE_FEAT_OFFSET) begin
+        feat_seen  = 1'b1;
+        feat_level = int'((offset - SCENE_FEAT_OFFSET) / 32) / BANK_ENTRIES;
+        feat_index = int'((offset - SCENE_FEAT_OFFSET) / 32) % BANK_ENTRIES;
+        feat_data  = r.data;
+      end
       beats_sent <= beats_sent + 1;
       if (r.last) begin
         void'(pending.pop_front());
@@ -86,6 +121,11 @@ module tb_job_loader;
       end
     end
     if (rst_n && busy && !box.empty) fail("box not empty during a load");
+    if (rst_n && (occ_wr_valid || feat_wr_valid) && (done || done_seen))
+      fail("scene write offered in or after the cycle the load reported done");
+    if (rst_n && done) done_seen = 1'b1;
+    if (rst_n && occ_wr_valid) occ_writes++;
+    if (rst_n && feat_wr_valid) feat_writes++;
   end
 
   function automatic void fail(string what);
@@ -124,9 +164,14 @@ module tb_job_loader;
     error_beat = err_beat;
     beats_sent = 0;
     bursts_seen = 0;
+    error_seen = 1'b0;
+    feat_seen = 1'b0;
+    occ_writes = 0;
+    feat_writes = 0;
     base = {$urandom(), 12'h000};
     @(negedge clk);
     start = 1'b1;
+    done_seen = 1'b0;
     @(negedge clk);
     start = 1'b0;
     while (!done && waited < 400_000) begin
@@ -137,6 +182,24 @@ module tb_job_loader;
       fail($sformatf("%s: load did not end", name));
       return;
     end
+
+    // every write has landed by the cycle the load is done, so the store reads the last one back
+    if (feat_seen) begin
+      store_read = 1'b1;
+      store_addr = '0;
+      for (int b = 0; b < NUM_BANKS; b++) store_addr[feat_level][b] = BANK_ADDR_W'(feat_index);
+      @(negedge clk);
+      store_read = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++)
+        if (store_data[feat_level][b] !== feat_data[32*b+:32])
+          fail($sformatf("%s: level %0d index %0d bank %0d reads 0x%08h in the done cycle, expected 0x%08h",
+                         name, feat_level, feat_index, b, store_data[feat_level][b], feat_data[32*b+:32]));
+    end else if (err_beat == '1) begin
+      fail($sformatf("%s: no feature beat seen", name));
+    end
+    if (err_beat == '1 && (occ_writes != SCENE_COARSE_BEATS + SCENE_FINE_BEATS
+                           || feat_writes != SCENE_FEAT_BEATS))
+      fail($sformatf("%s: %0d occupancy and %0d feature writes", name, occ_writes, feat_writes));
     want = (err_beat == '1) ? expected_box(coarse) : '{empty: 1'b1, default: '0};
     if (err_beat == '1 && bursts_seen != ImageBursts)
       fail($sformatf("%s: %0d bursts, expected %0d", name, bursts_seen, ImageBursts));
@@ -160,6 +223,9 @@ module tb_job_loader;
   initial begin
     start = 1'b0;
     base  = '0;
+    store_read = 1'b0;
+    store_addr = '0;
+    done_seen = 1'b0;
     error_beat = '1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -186,6 +252,7 @@ module tb_job_loader;
     load("error in the coarse grid", 5);
     coarse = sparse(3);
     load("error after the coarse grid", 700);
+    load("error in the feature tables", SCENE_COARSE_BEATS + SCENE_FINE_BEATS + 3000);
     load("clean again", '1);
 
     if (failures == 0) $display("PASS tb_job_loader");

@@ -179,15 +179,48 @@ module tb_job_queue;
 
   always @(negedge clk) tile_done = (tiles_left > 0) && !hold_frame && (steady || ($urandom % 2));
 
+  frame_cfg_t started_cfg[$];
+
   always @(posedge clk) begin
     if (frame_start) begin
       tiles_left <= int'(cfg.width_tiles) * int'(cfg.height_tiles);
       started.push_back(cfg.rgba_base);
+      started_cfg.push_back(cfg);
       start_cycles.push_back(cycle);
     end else if (tile_done) begin
       tiles_left <= tiles_left - 1;
       if (tiles_left == 1) last_tile_cycle = cycle;
     end
+  end
+
+  // Scene writes against the end of their load. An occupancy write lands in the cycle it is
+  // offered, and a feature write one cycle later, out of the feature store's level copies. The
+  // load shows as done only after both, and a frame is accepted (the cycle before frame_start)
+  // no earlier than the first cycle that shows it.
+  int last_occ_write = -100;
+  int last_feat_write = -100;
+  int start_margin = 1000;
+  int done_margin = 1000;
+  int loads_ended = 0;
+  logic irq_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && occ_wr_valid) last_occ_write = int'(cycle);
+    if (rst_n && feat_wr_valid) last_feat_write = int'(cycle);
+    if (rst_n && frame_start) begin
+      if ((int'(cycle) < last_feat_write + 3) || (int'(cycle) < last_occ_write + 2))
+        fail($sformatf("frame started in cycle %0d behind scene writes in cycles %0d and %0d",
+                       cycle, last_occ_write, last_feat_write));
+      if (int'(cycle) - last_feat_write < start_margin) start_margin = int'(cycle) - last_feat_write;
+    end
+    if (rst_n && irq && !irq_q) begin
+      loads_ended++;
+      if ((int'(cycle) < last_feat_write + 2) || (int'(cycle) < last_occ_write + 1))
+        fail($sformatf("SCENE_DONE shown in cycle %0d behind scene writes in cycles %0d and %0d",
+                       cycle, last_occ_write, last_feat_write));
+      if (int'(cycle) - last_feat_write < done_margin) done_margin = int'(cycle) - last_feat_write;
+    end
+    irq_q <= irq;
   end
 
   // apb transfers
@@ -405,6 +438,219 @@ module tb_job_queue;
     hold_on_start = 1'b0;
   endtask
 
+  localparam logic [31:0] IdValue = 32'h4654_4202;
+
+  // reset values, read before anything is written
+  task automatic reset_values();
+    expect_reg(REG_ID, IdValue, '1, "ID");
+    expect_reg(REG_FOV_CTRL, 0, '1, "FOV_CTRL reset");
+    expect_reg(REG_FOV_GAZE, 0, '1, "FOV_GAZE reset");
+    expect_reg(REG_FOV_RADII, 0, '1, "FOV_RADII reset");
+    expect_reg(REG_PERF_TILES, 0, '1, "PERF_TILES reset");
+    expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL reset");
+  endtask
+
+  // read-write with byte strobes and reserved bits, DQ_CTRL.FORMAT beside ENABLE
+  task automatic fov_registers();
+    logic [31:0] rdata;
+    logic [31:0] model[3];
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [ 3:0] strobe;
+    logic [11:0] addr[3] = '{REG_FOV_CTRL, REG_FOV_GAZE, REG_FOV_RADII};
+    logic [31:0] used[3] = '{32'h0000_0001, '1, '1};
+    bit err;
+    write_refused(REG_PERF_TILES, '1, "PERF_TILES read-only");
+    write_refused(REG_ID, '1, "ID read-only");
+    foreach (addr[r]) begin
+      read(addr[r], model[r]);
+      for (int k = 0; k < 12; k++) begin
+        data   = $urandom;
+        strobe = (k == 0) ? 4'hF : 4'($urandom);
+        for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+        apb(1'b1, addr[r], data, strobe, rdata, err);
+        if (err) fail($sformatf("write to 0x%03h refused", addr[r]));
+        model[r] = ((model[r] & ~mask) | (data & mask)) & used[r];
+        expect_reg(addr[r], model[r], '1, $sformatf("0x%03h after strobe %h", addr[r], strobe));
+      end
+    end
+    write(REG_FOV_CTRL, '1);
+    expect_reg(REG_FOV_CTRL, 1, '1, "FOV_CTRL reserved bits");
+    apb(1'b1, REG_FOV_CTRL, 0, 4'hE, rdata, err);
+    expect_reg(REG_FOV_CTRL, 1, '1, "FOV_CTRL written without byte 0");
+    write(REG_FOV_CTRL, 32'hFFFF_FFFE);
+    expect_reg(REG_FOV_CTRL, 0, '1, "FOV_CTRL cleared");
+    write(REG_DQ_CTRL, 32'hFFFF_FFFE);
+    expect_reg(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT alone");
+    apb(1'b1, REG_DQ_CTRL, '1, 4'hE, rdata, err);
+    expect_reg(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without byte 0");
+    write(REG_DQ_CTRL, 0);
+    expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL cleared");
+  endtask
+
+  function automatic void expect_fov(frame_cfg_t got, logic enable, logic [31:0] gaze,
+                                     logic [31:0] radii, string what);
+    if (got.fov_enable !== enable)
+      fail($sformatf("%s: foveation enable %0b, expected %0b", what, got.fov_enable, enable));
+    if (enable && ({got.gaze_y, got.gaze_x} !== gaze || {got.radius2, got.radius1} !== radii))
+      fail($sformatf("%s: gaze 0x%04h%04h radii 0x%04h%04h, expected 0x%08h and 0x%08h", what,
+                     got.gaze_y, got.gaze_x, got.radius2, got.radius1, gaze, radii));
+  endfunction
+
+  task automatic wait_idle_frames();
+    hold_frame = 1'b0;
+    wait_reg(REG_STATUS, StatusBusy, 0, "frames done");
+  endtask
+
+  // a register frame takes the foveation registers as shadow copies
+  task automatic register_frame_fov();
+    logic [31:0] gaze[2];
+    logic [31:0] radii[2];
+    wait_idle_frames();
+    started.delete();
+    started_cfg.delete();
+    hold_on_start = 1'b1;
+    foreach (gaze[k]) begin
+      gaze[k]  = $urandom;
+      radii[k] = $urandom;
+    end
+    write(REG_FOV_CTRL, 1);
+    write(REG_FOV_GAZE, gaze[0]);
+    write(REG_FOV_RADII, radii[0]);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "register frame with foveation");
+    write(REG_FOV_GAZE, gaze[1]);
+    write(REG_FOV_RADII, radii[1]);
+    write(REG_FOV_CTRL, 0);
+    idle(5);
+    expect_fov(cfg, 1'b1, gaze[0], radii[0], "register frame after writes in the frame");
+    wait_idle_frames();
+    write(REG_FOV_CTRL, 1);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(2, "second register frame");
+    expect_fov(started_cfg[0], 1'b1, gaze[0], radii[0], "first register frame");
+    expect_fov(started_cfg[1], 1'b1, gaze[1], radii[1], "second register frame");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    write(REG_FOV_CTRL, 0);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(3, "register frame without foveation");
+    if (started_cfg[2].fov_enable) fail("register frame with FOV_CTRL clear has foveation on");
+    wait_idle_frames();
+    clear_irq();
+  endtask
+
+  // descriptors with random foveation words and flags, the words taken only under FORMAT
+  task automatic queue_fov_words(bit format);
+    logic [31:0] words[RingSize][3];
+    bit late[RingSize];
+    logic [31:0] live_gaze = $urandom;
+    logic [31:0] live_radii = $urandom;
+    wait_idle_frames();
+    write(REG_DQ_CTRL, 0);
+    write(REG_DQ_CONS, 0);
+    write(REG_DQ_PROD, 0);
+    write(REG_FOV_CTRL, format ? 0 : 1);
+    write(REG_FOV_GAZE, live_gaze);
+    write(REG_FOV_RADII, live_radii);
+    started.delete();
+    started_cfg.delete();
+    for (int e = 0; e < RingSize; e++) begin
+      fill(e, 1'b0, 1'b0, 1'b0);
+      ring[e][REG_CTRL/4] = $urandom & ~bit_of(DESC_FLAG_SCENE_LOAD);
+      late[e] = ring[e][REG_CTRL/4][DESC_FLAG_LATE_GAZE];
+      for (int w = 0; w < 3; w++) begin
+        words[e][w] = $urandom;
+        ring[e][REG_FOV_CTRL/4+w] = words[e][w];
+      end
+    end
+    write(REG_DQ_PROD, RingSize);
+    write(REG_DQ_CTRL, format ? 32'h3 : 32'h1);
+    wait_reg(REG_DQ_CONS, '1, RingSize, "frames with foveation words");
+    if (started_cfg.size() != RingSize) fail($sformatf("%0d frames started", started_cfg.size()));
+    for (int e = 0; e < RingSize && e < started_cfg.size(); e++) begin
+      string what = $sformatf("entry %0d, FORMAT %0b, LATE_GAZE %0b, FOV_CTRL word 0x%08h", e,
+                              format, late[e], words[e][0]);
+      if (!format) expect_fov(started_cfg[e], 1'b0, '0, '0, what);
+      else if (late[e]) expect_fov(started_cfg[e], words[e][0][0], live_gaze, live_radii, what);
+      else expect_fov(started_cfg[e], words[e][0][0], words[e][1], words[e][2], what);
+    end
+    write(REG_DQ_CTRL, 0);
+    write(REG_FOV_CTRL, 0);
+    clear_irq();
+  endtask
+
+  // A write completing around the accept cycle of a LATE_GAZE frame: FOV_GAZE (0), FOV_RADII (1)
+  // or DQ_CTRL clearing FORMAT (2). The accept cycle is the one before frame_start, and a write is
+  // taken when it completes before it.
+  task automatic late_write_at_start(int unsigned which);
+    bit seen[int];
+    logic [31:0] old_gaze, old_radii, value;
+    logic [31:0] want_gaze, want_radii;
+    logic want_enable;
+    int accept;
+    int offset_seen;
+    bit taken;
+    logic [11:0] addr = (which == 0) ? REG_FOV_GAZE : (which == 1) ? REG_FOV_RADII : REG_DQ_CTRL;
+    steady = 1'b1;
+    hold_on_start = 1'b1;
+    for (int offset = -4; offset <= 4; offset++) begin
+      write(REG_DQ_CTRL, 0);
+      wait_idle_frames();
+      write(REG_DQ_CONS, 0);
+      write(REG_DQ_PROD, 0);
+      fill(0, 1'b0, 1'b0, 1'b0);
+      fill(1, 1'b0, 1'b0, 1'b0);
+      ring[1][REG_RGBA_BASE_LO/4] = 32'h2400_0000;
+      ring[1][REG_CTRL/4] = bit_of(DESC_FLAG_LATE_GAZE);
+      ring[1][REG_FOV_CTRL/4] = 32'h1;
+      ring[1][REG_FOV_GAZE/4] = $urandom;
+      ring[1][REG_FOV_RADII/4] = $urandom;
+      old_gaze = $urandom;
+      old_radii = $urandom;
+      value = (which == 2) ? 32'h1 : $urandom;
+      write(REG_FOV_GAZE, old_gaze);
+      write(REG_FOV_RADII, old_radii);
+      started.delete();
+      started_cfg.delete();
+      start_cycles.delete();
+      write(REG_DQ_PROD, 2);
+      write(REG_DQ_CTRL, 32'h3);
+      idle(300);
+      if (started.size() != 1)
+        fail($sformatf("late write %0d pass %0d: %0d frames started", which, offset, started.size()));
+      fork
+        begin
+          idle(offset > 0 ? offset : 0);
+          write(addr, value);
+        end
+        begin
+          idle(offset < 0 ? -offset : 0);
+          hold_frame = 1'b0;
+        end
+      join
+      wait_started(2, $sformatf("late write %0d pass %0d", which, offset));
+      if (started_cfg.size() < 2) continue;
+      accept = int'(start_cycles[1]) - 1;
+      offset_seen = int'(complete_cycle) - accept;
+      taken = offset_seen < 0;
+      seen[offset_seen] = 1'b1;
+      want_gaze = (which == 0 && taken) ? value : old_gaze;
+      want_radii = (which == 1 && taken) ? value : old_radii;
+      want_enable = !(which == 2 && taken);
+      expect_fov(started_cfg[1], want_enable, want_gaze, want_radii, $sformatf(
+                 "write to 0x%03h completing %0d cycles from the accept cycle", addr, offset_seen));
+    end
+    for (int k = -2; k <= 1; k++)
+      if (!seen.exists(k))
+        fail($sformatf("late write %0d: no write completed %0d cycles from the accept", which, k));
+    write(REG_DQ_CTRL, 0);
+    wait_idle_frames();
+    clear_irq();
+    steady = 1'b0;
+    hold_on_start = 1'b0;
+  endtask
+
   logic [AXI_ADDR_W-1:0] want[$];
 
   initial begin
@@ -425,6 +671,8 @@ module tb_job_queue;
     rst_n = 1'b1;
     idle(4);
 
+    reset_values();
+    write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
     ring_indices();
     write(REG_DQ_BASE_LO, RingBase);
     register_load();
@@ -596,6 +844,19 @@ module tb_job_queue;
     expect_started(want, "frame after the load ran again");
 
     enable_cleared_at_start();
+
+    fov_registers();
+    register_frame_fov();
+    for (int k = 0; k < 2; k++) begin
+      queue_fov_words(1'b0);
+      queue_fov_words(1'b1);
+    end
+    for (int which = 0; which < 3; which++) late_write_at_start(which);
+
+    $display("scene loads ended %0d, tightest frame start %0d cycles and SCENE_DONE %0d cycles after the last feature write",
+             loads_ended, start_margin, done_margin);
+    if (loads_ended == 0 || start_margin > 20)
+      fail("no load end or frame start close behind a load was checked");
 
     if (failures == 0) $display("PASS tb_job_queue");
     else $error("FAIL tb_job_queue: %0d failures", failures);
