@@ -244,6 +244,22 @@ lowest and highest set bits and widens a running box. The plane index gives
 z. ``occ_box`` is empty from reset and from the start of a load, and takes
 the running box at the end of a clean load.
 
+The loader reports a load done only once no write of it is in flight. An
+``occ_wr`` lands in the cycle it is offered, and a ``feat_wr`` waits one
+cycle in the feature store's level copies, which the loader follows with a
+flag of its own. The last write of a clean load is a feature write offered
+in cycle w, so the load is done in cycle w + 2, SCENE_VALID and SCENE_DONE
+read set from w + 3, and a frame is accepted no earlier than w + 3.
+``ftb_job`` asserts that no loader write is pending when it accepts a frame.
+
+The foveation registers are shadowed like the other S registers. A
+descriptor's foveation words are placed into the fetched copy with the
+other fields, and ``ftb_job_queue`` presents them to the shadow copies only
+while DQ_CTRL.FORMAT is set, with foveation off and a zero gaze and radii
+otherwise. With LATE_GAZE set it presents the live FOV_GAZE and FOV_RADII
+registers instead, so the accept cycle latches them as they stand before
+any write completing in it.
+
 AXI memory unit
 ~~~~~~~~~~~~~~~
 
@@ -671,12 +687,9 @@ at the encoder's ports.
 Each level of the store registers its own copy of the ``feat_wr`` strobe,
 index and data, loaded only by a strobe for that level, and its eight banks
 are written from that copy one cycle after the strobe. No register therefore
-drives the write data of all 128 banks. The last write of a scene load lands
-in the cycle after the loader reports the load done, which is the earliest
-cycle in which a frame can be accepted, and the first feature read of that
-frame follows by the depth of the ray generator, marcher, binner and
-encoder. The store asserts that no read meets a write at its input or in its
-copies.
+drives the write data of all 128 banks. The loader counts this cycle and
+reports a load done only after its last write has landed (see Job unit). The
+store asserts that no read meets a write at its input or in its copies.
 
 Tag manager
 ~~~~~~~~~~~
