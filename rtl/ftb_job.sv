@@ -69,6 +69,8 @@ module ftb_job
   logic queue_prod_write;
   logic queue_cons_write;
   logic [APB_DATA_W-1:0] write_data;
+  logic [APB_DATA_W-1:0] fov_gaze;
+  logic [APB_DATA_W-1:0] fov_radii;
   logic origin_bad;
   logic [AXI_ADDR_W-1:0] scene_base;
 
@@ -91,11 +93,13 @@ module ftb_job
   logic loading;
   logic loader_done;
   logic loader_error;
+  logic load_writes_pending;
   logic [NUM_PERF-1:0][APB_DATA_W-1:0] perf_count;
   logic [NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count;
 
   // descriptor queue
   logic queue_enable;
+  logic queue_format;
   logic queue_running;
   logic queue_halted;
   logic [APB_DATA_W-1:0] queue_base_lo;
@@ -136,6 +140,7 @@ module ftb_job
       .engine_idle_i        (engine_idle),
       .load_pending_i       (load_pending_q || queue_load_wait),
       .queue_enable_i       (queue_enable),
+      .queue_format_i       (queue_format),
       .queue_running_i      (queue_running),
       .queue_halted_i       (queue_halted),
       .queue_base_lo_i      (queue_base_lo),
@@ -157,6 +162,8 @@ module ftb_job
       .queue_prod_write_o   (queue_prod_write),
       .queue_cons_write_o   (queue_cons_write),
       .write_data_o         (write_data),
+      .fov_gaze_o           (fov_gaze),
+      .fov_radii_o          (fov_radii),
       .origin_bad_o         (origin_bad),
       .tiles_total_o        (tiles_total),
       .scene_base_o         (scene_base),
@@ -258,24 +265,25 @@ module ftb_job
   );
 
   ftb_job_loader u_loader (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (loader_start),
-      .base_i         (queue_load_start ? queue_load_base : scene_base),
-      .busy_o         (loading),
-      .done_o         (loader_done),
-      .error_o        (loader_error),
-      .ar_valid_o     (scene_ar_valid_o),
-      .ar_ready_i     (scene_ar_ready_i),
-      .ar_o           (scene_ar_o),
-      .r_valid_i      (scene_r_valid_i),
-      .r_ready_o      (scene_r_ready_o),
-      .r_i            (scene_r_i),
-      .occ_wr_valid_o (occ_wr_valid_o),
-      .occ_wr_o       (occ_wr_o),
-      .feat_wr_valid_o(feat_wr_valid_o),
-      .feat_wr_o      (feat_wr_o),
-      .occ_box_o      (occ_box_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (loader_start),
+      .base_i          (queue_load_start ? queue_load_base : scene_base),
+      .busy_o          (loading),
+      .done_o          (loader_done),
+      .error_o         (loader_error),
+      .writes_pending_o(load_writes_pending),
+      .ar_valid_o      (scene_ar_valid_o),
+      .ar_ready_i      (scene_ar_ready_i),
+      .ar_o            (scene_ar_o),
+      .r_valid_i       (scene_r_valid_i),
+      .r_ready_o       (scene_r_ready_o),
+      .r_i             (scene_r_i),
+      .occ_wr_valid_o  (occ_wr_valid_o),
+      .occ_wr_o        (occ_wr_o),
+      .feat_wr_valid_o (feat_wr_valid_o),
+      .feat_wr_o       (feat_wr_o),
+      .occ_box_o       (occ_box_o)
   );
 
   ftb_job_queue u_queue (
@@ -289,6 +297,7 @@ module ftb_job
       .cons_write_i   (queue_cons_write),
       .write_data_i   (write_data),
       .enable_o       (queue_enable),
+      .format_o       (queue_format),
       .running_o      (queue_running),
       .halted_o       (queue_halted),
       .base_lo_o      (queue_base_lo),
@@ -304,6 +313,8 @@ module ftb_job
       .scene_valid_i  (scene_valid_q),
       .loader_done_i  (loader_done),
       .loader_error_i (loader_error),
+      .fov_gaze_i     (fov_gaze),
+      .fov_radii_i    (fov_radii),
       .load_wait_o    (queue_load_wait),
       .load_start_o   (queue_load_start),
       .load_base_o    (queue_load_base),
@@ -327,6 +338,7 @@ module ftb_job
   `FTB_ASSERT(tile_done_in_frame, tile_done_i |-> frame_busy_q && (tiles_left_q != '0))
   `FTB_ASSERT(no_scene_writes_in_frame, occ_wr_valid_o || feat_wr_valid_o |-> !frame_busy_q)
   `FTB_ASSERT(load_and_frame_exclusive, !(loading && frame_busy_q))
+  `FTB_ASSERT(frame_after_load_writes, frame_accept |-> !load_writes_pending)
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
   `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req, refuse_busy, refuse_no_scene,
                                      refuse_origin, register_accept}))
