@@ -93,6 +93,13 @@ class axi_mem;
   int unsigned b_free;
   longint      b_release_at = -1;
 
+  // Write guard: with guard_on, a write burst outside every window and a second write of a
+  // beat since the last clear_write_log fail the test at once.
+  bit          guard_on;
+  bit [39:0]   guard_lo[$];
+  bit [39:0]   guard_hi[$];
+  int unsigned guard_faults;
+
   // channel state
   axi_burst_t  rd_q[$];
   axi_burst_t  aw_q[$];
@@ -177,6 +184,29 @@ class axi_mem;
       if (mem.exists(key)) mem.delete(key);
       if (beat_writes.exists(key)) beat_writes.delete(key);
     end
+  endfunction
+
+  function automatic void guard_window(bit [39:0] base, longint unsigned bytes);
+    guard_lo.push_back(base);
+    guard_hi.push_back(base + 40'(bytes));
+    guard_on = 1;
+  endfunction
+
+  function automatic void guard_off();
+    guard_lo.delete();
+    guard_hi.delete();
+    guard_on = 0;
+  endfunction
+
+  function automatic bit guarded(bit [39:0] addr, int unsigned bytes);
+    foreach (guard_lo[i])
+      if (addr >= guard_lo[i] && longint'(addr) + bytes <= longint'(guard_hi[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic void guard_fail(string msg);
+    guard_faults++;
+    if (guard_faults <= 8) tb_fail(msg);
   endfunction
 
   function automatic void clear_write_log();
@@ -422,6 +452,8 @@ class axi_mem;
       if (!((vif.awlen == 8'd63 && vif.awaddr[10:0] == 0) || (vif.awlen == 8'd15 && vif.awaddr[8:0] == 0)))
         tb_fail($sformatf("pixel write %s len %0d is neither a color nor a depth tile",
                           hex40(vif.awaddr), vif.awlen));
+      if (guard_on && !guarded(vif.awaddr, 32 * (int'(vif.awlen) + 1)))
+        guard_fail($sformatf("write burst %s len %0d outside the image surfaces", hex40(vif.awaddr), vif.awlen));
       burst.id   = vif.awid;
       burst.addr = vif.awaddr;
       burst.len  = vif.awlen;
@@ -448,6 +480,7 @@ class axi_mem;
         tb_fail($sformatf("wlast %0b at beat %0d of a %0d-beat burst at %s",
                           vif.wlast, aw_q[0].beat, aw_q[0].len + 1, hex40(aw_q[0].addr)));
       mem[key] = vif.wdata;
+      if (guard_on && beat_writes.exists(key)) guard_fail($sformatf("beat %s written a second time", hex40(addr)));
       if (beat_writes.exists(key)) beat_writes[key]++;
       else beat_writes[key] = 1;
       w_beats++;

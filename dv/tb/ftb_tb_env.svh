@@ -308,6 +308,13 @@ class ftb_env;
     scene_load();
   endtask
 
+  // from here on a write outside the case's surfaces, or a beat written twice in one frame, fails
+  function automatic void guard_surfaces(case_data c);
+    axi.guard_off();
+    axi.guard_window(c.rgba_base, longint'(c.rgba_beats) * 32);
+    axi.guard_window(c.depth_base, longint'(c.depth_beats) * 32);
+  endfunction
+
   function automatic void clear_surfaces(case_data c);
     axi.clear_range(c.rgba_base, longint'(c.rgba_beats) * 32);
     axi.clear_range(c.depth_base, longint'(c.depth_beats) * 32);

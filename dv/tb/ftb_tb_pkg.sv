@@ -58,5 +58,6 @@ package ftb_tb_pkg;
   `include "ftb_tb_env.svh"
   `include "ftb_tb_tests.svh"
   `include "ftb_tb_queue_tests.svh"
+  `include "ftb_tb_fov_tests.svh"
 
 endpackage

@@ -20,6 +20,13 @@ function automatic bit [31:0] desc_word_mask(int unsigned word);
   return 32'h0;
 endfunction
 
+// foveation words, read only with DQ_CTRL.FORMAT set
+function automatic bit [31:0] desc_fov_mask(int unsigned word);
+  if (word == 44) return 32'h0000_0001;
+  if (word == 45 || word == 46) return 32'hFFFF_FFFF;
+  return 32'h0;
+endfunction
+
 function automatic bit desc_shadow_word(int unsigned word);
   return (word >= 10 && word <= 13) || (word >= 16 && word <= 42) || word >= 48;
 endfunction
@@ -45,6 +52,9 @@ class queued_frame;
   bit [39:0]   scene_base;
   bit          junk;
   bit          from_regs;
+  // descriptor for a ring read with DQ_CTRL.FORMAT set, and its LATE_GAZE flag
+  bit          format;
+  bit          late_gaze;
   bit [31:0]   words[64];
 endclass
 
@@ -125,7 +135,8 @@ class ftb_queue_tests extends ftb_tests;
     for (int l = 0; l < 16; l++) words[48 + l] = 32'(level_res[l]) | ((l < 2) ? 32'h0001_0000 : 32'h0);
   endfunction
 
-  // the case's register writes as a descriptor, every ignored word and bit random
+  // The case's register writes as a descriptor, every ignored word and bit random. Without
+  // FORMAT the foveation words and LATE_GAZE are ignored, so they stay random as well.
   function automatic void build_desc(queued_frame f);
     bit [31:0] words[64];
     foreach (words[i]) words[i] = $urandom();
@@ -134,6 +145,11 @@ class ftb_queue_tests extends ftb_tests;
       int unsigned word = int'(f.c.reg_addr[i]) / 4;
       if (f.c.reg_addr[i] < 12'h100 && desc_shadow_word(word)) words[word] = f.c.reg_data[i];
     end
+    if (f.format) begin
+      words[44] = f.c.reg_value(REG_FOV_CTRL, 0);
+      words[45] = f.c.reg_value(REG_FOV_GAZE, 0);
+      words[46] = f.c.reg_value(REG_FOV_RADII, 0);
+    end
     words[10] = f.rgba_base[31:0];
     words[11] = {24'h0, f.rgba_base[39:32]};
     words[12] = f.depth_base[31:0];
@@ -141,11 +157,14 @@ class ftb_queue_tests extends ftb_tests;
     if (f.junk) begin
       for (int w = 0; w < 64; w++)
         if (desc_shadow_word(w)) words[w] |= $urandom() & ~desc_word_mask(w);
+      if (f.format) words[44] |= $urandom() & ~desc_fov_mask(44);
       words[1] = $urandom();
     end else begin
       words[1] = 0;
+      words[1][DESC_FLAG_LATE_GAZE] = 1'($urandom());
     end
     words[1][DESC_FLAG_SCENE_LOAD] = f.load;
+    if (f.format) words[1][DESC_FLAG_LATE_GAZE] = f.late_gaze;
     if (f.load) begin
       words[8] = f.scene_base[31:0];
       words[9] = {f.junk ? 24'($urandom()) : 24'h0, f.scene_base[39:32]};
@@ -154,7 +173,8 @@ class ftb_queue_tests extends ftb_tests;
   endfunction
 
   function automatic queued_frame new_frame(case_data c, string name, bit load = 0,
-                                            bit [39:0] scene_base = 0, bit junk = 0);
+                                            bit [39:0] scene_base = 0, bit junk = 0, bit format = 0,
+                                            bit late_gaze = 0);
     queued_frame f = new();
     f.c          = c;
     f.name       = name;
@@ -163,6 +183,8 @@ class ftb_queue_tests extends ftb_tests;
     f.load       = load;
     f.scene_base = scene_base;
     f.junk       = junk;
+    f.format     = format;
+    f.late_gaze  = late_gaze;
     surfaces_used++;
     build_desc(f);
     frames.push_back(f);

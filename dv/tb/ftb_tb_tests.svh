@@ -7,7 +7,7 @@ typedef struct {
 // coarse grid, fine grid and feature tables, 512 bytes a burst
 localparam int unsigned LOAD_BURSTS = (512 + 32 * 1024 + 1024 * 1024) / 512;
 
-typedef class ftb_queue_tests;
+typedef class ftb_fov_tests;
 
 class ftb_tests;
 
@@ -73,9 +73,9 @@ class ftb_tests;
       "load_pending_requests": test_load_pending_requests();
       "bin_stall":       test_bin_stall();
       default: begin
-        ftb_queue_tests queue = new(env);
+        ftb_fov_tests others = new(env);
         bit known;
-        queue.dispatch(name, known);
+        others.dispatch(name, known);
         if (!known) tb_fail($sformatf("unknown test %s", name));
       end
     endcase
@@ -84,6 +84,9 @@ class ftb_tests;
   endtask
 
   // registers
+
+  // ID from the register table, not from the package
+  localparam bit [31:0] BLOCK_ID = 32'h4654_4202;
 
   // read-write registers with their reset values and writable bits, without
   // DQ_CTRL to keep the queue disabled and without the ring indices, whose
@@ -115,6 +118,9 @@ class ftb_tests;
     regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
+    regs.push_back('{REG_FOV_CTRL,      32'h0,        32'h0000_0001});
+    regs.push_back('{REG_FOV_GAZE,      32'h0,        32'hFFFF_FFFF});
+    regs.push_back('{REG_FOV_RADII,     32'h0,        32'hFFFF_FFFF});
     for (int l = 0; l < 16; l++)
       regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
     regs.push_back('{REG_DQ_BASE_LO,    32'h0,        32'hFFFF_FF00});
@@ -124,7 +130,7 @@ class ftb_tests;
   // every counter register: the frame counters, the encoder causes and the marcher lane blocks
   function automatic void perf_addresses(ref bit [11:0] addrs[$]);
     addrs.delete();
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_ENC_EMPTY; a += 4) addrs.push_back(a);
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TILES; a += 4) addrs.push_back(a);
     for (int lane = 0; lane < NUM_LANES; lane++)
       foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
   endfunction
@@ -155,7 +161,7 @@ class ftb_tests;
     perf_addresses(counters);
 
     // reset values
-    env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID");
+    env.apb.read_expect(REG_ID, BLOCK_ID, '1, "ID");
     env.apb.read_expect(REG_CTRL, 32'h0, '1, "CTRL reads zero");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
@@ -182,10 +188,10 @@ class ftb_tests;
     end
 
     // PSLVERR cases, nothing may change
-    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0B0, 12'h0BC,
-                 12'h158, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
+    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0BC,
+                 12'h15C, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
-                 12'h181, 12'h196};
+                 12'h181, 12'h196, 12'h0B1, 12'h0B6, 12'h15A};
     read_only = '{REG_ID, REG_STATUS};
     foreach (counters[i]) read_only.push_back(counters[i]);
     read_all(regs, regs_before);
@@ -207,7 +213,7 @@ class ftb_tests;
       if (regs_before[i] != regs_after[i])
         tb_fail($sformatf("register 0x%03h changed from 0x%08h to 0x%08h by a refused access",
                           regs[i].addr, regs_before[i], regs_after[i]));
-    env.apb.read_expect(REG_ID, FTB_ID_VALUE, '1, "ID after refused write");
+    env.apb.read_expect(REG_ID, BLOCK_ID, '1, "ID after refused write");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after refused accesses");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after refused accesses");
 
@@ -286,8 +292,17 @@ class ftb_tests;
     if (err) tb_fail("DQ_PROD equal to DQ_SIZE refused");
     env.apb.write(REG_DQ_PROD, 32'h5);
 
+    // FORMAT alone leaves the queue stopped, and byte 0 holds both fields
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFE);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT alone");
+    env.cycles(4);
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT alone");
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FF01, 4'hE);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without strobe 0");
+    env.apb.write(REG_DQ_CTRL, 32'h0);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL cleared");
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFF);
-    env.apb.read_expect(REG_DQ_CTRL, 32'h1, '1, "DQ_CTRL reserved bits");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h3, '1, "DQ_CTRL reserved bits");
     env.cycles(4);
     env.read_status(status);
     if (status != 32'h28)
@@ -401,6 +416,11 @@ class ftb_tests;
     if (c == null) return;
     env.prepare(c);
     render_counted(c, {prefix, " frame"}, prefix);
+    content_metrics(prefix);
+  endtask
+
+  // figures of a content frame after render_counted
+  task automatic content_metrics(string prefix);
     env.metric({prefix, "_mlp_issue_per_cycle"}, env.ratio(env.perf["issued"], env.perf["cycles"]));
     env.metric({prefix, "_mlp_steady_issue_rate"}, env.mlp.steady_rate());
     env.metric({prefix, "_rays_per_cycle"}, env.ratio(env.perf["rays"], env.perf["cycles"]));
@@ -674,7 +694,7 @@ class ftb_tests;
     bit [31:0] data;
     bit err;
     env.apb.xfer(1'b0, REG_ID, 0, 4'h0, data, err);
-    if (err || data != FTB_ID_VALUE)
+    if (err || data != BLOCK_ID)
       tb_fail($sformatf("ID read right after reset: 0x%08h err %0b", data, err));
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS right after reset");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS right after reset");
@@ -779,7 +799,7 @@ class ftb_tests;
         // a transfer started in reset is held until the block leaves it
         env.cycles(2);
         env.apb.xfer(1'b0, REG_ID, 0, 4'h0, data, err);
-        if (err || data != FTB_ID_VALUE)
+        if (err || data != BLOCK_ID)
           tb_fail($sformatf("ID read started in reset: 0x%08h err %0b", data, err));
       end
     join
