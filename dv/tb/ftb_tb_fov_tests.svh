@@ -316,10 +316,9 @@ class ftb_fov_tests extends ftb_queue_tests;
         setup_check(m.enable && m.radius2 < m.radius1 && m.regions_at(2) == 0 && m.regions_at(1) > 0 &&
                     m.regions_at(4) > 0, {what, " is not R2 below R1 with rates 1 and 4"});
       "CASE_EXACT":
-        setup_check(m.enable && m.has_distance(m.radius1 * m.radius1) && m.has_distance(m.radius2 * m.radius2) &&
-                    m.has_distance((m.radius1 + 1) * (m.radius1 + 1)) &&
-                    m.has_distance((m.radius2 + 1) * (m.radius2 + 1)),
-                    {what, " has no regions at exactly R1 and R2 and one unit beyond each"});
+        setup_check(m.enable && m.has_distance(m.radius1 * m.radius1) && m.has_distance(m.radius1 * m.radius1 + 1) &&
+                    m.has_distance(m.radius2 * m.radius2) && m.has_distance(m.radius2 * m.radius2 + 1),
+                    {what, " has no regions at d2 of exactly R1^2 and R2^2 and one beyond each"});
       default: tb_fail($sformatf("test setup: unknown role %s", role));
     endcase
   endfunction
