@@ -15,12 +15,13 @@ module ftb_raygen_slab
     output logic                               empty_o
 );
 
-  localparam int unsigned OrgSplit = 13;
+  localparam int unsigned OrgSplit = 12;
   localparam int unsigned ProdW = INV_W + OrgSplit + 1;
   localparam int unsigned ExtentProdW = INV_W + EXTENT_W + 1;
   localparam int unsigned InvSplit = 15;
   localparam int unsigned PartW = InvSplit + OrgSplit + 2;
-  localparam int unsigned PieceSplit = 7;
+  localparam int unsigned PieceSplit = 4;
+  localparam int unsigned Pieces = OrgSplit / PieceSplit;
   localparam int unsigned PieceW = InvSplit + PieceSplit + 2;
   localparam int unsigned CellShift = 15;
   localparam int unsigned FracW = 16;
@@ -32,8 +33,8 @@ module ftb_raygen_slab
   logic        [            2:0][EXTENT_W-1:0] extent_q;
   logic        [            2:0]               org_inside_q;
   logic                                        box_empty_q;
-  logic signed [     PieceW-1:0]               ta_low_piece_q   [3] [2] [2];
-  logic signed [     PieceW-1:0]               ta_high_piece_q  [3] [2] [2];
+  logic signed [     PieceW-1:0]               ta_low_piece_q   [3] [2] [Pieces];
+  logic signed [     PieceW-1:0]               ta_high_piece_q  [3] [2] [Pieces];
   logic signed [      PartW-1:0]               extent_piece_q   [3] [2];
   logic        [            2:0]               piece_neg_q;
   logic        [            2:0]               piece_parallel_q;
@@ -72,22 +73,24 @@ module ftb_raygen_slab
     box_empty_q  <= box_empty_i;
   end
 
-  // ta = (box_lo - o) inv from the halves of inv and quarters of box_lo - o, and the box extent
-  // times each half of inv. The quarters keep the product trees short under the fan-out of inv_i.
+  // ta = (box_lo - o) inv from the halves of inv and the nibbles of box_lo - o, the top one with the
+  // sign and a bit more, and the box extent times each half of inv. Each lo_org_q bit drives both
+  // halves, so the nibbles keep the product trees short under that fan-out.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
       for (int half = 0; half < 2; half++) begin
         logic signed [InvSplit:0] inv_half;
         inv_half = (half == 0) ? $signed({1'b0, inv_i[i][InvSplit-1:0]}) :
             (InvSplit + 1)'($signed(inv_i[i][INV_W-1:InvSplit]));
-        ta_low_piece_q[i][half][0] <= inv_half * $signed({1'b0, lo_org_q[i][PieceSplit-1:0]});
-        ta_low_piece_q[i][half][1] <= inv_half * $signed(
-            {1'b0, lo_org_q[i][OrgSplit-1:PieceSplit]}
-        );
-        ta_high_piece_q[i][half][0] <= inv_half * $signed(
-            {1'b0, lo_org_q[i][OrgSplit+PieceSplit-1:OrgSplit]}
-        );
-        ta_high_piece_q[i][half][1] <= inv_half * $signed(lo_org_q[i][ORG_W-1:OrgSplit+PieceSplit]);
+        for (int piece = 0; piece < Pieces; piece++) begin
+          logic signed [PieceSplit:0] low_nibble;
+          logic signed [PieceSplit:0] high_nibble;
+          low_nibble = $signed({1'b0, lo_org_q[i][PieceSplit*piece+:PieceSplit]});
+          high_nibble = (piece == Pieces - 1) ? $signed(lo_org_q[i][ORG_W-1-:PieceSplit+1]) :
+              $signed({1'b0, lo_org_q[i][OrgSplit+PieceSplit*piece+:PieceSplit]});
+          ta_low_piece_q[i][half][piece]  <= inv_half * low_nibble;
+          ta_high_piece_q[i][half][piece] <= inv_half * high_nibble;
+        end
         extent_piece_q[i][half] <= inv_half * $signed({1'b0, extent_q[i]});
       end
       piece_neg_q[i] <= inv_i[i][INV_W-1];
@@ -100,9 +103,11 @@ module ftb_raygen_slab
     for (int i = 0; i < 3; i++) begin
       for (int half = 0; half < 2; half++) begin
         ta_low_part_q[i][half] <= PartW'(ta_low_piece_q[i][half][0])
-            + (PartW'(ta_low_piece_q[i][half][1]) <<< PieceSplit);
+            + (PartW'(ta_low_piece_q[i][half][1]) <<< PieceSplit)
+            + (PartW'(ta_low_piece_q[i][half][2]) <<< (2 * PieceSplit));
         ta_high_part_q[i][half] <= PartW'(ta_high_piece_q[i][half][0])
-            + (PartW'(ta_high_piece_q[i][half][1]) <<< PieceSplit);
+            + (PartW'(ta_high_piece_q[i][half][1]) <<< PieceSplit)
+            + (PartW'(ta_high_piece_q[i][half][2]) <<< (2 * PieceSplit));
         extent_part_q[i][half] <= extent_piece_q[i][half];
       end
     end
