@@ -327,8 +327,9 @@ pieces of at most 14 by 4 bits, summed into four partial products in the
 next stage. The rotation products of the camera and row stages and the slab
 products take one stage more, because each register that feeds them drives
 a dozen or more multipliers. They are formed as pieces of at most 13 by 7
-bits (rotation) and 16 by 8 bits (slab), which the next stage sums into the
-partial products. In the same way each Newton step of the reciprocal forms
+bits (rotation) and 16 by 5 bits (slab, from 4-bit pieces of ``box_lo - o``
+with the top piece signed), which the next stage sums three at a time into
+the partial products. In the same way each Newton step of the reciprocal forms
 ``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
 step takes four stages. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products

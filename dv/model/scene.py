@@ -425,6 +425,9 @@ FOVEATION = {
     "fov_r2_below": (case_fov_small, (20, 20), (50, 20)),
     # nearest points at exactly R1 and R2 and one unit of d2 beyond each
     "fov_exact": (case_fov_small, (-20, 64), (20, 84)),
+    # fov_corner with another gaze, and with other radii, for the late gaze writes
+    "fov_gaze_b": (case_fov_small, (100, 20), (40, 70)),
+    "fov_radii_b": (case_fov_small, (127, 127), (20, 100)),
     "fov_odd": (case_fov_odd_scene, (230, 170), (10, 70)),
     "fov_empty_720": (case_empty_720, (700, 400), (150, 400)),
 }

@@ -785,6 +785,7 @@ class FoveatedFrameTest(unittest.TestCase):
             "fov_small_off": (16384, 0, 64), "fov_corner": (6400, 0, 25), "fov_far": (1024, 0, 4),
             "fov_zero": (4864, 0, 19), "fov_r2_below": (12544, 0, 49), "fov_exact": (6400, 0, 25),
             "fov_odd": (10496, 1792, 48), "fov_empty_720": (251328, 4416, 999),
+            "fov_gaze_b": (10240, 0, 40), "fov_radii_b": (7168, 0, 28),
         }
         self.assertEqual(sorted(expected), sorted(scene.FOVEATION))
         for name, (rays, outside, work_tiles) in expected.items():
