@@ -2,7 +2,7 @@ module ftb_fp16_add
   import ftb_pkg::*;
 (
     input  logic              clk_i,
-    input  logic              en_i,
+    input  logic [       1:0] en_i,
     input  logic [FP16_W-1:0] a_i,
     input  logic [FP16_W-1:0] b_i,
     output logic [FP16_W-1:0] y_o
@@ -36,7 +36,7 @@ module ftb_fp16_add
   assign a_nan  = (a_exp == ExpMax) && (a_i[ManW-1:0] != '0);
   assign b_nan  = (b_exp == ExpMax) && (b_i[ManW-1:0] != '0);
 
-  // both orders are aligned and summed beside the magnitude compare, so only a select follows it
+  // both orders are aligned beside the magnitude compare, so only a select follows it
   logic swap;
   logic subtract;
   logic [ExpW:0] greater;
@@ -58,17 +58,13 @@ module ftb_fp16_add
   logic [ExtW-1:0] b_ext;
   logic [ExtW-1:0] a_aligned;
   logic [ExtW-1:0] b_aligned;
-  logic [  ExtW:0] sum_ab;
-  logic [  ExtW:0] sum_ba;
 
   assign a_ext = {1'b1, a_i[ManW-1:0], ExtraW'(0)};
   assign b_ext = {1'b1, b_i[ManW-1:0], ExtraW'(0)};
   assign b_aligned = align(b_i[ManW-1:0], a_exp - b_exp);
   assign a_aligned = align(a_i[ManW-1:0], b_exp - a_exp);
-  assign sum_ab = subtract ? {1'b0, a_ext} - {1'b0, b_aligned} : {1'b0, a_ext} + {1'b0, b_aligned};
-  assign sum_ba = subtract ? {1'b0, b_ext} - {1'b0, a_aligned} : {1'b0, b_ext} + {1'b0, a_aligned};
 
-  // specials are settled before the register, the sum and the larger operand cross it
+  // specials are settled in the first stage and carried beside the sum
   logic special;
   logic [FP16_W-1:0] special_value;
 
@@ -92,17 +88,38 @@ module ftb_fp16_add
     end
   end
 
+  // aligned operands, the larger magnitude first
+  logic [ExtW-1:0] larger_q;
+  logic [ExtW-1:0] smaller_q;
+  logic subtract_q;
+  logic [ExpW:0] greater_align_q;
+  logic special_align_q;
+  logic [FP16_W-1:0] special_value_align_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i[0]) begin
+      larger_q <= swap ? b_ext : a_ext;
+      smaller_q <= swap ? a_aligned : b_aligned;
+      subtract_q <= subtract;
+      greater_align_q <= greater;
+      special_align_q <= special;
+      special_value_align_q <= special_value;
+    end
+  end
+
+  // sum, never negative since the larger magnitude comes first
   logic [ExtW:0] sum_q;
   logic [ExpW:0] greater_q;
   logic special_q;
   logic [FP16_W-1:0] special_value_q;
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      sum_q <= swap ? sum_ba : sum_ab;
-      greater_q <= greater;
-      special_q <= special;
-      special_value_q <= special_value;
+    if (en_i[1]) begin
+      sum_q <= subtract_q ? {1'b0, larger_q} - {1'b0, smaller_q}
+          : {1'b0, larger_q} + {1'b0, smaller_q};
+      greater_q <= greater_align_q;
+      special_q <= special_align_q;
+      special_value_q <= special_value_align_q;
     end
   end
 

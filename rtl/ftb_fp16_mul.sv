@@ -2,7 +2,7 @@ module ftb_fp16_mul
   import ftb_pkg::*;
 (
     input  logic              clk_i,
-    input  logic              en_i,
+    input  logic [       1:0] en_i,
     input  logic [FP16_W-1:0] a_i,
     input  logic [FP16_W-1:0] b_i,
     output logic [FP16_W-1:0] y_o
@@ -12,6 +12,9 @@ module ftb_fp16_mul
   localparam int unsigned ManW = 10;
   localparam int unsigned SigW = ManW + 1;
   localparam int unsigned ProdW = 2 * SigW;
+  localparam int unsigned PieceW = 4;
+  localparam int unsigned Pieces = 3;
+  localparam int unsigned PartialW = SigW + PieceW;
   localparam int unsigned SumW = ExpW + 2;
   localparam logic [ExpW-1:0] ExpMax = '1;
   localparam logic signed [SumW-1:0] Bias = SumW'(15);
@@ -44,7 +47,8 @@ module ftb_fp16_mul
   assign a_nan  = (a_exp == ExpMax) && (a_i[ManW-1:0] != '0);
   assign b_nan  = (b_exp == ExpMax) && (b_i[ManW-1:0] != '0);
 
-  // specials, then the significand product in [2^20, 2^22)
+  // specials, then the significand product in [2^20, 2^22) as three partial products, so that
+  // the wide fan-out of each operand bit meets only a short carry chain before the register
   class_e operand_class;
 
   always_comb begin
@@ -59,17 +63,40 @@ module ftb_fp16_mul
     end
   end
 
-  logic [ProdW-1:0] product_q;
+  logic [SigW-1:0] a_sig;
+  logic [PieceW*Pieces-1:0] b_sig;
+  logic [Pieces-1:0][PartialW-1:0] partial_q;
   logic signed [SumW-1:0] exp_base_q;
   logic sign_q;
   class_e class_q;
 
+  assign a_sig = {1'b1, a_i[ManW-1:0]};
+  assign b_sig = (PieceW * Pieces)'({1'b1, b_i[ManW-1:0]});
+
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      product_q  <= {1'b1, a_i[ManW-1:0]} * {1'b1, b_i[ManW-1:0]};
+    if (en_i[0]) begin
+      for (int piece = 0; piece < Pieces; piece++) begin
+        partial_q[piece] <= PartialW'(a_sig) * PartialW'(b_sig[PieceW*piece+:PieceW]);
+      end
       exp_base_q <= $signed({2'b00, a_exp}) + $signed({2'b00, b_exp}) - Bias;
       sign_q     <= sign;
       class_q    <= operand_class;
+    end
+  end
+
+  // significand product
+  logic [ProdW-1:0] product_q;
+  logic signed [SumW-1:0] exp_base_product_q;
+  logic sign_product_q;
+  class_e class_product_q;
+
+  always_ff @(posedge clk_i) begin
+    if (en_i[1]) begin
+      product_q <= (ProdW'(partial_q[2]) << (2 * PieceW)) + (ProdW'(partial_q[1]) << PieceW)
+          + ProdW'(partial_q[0]);
+      exp_base_product_q <= exp_base_q;
+      sign_product_q <= sign_q;
+      class_product_q <= class_q;
     end
   end
 
@@ -110,7 +137,7 @@ module ftb_fp16_mul
 
   always_comb begin
     for (int step = 0; step < 4; step++) begin
-      exp_choice[step]   = exp_base_q + SumW'(step);
+      exp_choice[step]   = exp_base_product_q + SumW'(step);
       under_choice[step] = $signed(exp_choice[step]) <= 0;
       over_choice[step]  = $signed(exp_choice[step]) >= $signed(SumW'(ExpMax));
     end
@@ -123,17 +150,17 @@ module ftb_fp16_mul
 
   // specials, then flush and overflow
   always_comb begin
-    unique case (class_q)
+    unique case (class_product_q)
       ClassNan:  y_o = QuietNan;
-      ClassInf:  y_o = {sign_q, ExpMax, ManW'(0)};
-      ClassZero: y_o = {sign_q, 15'd0};
+      ClassInf:  y_o = {sign_product_q, ExpMax, ManW'(0)};
+      ClassZero: y_o = {sign_product_q, 15'd0};
       default: begin
         if (under) begin
-          y_o = {sign_q, 15'd0};
+          y_o = {sign_product_q, 15'd0};
         end else if (over) begin
-          y_o = {sign_q, ExpMax, ManW'(0)};
+          y_o = {sign_product_q, ExpMax, ManW'(0)};
         end else begin
-          y_o = {sign_q, exp_sum, rounded[ManW-1:0]};
+          y_o = {sign_product_q, exp_sum, rounded[ManW-1:0]};
         end
       end
     endcase

@@ -15,11 +15,11 @@ module tb_fp16;
   logic [FP16_W-1:0] mul_y;
   logic [FP16_W-1:0] add_y;
 
-  // both operations register their operands' partial result, so each vector is driven on a
-  // falling edge and checked one cycle later
+  // both operations hold two registers, so each vector is driven on a falling edge and checked
+  // two cycles later
   ftb_fp16_mul u_mul (
       .clk_i(clk_i),
-      .en_i (1'b1),
+      .en_i (2'b11),
       .a_i  (a),
       .b_i  (b),
       .y_o  (mul_y)
@@ -27,7 +27,7 @@ module tb_fp16;
 
   ftb_fp16_add u_add (
       .clk_i(clk_i),
-      .en_i (1'b1),
+      .en_i (2'b11),
       .a_i  (a),
       .b_i  (b),
       .y_o  (add_y)
@@ -127,11 +127,15 @@ module tb_fp16;
       $fatal(1, "binary vectors missing or unreadable");
     end
     @(negedge clk_i);
-    for (int unsigned i = 1; i <= count; i++) begin
-      {a, b} = binary_vec[i][63:32];
+    for (int unsigned i = 1; i <= count + 1; i++) begin
+      if (i <= count) begin
+        {a, b} = binary_vec[i][63:32];
+      end
       @(negedge clk_i);
-      check("mul", a, b, mul_y, binary_vec[i][31:16]);
-      check("add", a, b, add_y, binary_vec[i][15:0]);
+      if (i > 1) begin
+        check("mul", binary_vec[i-1][63:48], binary_vec[i-1][47:32], mul_y, binary_vec[i-1][31:16]);
+        check("add", binary_vec[i-1][63:48], binary_vec[i-1][47:32], add_y, binary_vec[i-1][15:0]);
+      end
     end
     $display("binary vectors: %0d", count);
 
