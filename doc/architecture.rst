@@ -499,6 +499,9 @@ The cycle counts as an issue when a walker examined a point or decided a
 skip, as held by credits when a walker had a thread ready and no credit,
 as no eligible thread when a thread is allocated and none could issue, and
 otherwise as no thread. The points and skips of both walkers are summed.
+The emitted-sample strobe (``perf_emitted_o``) is registered as well and
+follows the handshake with the binner by one cycle, so the binner's ready
+reaches no output of the marcher.
 
 Walkers and threads were chosen on the content frame
 (``make build/top/frame_content.pass``) with temporary probes on copies of
@@ -626,12 +629,19 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 22-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 16 stages to the buffer. The buffer holds the pipeline
-depth plus six entries, so a stalled output does not throttle a full stream
-at once. Every FP16 multiply and add takes two stages: the first registers
-the significand product or the aligned sum with the operand classes, the
-second rounds and normalizes.
+credit of the 28-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 24 stages to the buffer. The buffer holds the pipeline
+depth plus four entries, so a stalled output does not throttle a full stream
+at once, and stays below the size at which synthesis asks for a macro.
+Every FP16 multiply and add takes three stages. A multiply registers two
+partial products of the significands with the operand classes, then their
+sum, and then rounds and normalizes. An add registers the larger operand
+and the aligned smaller one, then their sum, and then rounds and
+normalizes. The resolution multiply and the FP16 multiplies are split into
+partial products because each operand bit fans out to a whole row, and that
+fan-out should meet only a short carry chain before the register. Each
+resolution bit reaches the products of all three axes, so the products of
+the low and the high half of the position are formed in two stages.
 
 .. list-table::
    :header-rows: 1
@@ -640,31 +650,35 @@ second rounds and normalizes.
      - level engine
    * - 1
      - input registers, the position copied into every level engine
-   * - 2
-     - resolution multiply
-   * - 3
-     - vertex halves and fractions
+   * - 2, 3
+     - partial products of the resolution multiply, low half of the position in stage 2
+       and high half in stage 3
    * - 4
+     - sum of the partial products
+   * - 5
+     - vertex halves and fractions
+   * - 6
      - index products and bank addresses, interpolation weights
-   * - 5, 6
-     - pair weights (FP16 multiplies), bank addresses held until the read in stage 6
-   * - 7, 8
-     - corner weights (FP16 multiplies), feature read and its register in stage 8
-   * - 9, 10
+   * - 7 to 9
+     - pair weights (FP16 multiplies)
+   * - 10 to 12
+     - corner weights (FP16 multiplies), feature read in stage 10 with the bank
+       addresses held until then, read data registered in stage 12
+   * - 13 to 15
      - corner products (FP16 multiplies)
-   * - 11 to 16
-     - FP16 sum tree, two stages a level, the last sum registered as the engine output
+   * - 16 to 24
+     - FP16 sum tree, three stages a level, the last sum registered as the engine output
 
 Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 4. The addresses wait two
-stages so that the read data and the corner weights meet in stage 8. The
+products and the address exclusive-or share stage 6. The addresses wait four
+stages so that the read data and the corner weights meet in stage 12. The
 interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
 32 bits, each a single-port RAM without an output register. Each level
-engine registers its eight entries in stage 8 itself, so the bank outputs
+engine registers its eight entries in stage 12 itself, so the bank outputs
 drive no logic before a register and the store's read data needs no budget
 at the encoder's ports.
 

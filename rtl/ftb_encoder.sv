@@ -21,9 +21,9 @@ module ftb_encoder
     output logic                       perf_issue_o
 );
 
-  localparam int unsigned NumStages = 16;
-  localparam int unsigned StRead = 6;
-  localparam int unsigned BufDepth = NumStages + 6;
+  localparam int unsigned NumStages = 24;
+  localparam int unsigned StRead = 10;
+  localparam int unsigned BufDepth = NumStages + 4;
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
   localparam int unsigned EncW = $bits(enc_out_t);
 

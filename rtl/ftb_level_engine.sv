@@ -3,7 +3,7 @@
 module ftb_level_engine
   import ftb_pkg::*;
 #(
-    localparam int unsigned NumStages = 16
+    localparam int unsigned NumStages = 24
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
@@ -26,21 +26,29 @@ module ftb_level_engine
   localparam int unsigned SideW = 4;
   localparam int unsigned PlaneW = 2 * SideW;
   localparam int unsigned ProductW = FIX_W + RES_W;
+  localparam int unsigned PieceW = 6;
+  localparam int unsigned PosPieces = FIX_W / PieceW;
+  localparam int unsigned ScalePieces = RES_W / PieceW;
+  localparam int unsigned PartialW = 2 * PieceW;
+  localparam int unsigned HalfPieces = PosPieces / 2;
+  localparam int unsigned PosHalfW = HalfPieces * PieceW;
 
   // stage numbers, a register of stage n holds the sample in cycle n after the input handshake;
-  // every FP16 operation takes two stages
-  localparam int unsigned StScaled = 2;
-  localparam int unsigned StHalf = 3;
-  localparam int unsigned StWeight = 4;
-  localparam int unsigned StAddr = 4;
-  localparam int unsigned StRead = 6;
-  localparam int unsigned StPair = 6;
-  localparam int unsigned StCornerWeight = 8;
-  localparam int unsigned StData = 8;
-  localparam int unsigned StProduct = 10;
-  localparam int unsigned StSumPair = 12;
-  localparam int unsigned StSumQuad = 14;
-  localparam int unsigned StFeature = 16;
+  // every FP16 multiply and add takes three stages
+  localparam int unsigned StPartialLow = 2;
+  localparam int unsigned StPartialHigh = 3;
+  localparam int unsigned StScaled = 4;
+  localparam int unsigned StHalf = 5;
+  localparam int unsigned StWeight = 6;
+  localparam int unsigned StAddr = 6;
+  localparam int unsigned StPair = 9;
+  localparam int unsigned StRead = 10;
+  localparam int unsigned StCornerWeight = 12;
+  localparam int unsigned StData = 12;
+  localparam int unsigned StProduct = 15;
+  localparam int unsigned StSumPair = 18;
+  localparam int unsigned StSumQuad = 21;
+  localparam int unsigned StFeature = 24;
 
   // level constants trail cfg_i by a cycle, which is safe because cfg_i only changes between frames
   logic [RES_W-1:0] scale_q;
@@ -77,13 +85,57 @@ module ftb_level_engine
     end
   end
 
-  // scale the position
+  // scale the position from products of 6-bit pieces of the position and the resolution, those
+  // of the low half of the position in one stage and of the high half in the next, then their
+  // sum; every resolution bit reaches all three axes, so its partial products are kept short and
+  // spread over two stages
+  typedef logic [HalfPieces-1:0][ScalePieces-1:0][PartialW-1:0] partials_t;
+
+  function automatic partials_t partials(logic [PosHalfW-1:0] pos_half,
+                                         logic [RES_W-1:0] resolution);
+    for (int pos_piece = 0; pos_piece < HalfPieces; pos_piece++) begin
+      for (int scale_piece = 0; scale_piece < ScalePieces; scale_piece++) begin
+        partials[pos_piece][scale_piece] = PartialW'(pos_half[PieceW*pos_piece+:PieceW])
+            * PartialW'(resolution[PieceW*scale_piece+:PieceW]);
+      end
+    end
+  endfunction
+
+  partials_t [NumAxes-1:0] partial_low_q;
+  partials_t [NumAxes-1:0] partial_low_held_q;
+  partials_t [NumAxes-1:0] partial_high_q;
+  logic [NumAxes-1:0][PosHalfW-1:0] pos_high_q;
   logic [NumAxes-1:0][ScaledW-1:0] scaled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_valid_i[StPartialLow-1]) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        partial_low_q[axis] <= partials(pos_q[axis][PosHalfW-1:0], scale_q);
+        pos_high_q[axis] <= pos_q[axis][FIX_W-1-:PosHalfW];
+      end
+    end
+    if (stage_valid_i[StPartialHigh-1]) begin
+      for (int axis = 0; axis < NumAxes; axis++) begin
+        partial_low_held_q[axis] <= partial_low_q[axis];
+        partial_high_q[axis] <= partials(pos_high_q[axis], scale_q);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StScaled-1]) begin
       for (int axis = 0; axis < NumAxes; axis++) begin
-        scaled_q[axis] <= ScaledW'((ProductW'(pos_q[axis]) * ProductW'(scale_q)) >> 8);
+        logic [ProductW-1:0] product;
+        product = '0;
+        for (int pos_piece = 0; pos_piece < HalfPieces; pos_piece++) begin
+          for (int scale_piece = 0; scale_piece < ScalePieces; scale_piece++) begin
+            product += ProductW'(partial_low_held_q[axis][pos_piece][scale_piece])
+                << (PieceW * (pos_piece + scale_piece));
+            product += ProductW'(partial_high_q[axis][pos_piece][scale_piece])
+                << (PieceW * (HalfPieces + pos_piece + scale_piece));
+          end
+        end
+        scaled_q[axis] <= ScaledW'(product >> 8);
       end
     end
   end
@@ -211,7 +263,7 @@ module ftb_level_engine
   // corner weights, mul(mul(wx, wy), wz)
   logic [3:0][FP16_W-1:0] pair_weight;
   logic [3:0][FP16_W-1:0] pair_weight_q;
-  logic [1:0][FP16_W-1:0] z_delay_q;
+  logic [StPair-StWeight-1:1][1:0][FP16_W-1:0] z_delay_q;
   logic [1:0][FP16_W-1:0] z_weight_q;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight_q;
@@ -219,7 +271,7 @@ module ftb_level_engine
   for (genvar pair = 0; pair < 4; pair++) begin : g_pair
     ftb_fp16_mul u_mul (
         .clk_i(clk_i),
-        .en_i (stage_valid_i[StWeight]),
+        .en_i (stage_valid_i[StWeight+:2]),
         .a_i  (weight_q[0][pair&1]),
         .b_i  (weight_q[1][(pair>>1)&1]),
         .y_o  (pair_weight[pair])
@@ -228,18 +280,26 @@ module ftb_level_engine
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_i[StWeight]) begin
-      z_delay_q <= weight_q[2];
+      z_delay_q[1] <= weight_q[2];
     end
     if (stage_valid_i[StPair-1]) begin
       pair_weight_q <= pair_weight;
-      z_weight_q    <= z_delay_q;
+      z_weight_q    <= z_delay_q[StPair-StWeight-1];
+    end
+  end
+
+  for (genvar stage = 2; stage < StPair - StWeight; stage++) begin : g_z_delay
+    always_ff @(posedge clk_i) begin
+      if (stage_valid_i[StWeight+stage-1]) begin
+        z_delay_q[stage] <= z_delay_q[stage-1];
+      end
     end
   end
 
   for (genvar corner = 0; corner < NumCorners; corner++) begin : g_corner_weight
     ftb_fp16_mul u_mul (
         .clk_i(clk_i),
-        .en_i (stage_valid_i[StPair]),
+        .en_i (stage_valid_i[StPair+:2]),
         .a_i  (pair_weight_q[corner&3]),
         .b_i  (z_weight_q[(corner>>2)&1]),
         .y_o  (corner_weight[corner])
@@ -273,7 +333,7 @@ module ftb_level_engine
     for (genvar feature = 0; feature < 2; feature++) begin : g_feature
       ftb_fp16_mul u_mul (
           .clk_i(clk_i),
-          .en_i (stage_valid_i[StData]),
+          .en_i (stage_valid_i[StData+:2]),
           .a_i  (corner_weight_q[bank]),
           .b_i  (entry[feature*FP16_W+:FP16_W]),
           .y_o  (product[bank][feature])
@@ -299,7 +359,7 @@ module ftb_level_engine
     for (genvar pair = 0; pair < 4; pair++) begin : g_pair_add
       ftb_fp16_add u_add (
           .clk_i(clk_i),
-          .en_i (stage_valid_i[StProduct]),
+          .en_i (stage_valid_i[StProduct+:2]),
           .a_i  (product_q[2*pair][feature]),
           .b_i  (product_q[2*pair+1][feature]),
           .y_o  (sum_pair[pair][feature])
@@ -309,7 +369,7 @@ module ftb_level_engine
     for (genvar quad = 0; quad < 2; quad++) begin : g_quad_add
       ftb_fp16_add u_add (
           .clk_i(clk_i),
-          .en_i (stage_valid_i[StSumPair]),
+          .en_i (stage_valid_i[StSumPair+:2]),
           .a_i  (sum_pair_q[2*quad][feature]),
           .b_i  (sum_pair_q[2*quad+1][feature]),
           .y_o  (sum_quad[quad][feature])
@@ -318,7 +378,7 @@ module ftb_level_engine
 
     ftb_fp16_add u_add (
         .clk_i(clk_i),
-        .en_i (stage_valid_i[StSumQuad]),
+        .en_i (stage_valid_i[StSumQuad+:2]),
         .a_i  (sum_quad_q[0][feature]),
         .b_i  (sum_quad_q[1][feature]),
         .y_o  (total[feature])
