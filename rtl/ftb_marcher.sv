@@ -146,11 +146,16 @@ module ftb_marcher
     lane_pop[grant] = out_load;
   end
 
+  // the emitted strobe leaves from a flop, a cycle late, to keep the binner's ready off the port
+  logic perf_emitted_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       rr_q <= '0;
+      perf_emitted_q <= 1'b0;
     end else begin
+      perf_emitted_q <= out_valid_q && sample_ready_i;
       if (out_load) begin
         out_valid_q <= 1'b1;
         rr_q <= grant + 1'b1;
@@ -168,7 +173,7 @@ module ftb_marcher
 
   assign sample_valid_o = out_valid_q;
   assign sample_o = out_q;
-  assign perf_emitted_o = out_valid_q && sample_ready_i;
+  assign perf_emitted_o = perf_emitted_q;
   assign idle_o = !(|lane_busy) && !out_valid_q;
 
   `FTB_ASSERT(occ_write_idle, occ_wr_valid_i |-> idle_o && (march_req_valid_i == '0))

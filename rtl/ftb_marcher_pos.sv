@@ -21,9 +21,11 @@ module ftb_marcher_pos
     output logic [       2:0][FIX_W-1:0] out_pos_o
 );
 
-  // t times d is split into two halves of t and three pieces of d, so that each partial
+  // t times d is split into two halves of t and four pieces of d, so that each partial
   // product is short
-  localparam int unsigned SplitW = 8;
+  localparam int unsigned SplitW = 6;
+  localparam int unsigned Pieces = 4;
+  localparam int unsigned PaddedW = SplitW * Pieces;
   localparam int unsigned TLowW = 13;
   localparam int unsigned RowW = TLowW + FIX_W + 1;
   localparam int unsigned ProdW = 2 * FIX_W;
@@ -67,9 +69,8 @@ module ftb_marcher_pos
 
   for (genvar axis = 0; axis < 3; axis++) begin : g_axis
     logic [1:0][TLowW-1:0] t_half;
-    logic [1:0][TLowW+SplitW-2:0] part_high_q;
-    logic [1:0][TLowW+SplitW-1:0] part_mid_q;
-    logic [1:0][TLowW+SplitW-1:0] part_low_q;
+    logic [PaddedW-1:0] dir_magnitude;
+    logic [1:0][Pieces-1:0][TLowW+SplitW-1:0] part_q;
     logic [1:0][TLowW-1:0] part_t_q;
     logic part_negative_q;
     logic signed [FIX_W-1:0] part_org_q;
@@ -86,14 +87,17 @@ module ftb_marcher_pos
     assign t_half[0] = tag_q[0].t[TLowW-1:0];
     assign t_half[1] = TLowW'(tag_q[0].t[FIX_W-1:TLowW]);
 
+    assign dir_magnitude = PaddedW'(op_dir_q[axis][FIX_W-2:0]);
+
     always_ff @(posedge clk_i) begin
       part_org_q      <= $signed(op_org_q[axis]);
       part_negative_q <= op_dir_q[axis][FIX_W-1];
       for (int half = 0; half < 2; half++) begin
-        part_t_q[half]    <= t_half[half];
-        part_high_q[half] <= t_half[half] * op_dir_q[axis][FIX_W-2:2*SplitW];
-        part_mid_q[half]  <= t_half[half] * op_dir_q[axis][2*SplitW-1:SplitW];
-        part_low_q[half]  <= t_half[half] * op_dir_q[axis][SplitW-1:0];
+        part_t_q[half] <= t_half[half];
+        for (int piece = 0; piece < Pieces; piece++) begin
+          part_q[half][piece] <= (TLowW + SplitW)'(t_half[half])
+              * (TLowW + SplitW)'(dir_magnitude[SplitW*piece+:SplitW]);
+        end
       end
     end
 
@@ -101,8 +105,9 @@ module ftb_marcher_pos
     always_ff @(posedge clk_i) begin
       row_org_q <= part_org_q;
       for (int half = 0; half < 2; half++) begin
-        row_q[half] <= (RowW'(part_high_q[half]) << (2 * SplitW))
-            + (RowW'(part_mid_q[half]) << SplitW) + RowW'(part_low_q[half])
+        row_q[half] <= (RowW'(part_q[half][3]) << (3 * SplitW))
+            + (RowW'(part_q[half][2]) << (2 * SplitW)) + (RowW'(part_q[half][1]) << SplitW)
+            + RowW'(part_q[half][0])
             - (part_negative_q ? (RowW'(part_t_q[half]) << (FIX_W - 1)) : '0);
       end
     end

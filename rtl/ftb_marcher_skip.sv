@@ -37,8 +37,8 @@ module ftb_marcher_skip
   localparam int unsigned DtLoW = 12;
   localparam int unsigned DtHiW = FIX_W - DtLoW;
   localparam int unsigned SumW = TW + 2;
-  localparam int unsigned PieceW = 9;
-  localparam int unsigned Pieces = 3;
+  localparam int unsigned PieceW = 7;
+  localparam int unsigned Pieces = 4;
   localparam int unsigned PaddedW = PieceW * Pieces;
   localparam logic [TW-1:0] TMax = '1;
 
@@ -114,10 +114,12 @@ module ftb_marcher_skip
 
   always_ff @(posedge clk_i) begin
     for (int axis = 0; axis < 3; axis++) begin
-      cross_hi_q[axis] <= ((GapW + BoundHiW)'(cross_part_hi_q[axis][2]) << (2 * PieceW))
+      cross_hi_q[axis] <= ((GapW + BoundHiW)'(cross_part_hi_q[axis][3]) << (3 * PieceW))
+          + ((GapW + BoundHiW)'(cross_part_hi_q[axis][2]) << (2 * PieceW))
           + ((GapW + BoundHiW)'(cross_part_hi_q[axis][1]) << PieceW)
           + (GapW + BoundHiW)'(cross_part_hi_q[axis][0]);
-      cross_lo_q[axis] <= ((GapW + BoundLoW)'(cross_part_lo_q[axis][2]) << (2 * PieceW))
+      cross_lo_q[axis] <= ((GapW + BoundLoW)'(cross_part_lo_q[axis][3]) << (3 * PieceW))
+          + ((GapW + BoundLoW)'(cross_part_lo_q[axis][2]) << (2 * PieceW))
           + ((GapW + BoundLoW)'(cross_part_lo_q[axis][1]) << PieceW)
           + (GapW + BoundLoW)'(cross_part_lo_q[axis][0]);
     end
@@ -168,10 +170,14 @@ module ftb_marcher_skip
   end
 
   always_ff @(posedge clk_i) begin
-    steps_hi_q <= ((TW + RecipHiW)'(steps_part_hi_q[2]) << (2 * PieceW))
-        + ((TW + RecipHiW)'(steps_part_hi_q[1]) << PieceW) + (TW + RecipHiW)'(steps_part_hi_q[0]);
-    steps_lo_q <= ((TW + RecipLoW)'(steps_part_lo_q[2]) << (2 * PieceW))
-        + ((TW + RecipLoW)'(steps_part_lo_q[1]) << PieceW) + (TW + RecipLoW)'(steps_part_lo_q[0]);
+    steps_hi_q <= ((TW + RecipHiW)'(steps_part_hi_q[3]) << (3 * PieceW))
+        + ((TW + RecipHiW)'(steps_part_hi_q[2]) << (2 * PieceW))
+        + ((TW + RecipHiW)'(steps_part_hi_q[1]) << PieceW)
+        + (TW + RecipHiW)'(steps_part_hi_q[0]);
+    steps_lo_q <= ((TW + RecipLoW)'(steps_part_lo_q[3]) << (3 * PieceW))
+        + ((TW + RecipLoW)'(steps_part_lo_q[2]) << (2 * PieceW))
+        + ((TW + RecipLoW)'(steps_part_lo_q[1]) << PieceW)
+        + (TW + RecipLoW)'(steps_part_lo_q[0]);
     reach_q5 <= reach_q4;
   end
 
@@ -205,10 +211,14 @@ module ftb_marcher_skip
   end
 
   always_ff @(posedge clk_i) begin
-    span_hi_q <= ((TW + DtHiW)'(span_part_hi_q[2]) << (2 * PieceW))
-        + ((TW + DtHiW)'(span_part_hi_q[1]) << PieceW) + (TW + DtHiW)'(span_part_hi_q[0]);
-    span_lo_q <= ((TW + DtLoW)'(span_part_lo_q[2]) << (2 * PieceW))
-        + ((TW + DtLoW)'(span_part_lo_q[1]) << PieceW) + (TW + DtLoW)'(span_part_lo_q[0]);
+    span_hi_q <= ((TW + DtHiW)'(span_part_hi_q[3]) << (3 * PieceW))
+        + ((TW + DtHiW)'(span_part_hi_q[2]) << (2 * PieceW))
+        + ((TW + DtHiW)'(span_part_hi_q[1]) << PieceW)
+        + (TW + DtHiW)'(span_part_hi_q[0]);
+    span_lo_q <= ((TW + DtLoW)'(span_part_lo_q[3]) << (3 * PieceW))
+        + ((TW + DtLoW)'(span_part_lo_q[2]) << (2 * PieceW))
+        + ((TW + DtLoW)'(span_part_lo_q[1]) << PieceW)
+        + (TW + DtLoW)'(span_part_lo_q[0]);
     reach_less_q <= reach_less_q6;
   end
 
@@ -223,13 +233,18 @@ module ftb_marcher_skip
   end
 
   // the point after the counted ones is inside the cell, the one after it too when the
-  // count came out low; reach_less is negative when dt alone passes the reach
+  // count came out low; reach_less is negative when dt alone passes the reach. Both sums are
+  // formed beside the compare, so only a select follows it.
   logic [SumW-1:0] landing_q;
 
   always_ff @(posedge clk_i) begin
     logic extra;
+    logic [SumW-1:0] landing_one;
+    logic [SumW-1:0] landing_two;
     extra = !reach_less_q8[SumW-1] && (span_q <= reach_less_q8);
-    landing_q <= span_q + (extra ? SumW'({dt_i, 1'b0}) : SumW'(dt_i));
+    landing_one = span_q + SumW'(dt_i);
+    landing_two = span_q + SumW'({dt_i, 1'b0});
+    landing_q <= extra ? landing_two : landing_one;
   end
 
   // new t

@@ -119,6 +119,7 @@ module tb_marcher;
   longint rate_lane_count[NUM_LANES];
   longint thread_issues[NUM_LANES][LaneThreads];
   bit rate_on;
+  bit handshake_q;
   longint ends_empty;
   longint ends_ended;
   longint ends_full;
@@ -520,6 +521,7 @@ module tb_marcher;
     end
     if (!rst_n) begin
       clear_state();
+      handshake_q = 1'b0;
       req_valid <= '0;
       slot_dead <= '0;
       sample_ready <= 1'b0;
@@ -529,11 +531,13 @@ module tb_marcher;
       if (idle !== (outstanding == 0)) begin
         error_msg($sformatf("idle %b with %0d items outstanding", idle, outstanding));
       end
-      if (perf_emitted !== (sample_valid && sample_ready)) begin
+      // the strobe follows the handshake by one cycle
+      if (perf_emitted !== handshake_q) begin
         error_msg("perf_emitted does not follow the sample handshake");
       end
+      handshake_q = sample_valid && sample_ready;
       if (sample_valid && !sample_ready) stalls_seen++;
-      if (rate_on && perf_emitted) begin
+      if (rate_on && sample_valid && sample_ready) begin
         rate_count++;
         rate_lane_count[sample.slot[LANE_W-1:0]]++;
       end
