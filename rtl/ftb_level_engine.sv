@@ -140,10 +140,12 @@ module ftb_level_engine
     end
   end
 
-  // vertex halves by parity, fractions
+  // vertex halves by parity, fractions; the lower weight's fraction is subtracted here to keep
+  // its carry chain out of the conversion stage
   logic [NumAxes-1:0][CellW-1:0] cell_index;
   logic [NumAxes-1:0][1:0][HalfW-1:0] half_q;
   logic [NumAxes-1:0][FracW-1:0] frac_q;
+  logic [NumAxes-1:0][FracW:0] frac_lower_q;
   logic [NumAxes-1:0] parity_q;
 
   always_comb begin
@@ -159,6 +161,7 @@ module ftb_level_engine
         half_q[axis][0] <= HalfW'(((CellW + 1)'(cell_index[axis]) + (CellW + 1)'(1)) >> 1);
         half_q[axis][1] <= HalfW'(cell_index[axis] >> 1);
         frac_q[axis]    <= scaled_q[axis][FracW-1:0];
+        frac_lower_q[axis] <= (FracW + 1)'(1 << FracW) - (FracW + 1)'(scaled_q[axis][FracW-1:0]);
         parity_q[axis] <= cell_index[axis][0];
       end
     end
@@ -235,7 +238,7 @@ module ftb_level_engine
         .InWidth(FracW + 1),
         .Frac   (FracW)
     ) u_lower (
-        .x_i((FracW + 1)'(1 << FracW) - (FracW + 1)'(frac_q[axis])),
+        .x_i(frac_lower_q[axis]),
         .y_o(weight[axis][0])
     );
 
@@ -265,6 +268,7 @@ module ftb_level_engine
   logic [3:0][FP16_W-1:0] pair_weight_q;
   logic [StPair-StWeight-1:1][1:0][FP16_W-1:0] z_delay_q;
   logic [1:0][FP16_W-1:0] z_weight_q;
+  logic [1:0][FP16_W-1:0] z_weight_copy_q;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight;
   logic [NumCorners-1:0][FP16_W-1:0] corner_weight_q;
 
@@ -288,6 +292,12 @@ module ftb_level_engine
     end
   end
 
+  // each z weight feeds four multipliers, so half of them take a copy loaded in every cycle;
+  // without an enable the copy differs from z_weight_q between samples and synthesis keeps both
+  always_ff @(posedge clk_i) begin
+    z_weight_copy_q <= z_delay_q[StPair-StWeight-1];
+  end
+
   for (genvar stage = 2; stage < StPair - StWeight; stage++) begin : g_z_delay
     always_ff @(posedge clk_i) begin
       if (stage_valid_i[StWeight+stage-1]) begin
@@ -301,7 +311,7 @@ module ftb_level_engine
         .clk_i(clk_i),
         .en_i (stage_valid_i[StPair+:2]),
         .a_i  (pair_weight_q[corner&3]),
-        .b_i  (z_weight_q[(corner>>2)&1]),
+        .b_i  ((corner & 2) == 0 ? z_weight_q[(corner>>2)&1] : z_weight_copy_q[(corner>>2)&1]),
         .y_o  (corner_weight[corner])
     );
   end
