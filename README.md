@@ -109,7 +109,7 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame | at least 0.90 | 0.913 | `top-frame_content` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.915 | `top-frame_content` |
 | encoder issue fraction after fill, second content seed | none | 0.838 | `top-frame_content_b` |
 | encoder issue fraction after fill, sparse frame | none | 0.413 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
@@ -119,14 +119,14 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 | empty scene, rays a cycle over the frame | 4 | 3.02 (missed, see known issues) | `top-frame_empty` |
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
 | MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-2` |
-| ray table slots in use, content frame, peak and mean | none | 1,023 and 904 | `top-frame_content` |
+| ray table slots in use, content frame, peak and mean | none | 1,022 and 914 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
 | MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.85, bounded by the sample supply (encoder 0.57) | `top-mlp_fixed256` |
 
 The parts of a segment's round trip on the content frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 189,
-first-segment request queue 3,260, walk 385, bin dwell 133, encoder and
-issue 19, MLP 160, reorder wait 78, compositor 26, hand-back to next request
+testbench's probe, are in cycles (mean): continuation request queue 183,
+first-segment request queue 3,254, walk 384, bin dwell 132, encoder and
+issue 27, MLP 160, reorder wait 77, compositor 26, hand-back to next request
 5.
 
 Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
@@ -164,10 +164,10 @@ to about 100 ps from run to run.
 |---|---|---|---|---|---|
 | ray generator | +25.2 | met, +122 | 183,994 | 36,371 | 31,809 |
 | ray table | +19.8 | met, +16 | 195,014 | 50,663 | 51,181 |
-| marcher | +0.3 | met, +190 | 542,832 | 135,737 | 182,823 |
+| marcher | +7.4 | met, +182 | 549,432 | 137,482 | 183,993 |
 | binner | +81.1 | met, +167 | 21,768 | 5,729 | 16,651 |
-| encoder | -106.0 (FP16 add of the level sum tree) | met, +160 | 468,356 | 61,824 | 62,658 |
-| level engine (one of 16) | +41.8 | met, +150 | 26,210 | 3,012 | 3,427 |
+| encoder | +63.1 | met, +168 | 629,765 | 112,446 | 88,174 |
+| level engine (one of 16) | +78.7 | met, +199 | 36,590 | 5,930 | 4,925 |
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
 | tag manager | +17.3 | met, +67 | 329,216 | 40,941 | 81,904 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
@@ -175,24 +175,26 @@ to about 100 ps from run to run.
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
 | job unit | +127.0 | met, +3 | 19,527 | 5,120 | 3,181 |
 
-The whole design (`make synth`, 15 minutes on two threads, 4.9 GB) has
-1,766,655 cells, 351,813 flops, 877,941 um^2 and 533 macros (128 feature
+The whole design (`make synth`, 10 minutes on four threads, 5.8 GB) has
+1,998,542 cells, 410,484 flops, 910,046 um^2 and 533 macros (128 feature
 banks, 32 occupancy memories and 373 register files). Its layout estimate
-misses the clock by 54 ps, on the tag manager's path from the response tag
+misses the clock by 118 ps, on the tag manager's path from the response tag
 register to `mlp_req_valid_o` (see known issues). Before buffering the
-worst paths per unit read -94.8 ps in the ray table (the compositor's
-hand-back into the forwarding register), -75.6 ps in the encoder (a level
-engine's resolution multiply), -28.4 ps in the marcher, -24.0 ps in the ray
-generator, and are positive elsewhere (compositor +54.5, writeback +150.8,
-tag manager +169.3, binner +215.7, job +310.2, AXI +640.1, feature store
-+1,101.4).
+worst paths per unit read -59.7 ps in the ray table (the compositor's
+hand-back into the forwarding register), -56.2 ps in the marcher (a partial
+product of the step count and dt in a skip unit), -19.7 ps in the ray
+generator, and are positive elsewhere (compositor +28.8, encoder +109.2,
+writeback +128.9, job +173.1, binner +215.7, tag manager +230.5, AXI +685.9,
+feature store +1,101.4).
 
 The synthesized netlist of the whole design runs in the simulator with the
 cell models and without timing checks. It passes the frame test
 `mlp_fixed256` (`make gate GATE_TEST=mlp_fixed256`, scene load over AXI, a
 frame rendered and compared with the model, 16 minutes), `reg_access`
 (`make gate`) and, started from unknown state, leaves reset with every
-control output known (`make gate-reset`).
+control output known (`make gate-reset`). These three runs were made on the
+netlist from before the level engine took 24 stages and the marcher's
+multiplies were split further, and were not repeated on the present one.
 
 ### Layout
 
@@ -256,17 +258,20 @@ BC. The whole marcher and the whole encoder were not laid out.
   in the same run. The ray table takes 4.0 rays a cycle on the all-miss
   frame.
 - The whole design's layout estimate (`make synth`) misses the clock by
-  54 ps, on the tag manager's path from the response tag register to
+  118 ps, on the tag manager's path from the response tag register to
   `mlp_req_valid_o`, which checks the response against its slot's reserved
   entries and selects the credit limit from the result. The path read -81
   to -295 ps across three runs, the last after the two credit limits were
   moved a cycle ahead. The tag manager synthesized alone meets the clock.
-- Before buffering, the whole design reports negative slack in the ray
-  table (-94.8 ps), encoder (-75.6 ps), marcher (-28.4 ps) and ray
-  generator (-24.0 ps), and the encoder synthesized alone -106.0 ps on the
-  first stage of an FP16 add of the level sum tree. A three-stage add was
-  tried and left the resolution multiply at -166 ps and the encoder at its
-  depth budget, so it was not kept.
+- Before buffering, the whole design (`make synth`) reports negative slack
+  in the ray table (-59.7 ps), marcher (-56.2 ps) and ray generator
+  (-19.7 ps). The marcher synthesized alone reads +7.4 ps (`make synth
+  SYNTH_TOP=ftb_marcher`), on the first stage of a sample position multiply.
+  Its worst paths start at a multiply operand whose bits each drive a row of
+  partial products. The layout estimate buffers such nets, so synthesis
+  spends their time on area, while the report before buffering takes them
+  unbuffered. Narrower pieces in the position and skip multiplies moved the
+  worst path between them without a lasting margin.
 - Three layouts fail on hold, each with every net routed and no DRC
   violation: axi by 30.0 ps at WC (hold repair stops at its buffer limit
   at the 60 ps margin; with a 30 ps margin it passes, which is not the
@@ -358,8 +363,8 @@ BC. The whole marcher and the whole encoder were not laid out.
   registers are not reset (their valids are).
 - The wake-up bound is tested by the tag manager drain's own testbench, and
   the tag manager testbench's compositor model holds one slot at a time.
-- The synthesis read warns that a read of the encoder's 22-entry output
-  buffer could pass the end of the array. Its pointers wrap at 21 and never
+- The synthesis read warns that a read of the encoder's 28-entry output
+  buffer could pass the end of the array. Its pointers wrap at 27 and never
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills or ages, so that cycle counts as OPEN.
