@@ -633,7 +633,7 @@ credit of the 28-entry output buffer and enters the 16 ``ftb_level_engine``
 instances, which take 24 stages to the buffer. The buffer holds the pipeline
 depth plus four entries, so a stalled output does not throttle a full stream
 at once, and stays below the size at which synthesis asks for a macro.
-Every FP16 multiply and add takes three stages. A multiply registers two
+Every FP16 multiply and add takes three stages. A multiply registers three
 partial products of the significands with the operand classes, then their
 sum, and then rounds and normalizes. An add registers the larger operand
 and the aligned smaller one, then their sum, and then rounds and
@@ -641,7 +641,9 @@ normalizes. The resolution multiply and the FP16 multiplies are split into
 partial products because each operand bit fans out to a whole row, and that
 fan-out should meet only a short carry chain before the register. Each
 resolution bit reaches the products of all three axes, so the products of
-the low and the high half of the position are formed in two stages.
+the low and the high half of the position are formed in two stages. Each
+z weight feeds four corner multiplies, so two of them read a second copy,
+which is loaded in every cycle and therefore kept apart by synthesis.
 
 .. list-table::
    :header-rows: 1
