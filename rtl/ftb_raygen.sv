@@ -70,6 +70,8 @@ module ftb_raygen
   logic                                      tile_valid;
   logic                                      tile_pop;
   work_tile_t                                granted;
+  logic                                      tile_open_valid_q;
+  tile_open_t                                tile_open_q;
   work_tile_t                                tile;
   logic       [$clog2(TileQueueDepth+1)-1:0] tile_count;
 
@@ -118,16 +120,33 @@ module ftb_raygen
     end
   end
 
-  assign ctx_grant_ready_o  = opening_q && rate_valid && tile_queue_ready;
-  assign tile_open_valid_o  = grant;
-  assign tile_open_o.ctx    = ctx_grant_i;
-  assign tile_open_o.tile_x = open_x_q;
-  assign tile_open_o.tile_y = open_y_q;
-  assign tile_open_o.rate   = rate;
+  assign ctx_grant_ready_o = opening_q && rate_valid && tile_queue_ready;
+
+  // the grant goes on to the writeback a cycle later, so no port drives a port; its first
+  // pixel is dozens of cycles behind
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tile_open_valid_q <= 1'b0;
+    end else begin
+      tile_open_valid_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant) begin
+      tile_open_q.ctx    <= ctx_grant_i;
+      tile_open_q.tile_x <= open_x_q;
+      tile_open_q.tile_y <= open_y_q;
+      tile_open_q.rate   <= rate;
+    end
+  end
+
+  assign tile_open_valid_o = tile_open_valid_q;
+  assign tile_open_o       = tile_open_q;
 
   // output tiles of the work tile inside the image, at most four per axis
-  assign cols_left = cfg_i.width_tiles - open_x_q;
-  assign rows_left = cfg_i.height_tiles - open_y_q;
+  assign cols_left         = cfg_i.width_tiles - open_x_q;
+  assign rows_left         = cfg_i.height_tiles - open_y_q;
 
   always_comb begin
     granted.ctx = ctx_grant_i;
@@ -439,6 +458,13 @@ module ftb_raygen
   assign out_lane_inv = out_inv_q;
   assign out_lane_dir = out_dir_q;
 
+  // the frame's origin, held in a register of its own so that no input reaches the ray port
+  logic [2:0][FIX_W-1:0] org_q;
+
+  always_ff @(posedge clk_i) begin
+    org_q <= cfg_i.trans;
+  end
+
   // the geometry of a miss reads as zeros
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
@@ -447,7 +473,7 @@ module ftb_raygen
       ray_o[k].outside       = out_bundle.outside[k];
       ray_o[k].hit           = out_bundle.lane[k].hit;
       ray_o[k].t_near        = out_bundle.lane[k].t_near;
-      ray_o[k].geom.org      = out_bundle.lane[k].hit ? cfg_i.trans : '0;
+      ray_o[k].geom.org      = out_bundle.lane[k].hit ? org_q : '0;
       ray_o[k].geom.dir      = out_bundle.lane[k].hit ? out_lane_dir[k] : '0;
       ray_o[k].geom.inv      = out_bundle.lane[k].hit ? out_lane_inv[k].inv : '0;
       ray_o[k].geom.parallel = out_bundle.lane[k].hit ? out_lane_inv[k].parallel : '0;
@@ -481,9 +507,9 @@ module ftb_raygen
       for (int c = 0; c < NUM_CTX; c++) begin
         if (grant && (ctx_grant_i == CTX_W'(c))) begin
           granted_q[c]      <= 1'b1;
-          granted_x_q[c]    <= tile_open_o.tile_x;
-          granted_y_q[c]    <= tile_open_o.tile_y;
-          granted_rate_q[c] <= tile_open_o.rate;
+          granted_x_q[c]    <= granted.tile_x;
+          granted_y_q[c]    <= granted.tile_y;
+          granted_rate_q[c] <= granted.rate;
         end else if (tile_done && (ray_o[0].ctx == CTX_W'(c))) begin
           granted_q[c] <= 1'b0;
         end
@@ -503,11 +529,11 @@ module ftb_raygen
   // leave in block order before its context is granted again
   `FTB_ASSERT(
       work_tile_inside,
-      grant |-> (tile_open_o.tile_x < cfg_i.width_tiles) && (tile_open_o.tile_y < cfg_i.height_tiles))
+      grant |-> (granted.tile_x < cfg_i.width_tiles) && (granted.tile_y < cfg_i.height_tiles))
   `FTB_ASSERT(
       work_tile_aligned,
-      grant |-> ((tile_open_o.tile_x | tile_open_o.tile_y) & ((TILES_W'(1) << tile_open_o.rate) - 1'b1)) == '0)
-  `FTB_ASSERT(work_tile_rate, grant |-> tile_open_o.rate inside {RATE_1, RATE_2, RATE_4})
+      grant |-> ((granted.tile_x | granted.tile_y) & ((TILES_W'(1) << granted.rate) - 1'b1)) == '0)
+  `FTB_ASSERT(work_tile_rate, grant |-> granted.rate inside {RATE_1, RATE_2, RATE_4})
   `FTB_ASSERT(tile_rays_start, grant |-> ray_count_q[ctx_grant_i] == '0)
   `FTB_ASSERT(tile_rays_in_order,
               ray_valid_o |-> RayCountW'(ray_o[0].pix) == ray_count_q[ray_o[0].ctx])
@@ -568,8 +594,8 @@ module ftb_raygen
   `FTB_COVER(grant_while_issuing, grant && issue)
   `FTB_COVER(next_tile_waiting, tile_count == 2'(TileQueueDepth))
   `FTB_COVER(credits_exhausted, tile_valid && !issue)
-  `FTB_COVER(rate_2_tile, grant && (tile_open_o.rate == RATE_2))
-  `FTB_COVER(rate_4_tile, grant && (tile_open_o.rate == RATE_4))
+  `FTB_COVER(rate_2_tile, grant && (granted.rate == RATE_2))
+  `FTB_COVER(rate_4_tile, grant && (granted.rate == RATE_4))
   `FTB_COVER(outside_ray, ray_pop && ray_o[0].outside)
   `FTB_COVER(partial_outside_bundle, ray_pop && ray_o[0].outside != ray_o[NUM_LANES-1].outside)
 `endif
