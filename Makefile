@@ -5,18 +5,23 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-.PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
+.PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci regress test-top-all lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator coverage elab synth pnr eqcheck gate gate-reset clean
 
-# one step after another, each running its own parts in parallel
+# one step after another, each running its own parts in parallel; the CI runs the
+# top-level tests of the CI set, and regress the whole list with the coverage run
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
-	$(MAKE) coverage
 	$(MAKE) formal
 	$(MAKE) mutants
 	$(MAKE) mutants-equiv
+
+regress:
+	$(MAKE) test-unit test-model test-top-all test-verilator
+	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
+	$(MAKE) coverage
 
 # lint
 
@@ -45,7 +50,7 @@ lint-header:
 
 # tests
 
-test: test-unit test-model test-top test-verilator
+test: test-unit test-model test-top
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
 UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
@@ -156,12 +161,18 @@ test-model:
 
 TOP_LIST  := dv/tests/ftb_tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF { print $$1 }' $(TOP_LIST))
+CI_LIST   := dv/tests/ftb_ci_tests.txt
+CI_TESTS  := $(shell awk '!/^\#/ && NF { print $$1 }' $(CI_LIST))
+CI_STRAY  := $(filter-out $(TOP_TESTS),$(CI_TESTS))
 MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan \
 	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720 \
 	fov_gaze_b fov_radii_b
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk
 
-test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
+test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(CI_TESTS)))
+	@test -z "$(CI_STRAY)" || { echo "not in $(TOP_LIST): $(CI_STRAY)"; exit 1; }
+
+test-top-all: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(TOP_TESTS)))
 
 MODEL_SOURCES := $(wildcard dv/model/*.py)
 

@@ -7,7 +7,8 @@ failing case, its severity, the fix taken into the design and the test or
 run that covers it. A second reading of the plan added two rows, and the
 review of occupancy skipping, termination, the binner and the descriptor
 queue added the rows after them. The review of the marcher's two walkers a
-lane added the last four.
+lane added the four after those, and the review of foveated ray generation
+the last five.
 
 .. list-table::
    :header-rows: 1
@@ -259,3 +260,50 @@ lane added the last four.
        only is marched and ends with n = 0.
      - ``top-frame_empty`` (rate), ``unit-marcher-*`` (empty grid, skips
        onto a face)
+   * - Foveated frame at 1280x720, gaze at (640, 360), R1 = 242 and R2 =
+       400. Rated by its center, the region at x 768 to 831 and y 512 to 575
+       lies 243.8 pixels away and gets rate 2, though its corner pixel is
+       198.7 pixels from the gaze, so 7.4% of the pixels within R1 come out
+       at rate 2.
+     - high
+     - A region is rated by the squared distance from the gaze to the
+       nearest point of its rectangle (the gaze clamped into it).
+     - ``test-model`` (the rate rule at R1 and R2 and one unit beyond, gaze
+       inside, at a corner and far outside), ``unit-raygen-*``,
+       ``top-fov_cases``, ``top-frame_fov_content``
+   * - A 720-line view is 45 tile rows, so its bottom row of regions is one
+       tile high. At rate 1 those 80 tiles make 20,480 rays instead of 1,280,
+       about 6% more rays for the frame.
+     - medium
+     - Partial regions are rated like any other. A ray whose block lies
+       outside the image takes the constant path marked as outside, writes
+       nothing and is not counted, and the writeback skips output tiles
+       outside the image.
+     - ``top-fov_odd`` (17 x 13 tiles, no write outside the surfaces,
+       counters exact), ``top-frame_fov_empty_720``, the writeback's ``tile_inside``
+       and ``tile_once`` assertions in every top-level test
+   * - A depth beat holds 16 pixels, four per lane bank at rate 1, so
+       reading each depth beat from the banks takes 128 cycles a tile
+       instead of 80 and lowers the write bound from 3.2 to 2.0 pixels a
+       cycle.
+     - medium
+     - Depth is staged from the color reads of each output tile at every
+       rate, as at full rate.
+     - ``unit-writeback`` (rates 2 and 4), ``top-frame_fov_empty_720``
+       (pixels a cycle)
+   * - A queued descriptor is fetched while the frame before it runs, so a
+       gaze written into it is at least a frame old when its frame starts,
+       and a saccade lands the fovea where the eye was.
+     - medium
+     - A descriptor flag (LATE_GAZE) makes the frame take the gaze and radii
+       from the live registers in its accept cycle.
+     - ``top-queue_late_gaze`` (a gaze write completing in the accept cycle,
+       the cycle before and the cycle after), ``unit-job_queue-*``
+   * - The new descriptor fields sit in words that release 1.0 ignores, and
+       a ring written for it may hold stale data there, which would turn
+       foveation on with a stale gaze and no error.
+     - medium
+     - The foveation words and flag are read only when DQ_CTRL.FORMAT (reset
+       0) is set, and the ID register's version advances.
+     - every ``top-queue_*`` test (random contents in the ignored words with
+       FORMAT clear), ``top-queue_fov_toggle``, ``top-reg_access``

@@ -18,6 +18,9 @@ TARGETS = [
     ("mlp_fixed256_unit_issue_rate", 1.0, ">=", "MLP issues per cycle at a fixed 256-cycle latency, tag manager alone"),
 ]
 
+# figures measured only by tests of the regression set, required with --all
+REGRESSION_ONLY = {"content_b_enc_issue_fraction", "content_b_squash_fraction"}
+
 # figures printed beside a target figure, with what they mean
 COMPANIONS = [
     ("empty_ray_table_rays_per_cycle", "empty scene, rays taken by the ray table per cycle while rays arrive"),
@@ -47,7 +50,9 @@ def make_target(log, build):
 
 
 def main():
-    build = pathlib.Path(sys.argv[1] if len(sys.argv) > 1 else "build")
+    args = [arg for arg in sys.argv[1:] if arg != "--all"]
+    whole_list = "--all" in sys.argv[1:]
+    build = pathlib.Path(args[0] if args else "build")
     found = {}
     notes = []
     problems = []
@@ -72,7 +77,8 @@ def main():
     for name, target, direction, text in TARGETS:
         if name not in found:
             print(f"  {name:34s} {'absent':>9s}  target {direction} {target}  ({text})")
-            problems.append(f"{name} absent from the test logs")
+            if whole_list or name not in REGRESSION_ONLY:
+                problems.append(f"{name} absent from the test logs")
             continue
         value, test, failed = found[name]
         met = value >= target if direction == ">=" else value < target

@@ -104,12 +104,24 @@ module tb_raygen;
     ray_ready <= rst_ni && (($urandom % 100) < ready_pct);
   end
 
-  // work tiles open in the walk order of the model, each with its rate
+  // work tiles open in the walk order of the model, each with its rate, reported the cycle
+  // after their grant
+  logic             granted_q;
+  logic [CTX_W-1:0] granted_ctx_q;
+
+  always @(posedge clk_i) begin
+    granted_q     <= rst_ni && grant_valid && grant_ready;
+    granted_ctx_q <= grant_ctx;
+    if (rst_ni && granted_q && !tile_open_valid) begin
+      report($sformatf("grant of ctx %0d without its tile open", granted_ctx_q));
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_ni && tile_open_valid) begin
       logic [31:0] want;
       want = expect_tile[tile_base+tiles_opened];
-      if (!(grant_valid && grant_ready) || (tile_open.ctx != grant_ctx)) begin
+      if (!granted_q || (tile_open.ctx != granted_ctx_q)) begin
         report($sformatf("tile open without its grant, ctx %0d", tile_open.ctx));
       end
       if (tiles_opened >= frame_tiles) begin
