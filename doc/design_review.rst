@@ -116,7 +116,8 @@ lane added the last four.
      - medium
      - Credit is counted from issue at the port to response, and encoder
        entry is gated only on its output buffer.
-     - ``unit-tagmgr-*`` (one issue a cycle at a fixed 256-cycle latency),
+     - ``unit-tagmgr-*`` (one issue a cycle at a fixed 255-cycle latency and
+       256 in 257 cycles at 256),
        ``top-mlp_fixed256`` (never more than 256 outstanding at the port)
    * - Rays in flight equal samples in flight over the mean segment length,
        so short segments could run out of slots.

@@ -82,8 +82,6 @@ module ftb_tagmgr
   logic        [MLP_FEAT_W-1:0]             req_feat_q;
   logic        [ SideBanks-1:0][ SideW-1:0] side_wdata_q;
   logic signed [    CountW-1:0]             outstanding_q;
-  logic signed [    CountW-1:0]             outstanding_true;
-  logic        [           1:0]             below_limit_q;
   logic signed [    CountW-1:0]             outstanding_next;
   logic                                     rsp_port;
   tag_t                                     rsp_port_tag;
@@ -178,9 +176,8 @@ module ftb_tagmgr
     end
   end
 
-  // responses, dropped silently in the quiet window; a response frees its credit at the
-  // port and is checked against the slots in the next cycle from these registers, with
-  // its slot decoded ahead of them
+  // responses, dropped silently in the quiet window; a response is checked against the
+  // slots in the next cycle from these registers, with its slot decoded ahead of them
   assign rsp_port = mlp_rsp_valid_i && !quiet_q;
   assign rsp_port_tag = tag_t'(mlp_rsp_tag_i);
 
@@ -225,27 +222,24 @@ module ftb_tagmgr
       .out_o      (enc_held)
   );
 
-  // credit counted at the port, so a response frees its credit for a load in the same
-  // cycle. A response whose tag proves bad in the next cycle takes its credit back, and
-  // a request loaded on that credit is not presented until a credit is free, so at most
-  // MaxOut requests are ever outstanding. The two limits are compared a cycle ahead, so
-  // that the response check only selects between them on its way to the port.
-  assign outstanding_true = outstanding_q + CountW'(rsp_bad);
-  assign mlp_req_valid_o = req_valid_q && (rsp_bad ? below_limit_q[1] : below_limit_q[0]);
-  assign issue = mlp_req_valid_o && mlp_req_ready_i;
-  assign outstanding_next = outstanding_true + CountW'(issue) - CountW'(rsp_port);
+  // a response frees its credit only once its tag has passed the check, a cycle after the
+  // port, so that the request valid comes straight from its register and no bad response
+  // has to take a credit back
+  assign mlp_req_valid_o = req_valid_q;
+  assign issue = req_valid_q && mlp_req_ready_i;
+  assign outstanding_next = outstanding_q + CountW'(issue) - CountW'(rsp_ok);
 
-  // the room is compared for each value of the two port bits ahead of them, so the
-  // ready and the response valid only select
+  // the room is compared for each value of the issue and the check ahead of them, so the
+  // ready and the check only select
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int r = 0; r < 2; r++) begin
-        room[i][r] = outstanding_true + CountW'(i) - CountW'(r) < MaxCount;
+        room[i][r] = outstanding_q + CountW'(i) - CountW'(r) < MaxCount;
       end
     end
   end
 
-  assign credit_ok = !quiet_q && (!req_valid_q || issue) && room[issue][rsp_port];
+  assign credit_ok = !quiet_q && (!req_valid_q || issue) && room[issue][rsp_ok];
   assign load = enc_held_valid && credit_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,11 +247,8 @@ module ftb_tagmgr
       req_valid_q   <= 1'b0;
       req_tag_q     <= '0;
       outstanding_q <= '0;
-      below_limit_q <= 2'b11;
     end else begin
-      outstanding_q    <= outstanding_next;
-      below_limit_q[0] <= outstanding_next < MaxCount;
-      below_limit_q[1] <= outstanding_next < MaxCount - 1;
+      outstanding_q <= outstanding_next;
       if (load) begin
         req_valid_q <= 1'b1;
         req_tag_q   <= enc_held.tag;
@@ -538,7 +529,7 @@ module ftb_tagmgr
       perf_term_last_q  <= 1'b0;
     end else begin
       tag_error_q <= rsp_bad;
-      idle_q <= (outstanding_true == '0) && !rsp_valid_q && !enc_held_valid && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
+      idle_q <= (outstanding_q == '0) && !rsp_valid_q && !enc_held_valid && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
       perf_issue_q <= issue;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
@@ -558,19 +549,15 @@ module ftb_tagmgr
   // invariants
   `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
-  `FTB_ASSERT(outstanding_limit, outstanding_true <= MaxCount && outstanding_true >= 0)
-  `FTB_ASSERT(issue_with_credit, issue |-> outstanding_true < MaxCount)
-  `FTB_ASSERT(limit_ahead, mlp_req_valid_o == (req_valid_q && (outstanding_true < MaxCount)))
+  `FTB_ASSERT(outstanding_limit, outstanding_q <= MaxCount && outstanding_q >= 0)
+  `FTB_ASSERT(issue_with_credit, issue |-> outstanding_q < MaxCount)
   `FTB_ASSERT(room_matches_count, credit_ok |-> outstanding_next < MaxCount)
   `FTB_ASSERT(rsp_bad_matches_tag, rsp_take |-> rsp_bad == (!tag_in_range(rsp_tag
                                    ) || !slot_reserved[SlotW'(rsp_tag.slot)][IdxW'(rsp_tag.idx)]))
   `FTB_ASSERT(rsp_hit_matches_tag, rsp_take && tag_in_range(rsp_tag
                                    ) |-> rsp_hit[SlotW'(rsp_tag.slot)])
   `FTB_ASSERT(rsp_hit_one, $onehot0(rsp_hit))
-  `FTB_ASSERT(request_held_once_shown,
-              req_valid_q && !mlp_req_ready_i && mlp_req_valid_o |=> mlp_req_valid_o)
   `FTB_ASSERT(quiet_no_request, quiet_q |-> !mlp_req_valid_o)
-  `FTB_ASSERT(bad_credit_only_after_response, outstanding_q < 0 |-> rsp_bad)
   `FTB_ASSERT(enc_tag_range, enc_valid_i |-> tag_in_range(enc_i.tag))
   `FTB_ASSERT_HS(enc_hold, enc_valid_i, enc_ready_o, enc_i)
   `FTB_ASSERT(squash_tag_range, squash_valid_i |-> tag_in_range(squash_i))
@@ -617,7 +604,7 @@ module ftb_tagmgr
   `FTB_ASSERT(settled_bound,
               issued_total_q + tokens_total_q >= composited_total_q + squashed_total_q)
 `endif
-  `FTB_COVER(full_credit, outstanding_true == MaxCount)
+  `FTB_COVER(full_credit, outstanding_q == MaxCount)
   `FTB_COVER(wake_at_handback, $rose(|slot_wake) && $past(handback_valid_q))
   `FTB_COVER(term_last, perf_term_last_o)
 

@@ -396,7 +396,7 @@ bind ftb_top ftb_cover u_cover (
     .bin_fill_i(u_binner.fill),
     .mlp_rsp_valid_i(mlp_rsp_valid_i),
     .quiet_i(u_tagmgr.quiet_q),
-    .credit_wait_i(u_tagmgr.enc_held_valid && (32'(u_tagmgr.outstanding_true) == MLP_MAX_OUT)),
+    .credit_wait_i(u_tagmgr.enc_held_valid && (32'(u_tagmgr.outstanding_q) == MLP_MAX_OUT)),
     .outstanding_i(u_tagmgr.outstanding_q != '0),
     .rsp_hit_i(u_tagmgr.rsp_hit),
     .handback_hit_i(u_tagmgr.handback_hit),

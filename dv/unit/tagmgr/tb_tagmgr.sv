@@ -614,6 +614,7 @@ module tb_tagmgr;
   initial begin
     longint start;
     int issued_start;
+    int fixed_latencies[2] = '{255, 256};
     for (int s = 0; s < Slots; s++) begin
       seg_open[s] = 1'b0;
       race_offset[s] = 99;
@@ -721,22 +722,33 @@ module tb_tagmgr;
     fixed_n = -1;
     count_now = 1'b0;
 
-    // one issue a cycle with each tag back 255 cycles after its handshake cycle
-    mlp_latency = 256;
+    // fixed latencies of 255 and 256 cycles, handshake and response cycles both counted:
+    // a credit returns in the cycle after its response and is used by a request shown in
+    // the cycle after that, so each credit comes round every latency + 1 cycles
     ready_pct = 100;
     pick_pct = 100;
     in_order = 1'b1;
     fixed_n = SEG_MAX;
     max_open = 1000;
-    segments_left = 1000;
-    repeat (1200) @(posedge clk);
-    start = cycle;
-    issued_start = issued;
-    repeat (3000) @(posedge clk);
-    $display("issue rate at a fixed latency: %0d in %0d cycles, %0d outstanding at most",
-             issued - issued_start, cycle - start, max_outstanding);
-    $display("METRIC mlp_fixed256_unit_issue_rate %0.4f", real'(issued - issued_start) / real'(cycle - start));
-    if (issued - issued_start != cycle - start) fail("issue rate below one a cycle");
+    segments_left = 2000;
+    foreach (fixed_latencies[k]) begin
+      longint window;
+      longint expected;
+      mlp_latency = fixed_latencies[k];
+      repeat (1200) @(posedge clk);
+      start = cycle;
+      issued_start = issued;
+      repeat (3000) @(posedge clk);
+      window = cycle - start;
+      expected = (mlp_latency + 1 <= MLP_MAX_OUT) ? window : window * MLP_MAX_OUT / (mlp_latency + 1);
+      $display("issue rate at a fixed latency of %0d: %0d in %0d cycles, %0d expected, %0d outstanding at most",
+               mlp_latency, issued - issued_start, window, expected, max_outstanding);
+      $display("METRIC mlp_fixed%0d_unit_issue_rate %0.4f", mlp_latency,
+               real'(issued - issued_start) / real'(window));
+      if (issued - issued_start > expected + 1 || issued - issued_start < expected - 1)
+        fail($sformatf("%0d issued at a latency of %0d in %0d cycles, %0d expected", issued - issued_start,
+                       mlp_latency, window, expected));
+    end
 
     // a response with a tag that is not outstanding while every credit is taken must not
     // let a request past the limit, which every handshake checks
