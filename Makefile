@@ -92,7 +92,7 @@ unit-raygen-%:
 
 # binner tests at the full size and at four bins of four, each on its own, failing once all have run
 BINNER_TESTS := one_brick many_bricks every_bin_full age_exact backpressure full_at_age closing_brick reset \
-	all_open opening_order random
+	all_open opening_order early_close random
 BINNER_SMALL := -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
 BINNER_FILES ?= dv/unit/binner/files.f
 binner_run = $(call sim_run,-f $(BINNER_FILES) $(1) +TEST=$(2),tb_binner,$(3),$(call sim_random_start,ftb_binner))

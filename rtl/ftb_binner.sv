@@ -98,11 +98,15 @@ module ftb_binner
   logic oldest_due;
   logic oldest_pop;
   logic age_close;
+  logic early_room;
+  logic early_close;
+  logic oldest_close;
+  logic out_ready_q;
 
   // insert
   logic [BRICK_W-1:0] in_brick;
   brick_entry_t in_entry;
-  logic age_hit;
+  logic close_hit;
   logic join_ok;
   logic in_take;
   logic in_join;
@@ -125,8 +129,9 @@ module ftb_binner
   closed_entry_t load_entry;
   closed_entry_t head_next;
   logic closed_any;
+  logic oldest_closed_q;
+  closed_entry_t oldest_entry_q;
   logic aged_q;
-  closed_entry_t aged_entry_q;
   logic [CountW-1:0] aged_count_q;
   logic full_q;
   closed_entry_t full_entry_q;
@@ -137,6 +142,8 @@ module ftb_binner
   logic [IdxW-1:0] cur_idx_q;
   logic [IdxW-1:0] cur_last_q;
   logic cur_at_last_q;
+  logic cur_near_last_q;
+  logic [IdxW-1:0] cur_left;
   logic [AddrW-1:0] rd_addr_d;
   logic [AddrW-1:0] rd_addr_q;
   logic read_credit;
@@ -179,11 +186,18 @@ module ftb_binner
   assign oldest_live = oldest_valid_q && oldest_entry.open && (deadline_q[oldest_q.brick] == oldest_q.deadline);
   assign oldest_due = oldest_q.deadline == now_q;
   assign age_close = oldest_live && oldest_due;
-  assign oldest_pop = oldest_valid_q && (!oldest_live || oldest_due);
+
+  // early close of the oldest open bin while the encoder was ready and the drain is down to
+  // its last two reads with no closed bin behind them, so that the next bin's first read
+  // follows without a gap; the terms are registers, to keep the insert decision short
+  assign early_room = out_ready_q && !closed_any && (!cur_valid_q || cur_near_last_q);
+  assign early_close = oldest_live && !oldest_due && early_room;
+  assign oldest_close = age_close || early_close;
+  assign oldest_pop = oldest_valid_q && (!oldest_live || oldest_due || early_room);
 
   // insert decision
-  assign age_hit = age_close && (oldest_q.brick == in_brick);
-  assign join_ok = in_entry.open && !age_hit;
+  assign close_hit = oldest_close && (oldest_q.brick == in_brick);
+  assign join_ok = in_entry.open && !close_hit;
   assign in_ready_o = (free_count_q != '0) || join_ok;
   assign in_take = in_valid_i && in_ready_o;
   assign in_join = in_take && join_ok;
@@ -199,7 +213,7 @@ module ftb_binner
       now_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
-      if (age_close) begin
+      if (oldest_close) begin
         brick_q[oldest_q.brick].open <= 1'b0;
       end
       if (in_join) begin
@@ -208,7 +222,7 @@ module ftb_binner
       if (fill) begin
         brick_q[in_brick].open <= 1'b0;
       end
-      // an opening wins over the age close of the same brick's old bin
+      // an opening wins over the close of the same brick's old bin
       if (open_new) begin
         brick_q[in_brick].open  <= 1'b1;
         brick_q[in_brick].bin   <= free_head;
@@ -302,17 +316,21 @@ module ftb_binner
   // close events, registered before they enter the queue of closed bins
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aged_q       <= 1'b0;
-      aged_entry_q <= '0;
-      aged_count_q <= '0;
-      full_q       <= 1'b0;
-      full_entry_q <= '0;
+      oldest_closed_q <= 1'b0;
+      oldest_entry_q  <= '0;
+      aged_q          <= 1'b0;
+      aged_count_q    <= '0;
+      full_q          <= 1'b0;
+      full_entry_q    <= '0;
+      out_ready_q     <= 1'b0;
     end else begin
-      aged_q       <= age_close;
-      aged_count_q <= age_close ? CountW'(oldest_entry.count) : '0;
-      full_q       <= fill;
-      if (age_close) begin
-        aged_entry_q <= '{bin: oldest_entry.bin, last: oldest_entry.count - 1'b1};
+      oldest_closed_q <= oldest_close;
+      aged_q          <= age_close;
+      aged_count_q    <= age_close ? CountW'(oldest_entry.count) : '0;
+      full_q          <= fill;
+      out_ready_q     <= out_ready_i;
+      if (oldest_close) begin
+        oldest_entry_q <= '{bin: oldest_entry.bin, last: oldest_entry.count - 1'b1};
       end
       if (fill) begin
         full_entry_q <= '{bin: in_entry.bin, last: LastIdx};
@@ -320,15 +338,15 @@ module ftb_binner
     end
   end
 
-  // closed bins, the aged one ahead of the full one of the same cycle
+  // closed bins, the oldest open one ahead of the full one of the same cycle
   assign closed_wr_next = next_bin(closed_wr_q);
 
   always_ff @(posedge clk_i) begin
-    if (aged_q) begin
-      closed_q[closed_wr_q] <= aged_entry_q;
+    if (oldest_closed_q) begin
+      closed_q[closed_wr_q] <= oldest_entry_q;
     end
     if (full_q) begin
-      closed_q[aged_q?closed_wr_next : closed_wr_q] <= full_entry_q;
+      closed_q[oldest_closed_q?closed_wr_next : closed_wr_q] <= full_entry_q;
     end
   end
 
@@ -338,24 +356,24 @@ module ftb_binner
       closed_wr_q    <= '0;
       closed_count_q <= '0;
     end else begin
-      if (aged_q && full_q) begin
+      if (oldest_closed_q && full_q) begin
         closed_wr_q <= next_bin(closed_wr_next);
-      end else if (aged_q || full_q) begin
+      end else if (oldest_closed_q || full_q) begin
         closed_wr_q <= closed_wr_next;
       end
       if (closed_pop) begin
         closed_rd_q <= next_bin(closed_rd_q);
       end
-      closed_count_q <= closed_count_q + ListW'(aged_q) + ListW'(full_q) - ListW'(closed_pop);
+      closed_count_q <= closed_count_q + ListW'(oldest_closed_q) + ListW'(full_q) - ListW'(closed_pop);
     end
   end
 
   // queue head
   // the head is kept in a register and only the entry behind it is read from the array, to
   // keep the array read out of the drain
-  assign push_first  = aged_q ? aged_entry_q : full_entry_q;
+  assign push_first  = oldest_closed_q ? oldest_entry_q : full_entry_q;
   assign push_second = full_entry_q;
-  assign closed_any  = (closed_count_q != '0) || aged_q || full_q;
+  assign closed_any  = (closed_count_q != '0) || oldest_closed_q || full_q;
   assign load_entry  = (closed_count_q != '0) ? closed_head_q : push_first;
 
   always_comb begin
@@ -385,6 +403,7 @@ module ftb_binner
   assign rd_issue = read_credit && cur_valid_q;
   assign rd_done = rd_issue && cur_at_last_q;
   assign cur_free = !cur_valid_q || rd_done;
+  assign cur_left = cur_last_q - cur_idx_q;
   assign closed_pop = cur_free && closed_any;
 
   // store address, a copy of bin and index
@@ -401,25 +420,28 @@ module ftb_binner
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cur_valid_q   <= 1'b0;
-      cur_bin_q     <= '0;
-      cur_idx_q     <= '0;
-      cur_last_q    <= '0;
-      cur_at_last_q <= 1'b0;
-      rd_addr_q     <= '0;
-      read_q        <= 1'b0;
-      read2_q       <= 1'b0;
+      cur_valid_q     <= 1'b0;
+      cur_bin_q       <= '0;
+      cur_idx_q       <= '0;
+      cur_last_q      <= '0;
+      cur_at_last_q   <= 1'b0;
+      cur_near_last_q <= 1'b0;
+      rd_addr_q       <= '0;
+      read_q          <= 1'b0;
+      read2_q         <= 1'b0;
     end else begin
       if (cur_free) begin
-        cur_valid_q   <= closed_any;
-        cur_bin_q     <= load_entry.bin;
-        cur_idx_q     <= '0;
-        cur_last_q    <= load_entry.last;
-        cur_at_last_q <= load_entry.last == '0;
+        cur_valid_q     <= closed_any;
+        cur_bin_q       <= load_entry.bin;
+        cur_idx_q       <= '0;
+        cur_last_q      <= load_entry.last;
+        cur_at_last_q   <= load_entry.last == '0;
+        cur_near_last_q <= 32'(load_entry.last) <= 1;
       end else if (rd_issue) begin
-        cur_valid_q   <= !rd_done;
-        cur_idx_q     <= cur_idx_q + 1'b1;
-        cur_at_last_q <= (cur_idx_q + 1'b1) == cur_last_q;
+        cur_valid_q     <= !rd_done;
+        cur_idx_q       <= cur_idx_q + 1'b1;
+        cur_at_last_q   <= (cur_idx_q + 1'b1) == cur_last_q;
+        cur_near_last_q <= 32'(cur_left) <= 2;
       end
       rd_addr_q <= rd_addr_d;
       read_q <= rd_issue;
@@ -514,17 +536,21 @@ module ftb_binner
   `FTB_ASSERT(rd_addr_match, cur_valid_q |-> rd_addr_q == AddrW'({cur_bin_q, cur_idx_q}))
   `FTB_ASSERT(closed_head_mirror, closed_count_q != '0 |-> closed_head_q == closed_q[closed_rd_q])
   `FTB_ASSERT(cur_at_last_match, cur_valid_q |-> cur_at_last_q == (cur_idx_q == cur_last_q))
+  `FTB_ASSERT(cur_near_last_match, cur_valid_q |-> cur_near_last_q == (32'(cur_left) <= 1))
+  `FTB_ASSERT(early_after_ready, early_close |-> out_ready_q && !closed_any)
   `FTB_ASSERT(out_room, out_push |-> out_push_ready)
   `FTB_ASSERT(free_bound, 32'(free_count_q) <= NumBins)
   `FTB_ASSERT(closed_bound, 32'(closed_count_q) <= NumBins)
   `FTB_ASSERT(held_bound, 32'(held_q) <= NumBins * BinDepth + OutDepth)
   `FTB_ASSERT(open_needs_free, open_new |-> free_count_q != '0)
-  `FTB_ASSERT(one_close_full, !(age_close && fill && oldest_entry.bin == in_entry.bin))
+  `FTB_ASSERT(one_close_full, !(oldest_close && fill && oldest_entry.bin == in_entry.bin))
   `FTB_ASSERT(idle_empty, idle_o |-> !out_valid_o && closed_count_q == '0 && !cur_valid_q)
   `FTB_COVER(cover_age_and_full, age_close && fill)
-  `FTB_COVER(cover_join_refused_by_age, in_take && age_hit)
+  `FTB_COVER(cover_join_refused_by_age, in_take && close_hit)
   `FTB_COVER(cover_stall, in_valid_i && !in_ready_o)
   `FTB_COVER(cover_stale_skip, oldest_valid_q && !oldest_live)
+  `FTB_COVER(cover_early_close, early_close)
+  `FTB_COVER(cover_join_refused_by_early, in_take && close_hit && early_close)
   `FTB_COVER(cover_no_free, free_count_q == '0)
 
   // age bound, every open bin closes in its deadline cycle
@@ -566,7 +592,7 @@ module ftb_binner
         shadow_open_q[free_head]  <= 1'b1;
         shadow_brick_q[free_head] <= in_brick;
       end
-      if (age_close) begin
+      if (oldest_close) begin
         shadow_open_q[oldest_entry.bin] <= 1'b0;
       end
       if (fill) begin

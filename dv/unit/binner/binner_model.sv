@@ -37,6 +37,7 @@ module ftb_binner
 
   logic [NUM_BRICKS-1:0] joinable;
   logic free_any;
+  logic early_close;
 
   function automatic int brick_of(sample_t s);
     return int'(s.pos[0][23:22]) + 4 * int'(s.pos[1][23:22]) + 16 * int'(s.pos[2][23:22]);
@@ -44,7 +45,8 @@ module ftb_binner
 
   assign in_ready_o = joinable[brick_of(in_i)] || free_any;
 
-  task automatic close_bin(int bin, bit aged);
+  // aged: 0 full, 1 by age, 2 early
+  task automatic close_bin(int bin, int aged);
     brick_bin[bin_brick[bin]] = -1;
     foreach (open_order[i]) begin
       if (open_order[i] == bin) begin
@@ -54,8 +56,8 @@ module ftb_binner
     end
     bin_close[bin] = cycle;
     close_order.push_back(bin);
-    if (aged) perf_aged_due[cycle+PerfDelay] = store[bin].size();
-    else perf_full_due[cycle+PerfDelay] = 1;
+    if (aged == 1) perf_aged_due[cycle+PerfDelay] = store[bin].size();
+    else if (aged == 0) perf_full_due[cycle+PerfDelay] = 1;
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -72,6 +74,7 @@ module ftb_binner
       held = 0;
       joinable <= '0;
       free_any <= 1'b1;
+      early_close <= 1'b0;
       out_valid_o <= 1'b0;
       out_o <= '0;
       idle_o <= 1'b1;
@@ -90,8 +93,9 @@ module ftb_binner
         end
       end
 
-      // age close of the oldest open bin
+      // age or early close of the oldest open bin
       if (open_order.size() > 0 && cycle - bin_open[open_order[0]] >= AgeLimit) close_bin(open_order[0], 1);
+      else if (early_close) close_bin(open_order[0], 2);
 
       // insert
       if (in_valid_i && in_ready_o) begin
@@ -109,10 +113,15 @@ module ftb_binner
         if (store[bin].size() == BinDepth) close_bin(bin, 0);
       end
 
-      // state seen in the next cycle
+      // state seen in the next cycle; a bin closes early once nothing closed is left and the
+      // output was ready
       cycle++;
+      early_close <= out_ready_i && close_order.size() == 0 && open_order.size() > 0
+          && cycle - bin_open[open_order[0]] >= 3 && cycle - bin_open[open_order[0]] < AgeLimit;
       for (int b = 0; b < NUM_BRICKS; b++) begin
-        joinable[b] <= brick_bin[b] >= 0 && cycle - bin_open[brick_bin[b]] < AgeLimit;
+        joinable[b] <= brick_bin[b] >= 0 && cycle - bin_open[brick_bin[b]] < AgeLimit
+            && !(out_ready_i && close_order.size() == 0 && open_order.size() > 0 && open_order[0] == brick_bin[b]
+                 && cycle - bin_open[brick_bin[b]] >= 3);
       end
       free_any <= free_list.size() > 0;
       idle_o <= held == 0;

@@ -4,7 +4,8 @@ package binner_ref_pkg;
 
   typedef enum int {
     CLOSE_FULL,
-    CLOSE_AGED
+    CLOSE_AGED,
+    CLOSE_EARLY
   } close_kind_e;
 
   function automatic int brick_of(sample_t s);
@@ -49,6 +50,8 @@ package binner_ref_pkg;
     // what the stimulus reached
     int unsigned closes_full;
     int unsigned closes_aged;
+    int unsigned closes_early;
+    int unsigned opens_at_early;
     int unsigned age_and_full;
     int unsigned joins_at_last_cycle;
     int unsigned opens_at_age;
@@ -63,6 +66,8 @@ package binner_ref_pkg;
       clear();
       closes_full = 0;
       closes_aged = 0;
+      closes_early = 0;
+      opens_at_early = 0;
       age_and_full = 0;
       joins_at_last_cycle = 0;
       opens_at_age = 0;
@@ -101,6 +106,13 @@ package binner_ref_pkg;
       return open_bins.size() == 0 && drain_queue.size() == 0;
     endfunction
 
+    // samples of closed bins not yet taken at the output
+    function int unsigned closed_held();
+      int unsigned n = 0;
+      foreach (drain_queue[i]) n += drain_queue[i].samples.size() - drain_queue[i].sent;
+      return n;
+    endfunction
+
     function int unsigned held();
       int unsigned n = 0;
       foreach (open_bins[i]) n += open_bins[i].samples.size();
@@ -134,12 +146,16 @@ package binner_ref_pkg;
       end
       drain_queue.push_back(bin);
       closed_now.push_back(bin);
-      if (kind == CLOSE_FULL) closes_full++;
-      else closes_aged++;
+      case (kind)
+        CLOSE_FULL: closes_full++;
+        CLOSE_AGED: closes_aged++;
+        default: closes_early++;
+      endcase
     endfunction
 
-    // age closes first, then the sample of this cycle if one was taken
-    function binner_bin step(longint cycle, bit taken, sample_t s);
+    // age closes and an early close of the oldest open bin first, then the sample of this
+    // cycle if one was taken; the caller has checked that an early close was allowed
+    function binner_bin step(longint cycle, bit taken, sample_t s, bit early = 0);
       int brick;
       binner_bin bin;
       bit aged_now = 0;
@@ -151,6 +167,7 @@ package binner_ref_pkg;
           i--;
         end
       end
+      if (early && open_bins.size() > 0) close(open_bins[0], CLOSE_EARLY, cycle);
       if (!taken) return null;
       brick = brick_of(s);
       bin   = brick_bin[brick];
@@ -158,6 +175,7 @@ package binner_ref_pkg;
       if (bin == null) begin
         foreach (closed_now[i]) begin
           if (closed_now[i].brick == brick && closed_now[i].kind == CLOSE_AGED) opens_at_age++;
+          if (closed_now[i].brick == brick && closed_now[i].kind == CLOSE_EARLY) opens_at_early++;
         end
         if (free_bins() <= 0) taken_without_free++;
         bin = new(bins_made, brick, cycle);

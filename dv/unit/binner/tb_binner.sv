@@ -15,6 +15,13 @@ module tb_binner;
   localparam int unsigned CountW = $clog2(BinDepth + 1);
   localparam longint Never = 64'sh3FFF_FFFF_FFFF_FFFF;
 
+  // an early close needs the drain down to its last two reads, two reads in flight and the
+  // 4-entry output buffer, and it waits behind at most one stale opening-order entry a cycle
+  localparam int unsigned EarlyHeldMax = 8;
+  localparam int unsigned OutBuffer = 4;
+  localparam int unsigned EarlyOpenMin = 3;
+  localparam int unsigned EarlyWaitMax = NumBins + AgeLimit / BinDepth + 2;
+
   typedef enum int {
     BRICKS_ONE,
     BRICKS_ALL,
@@ -134,6 +141,12 @@ module tb_binner;
   bit slot_t_seen[NUM_SLOTS];
   logic [FIX_W-1:0] bin_t_out[int];
 
+  // early close
+  logic early;
+  int starved = 0;
+
+  assign early = dut.early_close;
+
   // statistics
   longint taken_count = 0;
   longint sent_count = 0;
@@ -148,6 +161,14 @@ module tb_binner;
 
   function automatic int close_kind_index(close_kind_e kind);
     return (kind == CLOSE_FULL) ? 0 : 1;
+  endfunction
+
+  function automatic string kind_name(close_kind_e kind);
+    case (kind)
+      CLOSE_FULL: return "full";
+      CLOSE_AGED: return "by age";
+      default: return "early";
+    endcase
   endfunction
 
   function automatic string describe(sample_t s);
@@ -166,7 +187,7 @@ module tb_binner;
     end
     return $sformatf("serial %0d, taken in cycle %0d as sample %0d of bin %0d (brick %0d, closed %s in cycle %0d)",
                      key & 20'hFFFFF, note.taken, note.position, note.bin.number, note.brick,
-                     (note.bin.kind == CLOSE_FULL) ? "full" : "by age", note.bin.close_cycle);
+                     kind_name(note.bin.kind), note.bin.close_cycle);
   endfunction
 
   // stimulus
@@ -350,7 +371,7 @@ module tb_binner;
       bin.late_reported = 1;
       if (deadline == bin.close_cycle + LatencyMax) begin
         fail($sformatf("bin %0d (brick %0d) closed %s in cycle %0d, nothing presented by cycle %0d",
-                       bin.number, bin.brick, (bin.kind == CLOSE_FULL) ? "full" : "by age",
+                       bin.number, bin.brick, kind_name(bin.kind),
                        bin.close_cycle, cycle));
       end else begin
         fail($sformatf("bin %0d closed in cycle %0d, not presented right after bin ended in cycle %0d",
@@ -369,6 +390,10 @@ module tb_binner;
     if (model.brick_bin[brick] != null && cycle - model.brick_bin[brick].open_cycle >= AgeLimit) begin
       stalls_on_aging++;
     end
+    if (early === 1'b1 && model.open_bins.size() > 0 && model.open_bins[0] == model.brick_bin[brick]
+        && model.free_bins() <= 0) begin
+      return;
+    end
     if (!model.stall_allowed(in_sample, cycle)) begin
       if (model.joinable(brick, cycle)) begin
         fail($sformatf("in_ready_o low for brick %0d, whose bin %0d opened in cycle %0d is open",
@@ -376,6 +401,40 @@ module tb_binner;
       end else begin
         fail($sformatf("in_ready_o low for brick %0d with %0d bins free", brick, model.free_bins()));
       end
+    end
+  endtask
+
+  // The binner chooses the cycle of an early close, so it is read from the design and checked
+  // against the rule: the oldest open bin, past the opening-order delay and not yet due, the
+  // output ready in the previous cycle and little left to drain. A bin waiting longer than the
+  // stale entries allow while nothing drains and the output is ready is a missed close.
+  task automatic check_early();
+    binner_bin oldest = (model.open_bins.size() > 0) ? model.open_bins[0] : null;
+    if (early === 1'b1) begin
+      if (oldest == null) begin
+        fail("early close with no bin open");
+      end else if (cycle - oldest.open_cycle >= AgeLimit) begin
+        fail($sformatf("early close of bin %0d, which is due by age", oldest.number));
+      end else if (cycle - oldest.open_cycle < EarlyOpenMin) begin
+        fail($sformatf("early close of bin %0d %0d cycles after its opening", oldest.number,
+                       cycle - oldest.open_cycle));
+      end
+      if (!last_ready) fail("early close after a cycle with out_ready_i low");
+      if (model.closed_held() > EarlyHeldMax) begin
+        fail($sformatf("early close with %0d samples of closed bins still to leave", model.closed_held()));
+      end
+    end else if (early !== 1'b0) begin
+      fail("early close unknown");
+    end
+    if (early !== 1'b1 && oldest != null && cycle - oldest.open_cycle >= EarlyOpenMin
+        && cycle - oldest.open_cycle < AgeLimit && model.drain_queue.size() == 0 && last_ready) begin
+      starved++;
+      if (starved == EarlyWaitMax) begin
+        fail($sformatf("bin %0d still open after %0d cycles with nothing to drain and the output ready",
+                       oldest.number, starved));
+      end
+    end else begin
+      starved = 0;
     end
   endtask
 
@@ -396,6 +455,7 @@ module tb_binner;
     strobe[1] = perf_aged;
     foreach (model.closed_now[i]) begin
       binner_bin bin = model.closed_now[i];
+      if (bin.kind == CLOSE_EARLY) continue;
       perf_wait[close_kind_index(bin.kind)].push_back('{close_cycle: cycle, count: bin.samples.size(),
                                                          number: bin.number});
     end
@@ -443,6 +503,7 @@ module tb_binner;
       end
       reset_scoreboard();
       last_ready = 1'b0;
+      starved = 0;
       ready_since = Never;
       return;
     end
@@ -463,7 +524,8 @@ module tb_binner;
       fail($sformatf("sample of brick %0d opened a bin while all %0d were in use", brick_of(in_sample),
                      NumBins));
     end
-    bin = model.step(cycle, in_fire, in_sample);
+    check_early();
+    bin = model.step(cycle, in_fire, in_sample, early === 1'b1);
     if (in_fire) note_taken(bin);
     check_perf();
     if (out_ready && !last_ready) ready_since = cycle;
@@ -605,8 +667,15 @@ module tb_binner;
     int bricks[$];
     tie_slots = 1;
 
-    // every brick in turn, one sample a cycle
-    sink_steady(100);
+    // every brick in turn, one sample a cycle, with the output stopped for long spells so
+    // that bins age
+    ready_percent = 100;
+    burst_off_min = AgeLimit;
+    burst_off_max = 2 * AgeLimit;
+    burst_on_min = BinDepth;
+    burst_on_max = 4 * BinDepth;
+    burst_left = 0;
+    burst_off = 0;
     valid_percent = 100;
     brick_mode = BRICKS_ROUND;
     round_next = 0;
@@ -656,7 +725,9 @@ module tb_binner;
     longint c0;
     binner_bin bin;
     tie_slots = 1;
-    sink_steady(100);
+
+    // output stopped, so that no bin closes early
+    sink_steady(0);
 
     // a lone sample, then the brick again in its bin's last cycle and in the age cycle
     c0 = cycle + 3;
@@ -667,13 +738,24 @@ module tb_binner;
     expect_reached(bin.close_cycle == c0 + AgeLimit && bin.kind == CLOSE_AGED && bin.samples.size() == 2,
                    "bin closed by age at c0 + AgeLimit holding two samples");
 
-    // the second bin holds one sample and flushes alone
+    // the second bin holds one sample and closes by age behind the first
     bin = model.brick_bin[brick];
-    while (cycle <= c0 + 2 * AgeLimit + LatencyMax + 1) step();
-    expect_reached(bin.close_cycle == c0 + 2 * AgeLimit, "lone bin closed by age");
+    while (cycle <= c0 + 2 * AgeLimit) step();
+    expect_reached(bin.close_cycle == c0 + 2 * AgeLimit, "second bin closed by age");
+
+    // a lone bin in an empty binner is shown without the output ready
+    drain();
+    sink_steady(0);
+    c0 = cycle + 2;
+    send_at(c0, brick);
+    bin = model.brick_bin[brick];
+    while (cycle <= c0 + AgeLimit + LatencyMax + 1) step();
+    expect_reached(bin.close_cycle == c0 + AgeLimit && bin.kind == CLOSE_AGED, "lone bin closed by age");
     if (bin.first_shown < 0 || bin.first_shown > bin.close_cycle + LatencyMax) begin
       fail($sformatf("lone bin closed in cycle %0d first shown in cycle %0d", bin.close_cycle, bin.first_shown));
     end
+    drain();
+    sink_steady(0);
 
     // the same with the brick's other samples spread over the bin's life
     brick = (brick + 1 + $urandom_range(NUM_BRICKS - 2)) % NUM_BRICKS;
@@ -692,9 +774,8 @@ module tb_binner;
   task automatic test_opening_order();
     int bricks[$];
     int runs[$];
-    int most = (NumBins - 2 < (AgeLimit - 2 * BinDepth) / BinDepth) ? NumBins - 2 : (AgeLimit - 2 * BinDepth) / BinDepth;
+    int most = (NumBins - 3 < (AgeLimit - 2 * BinDepth) / BinDepth) ? NumBins - 3 : (AgeLimit - 2 * BinDepth) / BinDepth;
     tie_slots = 1;
-    sink_steady(100);
     for (int filled = 1; filled <= most; filled = (filled < 2) ? filled + 1 : ((filled < most) ? most : most + 1)) begin
       runs.push_back(filled);
     end
@@ -706,6 +787,10 @@ module tb_binner;
       shuffle_bricks(bricks);
       drain();
       steps($urandom_range(2 * AgeLimit));
+
+      // the output is stopped, so that no bin closes early, and the last brick opens a new
+      // bin in its age cycle only where a bin is left for it
+      sink_steady(0);
       c0 = cycle + 2;
       for (int k = 0; k <= filled + 1; k++) send_at(c0 + k, bricks[k]);
       first = model.brick_bin[bricks[0]];
@@ -716,7 +801,8 @@ module tb_binner;
       send_at(c0 + AgeLimit - 1, bricks[0]);
       send_at(c0 + AgeLimit, bricks[0]);
       send_at(c0 + filled + AgeLimit, bricks[filled + 1]);
-      send_at(c0 + filled + 1 + AgeLimit, bricks[filled + 1]);
+      if (filled + 4 <= NumBins) send_at(c0 + filled + 1 + AgeLimit, bricks[filled + 1]);
+      else while (cycle <= c0 + filled + 1 + AgeLimit) step();
       expect_reached(first.kind == CLOSE_AGED && first.close_cycle == c0 + AgeLimit && first.samples.size() == 2,
                      "first bin aged on time");
       expect_reached(last.kind == CLOSE_AGED && last.close_cycle == c0 + filled + 1 + AgeLimit
@@ -755,7 +841,7 @@ module tb_binner;
     binner_bin other;
     tie_slots = 1;
     shuffle_bricks(bricks);
-    sink_steady(100);
+    sink_steady(0);
 
     // BinDepth - 1 samples, and the last one arrives in the age cycle
     c0 = cycle + 2;
@@ -775,12 +861,12 @@ module tb_binner;
     send_at(c0 + AgeLimit, bricks[1]);
     expect_reached(bin.kind == CLOSE_FULL && bin.close_cycle == c0 + AgeLimit - 1, "bin filled in its last cycle");
 
-    // one bin ages in the cycle another fills, output open and then stopped
+    // one bin ages in the cycle another fills, twice, with the output stopped
     for (int round = 0; round < 2; round++) begin
       int aging = bricks[2 + 2 * round];
       int filling = bricks[3 + 2 * round];
       drain();
-      if (round == 1) sink_steady(0);
+      sink_steady(0);
       c0 = cycle + 2;
       send_at(c0, aging);
       bin = model.brick_bin[aging];
@@ -801,7 +887,7 @@ module tb_binner;
     longint stalls_before;
     tie_slots = 1;
     shuffle_bricks(bricks);
-    sink_steady(100);
+    sink_steady(0);
 
     // the sample after the one that filled the bin
     for (int k = 0; k < BinDepth + 1; k++) send(bricks[0]);
@@ -868,6 +954,7 @@ module tb_binner;
     drain();
 
     // reset with bins open, then the same bricks again
+    sink_steady(0);
     for (int k = 0; k < 8; k++) send(bricks[k % 3]);
     steps(AgeLimit / 2);
     apply_reset(3);
@@ -900,17 +987,76 @@ module tb_binner;
     expect_reached(stall_cycles > stalls_before, "insert stalled with every bin in use");
     drain();
 
-    // every bin open and partly full, output running, and a new brick
+    // every bin open and partly full, output stopped so that none closes early, and a new brick
     if (NumBins < NUM_BRICKS) begin
       shuffle_bricks(bricks);
+      sink_steady(0);
       for (int bin = 0; bin < NumBins; bin++) begin
         repeat ($urandom_range(partial, 1)) send(bricks[bin]);
       end
       stalls_before = stall_cycles;
-      send(bricks[NumBins]);
+      offer = make_sample(bricks[NumBins], slot_for(bricks[NumBins]));
+      offer_valid = 1;
+      steps(20);
       expect_reached(stall_cycles > stalls_before, "new brick stalled with every bin open");
       drain();
     end
+  endtask
+
+  // early closes with the output ready: a lone bin, a sample of its brick in the close cycle,
+  // and a bin that follows a draining full bin without a gap
+  task automatic test_early_close();
+    int bricks[$];
+    longint c0;
+    binner_bin bin;
+    binner_bin full;
+    longint full_done;
+    tie_slots = 1;
+    shuffle_bricks(bricks);
+    drain();
+
+    // a lone bin closes as soon as the opening order shows it
+    c0 = cycle + 2;
+    send_at(c0, bricks[0]);
+    bin = model.brick_bin[bricks[0]];
+    while (cycle <= c0 + EarlyOpenMin + LatencyMax + 1) step();
+    expect_reached(bin.kind == CLOSE_EARLY && bin.close_cycle == c0 + EarlyOpenMin, "lone bin closed early");
+    if (bin.first_shown < 0 || bin.first_shown > bin.close_cycle + LatencyMax) begin
+      fail($sformatf("bin closed early in cycle %0d first shown in cycle %0d", bin.close_cycle, bin.first_shown));
+    end
+
+    // a sample of the brick in the cycle its bin closes early opens a new bin
+    c0 = cycle + 2;
+    send_at(c0, bricks[1]);
+    bin = model.brick_bin[bricks[1]];
+    send_at(c0 + EarlyOpenMin, bricks[1]);
+    expect_reached(bin.kind == CLOSE_EARLY && bin.samples.size() == 1 && model.opens_at_early > 0,
+                   "sample in the early close cycle opened a new bin");
+    drain();
+
+    // a full bin waits on a stopped output while another brick's bin stays open, then the
+    // open bin closes during the drain and follows the full one without a gap; a full bin
+    // that fits the output buffer has been read whole while the output was stopped, and the
+    // early close then waits for the ready, which can leave one empty cycle
+    for (int round = 0; round < 3; round++) begin
+      sink_steady(0);
+      for (int k = 0; k < BinDepth; k++) send(bricks[2]);
+      full = model.drain_queue[model.drain_queue.size() - 1];
+      for (int k = 0; k <= round && k < BinDepth - 1; k++) send(bricks[3]);
+      bin = model.brick_bin[bricks[3]];
+      steps($urandom_range(8));
+      expect_reached(bin.close_cycle < 0, "bin kept open while the output is stopped");
+      sink_steady(100);
+      while (full.sent < full.samples.size() && cycle < full.close_cycle + work_limit()) step();
+      full_done = cycle - 1;
+      while (bin.first_shown < 0 && cycle < full.close_cycle + work_limit()) step();
+      if (bin.kind != CLOSE_EARLY || bin.first_shown > full_done + 1 + ((BinDepth <= OutBuffer) ? 1 : 0)) begin
+        fail($sformatf("bin %0d closed %s in cycle %0d, first shown in cycle %0d, full bin %0d done in cycle %0d",
+                       bin.number, kind_name(bin.kind), bin.close_cycle, bin.first_shown, full.number, full_done));
+      end
+      drain();
+    end
+    expect_reached(model.closes_early >= 5, "early closes");
   endtask
 
   task automatic test_random();
@@ -955,7 +1101,7 @@ module tb_binner;
     gen_on = 0;
     drain();
     $display("tb_binner: %0d random phases", phases);
-    expect_reached(model.closes_aged > 0 && model.closes_full > 0, "both kinds of close");
+    expect_reached(model.closes_aged > 0 && model.closes_full > 0 && model.closes_early > 0, "every kind of close");
   endtask
 
   task automatic run_test(string name);
@@ -976,6 +1122,7 @@ module tb_binner;
       "reset": test_reset();
       "all_open": test_all_open();
       "opening_order": test_opening_order();
+      "early_close": test_early_close();
       "random": test_random();
       default: $fatal(1, "tb_binner: no test %s", name);
     endcase
@@ -985,7 +1132,7 @@ module tb_binner;
     string name;
     string all_tests[$];
     all_tests = '{"one_brick", "many_bricks", "every_bin_full", "age_exact", "backpressure", "full_at_age",
-                  "closing_brick", "reset", "all_open", "opening_order", "random"};
+                  "closing_brick", "reset", "all_open", "opening_order", "early_close", "random"};
     if (!$value$plusargs("TEST=%s", name)) name = "all";
     model = new(NumBins, BinDepth, AgeLimit);
     test_name = "start";
@@ -1008,8 +1155,9 @@ module tb_binner;
     if (taken_count != sent_count + dropped_count || !model.empty()) begin
       fail($sformatf("%0d samples taken, %0d sent, %0d dropped by reset", taken_count, sent_count, dropped_count));
     end
-    $display("tb_binner %s: bins %0d depth %0d age %0d, %0d cycles, %0d samples, %0d full and %0d aged bins",
-             name, NumBins, BinDepth, AgeLimit, cycle, sent_count, model.closes_full, model.closes_aged);
+    $display("tb_binner %s: bins %0d depth %0d age %0d, %0d cycles, %0d samples, %0d full, %0d aged and %0d early bins",
+             name, NumBins, BinDepth, AgeLimit, cycle, sent_count, model.closes_full, model.closes_aged,
+             model.closes_early);
     $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d (%0d checked), perf delay %0d",
              name, stall_cycles, latency_worst, latency_checks, switch_worst, switch_checks, perf_delay);
     if (errors != 0) $error("tb_binner %s: FAIL, %0d errors", name, errors);
