@@ -40,7 +40,14 @@ Unit boundaries
 
 Every channel between units is a valid/ready handshake with the payload held
 stable while valid is high and ready low, except the strobes named below,
-which are always taken. The payload types are in ``ftb_pkg``.
+which are always taken. The payload types are in ``ftb_pkg``. Every unit
+port is driven from a register or reaches one without passing to another
+port, as the layout constraints assume, with one exception: the binner's
+``in_ready_o`` depends on the brick of the sample at ``in_i``, because only
+that brick tells whether the sample can join an open bin when no bin is
+free. Registering that port would take a two-entry skid buffer of 133-bit
+samples and a cycle ahead of the brick table. The path is a 64-entry lookup
+of the brick table and meets the port delays of the binner's layout.
 
 .. list-table::
    :header-rows: 1
@@ -555,15 +562,20 @@ following rules apply:
   brick taken in that cycle or later opens a new bin, also when it would have
   been the BinDepth-th. A bin that fills in cycle c0 + AgeLimit - 1 closes
   full.
-* At most one bin opens per cycle, so at most one bin closes by age per cycle.
-  When a bin closes full and another by age in the same cycle, the aged bin
-  drains first.
+* The oldest open bin closes early, before it is full or due, in a cycle in
+  which ``out_ready_i`` was high in the previous cycle, no closed bin waits to
+  be drained and the drain has at most two reads left. A sample of its brick
+  taken in that cycle opens a new bin, as at the age close.
+* At most one bin opens per cycle, so at most one bin closes by age or early
+  per cycle. When a bin closes full and another by age or early in the same
+  cycle, the other bin drains first.
 * Closed bins drain in close order, each in the order its samples were taken,
   one sample a cycle.
 * ``in_ready_o`` is low exactly when the sample's brick has no open bin, or
-  its bin closes by age in this cycle, and the free list is empty. It is
-  decoded from the brick table, the oldest-bin register and the free count,
-  all registers.
+  its bin closes by age or early in this cycle, and the free list is empty.
+  It is decoded from the brick table, the oldest-bin register, the drain
+  state and the free count, all registers, and from the brick of the sample
+  at the input.
 * A bin returns to the free list in the cycle its last sample leaves at the
   output, and can be opened again from the next cycle.
 
@@ -578,7 +590,22 @@ open or holds a different deadline. One entry leaves the head per cycle,
 either stale or closing by age. A live entry therefore reaches the head by
 its deadline, and the queue never holds more than
 NumBins + AgeLimit / BinDepth entries (80). The array is rounded up to a
-power of two.
+power of two. An early close takes the bin in the oldest-bin register, so it
+needs no search of the bins and pops the entry as an age close does.
+
+The early close keeps the encoder fed whenever the binner holds samples. Its
+terms are registers (the encoder's ready of the previous cycle, the close
+events and queue count, and a flag that the drain's bin is down to its last
+two reads), so it adds only a gate to the age close's path. Closing two reads
+ahead of the end lets the new bin's first read follow the last read of the
+drained bin, since a close reaches the drain's bin register two cycles
+later. The encoder's ready gates it, so no bin closes early while the
+encoder is held and the bins fill or age as before. When samples arrive
+more slowly than the encoder takes them, bins close after a few samples, so
+the encoder, and through it the MLP, sees shorter runs of one brick and more
+bricks interleaved. The feature store's banks keep a cell's eight corners
+apart whatever the brick, so short runs cost the encoder no throughput.
+Binning order never changes the image.
 
 The sample is written to the store one cycle after its handshake, at index
 equal to the bin's fill count. The delay is safe because a bin's last sample
@@ -603,7 +630,7 @@ to the free list at the output handshake of its last sample.
 
 ``perf_full_o`` and ``perf_aged_o`` are the registered close events and
 pulse one cycle after the close, with the sample count of an aged bin on
-``perf_aged_count_o``. ``idle_o`` comes from a
+``perf_aged_count_o``. An early close pulses neither. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table
@@ -693,12 +720,15 @@ update.
 Responses are registered at the port, and hand-backs are registered with
 their slot already decoded, so both reach the slots one cycle after they
 arrive and a response and a hand-back of the same cycle are taken in one
-update. A response frees its credit in its own cycle, before its tag is
-checked, and lands in its slot and the result RAM in the next cycle. A
-response whose tag proves not outstanding takes its credit back in that
-cycle (the slot that the registered tag hits reports whether its entry was
-reserved, so the check needs no select over all 8,192 entries), and a request loaded on that credit is held back from the port until
-a credit is free, so the limit of 256 holds. Samples from the encoder wait in
+update. A response is checked and lands in its slot and the result RAM in
+the next cycle, and only a response that passes the check frees its credit,
+in that cycle. The slot that the registered tag hits reports whether its
+entry was reserved, so the check needs no select over all 8,192 entries. The
+credit check of the sample waiting for the request register selects the room
+computed for each value of the issue and the response check, and
+``mlp_req_valid_o`` is the request register's valid, so no port waits on the
+response check. The credit thus returns a cycle after the response, which
+costs one cycle in 257 at a latency of 256. Samples from the encoder wait in
 a two-entry skid buffer, so the encoder's ready comes from a register and the
 credit check ends at the request register.
 

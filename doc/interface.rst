@@ -501,12 +501,21 @@ it has exactly one cause, taken in this order: the encoder took a live sample
 (PERF_ENC_ISSUE), it took a sample of a dead slot (KILL), a sample was offered
 and not taken (HELD), or no sample was offered and the binner had a closed bin
 in its close queue or a drain read in flight (GAP), had an open bin (OPEN) or
-held no sample (EMPTY). A bin counts as closed from the cycle after it fills or
-reaches its age limit. The end of the window is known only at the last issue,
+held no sample (EMPTY). A bin counts as closed from the cycle after it fills,
+reaches its age limit or closes early. The end of the window is known only at the last issue,
 so the five cause counters are updated at each issue with the cycles since the
 previous one, and PERF_ENC_ISSUE plus the five causes equals PERF_ENC_WINDOW
 in every cycle. Separate reads show the sum only when no encoder issue falls
 between them, as when the engine is idle.
+
+Samples are gathered into bins by brick before the encoder. A bin closes
+when it is full (PERF_BINS_FULL), when its oldest sample reaches the age
+limit (PERF_BINS_AGED), or early. The oldest open bin closes early when the
+encoder input was ready in the previous cycle and the binner has no other
+closed bin left to drain, at most one bin a cycle. Early closes are counted
+by neither counter. While samples reach the binner more slowly than the
+encoder takes them, the encoder and the MLP therefore see short runs of
+samples of one brick. The close never changes the image.
 
 The lane counters count while FRAME_BUSY is set, lane k in the block at
 0x200 + 0x20 k, whose offsets 0x18 and 0x1C are not mapped. In every cycle a
@@ -826,10 +835,13 @@ The request stream is a valid/ready stream. Once ``mlp_req_valid_o`` is high,
 it stays high with its tag and features unchanged until
 ``mlp_req_ready_i`` is high. At most 256 requests are outstanding, counted
 from the request handshake to the response with the same tag. A response
-returns its credit in its own cycle, and the next request can be presented
-in the following cycle. The latency of a request is counted in cycles from
-its handshake to its response, both included, so at a latency of 256 or less
-the block can issue one request every cycle. The shortest latency is 1, a
+returns its credit in the cycle after its own, once its tag has been
+checked, and a request waiting for that credit can be presented in the cycle
+after that. The latency of a request is counted in cycles from its handshake
+to its response, both included, so at a latency of 255 or less the block can
+issue one request every cycle, and at a latency of 256 it issues 256
+requests in every 257 cycles. A response with a tag that is not outstanding
+returns no credit. The shortest latency is 1, a
 response in the cycle of its own request handshake, which is taken as any
 other. A tag is unique among the outstanding requests.
 
@@ -1260,6 +1272,9 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the bin closes by age with the samples it held (PERF_BINS_AGED,
        PERF_BIN_PEAK) and the sample opens a new bin of its brick, so a bin
        never closes full and by age in one cycle
+   * - sample for a bin in the cycle that bin closes early
+     - the bin closes with the samples it held and the sample opens a new
+       bin of its brick
 
 
 Appendix: constant tables
