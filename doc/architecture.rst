@@ -630,7 +630,8 @@ to the free list at the output handshake of its last sample.
 
 ``perf_full_o`` and ``perf_aged_o`` are the registered close events and
 pulse one cycle after the close, with the sample count of an aged bin on
-``perf_aged_count_o``. An early close pulses neither. ``idle_o`` comes from a
+``perf_aged_count_o``. An early close pulses ``perf_aged_o`` as an age close
+does. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table

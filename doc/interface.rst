@@ -380,12 +380,12 @@ starts.
      - PERF_BINS_AGED
      - RO
      - 0
-     - bins closed because their oldest sample reached the age limit
+     - bins closed before they were full, by age or early
    * - 0x138
      - PERF_BIN_PEAK
      - RO
      - 0
-     - largest sample count of a bin closed by age
+     - largest sample count of a bin closed by age or early
    * - 0x13C
      - PERF_TERMINATED
      - RO
@@ -510,10 +510,10 @@ between them, as when the engine is idle.
 
 Samples are gathered into bins by brick before the encoder. A bin closes
 when it is full (PERF_BINS_FULL), when its oldest sample reaches the age
-limit (PERF_BINS_AGED), or early. The oldest open bin closes early when the
-encoder input was ready in the previous cycle and the binner has no other
-closed bin left to drain, at most one bin a cycle. Early closes are counted
-by neither counter. While samples reach the binner more slowly than the
+limit, or early. The oldest open bin closes early when the encoder input was
+ready in the previous cycle and the binner has no other closed bin left to
+drain, at most one bin a cycle. PERF_BINS_AGED and PERF_BIN_PEAK count the
+bins closed by age and early together. While samples reach the binner more slowly than the
 encoder takes them, the encoder and the MLP therefore see short runs of
 samples of one brick. The close never changes the image.
 
@@ -1273,8 +1273,8 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        PERF_BIN_PEAK) and the sample opens a new bin of its brick, so a bin
        never closes full and by age in one cycle
    * - sample for a bin in the cycle that bin closes early
-     - the bin closes with the samples it held and the sample opens a new
-       bin of its brick
+     - the bin closes early with the samples it held (PERF_BINS_AGED,
+       PERF_BIN_PEAK) and the sample opens a new bin of its brick
 
 
 Appendix: constant tables

@@ -325,8 +325,8 @@ module ftb_binner
       out_ready_q     <= 1'b0;
     end else begin
       oldest_closed_q <= oldest_close;
-      aged_q          <= age_close;
-      aged_count_q    <= age_close ? CountW'(oldest_entry.count) : '0;
+      aged_q          <= oldest_close;
+      aged_count_q    <= oldest_close ? CountW'(oldest_entry.count) : '0;
       full_q          <= fill;
       out_ready_q     <= out_ready_i;
       if (oldest_close) begin

@@ -56,8 +56,8 @@ module ftb_binner
     end
     bin_close[bin] = cycle;
     close_order.push_back(bin);
-    if (aged == 1) perf_aged_due[cycle+PerfDelay] = store[bin].size();
-    else if (aged == 0) perf_full_due[cycle+PerfDelay] = 1;
+    if (aged != 0) perf_aged_due[cycle+PerfDelay] = store[bin].size();
+    else perf_full_due[cycle+PerfDelay] = 1;
   endtask
 
   always @(posedge clk_i or negedge rst_ni) begin

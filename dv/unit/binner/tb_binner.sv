@@ -448,14 +448,14 @@ module tb_binner;
     offer_valid = 0;
   endtask
 
-  // Both strobes are held to one delay after the close, learned from the first strobe seen.
+  // Both strobes are held to one delay after the close, learned from the first strobe seen. An
+  // early close pulses perf_aged_o as an age close does.
   task automatic check_perf();
     logic strobe[2];
     strobe[0] = perf_full;
     strobe[1] = perf_aged;
     foreach (model.closed_now[i]) begin
       binner_bin bin = model.closed_now[i];
-      if (bin.kind == CLOSE_EARLY) continue;
       perf_wait[close_kind_index(bin.kind)].push_back('{close_cycle: cycle, count: bin.samples.size(),
                                                          number: bin.number});
     end
