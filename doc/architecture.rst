@@ -40,14 +40,15 @@ Unit boundaries
 
 Every channel between units is a valid/ready handshake with the payload held
 stable while valid is high and ready low, except the strobes named below,
-which are always taken. The payload types are in ``ftb_pkg``. Every unit
-port is driven from a register or reaches one without passing to another
-port, as the layout constraints assume, with one exception: the binner's
-``in_ready_o`` depends on the brick of the sample at ``in_i``, because only
-that brick tells whether the sample can join an open bin when no bin is
-free. Registering that port would take a two-entry skid buffer of 133-bit
-samples and a cycle ahead of the brick table. The path is a 64-entry lookup
-of the brick table and meets the port delays of the binner's layout.
+which are always taken. The payload types are in ``ftb_pkg``. The layout
+constraints take every port as registered on both sides. The tag manager
+meets that, and the binner does except for ``in_ready_o``, which depends on
+the brick of the sample at ``in_i`` because only that brick tells whether
+the sample can join an open bin when no bin is free. That path stays.
+Registering the port would take a two-entry skid buffer of 133-bit samples
+and a cycle ahead of the brick table. The path is a 64-entry lookup of the
+brick table and met the port delays in the binner's layout, which was made
+before the early close joined it.
 
 .. list-table::
    :header-rows: 1

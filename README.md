@@ -56,10 +56,13 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   coarse cells in one step, with first-contact segment closing and a
   look-ahead that ends a ray without an empty segment.
 - A spatial binner of 64 bins of 32 samples keyed by brick, with a free list,
-  a brick table, age close in opening order and a drain in close order.
+  a brick table, age close in opening order, an early close of the oldest
+  open bin whenever the encoder would otherwise idle, and a drain in close
+  order.
 - A 16-level hash-grid encoder with dense and hashed indexing, FP16 trilinear
   interpolation and the squash of samples of terminated rays at its input.
-- An MLP tag manager with 256-credit issue counted at the port, return buffer
+- An MLP tag manager with 256-credit issue counted from the request
+  handshake to the checked response, return buffer
   with per-segment reorder, squash accounting, state-based wake-up drained by
   a two-level round robin with a stated bound, and a quiet window after reset.
 - An ordered compositor with a piecewise exp2, 24-bit transmittance, color
@@ -109,19 +112,20 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame | at least 0.90 | 0.913 | `top-frame_content` |
-| encoder issue fraction after fill, second content seed | none | 0.838 | `top-frame_content_b` |
-| encoder issue fraction after fill, sparse frame | none | 0.413 | `top-frame_sparse` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.918 | `top-frame_content` |
+| encoder issue fraction after fill, second content seed | none | 0.864 | `top-frame_content_b` |
+| encoder issue fraction after fill, sparse frame | none | 0.659 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
 | squashed over emitted samples, second content seed | under 10% | 1.2% | `top-frame_content_b` |
 | pixels whose color is within 2^-8 of the float64 model, content frame | at least 99% | 100.0% | `test-model` |
 | the same, second content seed | at least 99% | 99.998% (1 pixel missed) | `test-model` |
 | empty scene, rays a cycle over the frame | 4 | 3.02 (missed, see known issues) | `top-frame_empty` |
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
-| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-2` |
+| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 0.996 (missed, see known issues) | `unit-tagmgr-2` |
+| MLP issues a cycle at a fixed 255-cycle latency, tag manager alone | none | 1.0 | `unit-tagmgr-2` |
 | ray table slots in use, content frame, peak and mean | none | 1,023 and 904 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
-| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.85, bounded by the sample supply (encoder 0.57) | `top-mlp_fixed256` |
+| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.944, bounded by the sample supply (encoder 0.818) | `top-mlp_fixed256` |
 
 The parts of a segment's round trip on the content frame, from the
 testbench's probe, are in cycles (mean): continuation request queue 189,
@@ -169,7 +173,7 @@ to about 100 ps from run to run.
 | encoder | -106.0 (FP16 add of the level sum tree) | met, +160 | 468,356 | 61,824 | 62,658 |
 | level engine (one of 16) | +41.8 | met, +150 | 26,210 | 3,012 | 3,427 |
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
-| tag manager | +17.3 | met, +67 | 329,216 | 40,941 | 81,904 |
+| tag manager | +39.1 | met, +156 | 326,995 | 40,939 | 81,536 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
 | writeback | +39.0 | met, +183 | 22,830 | 6,282 | 12,212 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
@@ -178,8 +182,10 @@ to about 100 ps from run to run.
 The whole design (`make synth`, 15 minutes on two threads, 4.9 GB) has
 1,766,655 cells, 351,813 flops, 877,941 um^2 and 533 macros (128 feature
 banks, 32 occupancy memories and 373 register files). Its layout estimate
-misses the clock by 54 ps, on the tag manager's path from the response tag
-register to `mlp_req_valid_o` (see known issues). Before buffering the
+missed the clock by 54 ps, on the tag manager's path from the response tag
+register to `mlp_req_valid_o`, before that output was taken from its
+register (see known issues). The whole design was not synthesized again
+after that change, and its figures here are of the design before it. Before buffering the
 worst paths per unit read -94.8 ps in the ray table (the compositor's
 hand-back into the forwarding register), -75.6 ps in the encoder (a level
 engine's resolution multiply), -28.4 ps in the marcher, -24.0 ps in the ray
@@ -255,12 +261,19 @@ BC. The whole marcher and the whole encoder were not laid out.
   the test memory's gaps on the write data channel lower that bound to 3.04
   in the same run. The ray table takes 4.0 rays a cycle on the all-miss
   frame.
-- The whole design's layout estimate (`make synth`) misses the clock by
-  54 ps, on the tag manager's path from the response tag register to
-  `mlp_req_valid_o`, which checks the response against its slot's reserved
-  entries and selects the credit limit from the result. The path read -81
-  to -295 ps across three runs, the last after the two credit limits were
-  moved a cycle ahead. The tag manager synthesized alone meets the clock.
+- The whole design's layout estimate (`make synth`) missed the clock by
+  54 ps, on the tag manager's path from the response tag register through
+  the response check to `mlp_req_valid_o`. The tag manager now frees a
+  credit only once the response has passed its check and drives
+  `mlp_req_valid_o` from its register, and synthesized alone it meets the
+  clock by +156 ps on the layout estimate, with its latest path ending at the
+  credit count. The whole design was not synthesized again.
+- A credit now returns in the cycle after its response, so at a fixed MLP
+  latency of 256 cycles the tag manager issues 256 requests in every 257
+  cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
+  review's finding on MLP credit asks for. At 255 cycles it issues one a
+  cycle. The whole block at 256 cycles is bound by its sample supply
+  (`top-mlp_fixed256`, 0.944).
 - Before buffering, the whole design reports negative slack in the ray
   table (-94.8 ps), encoder (-75.6 ps), marcher (-28.4 ps) and ray
   generator (-24.0 ps), and the encoder synthesized alone -106.0 ps on the
@@ -351,8 +364,11 @@ BC. The whole marcher and the whole encoder were not laid out.
   pipeline takes far longer. An assertion in the feature store checks it in
   simulation.
 - The binner's ready depends on the brick of the sample at its input through
-  the brick table, as the insert rule requires, and its opening-order array
-  holds 128 entries of which at most 80 are used.
+  the brick table, as the insert rule requires. It is the only path from
+  an input port to an output port of the binner, and it stays, for the
+  reason given in `doc/architecture.rst` (Unit boundaries). The tag manager
+  has no such path. The binner's opening-order array holds 128 entries of
+  which at most 80 are used.
 - The AXI read-address readies depend combinationally on the clients' own
   valid and length through the round-robin choice. The AXI slice data
   registers are not reset (their valids are).
@@ -362,7 +378,7 @@ BC. The whole marcher and the whole encoder were not laid out.
   buffer could pass the end of the array. Its pointers wrap at 21 and never
   do.
 - The encoder cause counters count a bin as closed only from the cycle
-  after it fills or ages, so that cycle counts as OPEN.
+  after it fills, ages or closes early, so that cycle counts as OPEN.
 - Top-level coverage runs start from zeros. From a random start some
   stopped on `thread_one_stepping` at time zero or the first clock, because
   the testbench's reset then gave the design no falling edge after time
