@@ -1031,7 +1031,9 @@ The helper invariants state the following:
        range.
 
 The figures below were measured by ``make formal`` (eight tasks, six at a
-time) on a shared machine. The whole target took 7 minutes.
+time) on a shared machine. The whole target took 7 minutes. The tag manager
+and binner rows come from later runs of their own tasks, one at a time
+(``FORMAL_TASKS``), on a more heavily loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -1053,10 +1055,10 @@ time) on a shared machine. The whole target took 7 minutes.
    * - ``ftb_formal_tagmgr``
      - proved
      - induction 4
-     - 94 s
+     - 87 s
      - step 18 (a segment with samples accounted), a full segment at step
        14 and a drop at step 15
-     - 427 s
+     - 653 s
    * - ``ftb_formal_compositor``
      - proved
      - induction 4
@@ -1067,9 +1069,10 @@ time) on a shared machine. The whole target took 7 minutes.
    * - ``ftb_formal_binner``
      - proved
      - induction 3
-     - 19 s
-     - step 6 (a bin closed by age at the limit)
-     - 64 s
+     - 6 s
+     - step 6 (a bin closed by age at the limit), an early close of the
+       watched brick's bin at step 5
+     - 39 s
 
 Each proof was also run by hand on a copy of the RTL with one planted change,
 to see that it can fail. A binner that sets each deadline one cycle late

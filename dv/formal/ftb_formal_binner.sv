@@ -169,5 +169,8 @@ module ftb_formal_binner
   reach_age_close :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       watch_open && 32'(age_q) == AgeLimit && u_binner.age_close);
+  reach_early_close :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      watch_open && u_binner.early_close && u_binner.oldest_q.brick == watch_q);
 
 endmodule

@@ -169,7 +169,7 @@ to about 100 ps from run to run.
 | ray generator | +25.2 | met, +122 | 183,994 | 36,371 | 31,809 |
 | ray table | +19.8 | met, +16 | 195,014 | 50,663 | 51,181 |
 | marcher | +0.3 | met, +190 | 542,832 | 135,737 | 182,823 |
-| binner | +81.1 | met, +167 | 21,768 | 5,729 | 16,651 |
+| binner | +29.3 | met, +149 | 21,841 | 5,731 | 16,660 |
 | encoder | -106.0 (FP16 add of the level sum tree) | met, +160 | 468,356 | 61,824 | 62,658 |
 | level engine (one of 16) | +41.8 | met, +150 | 26,210 | 3,012 | 3,427 |
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
