@@ -604,7 +604,10 @@ later. The encoder's ready gates it, so no bin closes early while the
 encoder is held and the bins fill or age as before. When samples arrive
 more slowly than the encoder takes them, bins close after a few samples, so
 the encoder, and through it the MLP, sees shorter runs of one brick and more
-bricks interleaved. The feature store's banks keep a cell's eight corners
+bricks interleaved. A bin holds 13.3 samples at its close on average on the
+content frame (``top-frame_content``) and 11.2 on the second seed
+(``top-frame_content_b``), and 83% and 90% of the bins close early or by
+age. The feature store's banks keep a cell's eight corners
 apart whatever the brick, so short runs cost the encoder no throughput.
 Binning order never changes the image.
 
