@@ -156,6 +156,33 @@ waived as equivalent, each proved by `make mutants-equiv` (Yosys's
 sequential equivalence by induction over paired registers, 66 s; m24 with
 the AXI read buffers at 2 beats, see known issues).
 
+### Segment policy
+
+The segment policy's reset values were compared on the three frames with
+the early close in place. Each variant changed the reset constants of the
+registers and of the model in a copy of the tree, and ran
+`top-frame_content`, `top-frame_content_b` and `top-frame_sparse` there.
+Each cell gives the encoder issue fraction after fill and the squashed
+share of emitted samples (the sparse frame squashed none in every run).
+
+| SEG_TABLE0 | SEG_TABLE1 | CONTACT | content frame | second seed | sparse frame |
+|---|---|---|---|---|---|
+| 0x13578882 | 0x86428318 | 7 (reset, kept) | 0.918, 3.1% | 0.864, 1.2% | 0.659 |
+| 0x13578882 | 0x86428318 | 4 | 0.923, 2.6% | 0.850, 1.3% | 0.512 |
+| 0x13578882 | 0x86428318 | 0 | 0.923, 2.1% | 0.859, 0.9% | 0.659 |
+| 0x13578888 | 0x86428318 | 7 | 0.919, 3.1% | 0.859, 1.2% | 0.659 |
+| 0x13578882 | 0x88888318 | 7 | 0.906, 5.9% | 0.857, 2.7% | 0.659 |
+| 0x88888888 | 0x44446666 | 7 | 0.928, 2.4% | 0.861, 1.6% | 0.659 |
+| 0x88888888 | 0x44446666 | 0 | 0.920, 3.2% | 0.860, 2.0% | 0.659 |
+| 0x88888888 | 0x22224444 | 7 | 0.929, 1.0% | 0.853, 0.6% | 0.659 |
+| 0x44444444 | 0x44444444 | 4 | 0.922, 3.2% | 0.858, 2.0% | 0.489 |
+| 0x88888888 | 0x88888888 | 0 | 0.908, 5.7% | 0.854, 2.5% | 0.659 |
+
+The reset values give the best second seed and the best sparse frame and
+keep the content frame above 0.90, so they were kept. The last row ran
+with the model still at the reset policy, so its frame tests failed their
+segment count check (the images matched). Every other run passed.
+
 ### Synthesis
 
 Each unit synthesized alone at the slow corner (`make synth
@@ -326,9 +353,14 @@ BC. The whole marcher and the whole encoder were not laid out.
   loses grid point 0 on the entry face through fixed-point rounding
   (`doc/interface.rst`, Marching), and that sample carries half the pixel's
   weight.
-- The encoder issues on 0.838 of cycles after fill on the second content
-  seed and 0.413 on the sparse frame (neither is a target). Most of the
-  loss on the content frames is cycles with samples held in open bins only.
+- The encoder issues on 0.864 of cycles after fill on the second content
+  seed (`top-frame_content_b`) and 0.659 on the sparse frame
+  (`top-frame_sparse`), neither a target, against 0.90 aimed at for the
+  second seed. With the early close, most of the loss on the second seed is
+  cycles with no sample in the binner (9,429 of 88,934 window cycles), while
+  the marcher's first-segment requests wait 2,484 cycles on average. Cycles
+  with samples in open bins only fell to 769. The sparse frame's window is
+  769 cycles, most of it the fill and drain of its 507 samples.
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
@@ -352,8 +384,11 @@ BC. The whole marcher and the whole encoder were not laid out.
 - `lane_walk` cannot see lane 0's request queue fill at the ports. It shows
   102 lane-0 hit rays against the lane's threads while slots are free, and
   every ray taken long before lane 0 has walked them.
-- The segment policy's reset values were not revisited after the marcher
-  and compositor changes.
+- The segment policy's reset values were revisited with the early close on
+  the three frames (see Segment policy) and kept. No variant reached 0.90
+  on the second seed, and the spread between variants (0.850 to 0.864 on
+  the second seed, 0.908 to 0.929 on the content frame) is of the order of
+  the change that any schedule change brings, so the ranking is weak.
 - The marcher keeps its thread state in flops (135,737 flops), because each
   array is below the RAM wrappers' macro threshold and two pipeline stages
   read different threads in the same cycle. The ray generator holds about
