@@ -177,14 +177,16 @@ lane added the last four.
        segment waits out most of the 512-cycle age limit and the slots turn
        over slowly.
      - medium
-     - None in the binner. The flush rule (full or 512 cycles) is the
-       requirement's. Longer segments and the marcher's look-ahead shorten
-       the round trips, and the encoder issue fraction is reported as
-       missed with its measured value. At the full size each brick has at
-       most one open bin, so the 64 bins never run out; at four bins an
-       insert waits for the oldest bin to age out.
+     - The full and age flush rules are the requirement's. Beside them the
+       oldest open bin closes early whenever the encoder was ready and
+       nothing closed is left to drain, so a slowly filling bin no longer
+       waits out its age while the encoder idles. Longer segments and the
+       marcher's look-ahead shorten the round trips. At the full size each
+       brick has at most one open bin, so the 64 bins never run out; at
+       four bins an insert waits for the oldest bin to close.
      - the encoder issue fraction of ``top-frame_content``,
-       ``unit-binner`` (every bin open and partly full at four bins)
+       ``top-frame_content_b`` and ``top-frame_sparse``, ``unit-binner``
+       (every bin open and partly full at four bins, and the early close)
    * - DQ_PROD is written beyond DQ_SIZE, so the fetch position never meets
        it and stale entries run without end.
      - low
