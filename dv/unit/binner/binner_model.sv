@@ -38,6 +38,8 @@ module ftb_binner
   logic [NUM_BRICKS-1:0] joinable;
   logic free_any;
   logic early_close;
+  bit early_next;
+  int closed_left;
 
   function automatic int brick_of(sample_t s);
     return int'(s.pos[0][23:22]) + 4 * int'(s.pos[1][23:22]) + 16 * int'(s.pos[2][23:22]);
@@ -113,15 +115,17 @@ module ftb_binner
         if (store[bin].size() == BinDepth) close_bin(bin, 0);
       end
 
-      // state seen in the next cycle; a bin closes early once nothing closed is left and the
-      // output was ready
+      // state seen in the next cycle; a bin closes early once at most OutLatency samples of
+      // closed bins are left and the output was ready
       cycle++;
-      early_close <= out_ready_i && close_order.size() == 0 && open_order.size() > 0
+      closed_left = 0;
+      foreach (close_order[i]) closed_left += store[close_order[i]].size();
+      early_next = out_ready_i && closed_left <= OutLatency && open_order.size() > 0
           && cycle - bin_open[open_order[0]] >= 3 && cycle - bin_open[open_order[0]] < AgeLimit;
+      early_close <= early_next;
       for (int b = 0; b < NUM_BRICKS; b++) begin
         joinable[b] <= brick_bin[b] >= 0 && cycle - bin_open[brick_bin[b]] < AgeLimit
-            && !(out_ready_i && close_order.size() == 0 && open_order.size() > 0 && open_order[0] == brick_bin[b]
-                 && cycle - bin_open[brick_bin[b]] >= 3);
+            && !(early_next && open_order[0] == brick_bin[b]);
       end
       free_any <= free_list.size() > 0;
       idle_o <= held == 0;
