@@ -131,7 +131,6 @@ module ftb_binner
   logic closed_any;
   logic oldest_closed_q;
   closed_entry_t oldest_entry_q;
-  logic aged_q;
   logic [CountW-1:0] aged_count_q;
   logic full_q;
   closed_entry_t full_entry_q;
@@ -318,14 +317,12 @@ module ftb_binner
     if (!rst_ni) begin
       oldest_closed_q <= 1'b0;
       oldest_entry_q  <= '0;
-      aged_q          <= 1'b0;
       aged_count_q    <= '0;
       full_q          <= 1'b0;
       full_entry_q    <= '0;
       out_ready_q     <= 1'b0;
     end else begin
       oldest_closed_q <= oldest_close;
-      aged_q          <= oldest_close;
       aged_count_q    <= oldest_close ? CountW'(oldest_entry.count) : '0;
       full_q          <= fill;
       out_ready_q     <= out_ready_i;
@@ -519,7 +516,7 @@ module ftb_binner
   assign draining_o = closed_any || cur_valid_q || read_q || read2_q || out_buffered;
 
   assign perf_full_o = full_q;
-  assign perf_aged_o = aged_q;
+  assign perf_aged_o = oldest_closed_q;
   assign perf_aged_count_o = aged_count_q;
 
   `FTB_ASSERT_HS(in_stable, in_valid_i, in_ready_o, in_i)
@@ -546,7 +543,7 @@ module ftb_binner
   `FTB_ASSERT(one_close_full, !(oldest_close && fill && oldest_entry.bin == in_entry.bin))
   `FTB_ASSERT(idle_empty, idle_o |-> !out_valid_o && closed_count_q == '0 && !cur_valid_q)
   `FTB_COVER(cover_age_and_full, age_close && fill)
-  `FTB_COVER(cover_join_refused_by_age, in_take && close_hit)
+  `FTB_COVER(cover_join_refused_by_age, in_take && close_hit && age_close)
   `FTB_COVER(cover_stall, in_valid_i && !in_ready_o)
   `FTB_COVER(cover_stale_skip, oldest_valid_q && !oldest_live)
   `FTB_COVER(cover_early_close, early_close)
