@@ -123,14 +123,14 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
 | MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 0.996 (missed, see known issues) | `unit-tagmgr-2` |
 | MLP issues a cycle at a fixed 255-cycle latency, tag manager alone | none | 1.0 | `unit-tagmgr-2` |
-| ray table slots in use, content frame, peak and mean | none | 1,023 and 904 | `top-frame_content` |
+| ray table slots in use, content frame, peak and mean | none | 1,024 and 917 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
 | MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.944, bounded by the sample supply (encoder 0.818) | `top-mlp_fixed256` |
 
 The parts of a segment's round trip on the content frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 189,
-first-segment request queue 3,260, walk 385, bin dwell 133, encoder and
-issue 19, MLP 160, reorder wait 78, compositor 26, hand-back to next request
+testbench's probe, are in cycles (mean): continuation request queue 195,
+first-segment request queue 3,370, walk 386, bin dwell 56, encoder and
+issue 19, MLP 159, reorder wait 68, compositor 25, hand-back to next request
 5.
 
 Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
@@ -212,8 +212,8 @@ banks, 32 occupancy memories and 373 register files). Its layout estimate
 missed the clock by 54 ps, on the tag manager's path from the response tag
 register to `mlp_req_valid_o`, before that output was taken from its
 register (see known issues). The whole design was not synthesized again
-after that change, and its figures here are of the design before it. Before buffering the
-worst paths per unit read -94.8 ps in the ray table (the compositor's
+after that change, and its figures here are of the design before it.
+Before buffering the worst paths per unit read -94.8 ps in the ray table (the compositor's
 hand-back into the forwarding register), -75.6 ps in the encoder (a level
 engine's resolution multiply), -28.4 ps in the marcher, -24.0 ps in the ray
 generator, and are positive elsewhere (compositor +54.5, writeback +150.8,
@@ -290,12 +290,12 @@ BC. The whole marcher and the whole encoder were not laid out.
   frame.
 - The whole design's layout estimate (`make synth`) missed the clock by
   54 ps, on the tag manager's path from the response tag register through
-  the response check to `mlp_req_valid_o`. The tag manager now frees a
+  the response check to `mlp_req_valid_o`. The tag manager frees a
   credit only once the response has passed its check and drives
   `mlp_req_valid_o` from its register, and synthesized alone it meets the
   clock by +156 ps on the layout estimate, with its latest path ending at the
   credit count. The whole design was not synthesized again.
-- A credit now returns in the cycle after its response, so at a fixed MLP
+- A credit returns in the cycle after its response, so at a fixed MLP
   latency of 256 cycles the tag manager issues 256 requests in every 257
   cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
   review's finding on MLP credit asks for. At 255 cycles it issues one a
