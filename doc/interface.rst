@@ -502,20 +502,21 @@ it has exactly one cause, taken in this order: the encoder took a live sample
 and not taken (HELD), or no sample was offered and the binner had a closed bin
 in its close queue or a drain read in flight (GAP), had an open bin (OPEN) or
 held no sample (EMPTY). A bin counts as closed from the cycle after it fills,
-reaches its age limit or closes early. The end of the window is known only at the last issue,
-so the five cause counters are updated at each issue with the cycles since the
-previous one, and PERF_ENC_ISSUE plus the five causes equals PERF_ENC_WINDOW
+reaches its age limit or closes early. The end of the window is known only at
+the last issue, so the five cause counters are updated at each issue with the
+cycles since the previous one, and PERF_ENC_ISSUE plus the five causes equals PERF_ENC_WINDOW
 in every cycle. Separate reads show the sum only when no encoder issue falls
 between them, as when the engine is idle.
 
 Samples are gathered into bins by brick before the encoder. A bin closes
 when it is full (PERF_BINS_FULL), when its oldest sample reaches the age
 limit, or early. The oldest open bin closes early when the encoder input was
-ready in the previous cycle and the binner has no other closed bin left to
-drain, at most one bin a cycle. PERF_BINS_AGED and PERF_BIN_PEAK count the
-bins closed by age and early together. While samples reach the binner more slowly than the
-encoder takes them, the encoder and the MLP therefore see short runs of
-samples of one brick. The close never changes the image.
+ready in the previous cycle, no closed bin waits behind the one being
+drained and that one has at most two samples left to read, at most one bin a
+cycle. PERF_BINS_AGED and PERF_BIN_PEAK count the bins closed by age and
+early together. While samples reach the binner more slowly than the encoder
+takes them, the encoder and the MLP therefore see short runs of samples of
+one brick. The close never changes the image.
 
 The lane counters count while FRAME_BUSY is set, lane k in the block at
 0x200 + 0x20 k, whose offsets 0x18 and 0x1C are not mapped. In every cycle a
