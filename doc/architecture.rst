@@ -594,8 +594,8 @@ NumBins + AgeLimit / BinDepth entries (80). The array is rounded up to a
 power of two. An early close takes the bin in the oldest-bin register, so it
 needs no search of the bins and pops the entry as an age close does.
 
-The early close keeps the encoder fed whenever the binner holds samples. Its
-terms are registers (the encoder's ready of the previous cycle, the close
+The early close feeds the encoder from the open bins once nothing closed is
+left to drain. Its terms are registers (the encoder's ready of the previous cycle, the close
 events and queue count, and a flag that the drain's bin is down to its last
 two reads), so it adds only a gate to the age close's path. Closing two reads
 ahead of the end lets the new bin's first read follow the last read of the
@@ -607,9 +607,9 @@ the encoder, and through it the MLP, sees shorter runs of one brick and more
 bricks interleaved. A bin holds 13.3 samples at its close on average on the
 content frame (``top-frame_content``) and 11.2 on the second seed
 (``top-frame_content_b``), and 83% and 90% of the bins close early or by
-age. The feature store's banks keep a cell's eight corners
-apart whatever the brick, so short runs cost the encoder no throughput.
-Binning order never changes the image.
+age. The feature store's banks keep a cell's eight corners apart whatever
+the brick, so short runs cost the encoder no throughput. Binning order
+never changes the image.
 
 The sample is written to the store one cycle after its handshake, at index
 equal to the bin's fill count. The delay is safe because a bin's last sample
