@@ -56,10 +56,13 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   coarse cells in one step, with first-contact segment closing and a
   look-ahead that ends a ray without an empty segment.
 - A spatial binner of 64 bins of 32 samples keyed by brick, with a free list,
-  a brick table, age close in opening order and a drain in close order.
+  a brick table, age close in opening order, an early close of the oldest
+  open bin whenever the encoder would otherwise idle, and a drain in close
+  order.
 - A 16-level hash-grid encoder with dense and hashed indexing, FP16 trilinear
   interpolation and the squash of samples of terminated rays at its input.
-- An MLP tag manager with 256-credit issue counted at the port, return buffer
+- An MLP tag manager with 256-credit issue counted from the request
+  handshake to the checked response, return buffer
   with per-segment reorder, squash accounting, state-based wake-up drained by
   a two-level round robin with a stated bound, and a quiet window after reset.
 - An ordered compositor with a piecewise exp2, 24-bit transmittance, color
@@ -109,19 +112,20 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame | at least 0.90 | 0.915 | `top-frame_content` |
-| encoder issue fraction after fill, second content seed | none | 0.838 | `top-frame_content_b` |
-| encoder issue fraction after fill, sparse frame | none | 0.413 | `top-frame_sparse` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.918 | `top-frame_content` |
+| encoder issue fraction after fill, second content seed | none | 0.864 | `top-frame_content_b` |
+| encoder issue fraction after fill, sparse frame | none | 0.659 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
 | squashed over emitted samples, second content seed | under 10% | 1.2% | `top-frame_content_b` |
 | pixels whose color is within 2^-8 of the float64 model, content frame | at least 99% | 100.0% | `test-model` |
 | the same, second content seed | at least 99% | 99.998% (1 pixel missed) | `test-model` |
 | empty scene, rays a cycle over the frame | 4 | 3.02 (missed, see known issues) | `top-frame_empty` |
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
-| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 1.0 | `unit-tagmgr-2` |
-| ray table slots in use, content frame, peak and mean | none | 1,022 and 914 | `top-frame_content` |
+| MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 0.996 (missed, see known issues) | `unit-tagmgr-2` |
+| MLP issues a cycle at a fixed 255-cycle latency, tag manager alone | none | 1.0 | `unit-tagmgr-2` |
+| ray table slots in use, content frame, peak and mean | none | 1,024 and 917 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
-| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.85, bounded by the sample supply (encoder 0.57) | `top-mlp_fixed256` |
+| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.944, bounded by the sample supply (encoder 0.818) | `top-mlp_fixed256` |
 
 The parts of a segment's round trip on the content frame, from the
 testbench's probe, are in cycles (mean): continuation request queue 183,
@@ -152,6 +156,33 @@ waived as equivalent, each proved by `make mutants-equiv` (Yosys's
 sequential equivalence by induction over paired registers, 66 s; m24 with
 the AXI read buffers at 2 beats, see known issues).
 
+### Segment policy
+
+The segment policy's reset values were compared on the three frames with
+the early close in place. Each variant changed the reset constants of the
+registers and of the model in a copy of the tree, and ran
+`top-frame_content`, `top-frame_content_b` and `top-frame_sparse` there.
+Each cell gives the encoder issue fraction after fill and the squashed
+share of emitted samples (the sparse frame squashed none in every run).
+
+| SEG_TABLE0 | SEG_TABLE1 | CONTACT | content frame | second seed | sparse frame |
+|---|---|---|---|---|---|
+| 0x13578882 | 0x86428318 | 7 (reset, kept) | 0.918, 3.1% | 0.864, 1.2% | 0.659 |
+| 0x13578882 | 0x86428318 | 4 | 0.923, 2.6% | 0.850, 1.3% | 0.512 |
+| 0x13578882 | 0x86428318 | 0 | 0.923, 2.1% | 0.859, 0.9% | 0.659 |
+| 0x13578888 | 0x86428318 | 7 | 0.919, 3.1% | 0.859, 1.2% | 0.659 |
+| 0x13578882 | 0x88888318 | 7 | 0.906, 5.9% | 0.857, 2.7% | 0.659 |
+| 0x88888888 | 0x44446666 | 7 | 0.928, 2.4% | 0.861, 1.6% | 0.659 |
+| 0x88888888 | 0x44446666 | 0 | 0.920, 3.2% | 0.860, 2.0% | 0.659 |
+| 0x88888888 | 0x22224444 | 7 | 0.929, 1.0% | 0.853, 0.6% | 0.659 |
+| 0x44444444 | 0x44444444 | 4 | 0.922, 3.2% | 0.858, 2.0% | 0.489 |
+| 0x88888888 | 0x88888888 | 0 | 0.908, 5.7% | 0.854, 2.5% | 0.659 |
+
+The reset values give the best second seed and the best sparse frame and
+keep the content frame above 0.90, so they were kept. The last row ran
+with the model still at the reset policy, so its frame tests failed their
+segment count check (the images matched). Every other run passed.
+
 ### Synthesis
 
 Each unit synthesized alone at the slow corner (`make synth
@@ -165,11 +196,11 @@ to about 100 ps from run to run.
 | ray generator | +25.2 | met, +122 | 183,994 | 36,371 | 31,809 |
 | ray table | +19.8 | met, +16 | 195,014 | 50,663 | 51,181 |
 | marcher | +7.4 | met, +182 | 549,432 | 137,482 | 183,993 |
-| binner | +81.1 | met, +167 | 21,768 | 5,729 | 16,651 |
+| binner | +29.3 | met, +149 | 21,841 | 5,731 | 16,660 |
 | encoder | +63.1 | met, +168 | 629,765 | 112,446 | 88,174 |
 | level engine (one of 16) | +78.7 | met, +199 | 36,590 | 5,930 | 4,925 |
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
-| tag manager | +17.3 | met, +67 | 329,216 | 40,941 | 81,904 |
+| tag manager | +39.1 | met, +156 | 326,995 | 40,939 | 81,536 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
 | writeback | +39.0 | met, +183 | 22,830 | 6,282 | 12,212 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
@@ -263,6 +294,12 @@ BC. The whole marcher and the whole encoder were not laid out.
   entries and selects the credit limit from the result. The path read -81
   to -295 ps across three runs, the last after the two credit limits were
   moved a cycle ahead. The tag manager synthesized alone meets the clock.
+- A credit returns in the cycle after its response, so at a fixed MLP
+  latency of 256 cycles the tag manager issues 256 requests in every 257
+  cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
+  review's finding on MLP credit asks for. At 255 cycles it issues one a
+  cycle. The whole block at 256 cycles is bound by its sample supply
+  (`top-mlp_fixed256`, 0.944).
 - Before buffering, the whole design (`make synth`) reports negative slack
   in the ray table (-59.7 ps), marcher (-56.2 ps) and ray generator
   (-19.7 ps). The marcher synthesized alone reads +7.4 ps (`make synth
@@ -318,9 +355,14 @@ BC. The whole marcher and the whole encoder were not laid out.
   loses grid point 0 on the entry face through fixed-point rounding
   (`doc/interface.rst`, Marching), and that sample carries half the pixel's
   weight.
-- The encoder issues on 0.838 of cycles after fill on the second content
-  seed and 0.413 on the sparse frame (neither is a target). Most of the
-  loss on the content frames is cycles with samples held in open bins only.
+- The encoder issues on 0.864 of cycles after fill on the second content
+  seed (`top-frame_content_b`) and 0.659 on the sparse frame
+  (`top-frame_sparse`), neither a target, against 0.90 aimed at for the
+  second seed. With the early close, most of the loss on the second seed is
+  cycles with no sample in the binner (9,429 of 88,934 window cycles), while
+  the marcher's first-segment requests wait 2,484 cycles on average. Cycles
+  with samples in open bins only fell to 769. The sparse frame's window is
+  769 cycles, most of it the fill and drain of its 507 samples.
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
@@ -344,8 +386,11 @@ BC. The whole marcher and the whole encoder were not laid out.
 - `lane_walk` cannot see lane 0's request queue fill at the ports. It shows
   102 lane-0 hit rays against the lane's threads while slots are free, and
   every ray taken long before lane 0 has walked them.
-- The segment policy's reset values were not revisited after the marcher
-  and compositor changes.
+- The segment policy's reset values were revisited with the early close on
+  the three frames (see Segment policy) and kept. No variant reached 0.90
+  on the second seed, and the spread between variants (0.850 to 0.864 on
+  the second seed, 0.908 to 0.929 on the content frame) is of the order of
+  the change that any schedule change brings, so the ranking is weak.
 - The marcher keeps its thread state in flops (135,737 flops), because each
   array is below the RAM wrappers' macro threshold and two pipeline stages
   read different threads in the same cycle. The ray generator holds about
@@ -356,8 +401,11 @@ BC. The whole marcher and the whole encoder were not laid out.
   pipeline takes far longer. An assertion in the feature store checks it in
   simulation.
 - The binner's ready depends on the brick of the sample at its input through
-  the brick table, as the insert rule requires, and its opening-order array
-  holds 128 entries of which at most 80 are used.
+  the brick table, as the insert rule requires. It is the only path from
+  an input port to an output port of the binner, and it stays, for the
+  reason given in `doc/architecture.rst` (Unit boundaries). The tag manager
+  has no such path. The binner's opening-order array holds 128 entries of
+  which at most 80 are used.
 - The AXI read-address readies depend combinationally on the clients' own
   valid and length through the round-robin choice. The AXI slice data
   registers are not reset (their valids are).
@@ -367,7 +415,7 @@ BC. The whole marcher and the whole encoder were not laid out.
   buffer could pass the end of the array. Its pointers wrap at 27 and never
   do.
 - The encoder cause counters count a bin as closed only from the cycle
-  after it fills or ages, so that cycle counts as OPEN.
+  after it fills, ages or closes early, so that cycle counts as OPEN.
 - Top-level coverage runs start from zeros. From a random start some
   stopped on `thread_one_stepping` at time zero or the first clock, because
   the testbench's reset then gave the design no falling edge after time
