@@ -30,11 +30,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # FIFOs of up to 16,384 bits are built from flops, as in synthesis of the whole design
 export SYNTH_MEMORY_MAX_BITS = 16384
 
-# timed at the slow corner, checked at both
-export CORNER       = WC
-export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# timed at the slow corner, checked at both, each corner in a mode of its own
+# with its own port clock latency. The flow reads the slow corner alone
+# (CORNERS stays unset), and the modes are added after the constraints.
+export CORNER                = WC
+export LAYOUT_CORNERS        = WC BC
+export WC_LIB_FILES          = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES          = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export LAYER_PARASITICS_FILE = $(LAYOUT_ROOT)/syn/corner_modes.tcl
 
 # floorplan
 export CORE_UTILIZATION  = $(LAYOUT_UTIL)

@@ -7,8 +7,10 @@ set_clock_uncertainty -setup 50 [get_clocks clk]
 
 # the neighbors' flops sit on the same clock tree, so port delays are taken
 # from a virtual clock that reaches them when the tree reaches ours. The 250 ps
-# stands for the tree in synthesis only, and from the floorplan on the layout
-# keeps this latency at the tree's earliest and latest arrival at the registers.
+# stands for the tree in synthesis only. From the floorplan on, the layout
+# keeps this latency at the tree's earliest and latest arrival at the registers
+# in each corner's own mode, so that both edges of a port's check see the same
+# corner's tree.
 set tree_latency 250
 create_clock -name clk_ports -period $clock_period
 set_clock_latency -source $tree_latency [get_clocks clk_ports]
