@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SIGNOFF_KEYS = ["nets", "unrouted", "cells", "macros", "area", "core", "utilization"]
+SIGNOFF_KEYS = ["nets", "unrouted", "cells", "macros", "hold_buffers", "area", "core", "utilization"]
 DRC_KEY = "detailedroute__route__drc_errors"
 
 
@@ -97,6 +97,7 @@ def line(layout, figures):
     )
     return (
         f"{layout.name}: cells={int(figures['cells'])} macros={int(figures['macros'])} "
+        f"hold_buffers={int(figures['hold_buffers'])} "
         f"area={figures['area']:.0f}um2 utilization={figures['utilization']:.1f}% {slacks} "
         f"nets={int(figures['nets'])} unrouted={int(figures['unrouted'])} drc={figures['drc']} "
         f"markers={figures['route_markers']}/{figures['final_markers']} "

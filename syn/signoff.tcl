@@ -3,7 +3,7 @@
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 # worst slack
-foreach corner $::env(CORNERS) {
+foreach corner $::env(LAYOUT_CORNERS) {
   puts $report [format "setup %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
@@ -27,10 +27,11 @@ foreach net [$block getNets] {
 puts $report "nets $nets"
 puts $report "unrouted $unrouted"
 
-# cells, macros and area, fill and taps left out
+# cells, macros, hold buffers and area, fill and taps left out
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
+set hold_buffers 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
@@ -42,12 +43,17 @@ foreach inst [$block getInsts] {
   } else {
     incr cells
   }
+  # hold repair names its buffers holdN
+  if {[regexp {^hold[0-9]+$} [$inst getName]]} {
+    incr hold_buffers
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
 }
 set core [$block getCoreArea]
 set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
 puts $report "cells $cells"
 puts $report "macros $macros"
+puts $report "hold_buffers $hold_buffers"
 puts $report [format "area %.1f" $area]
 puts $report [format "core %.1f" $core_area]
 puts $report [format "utilization %.1f" [expr {100.0 * $area / $core_area}]]
