@@ -24,18 +24,21 @@ EQUIV_BIN    ?= eqcheck
 LAYOUT_CORES ?= 2
 
 # $(call flow_make,dir,name,unit,params,utilization) runs the flow in dir
-# the port clock's latency is kept at the tree's own arrival by a hook, as the
-# layout SDC intends, because its fixed 250 ps fell 630 ps short of the feature
-# store's tree
+# the port clock's latency is kept at the tree's own arrival in each corner's
+# mode by a hook that syn/corner_modes.tcl sources, as the layout SDC intends,
+# because its fixed 250 ps fell 630 ps short of the feature store's tree
 flow_make = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) LAYOUT_NAME=$(2) LAYOUT_UNIT=$(3) \
 	LAYOUT_PARAMS="$(4)" LAYOUT_UTIL=$(5) OPENROAD_EXE=$(shell command -v $(LAYOUT_BIN)) \
-	NUM_CORES=$(LAYOUT_CORES) POST_FLOORPLAN_TCL=$(abspath tools/port_clock.tcl)
+	NUM_CORES=$(LAYOUT_CORES) PORT_CLOCK_TCL=$(abspath tools/port_clock.tcl)
 
 # synthesis from the flow's variables: $(call layout_synth,dir,name,extra words)
-# its stages are kept as hints for the equivalence check
+# its stages are kept as hints for the equivalence check. gatesyn runs the file
+# of wire values under SDC limits and drops the whole file on a command it lacks,
+# so it gets the platform's setRC.tcl in place of the corner modes' hook.
 layout_synth = bash -c 'export FLOW_HOME; . $(abspath $(1))/objects/asap7/$(2)/base/vars.sh && \
-	export RESULTS_DIR=$(abspath $(1))/synth REPORTS_DIR=$(abspath $(1))/synth LOG_DIR=$(abspath $(1))/synth \
+	export LAYER_PARASITICS_FILE=$$PLATFORM_DIR/setRC.tcl \
+	RESULTS_DIR=$(abspath $(1))/synth REPORTS_DIR=$(abspath $(1))/synth LOG_DIR=$(abspath $(1))/synth \
 	NUM_CORES=$(LAYOUT_CORES) PNR_TOOL=$(LAYOUT_BIN) LAYOUT_DATA_INPUTS_ONLY=1 \
 	SYNTH_GATESYN_STAGES=$(abspath $(1))/equiv/in/stages && $(SYNTH_BIN) --orfs $(3)'
 
