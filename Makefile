@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator coverage elab synth pnr eqcheck gate gate-reset clean
+	test-top test-verilator coverage elab synth pnr eqcheck layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel
 ci:
@@ -336,6 +336,19 @@ pnr-%:
 	$(PYTHON) syn/check_layout.py $(LAYOUT_DIR)/$*
 
 eqcheck: $(addprefix eqcheck-,$(LAYOUTS))
+
+# a chosen list, each laid out and then checked whatever its timing, with a log
+# beside its folder: make -j2 layouts LAYOUT_SET="job axi"
+LAYOUT_SET ?= $(LAYOUTS)
+
+layouts: $(addprefix layout-,$(LAYOUT_SET))
+	$(PYTHON) syn/check_layout.py --summary $(addprefix $(LAYOUT_DIR)/,$(LAYOUT_SET))
+
+layout-%:
+	@mkdir -p $(LAYOUT_DIR)
+	-$(MAKE) --no-print-directory pnr-$* > $(LAYOUT_DIR)/$*.log 2>&1
+	-$(MAKE) --no-print-directory eqcheck-$* >> $(LAYOUT_DIR)/$*.log 2>&1
+	@tail -3 $(LAYOUT_DIR)/$*.log
 
 eqcheck-%:
 	$(call equiv_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*))
