@@ -321,6 +321,7 @@ synth:
 LAYOUT_LIST := syn/layouts.txt
 LAYOUTS     := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
 LAYOUT_DIR  := $(BUILD)/pnr
+LAYOUT_UTIL ?= 40
 
 layout_line   = $(shell awk '$$1 == "$(1)"' $(LAYOUT_LIST))
 layout_unit   = $(or $(word 2,$(call layout_line,$(1))),$(LAYOUT_UNIT))
