@@ -203,12 +203,18 @@ slow (WC) and fast (BC) corners after extraction. Every input and output has
 its own minimum (20 ps) and maximum (625 ps) delay against a port clock that
 follows the clock tree's earliest and latest arrival at the unit's
 registers, since the ports meet other units' registers on the same tree.
+Each corner is timed in a mode of its own (`syn/corner_modes.tcl`), so the
+port clock takes that corner's own arrival and a port is never checked
+against the other corner's tree.
 M5 is blocked over each memory, so that the router reaches its pins on M4
 from the side. `make pnr-NAME` lays out one line of `syn/layouts.txt` and
 fails when a net is unrouted, the router's check finds a DRC violation with
 the blockages in or in the final layout, or a slack is negative at either
 corner. `make eqcheck-NAME` proves the routed netlist equal to its RTL, and
-`make pnr` runs every line.
+`make pnr` runs every line. `make -j2 layouts LAYOUT_SET="job axi"` lays out
+and checks the layouts named, each whatever the other's result, with a log
+in `build/pnr/NAME.log` and a summary at the end. The hold buffers are the
+cells that hold repair inserted, as the layout check counts them.
 
 The whole design (1.77 million cells) is past what the flow lays out here,
 so the units are laid out at full size where they fit and otherwise as the
@@ -222,30 +228,37 @@ not), and the tag manager at 64 slots, since its per-slot state scales with
 the slot count. The ray generator is laid out whole, and its row logic and
 one lane alone.
 
-| layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | equivalence |
-|---|---|---|---|---|---|---|---|
-| job | 34,006 | 0 | 4,339 | 54.6% | +258.0 / +861.5 | +44.4 / +48.9 | proved |
-| compositor | 29,979 | 0 | 4,125 | 48.5% | +112.4 / +942.7 | +59.3 / +57.6 | proved |
-| level_engine | 31,310 | 0 | 3,871 | 45.8% | +222.6 / +850.7 | +63.3 / +56.8 | proved |
-| raygen | 240,273 | 15 | 37,196 | 48.4% | +9.4 / +398.4 | +68.3 / +46.6 | proved |
-| raygen_lane | 53,532 | 0 | 7,417 | 49.1% | +156.3 / +759.4 | +79.8 / +53.6 | proved |
-| raygen_row | 10,130 | 0 | 1,342 | 51.4% | +158.0 / +948.7 | +93.7 / +57.9 | proved |
-| writeback | 42,304 | 32 | 13,908 | 45.1% | +248.3 / +465.4 | +72.2 / +43.6 | proved |
-| binner | 38,215 | 48 | 18,128 | 32.1% | +77.3 / +362.6 | +68.5 / +47.5 | proved |
-| tagmgr_64 | 40,506 | 8 | 7,116 | 48.5% | +287.7 / +812.8 | +74.6 / +56.3 | proved |
-| raytable_lane | 77,200 | 16 | 13,798 | 48.6% | +22.7 / +327.9 | +59.7 / +13.1 | proved |
-| marcher_walk_4 | 74,176 | 4 | 20,571 | 45.2% | +123.9 / +483.9 | +67.9 / +53.1 | proved |
-| axi | 19,404 | 15 | 6,372 | 34.5% | +38.9 / +378.7 | **-30.0** / +4.5 | proved |
-| feature_store | 82,466 | 128 | 441,931 | 50.7% | +58.7 / +338.1 | +29.3 / **-250.6** | proved |
-| raytable_8 | 78,862 | 0 | 9,629 | 53.6% | +303.0 / +532.2 | +32.7 / **-17.0** | proved |
+| layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | hold buffers | equivalence |
+|---|---|---|---|---|---|---|---|---|
+| job | 29,871 | 0 | 3,983 | 50.1% | +268.2 / +960.5 | +103.1 / +54.8 | 6,496 (21.7%) | proved |
+| compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
+| level_engine | 30,209 | 0 | 3,780 | 44.7% | +186.0 / +901.1 | +101.5 / +57.0 | 3,140 (10.4%) | proved |
+| raygen (earlier) | 240,273 | 15 | 37,196 | 48.4% | +9.4 / +398.4 | +68.3 / +46.6 | not counted | proved |
+| raygen_lane | 52,179 | 0 | 7,309 | 48.3% | +161.9 / +866.4 | +93.3 / +46.6 | 12,563 (24.1%) | proved |
+| raygen_row | 8,983 | 0 | 1,265 | 48.5% | +147.4 / +1,027.9 | +111.9 / +58.2 | 1,907 (21.2%) | proved |
+| writeback | 39,638 | 32 | 13,694 | 44.4% | +414.8 / +624.8 | +98.1 / +37.2 | 11,683 (29.5%) | proved |
+| binner | 37,128 | 48 | 18,042 | 32.0% | +250.9 / +496.3 | +71.0 / +45.6 | 8,043 (21.7%) | proved |
+| tagmgr_64 | 35,517 | 8 | 6,734 | 45.9% | +381.0 / +916.8 | +99.6 / +57.4 | 6,575 (18.5%) | proved |
+| raytable_lane | 70,999 | 16 | 13,361 | 47.0% | +112.1 / +443.4 | +104.0 / +54.3 | 19,266 (27.1%) | proved |
+| marcher_walk_4 | 71,947 | 4 | 20,350 | 44.7% | +159.5 / +632.9 | +104.4 / +50.0 | 21,094 (29.3%) | proved |
+| axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
+| feature_store (earlier) | 82,466 | 128 | 441,931 | 50.7% | +58.7 / +338.1 | +29.3 / **-250.6** | not counted | proved |
+| raytable_8 | 79,247 | 0 | 9,610 | 53.5% | +354.4 / +613.1 | +64.5 / +40.5 | 24,896 (31.4%) | proved |
 
-Every layout of the table routes every net with no router DRC violation.
-Eleven pass; axi, feature_store and raytable_8 fail on hold (see known
-issues). The whole ray table at 1,024 slots was laid out once outside the
-list (`make pnr-raytable LAYOUT_UNIT=ftb_raytable`): 322,212 cells, 80
-macros, 62,170 um^2, setup +15.6 / +295.1 ps, hold +33.6 / -26.8 ps, every
-net routed with no DRC violation, equivalence proved, failing on hold at
-BC. The whole marcher and the whole encoder were not laid out.
+The rows come from `make layouts`, with each corner in its own mode, except
+those marked earlier, which are from runs with one port clock latency over
+both corners. Every layout run again routes every net with no router DRC
+violation, meets setup and hold at both corners and is proved equal to its
+RTL. The feature store does not route with the modes (see known issues), so
+its row is the earlier run, which failed hold at BC. The hold buffers are
+those of the hold repair, with their share of the layout's cells. With one
+port clock latency over both corners, job had 10,741 hold buffers among
+34,006 cells (31.6%); no other layout was counted then. The whole ray table
+at 1,024 slots is laid out outside the list (`make pnr-raytable
+LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
+setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
+(28.8%), every net routed with no DRC violation and equivalence proved. The
+whole marcher and the whole encoder were not laid out.
 
 ## Known issues
 
@@ -267,20 +280,22 @@ BC. The whole marcher and the whole encoder were not laid out.
   first stage of an FP16 add of the level sum tree. A three-stage add was
   tried and left the resolution multiply at -166 ps and the encoder at its
   depth budget, so it was not kept.
-- Three layouts fail on hold, each with every net routed and no DRC
-  violation: axi by 30.0 ps at WC (hold repair stops at its buffer limit
-  at the 60 ps margin; with a 30 ps margin it passes, which is not the
-  committed setting), feature_store by 250.6 ps at BC on its outputs (best
-  of two attempts; the port clock keeps one early and one late latency over
-  both corners, so outputs at BC are held against the slow corner's tree),
-  and raytable_8 by 17.0 ps at BC, with the combinational path from
-  `ray_valid_i` to `perf_rays_o` among its 108 hold violations (best of two
-  attempts -0.4 ps, with the earlier fixed port clock latency). The whole
-  ray table, laid out outside the list, fails hold at BC by 26.8 ps.
-- The port clock's one early and late latency over both corners checks
-  input hold at WC and output hold at BC against the other corner's tree.
-  This is pessimistic, and hold buffers make up a quarter to a third of the
-  cells of most layouts.
+- The feature store does not route with each corner in its own mode (one
+  attempt, `make layouts LAYOUT_SET=feature_store`). Clock tree synthesis
+  and its hold repair meet hold at both corners with 11,361 hold buffers,
+  the worst paths ending at the memories' data and address pins. The
+  repair of slews after global routing then adds 12,496 buffers, and global
+  routing stops (GRT-0232) with 4% of the die over capacity, up to 695% near
+  (434, 731) um. The design after clock tree synthesis, timed on placement
+  wires, shows the same 621 slew violations with one mode as with two, which
+  points away from the modes as the cause. A second attempt was not run. The
+  table keeps the earlier run, which routed and failed hold at BC by
+  250.6 ps on its outputs, checked against the slow corner's tree.
+- Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
+  of the whole ray table), against 31.6% of job with one port clock latency
+  over both corners, the only layout counted then. Hold is repaired with
+  60 ps in hand against a minimum port delay of 20 ps. How much of the
+  remaining share that accounts for was not measured.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
