@@ -233,7 +233,7 @@ one lane alone.
 | job | 29,871 | 0 | 3,983 | 50.1% | +268.2 / +960.5 | +103.1 / +54.8 | 6,496 (21.7%) | proved |
 | compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
 | level_engine | 30,209 | 0 | 3,780 | 44.7% | +186.0 / +901.1 | +101.5 / +57.0 | 3,140 (10.4%) | proved |
-| raygen (earlier) | 240,273 | 15 | 37,196 | 48.4% | +9.4 / +398.4 | +68.3 / +46.6 | not counted | proved |
+| raygen | 233,593 | 15 | 36,394 | 47.4% | +153.8 / +640.3 | +88.5 / +41.1 | 55,559 (23.8%) | proved |
 | raygen_lane | 52,179 | 0 | 7,309 | 48.3% | +161.9 / +866.4 | +93.3 / +46.6 | 12,563 (24.1%) | proved |
 | raygen_row | 8,983 | 0 | 1,265 | 48.5% | +147.4 / +1,027.9 | +111.9 / +58.2 | 1,907 (21.2%) | proved |
 | writeback | 39,638 | 32 | 13,694 | 44.4% | +414.8 / +624.8 | +98.1 / +37.2 | 11,683 (29.5%) | proved |
@@ -252,8 +252,10 @@ violation, meets setup and hold at both corners and is proved equal to its
 RTL. The feature store does not route with the modes (see known issues), so
 its row is the earlier run, which failed hold at BC. The hold buffers are
 those of the hold repair, with their share of the layout's cells. With one
-port clock latency over both corners, job had 10,741 hold buffers among
-34,006 cells (31.6%); no other layout was counted then. The whole ray table
+port clock latency over both corners, which reproduced the earlier figures
+exactly, job had 10,741 hold buffers among 34,006 cells (31.6%), compositor
+6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774
+of 78,862 (31.4%). No other layout was counted then. The whole ray table
 at 1,024 slots is laid out outside the list (`make pnr-raytable
 LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
 setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
@@ -292,10 +294,12 @@ whole marcher and the whole encoder were not laid out.
   table keeps the earlier run, which routed and failed hold at BC by
   250.6 ps on its outputs, checked against the slow corner's tree.
 - Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
-  of the whole ray table), against 31.6% of job with one port clock latency
-  over both corners, the only layout counted then. Hold is repaired with
-  60 ps in hand against a minimum port delay of 20 ps. How much of the
-  remaining share that accounts for was not measured.
+  of the whole ray table). Of the four layouts also counted with one port
+  clock latency over both corners, job fell from 31.6% to 21.7%, compositor
+  from 21.2% to 18.0% and axi from 36.6% to 30.8%, and raytable_8 stayed at
+  31.4%. Hold is repaired with 60 ps in hand against a minimum port delay of
+  20 ps. How much of the remaining share that accounts for was not
+  measured.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
