@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci regress test-top-all lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator coverage elab synth pnr eqcheck gate gate-reset clean
+	test-top test-verilator coverage elab synth pnr eqcheck layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
 # top-level tests of the CI set, and regress the whole list with the coverage run
@@ -336,6 +336,7 @@ synth:
 LAYOUT_LIST := syn/layouts.txt
 LAYOUTS     := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
 LAYOUT_DIR  := $(BUILD)/pnr
+LAYOUT_UTIL ?= 40
 
 layout_line   = $(shell awk '$$1 == "$(1)"' $(LAYOUT_LIST))
 layout_unit   = $(or $(word 2,$(call layout_line,$(1))),$(LAYOUT_UNIT))
@@ -351,6 +352,19 @@ pnr-%:
 	$(PYTHON) syn/check_layout.py $(LAYOUT_DIR)/$*
 
 eqcheck: $(addprefix eqcheck-,$(LAYOUTS))
+
+# a chosen list, each laid out and then checked whatever its timing, with a log
+# beside its folder: make -j2 layouts LAYOUT_SET="job axi"
+LAYOUT_SET ?= $(LAYOUTS)
+
+layouts: $(addprefix layout-,$(LAYOUT_SET))
+	$(PYTHON) syn/check_layout.py --summary $(addprefix $(LAYOUT_DIR)/,$(LAYOUT_SET))
+
+layout-%:
+	@mkdir -p $(LAYOUT_DIR)
+	-$(MAKE) --no-print-directory pnr-$* > $(LAYOUT_DIR)/$*.log 2>&1
+	-$(MAKE) --no-print-directory eqcheck-$* >> $(LAYOUT_DIR)/$*.log 2>&1
+	@tail -3 $(LAYOUT_DIR)/$*.log
 
 eqcheck-%:
 	$(call equiv_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*))
