@@ -1,11 +1,17 @@
 #!/usr/bin/env python3
-"""Writes the FP16 unit test vectors from the exact model."""
+"""Writes the FP16 unit test vectors from the exact model, checked against two other models."""
 
 import argparse
 import os
 import random
+import sys
+
+import numpy as np
 
 import ftb_model as model
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import fp16  # noqa: E402
 
 # from_fixed parameter sets instantiated by the testbench, (InWidth, Frac)
 FIXED_SETS = ((17, 16), (24, 23), (8, 20), (20, 0))
@@ -17,6 +23,10 @@ SPECIALS = (
     0x7BFE, 0x5BFF, 0x5C00, 0x7C00, 0xFC00, 0x7C01, 0xFC01, 0x7E00,
     0xFE00, 0x7FFF, 0x2000, 0x2400, 0x0800, 0x8800, 0x4C00, 0x6000,
 )
+
+NANS = (0x7C01, 0xFC01, 0x7E00, 0xFE00, 0x7DFF, 0x7FFF, 0xFFFF, 0x7C10)
+INFS = (0x7C00, 0xFC00)
+LARGEST = (0x7BFF, 0xFBFF, 0x7BFE, 0xFBFE)
 
 
 def tie_mul(a, b):
@@ -84,6 +94,50 @@ def binary_pairs(rng, count):
             a, b = b ^ 0x8000, a ^ 0x8000
         pairs.append((a, b))
 
+    # NaN, infinite, subnormal and largest operands against any other operand
+    for group in (NANS, INFS, LARGEST):
+        for _ in range(1500):
+            a = rng.choice(group)
+            b = rng.getrandbits(16)
+            pairs.append((a, b) if rng.getrandbits(1) else (b, a))
+    for _ in range(3000):
+        a = (rng.getrandbits(1) << 15) | rng.randint(1, 0x3FF)
+        b = rng.getrandbits(16)
+        pairs.append((a, b) if rng.getrandbits(1) else (b, a))
+
+    # products just below 2^-14, the upper part rounding up to it, and sums below it
+    for _ in range(3000):
+        a = (rng.getrandbits(1) << 15) | (rng.randint(1, 30) << 10) | rng.getrandbits(10)
+        target = (1 << 21) - rng.randint(1, 1024)
+        ma, ea = fp16.significand(a)
+        mb = -(-target // ma) if rng.getrandbits(1) else target // ma
+        eb = -35 - ea
+        while mb >= 2048:
+            mb >>= 1
+            eb += 1
+        if 1 <= eb + 25 <= 30:
+            pairs.append((a, (rng.getrandbits(1) << 15) | ((eb + 25) << 10) | (mb - 1024)))
+    for _ in range(3000):
+        e = rng.randint(1, 3)
+        a = (e << 10) | rng.getrandbits(10)
+        b = 0x8000 | (rng.randint(1, e) << 10) | rng.getrandbits(10)
+        pairs.append((a, b) if rng.getrandbits(1) else (b ^ 0x8000, a ^ 0x8000))
+
+    # sums and products just past the largest finite value, with ties on the edge
+    for _ in range(3000):
+        a = rng.choice(LARGEST)
+        b = (a & 0x8000) | (rng.randint(17, 20) << 10) | rng.choice((0, 0x3FF, rng.getrandbits(10)))
+        pairs.append((a, b) if rng.getrandbits(1) else (b, a))
+        a = (rng.getrandbits(1) << 15) | (rng.randint(16, 30) << 10) | rng.getrandbits(10)
+        b = (rng.getrandbits(1) << 15) | ((46 - ((a >> 10) & 31) + rng.randint(-1, 0)) << 10) \
+            | rng.getrandbits(10)
+        pairs.append((a, b))
+
+    # exact cancellation
+    for _ in range(2000):
+        a = (rng.getrandbits(1) << 15) | (rng.randint(1, 30) << 10) | rng.getrandbits(10)
+        pairs.append((a, a ^ 0x8000))
+
     # uniform bit patterns and same-range values
     for _ in range(count // 2):
         pairs.append((rng.getrandbits(16), rng.getrandbits(16)))
@@ -116,6 +170,50 @@ def fixed_inputs(rng, width, count):
     return sorted(v for v in values if v < top)
 
 
+def cross_check(what, got, other):
+    wrong = np.nonzero(np.asarray(got, dtype=np.int64) != np.asarray(other, dtype=np.int64))[0]
+    if len(wrong):
+        sys.exit(f"gen_fp16: {what}: models disagree at {len(wrong)} vectors, first index {wrong[0]}")
+
+
+def finite_nonzero(h):
+    return not fp16.is_zero(h) and (h & 0x7C00) != 0x7C00
+
+
+def binary_groups(pairs, mul, add):
+    """vectors of each operand and result case, by the exact value
+
+    A sum below 2^-14 is a multiple of 2^-24 with at most ten significant bits, so no sum rounds up
+    to 2^-14 and that case has no group.
+    """
+    groups = {
+        "NaN operand": 0, "infinite operand": 0, "subnormal operand": 0, "largest operand": 0,
+        "product overflows": 0, "sum overflows": 0, "product flushed": 0, "sum flushed": 0,
+        "product rounded up to 2^-14": 0, "sum cancels": 0,
+        "sum loses over 5 bits": 0,
+    }
+    for (a, b), y, z in zip(pairs, mul, add):
+        groups["NaN operand"] += fp16.is_nan(a) or fp16.is_nan(b)
+        groups["infinite operand"] += fp16.is_inf(a) or fp16.is_inf(b)
+        groups["subnormal operand"] += any(h & 0x7C00 == 0 and h & 0x3FF for h in (a, b))
+        groups["largest operand"] += a in LARGEST or b in LARGEST
+        if not (finite_nonzero(a) and finite_nonzero(b)):
+            continue
+        ma, ea = fp16.significand(a)
+        mb, eb = fp16.significand(b)
+        product = ma * mb * 2.0 ** (ea + eb)
+        groups["product overflows"] += fp16.is_inf(y)
+        groups["product flushed"] += fp16.is_zero(y)
+        groups["product rounded up to 2^-14"] += product < 2.0 ** -14 and y & 0x7FFF == 0x0400
+        low = min(ea, eb)
+        total = abs(((-ma if a >> 15 else ma) << (ea - low)) + ((-mb if b >> 15 else mb) << (eb - low)))
+        groups["sum overflows"] += fp16.is_inf(z)
+        groups["sum cancels"] += total == 0
+        groups["sum flushed"] += total != 0 and fp16.is_zero(z)
+        groups["sum loses over 5 bits"] += total != 0 and total.bit_length() + low < max(ea, eb) + 11 - 5
+    return groups
+
+
 def write_words(path, words, digits):
     with open(path, "w") as handle:
         handle.write("%0*x\n" % (digits, len(words)))
@@ -133,15 +231,39 @@ def main():
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    words = []
-    for a, b in binary_pairs(rng, args.count):
-        words.append((a << 48) | (b << 32) | (model.fp16_mul(a, b) << 16) | model.fp16_add(a, b))
+    # expected values of the project model, checked against the float64 form and the encoder's model
+    pairs = binary_pairs(rng, args.count)
+    mul = [fp16.mul(a, b) for a, b in pairs]
+    add = [fp16.add(a, b) for a, b in pairs]
+    a_values = fp16.DECODE[np.array([a for a, _ in pairs])]
+    b_values = fp16.DECODE[np.array([b for _, b in pairs])]
+    cross_check("mul, float64 form", mul, fp16.vbits(fp16.vmul(a_values, b_values)))
+    cross_check("add, float64 form", add, fp16.vbits(fp16.vadd(a_values, b_values)))
+    cross_check("mul, encoder model", mul, [model.fp16_mul(a, b) for a, b in pairs])
+    cross_check("add, encoder model", add, [model.fp16_add(a, b) for a, b in pairs])
+
+    empty = []
+    for name, count in binary_groups(pairs, mul, add).items():
+        print(f"{name}: {count}")
+        if count == 0:
+            empty.append(name)
+    words = [(a << 48) | (b << 32) | (y << 16) | z for (a, b), y, z in zip(pairs, mul, add)]
     write_words(os.path.join(args.out, "fp16_binary.hex"), words, 16)
 
     for width, frac in FIXED_SETS:
-        words = [(x << 16) | model.fp16_from_fixed(x, frac)
-                 for x in fixed_inputs(rng, width, args.count // 2)]
+        inputs = fixed_inputs(rng, width, args.count // 2)
+        converted = [fp16.from_fixed(x, frac) for x in inputs]
+        what = "from_fixed %d %d" % (width, frac)
+        cross_check(what + ", float64 form", converted, fp16.vbits(fp16.vfrom_fixed(inputs, frac)))
+        cross_check(what + ", encoder model", converted, [model.fp16_from_fixed(x, frac) for x in inputs])
+        flushed = sum(x != 0 and y == 0 for x, y in zip(inputs, converted))
+        infinite = sum(y == fp16.POS_INF for y in converted)
+        print(f"{what}: {flushed} flushed, {infinite} infinite")
+        words = [(x << 16) | y for x, y in zip(inputs, converted)]
         write_words(os.path.join(args.out, "fp16_fixed_%d_%d.hex" % (width, frac)), words, 12)
+
+    if empty:
+        sys.exit("gen_fp16: no vectors for " + ", ".join(empty))
 
 
 if __name__ == "__main__":

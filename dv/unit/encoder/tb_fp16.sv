@@ -149,8 +149,10 @@ module tb_fp16;
     end
 
     $display("tb_fp16: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
+    if (failed != 0 || passed == 0) begin
       $error("tb_fp16 failed");
+    end else begin
+      $display("PASS tb_fp16");
     end
     $finish;
   end
