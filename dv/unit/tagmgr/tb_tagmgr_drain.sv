@@ -50,6 +50,11 @@ module tb_tagmgr_drain;
   int     stream_low = 0;
   int     high_slot = -1;
   longint high_wait = -1;
+  bit     raise_high = 1'b0;
+
+  // pending is written by one process and as a whole vector, because under Verilator flags set
+  // and cleared bit by bit with non-blocking writes were lost
+  logic   [Slots-1:0] pending_next;
 
   task automatic fail(string msg);
     $error("%0d: %s", cycle, msg);
@@ -59,13 +64,14 @@ module tb_tagmgr_drain;
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      pending_next = pending;
 
       // takes and outputs seen this cycle
       for (int s = 0; s < Slots; s++) begin
         if (take[s]) begin
           if (state[s] != Pending || !pending[s]) fail($sformatf("slot %0d taken while not pending", s));
           state[s] = Taken;
-          pending[s] <= 1'b0;
+          pending_next[s] = 1'b0;
         end
       end
       if (out_valid) begin
@@ -87,13 +93,16 @@ module tb_tagmgr_drain;
       // new flags, at most once per slot until it is out
       for (int s = 0; s < Slots; s++) begin
         if (state[s] == Idle && !(out_valid && out_slot == s)
-            && (s < stream_low || ($urandom % 1_000_000) < raise_ppm)) begin
+            && (s < stream_low || (raise_high && s == Slots - 1)
+                || ($urandom % 1_000_000) < raise_ppm)) begin
           state[s] = Pending;
           since[s] = cycle + 1;
-          pending[s] <= 1'b1;
+          pending_next[s] = 1'b1;
           raised++;
+          if (s == Slots - 1) raise_high = 1'b0;
         end
       end
+      pending <= pending_next;
 
       if (cycle > CycleLimit) begin
         $error("cycle limit of %0d reached", CycleLimit);
@@ -139,12 +148,9 @@ module tb_tagmgr_drain;
     // steady stream on the low slots with one flag of the highest slot among them
     stream_low = 64;
     repeat (200) @(posedge clk);
-    high_slot = Slots - 1;
-    wait (state[Slots-1] == Idle);
-    state[Slots-1] = Pending;
-    since[Slots-1] = cycle + 1;
-    pending[Slots-1] <= 1'b1;
-    raised++;
+    high_slot  = Slots - 1;
+    raise_high = 1'b1;
+    wait (!raise_high);
     repeat (Bound + 100) @(posedge clk);
     $display("highest slot served after %0d cycles under a low-slot stream", high_wait);
     if (high_wait < 0) fail("highest slot not served under a low-slot stream");
