@@ -21,19 +21,25 @@ module tb_job_queue;
   // engine stand-in
   frame_cfg_t cfg;
   logic frame_start;
-  logic tile_done;
+  logic tile_done = 1'b0;
   logic slots_idle;
   logic hold_frame;
   logic hold_on_start;
-  int unsigned tiles_left;
+  int unsigned tiles_left = 0;
 
   // descriptor and scene reads
-  logic desc_ar_valid, desc_ar_ready, desc_r_valid, desc_r_ready;
+  // inputs driven at the falling edge start at zero, so a random start value reaches neither
+  // the design nor the tile count before the first falling edge
+  logic desc_ar_valid, desc_r_ready;
+  logic desc_ar_ready = 1'b0;
+  logic desc_r_valid = 1'b0;
   axi_addr_t  desc_ar;
-  axi_rdata_t desc_r;
-  logic scene_ar_valid, scene_ar_ready, scene_r_valid, scene_r_ready;
+  axi_rdata_t desc_r = '0;
+  logic scene_ar_valid, scene_r_ready;
+  logic scene_ar_ready = 1'b0;
+  logic scene_r_valid = 1'b0;
   axi_addr_t  scene_ar;
-  axi_rdata_t scene_r;
+  axi_rdata_t scene_r = '0;
   logic occ_wr_valid, feat_wr_valid;
   occ_wr_t occ_wr;
   feat_wr_t feat_wr;
@@ -175,12 +181,15 @@ module tb_job_queue;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  always @(posedge clk) if (frame_start && hold_on_start) hold_frame = 1'b1;
+  // frame_start is sampled only out of reset, so its start value does not reach the tile count
+  always @(posedge clk) if (rst_n && frame_start && hold_on_start) hold_frame = 1'b1;
 
   always @(negedge clk) tile_done = (tiles_left > 0) && !hold_frame && (steady || ($urandom % 2));
 
   always @(posedge clk) begin
-    if (frame_start) begin
+    if (!rst_n) begin
+      tiles_left <= 0;
+    end else if (frame_start) begin
       tiles_left <= int'(cfg.width_tiles) * int'(cfg.height_tiles);
       started.push_back(cfg.rgba_base);
       start_cycles.push_back(cycle);
@@ -365,12 +374,14 @@ module tb_job_queue;
         hold_frame = 1'b0;
         wait_reg(REG_DQ_CONS, '1, 2, "pass without a write");
       end else begin
+        // the hold is released at the rising edge, away from the falling edge where the tile
+        // process and this one run in an order that differs between simulators
         fork
           begin
             idle(offset);
             write(REG_DQ_CTRL, 0);
           end
-          hold_frame = 1'b0;
+          @(posedge clk) hold_frame = 1'b0;
         join
         idle(50);
         started_b = started.size() > 1;
