@@ -165,6 +165,24 @@ def main():
     if branch_pct < LIMIT:
         failed.append(f"branch coverage {branch_pct:.1f}% below {LIMIT:.0f}%")
 
+    # every line and branch not taken, so that each can be given a reason
+    print()
+    print("missed lines and branches")
+    missed_lines = defaultdict(list)
+    missed_branches = defaultdict(list)
+    for (name, line), count in lines.items():
+        if count == 0:
+            missed_lines[name].append(line)
+    for (name, first, branch, _), count in branches.items():
+        if count == 0:
+            missed_branches[name].append(f"{first}:{branch}")
+    for name in sorted(set(missed_lines) | set(missed_branches)):
+        print(f"  {name}")
+        if missed_lines[name]:
+            print(f"    lines {' '.join(str(line) for line in sorted(missed_lines[name]))}")
+        if missed_branches[name]:
+            print(f"    branches {' '.join(sorted(missed_branches[name], key=lambda item: int(item.split(':')[0])))}")
+
     print()
     print("exclusions")
     for rule in exclusions:
