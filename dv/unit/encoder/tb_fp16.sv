@@ -14,12 +14,13 @@ module tb_fp16;
   logic [FP16_W-1:0] b;
   logic [FP16_W-1:0] mul_y;
   logic [FP16_W-1:0] add_y;
+  logic en = 1'b1;
 
   // both operations register their operands' partial result, so each vector is driven on a
   // falling edge and checked one cycle later
   ftb_fp16_mul u_mul (
       .clk_i(clk_i),
-      .en_i (1'b1),
+      .en_i (en),
       .a_i  (a),
       .b_i  (b),
       .y_o  (mul_y)
@@ -27,7 +28,7 @@ module tb_fp16;
 
   ftb_fp16_add u_add (
       .clk_i(clk_i),
-      .en_i (1'b1),
+      .en_i (en),
       .a_i  (a),
       .b_i  (b),
       .y_o  (add_y)
@@ -35,6 +36,7 @@ module tb_fp16;
 
   // conversions, one instance per parameter set
   logic [47:0] fixed_vec[NumFixed][MaxVectors];
+  logic [47:0] fixed_load[MaxVectors];
   logic [31:0] fixed_x;
   logic [NumFixed-1:0][FP16_W-1:0] fixed_y;
 
@@ -117,10 +119,11 @@ module tb_fp16;
       $fclose(fd);
     end
     $readmemh({dir, "/fp16_binary.hex"}, binary_vec);
-    $readmemh({dir, "/fp16_fixed_17_16.hex"}, fixed_vec[0]);
-    $readmemh({dir, "/fp16_fixed_24_23.hex"}, fixed_vec[1]);
-    $readmemh({dir, "/fp16_fixed_8_20.hex"}, fixed_vec[2]);
-    $readmemh({dir, "/fp16_fixed_20_0.hex"}, fixed_vec[3]);
+    // each set through a whole array, because Verilator reads no file into an array element
+    for (int set = 0; set < NumFixed; set++) begin
+      $readmemh({dir, "/", files[set+1]}, fixed_load);
+      fixed_vec[set] = fixed_load;
+    end
 
     count = binary_vec[0][31:0];
     if ($isunknown(binary_vec[0]) || count == 0 || count >= MaxVectors) begin
@@ -132,6 +135,16 @@ module tb_fp16;
       @(negedge clk_i);
       check("mul", a, b, mul_y, binary_vec[i][31:16]);
       check("add", a, b, add_y, binary_vec[i][15:0]);
+
+      // every eighth result held for a cycle with the enable low and other operands
+      if (i % 8 == 0) begin
+        en = 1'b0;
+        {a, b} = $urandom;
+        @(negedge clk_i);
+        check("mul held", a, b, mul_y, binary_vec[i][31:16]);
+        check("add held", a, b, add_y, binary_vec[i][15:0]);
+        en = 1'b1;
+      end
     end
     $display("binary vectors: %0d", count);
 
