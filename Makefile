@@ -181,13 +181,18 @@ top-%: $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt
 
 # the same testbench built by Verilator with line, branch and user coverage, shared by
 # test-verilator and coverage; the slow paths, which run once, are compiled without optimization
-# a change at time zero from the start value counts as an edge, as a change from x does in a
-# four-state simulator, so the testbench's reset at time zero reaches the flops
 VL_DIR     := $(BUILD)/verilator
 VL_OPT     ?= -O1
-VL_JOBS    ?= 8
-VL_FLAGS    = --binary --timing --assert --coverage-line --coverage-user --x-initial unique --x-initial-edge --x-assign unique \
+VL_JOBS    ?= 4
+VL_FLAGS    = --binary --timing --assert --coverage-line --coverage-user --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS "OPT_FAST=$(VL_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(VL_OPT)" dv/coverage/coverage.vlt
+
+# the unit testbenches hold their reset from time zero, so there a change at time zero from the
+# start value counts as an edge, as a change from x does in a four-state simulator. The top-level
+# testbench drops its reset at 1 ns instead and is built without the option, because with it every
+# clocked process and assertion also ran once at time zero, before any reset, and from a random
+# start thread_one_stepping of the marcher failed there.
+VL_UNIT_EDGE := --x-initial-edge
 VL_BINDS   := dv/coverage/ftb_cover_raytable.sv
 VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv \
 	dv/coverage/*.vlt)
@@ -217,11 +222,16 @@ vl_unit_marcher        := -f dv/unit/marcher/files.f --top-module tb_marcher
 vl_unit_job_loader     := -f dv/unit/job/files.f --top-module tb_job_loader
 vl_unit_job_perf       := -f dv/unit/job/files_perf.f --top-module tb_job_perf
 vl_unit_job_queue      := -f dv/unit/job/files_queue.f --top-module tb_job_queue
+vl_unit_fp16           := -f dv/unit/encoder/files_fp16.f --top-module tb_fp16
+vl_unit_binner_small   := -f dv/unit/binner/files.f --top-module tb_binner -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
 
-$(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $(wildcard dv/unit/*/*.sv dv/unit/*/*.f)
+# a unit build depends on the files of its own testbench folder only
+vl_unit_dir = $(sort $(dir $(filter %.f,$(vl_unit_$(1)))))
+
+$(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_unit_dir,$$*)) $$(addsuffix *.f,$$(call vl_unit_dir,$$*)))
 	@test -n "$(vl_unit_$*)" || { echo "no Verilator build named $*"; exit 1; }
 	@mkdir -p $(@D)
-	verilator $(VL_FLAGS) -j $(VL_UNIT_JOBS) $(vl_unit_$*) $(VL_BINDS) --Mdir $(@D) -o vtb \
+	verilator $(VL_FLAGS) $(VL_UNIT_EDGE) -j $(VL_UNIT_JOBS) $(vl_unit_$*) $(VL_BINDS) --Mdir $(@D) -o vtb \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed;
@@ -236,7 +246,7 @@ COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle m
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset bin_stall load_after_done queue_stop_race
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
-	job_loader-1 job_perf-1
+	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 fp16-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
@@ -251,14 +261,21 @@ $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/
 cov_unit_build = $(firstword $(subst -, ,$(1)))
 cov_unit_seed  = $(lastword $(subst -, ,$(1)))
 cov_unit_pass  = $(or $(cov_pass_$(call cov_unit_build,$(1))),PASS)
+cov_unit_args  = $(cov_args_$(call cov_unit_build,$(1)))
 cov_pass_marcher := marcher: 1 passed, 0 failed
+cov_pass_binner_small := tb_binner all: PASS
+cov_args_fp16 := +vectors=$(BUILD)/vectors/fp16
+cov_deps_fp16 := $(BUILD)/vectors/fp16/fp16_binary.hex
+
+$(BUILD)/vectors/fp16/fp16_binary.hex: dv/unit/encoder/gen_fp16.py dv/unit/encoder/ftb_model.py dv/model/fp16.py
+	$(PYTHON) dv/unit/encoder/gen_fp16.py --seed 1 --out $(@D)
 
 COV_UNIT_DATA = $(addprefix $(COV_DIR)/unit/,$(addsuffix .dat,$(COV_UNITS)))
 
-$(COV_UNIT_DATA): $(COV_DIR)/unit/%.dat: $(VL_UNIT_DIR)/$$(call cov_unit_build,$$*)/vtb
+$(COV_UNIT_DATA): $(COV_DIR)/unit/%.dat: $(VL_UNIT_DIR)/$$(call cov_unit_build,$$*)/vtb $$(cov_deps_$$(call cov_unit_build,$$*))
 	@mkdir -p $(@D)
 	@rm -f $@
-	$< +seed=$(call cov_unit_seed,$*) +verilator+seed+$(call cov_unit_seed,$*) $(COV_UNIT_START) \
+	$< +seed=$(call cov_unit_seed,$*) +verilator+seed+$(call cov_unit_seed,$*) $(COV_UNIT_START) $(call cov_unit_args,$*) \
 		+verilator+coverage+file+$@.part > $(@D)/$*.log 2>&1 || { tail -30 $(@D)/$*.log; exit 1; }
 	grep -q "$(call cov_unit_pass,$*)" $(@D)/$*.log || { tail -30 $(@D)/$*.log; exit 1; }
 	mv $@.part $@
