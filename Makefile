@@ -197,7 +197,12 @@ VL_BINDS   := dv/coverage/ftb_cover_raytable.sv
 VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv \
 	dv/coverage/*.vlt)
 
-$(VL_DIR)/vtb: $(VL_SOURCES)
+# the options of the last top-level build, so that a change of them rebuilds it
+$(VL_DIR)/options: FORCE
+	@mkdir -p $(@D)
+	@echo '$(VL_FLAGS)' | cmp -s - $@ || echo '$(VL_FLAGS)' > $@
+
+$(VL_DIR)/vtb: $(VL_SOURCES) $(VL_DIR)/options
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
 	verilator $(VL_FLAGS) -j $(VL_JOBS) --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(VL_BINDS) \
@@ -223,6 +228,7 @@ vl_unit_job_loader     := -f dv/unit/job/files.f --top-module tb_job_loader
 vl_unit_job_perf       := -f dv/unit/job/files_perf.f --top-module tb_job_perf
 vl_unit_job_queue      := -f dv/unit/job/files_queue.f --top-module tb_job_queue
 vl_unit_fp16           := -f dv/unit/encoder/files_fp16.f --top-module tb_fp16
+vl_unit_tagmgr         := -f dv/unit/tagmgr/files.f --top-module tb_tagmgr
 vl_unit_binner_small   := -f dv/unit/binner/files.f --top-module tb_binner -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
 
 # a unit build depends on the files of its own testbench folder only
@@ -234,13 +240,11 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_uni
 	verilator $(VL_FLAGS) $(VL_UNIT_EDGE) -j $(VL_UNIT_JOBS) $(vl_unit_$*) $(VL_BINDS) --Mdir $(@D) -o vtb \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-# coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed;
-# the unit runs start from a random state and the top-level runs from zeros, because from a random
-# start some top-level runs stopped before the testbench's reset reached every flop; they were not
-# repeated since that reset was made to fall after time zero (see dv/tb/README.rst, where the
-# top-level set, cut down to fit the CI time, is given as well)
+# coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed
+# and from a random start (see dv/tb/README.rst, where the top-level set, cut down to fit the CI
+# time, is given as well)
 COV_DIR        := $(BUILD)/coverage
-COV_TOP_START  := +verilator+rand+reset+0
+COV_TOP_START  := +verilator+rand+reset+2
 COV_UNIT_START := +verilator+rand+reset+2
 COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
