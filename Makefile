@@ -250,7 +250,7 @@ COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle m
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset bin_stall load_after_done queue_stop_race
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
-	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 fp16-1
+	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
