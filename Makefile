@@ -231,6 +231,10 @@ vl_unit_fp16           := -f dv/unit/encoder/files_fp16.f --top-module tb_fp16
 vl_unit_tagmgr         := -f dv/unit/tagmgr/files.f --top-module tb_tagmgr
 vl_unit_binner_small   := -f dv/unit/binner/files.f --top-module tb_binner -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
 
+# Verilator inlines every task of the binner testbench into its main initial block, one C++
+# function of 590,000 lines, which compiles in minutes only without optimization
+$(VL_UNIT_DIR)/binner_small/vtb: VL_OPT = -O0
+
 # a unit build depends on the files of its own testbench folder only
 vl_unit_dir = $(sort $(dir $(filter %.f,$(vl_unit_$(1)))))
 
@@ -250,7 +254,7 @@ COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle m
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset bin_stall load_after_done queue_stop_race
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
-	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1
+	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1 binner_small-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
