@@ -35,6 +35,7 @@ module tb_fp16;
 
   // conversions, one instance per parameter set
   logic [47:0] fixed_vec[NumFixed][MaxVectors];
+  logic [47:0] fixed_load[MaxVectors];
   logic [31:0] fixed_x;
   logic [NumFixed-1:0][FP16_W-1:0] fixed_y;
 
@@ -117,10 +118,11 @@ module tb_fp16;
       $fclose(fd);
     end
     $readmemh({dir, "/fp16_binary.hex"}, binary_vec);
-    $readmemh({dir, "/fp16_fixed_17_16.hex"}, fixed_vec[0]);
-    $readmemh({dir, "/fp16_fixed_24_23.hex"}, fixed_vec[1]);
-    $readmemh({dir, "/fp16_fixed_8_20.hex"}, fixed_vec[2]);
-    $readmemh({dir, "/fp16_fixed_20_0.hex"}, fixed_vec[3]);
+    // each set through a whole array, because Verilator reads no file into an array element
+    for (int set = 0; set < NumFixed; set++) begin
+      $readmemh({dir, "/", files[set+1]}, fixed_load);
+      fixed_vec[set] = fixed_load;
+    end
 
     count = binary_vec[0][31:0];
     if ($isunknown(binary_vec[0]) || count == 0 || count >= MaxVectors) begin
@@ -153,8 +155,10 @@ module tb_fp16;
     end
 
     $display("tb_fp16: %0d passed, %0d failed", passed, failed);
-    if (failed != 0) begin
+    if (failed != 0 || passed == 0) begin
       $error("tb_fp16 failed");
+    end else begin
+      $display("PASS tb_fp16");
     end
     $finish;
   end
