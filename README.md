@@ -8,11 +8,13 @@ tables, sends the features to an external MLP over a tagged stream and
 composites the returned density and color front to back in per-ray order.
 Empty space is skipped with a two-level occupancy grid, samples are binned by
 brick before encoding, and a ray stops once its transmittance falls below a
-threshold. Memory is reached through one 256-bit AXI4 manager and software
-through APB4, with frames started from registers or from a descriptor queue.
+threshold. Away from a gaze point the image can be traced at one ray per
+2x2 or 4x4 pixel block (foveated ray generation). Memory is reached through
+one 256-bit AXI4 manager and software through APB4, with frames started from
+registers or from a descriptor queue.
 
-This is release 1.0. The targets it misses and the layouts that fail are
-listed under Known issues.
+The ID register reads 0x46544202. The targets the block misses and the
+layouts that fail are listed under Known issues.
 
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
@@ -46,6 +48,15 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   3x4 pose, with reciprocal square root and reciprocal by seed table and
   Newton steps, and a slab test against the occupied box. Rays that miss it
   take the constant-pixel path.
+- Foveated ray generation: the image is walked in regions of 4x4 tiles, each
+  rated 1, 2 or 4 from the squared distance between the gaze point and the
+  region's nearest point against R1 and R2. A work tile is always 256 rays,
+  one through the center of each r x r block, and rays of blocks outside the
+  image are neither traced, written nor counted. The gaze and radii are
+  frame registers with shadow copies and descriptor words, with a
+  descriptor flag that takes them from the live registers in the frame's
+  accept cycle and a ring format bit without which release-1.0 rings are
+  read as before.
 - A 1,024-slot ray table in four lanes with eight tile contexts, a queue of
   admitted rays per lane so that a hit ray is taken whenever its lane has a
   free slot, a segment length table indexed by transmittance band and
@@ -69,7 +80,9 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   and depth, termination at the programmable threshold, and a pick-up that
   ends on the sample whose next entry has not returned.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat
-  burst per tile.
+  burst per output tile, a work tile at rate r written as its r x r output
+  tiles inside the image with every pixel taken from its block, and depth
+  staged from the color reads at every rate.
 
 ## Running the checks
 
@@ -80,20 +93,28 @@ make -j8 ci
 runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers in
 `rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped build,
 the proof-size blocks and the register header. `test` runs the unit
-testbenches, the model's own tests and the float64 comparison, every
-top-level test of `dv/tests/ftb_tests.txt`, the Verilator build of the same
-testbench with one test, and prints the figures below. `elab` is the
-synthesis read of the whole design, which refuses latches, loops and
-undriven or multiply driven nets. `coverage` runs top-level and unit tests
-on the Verilator build and measures line, branch and cover-point coverage
-(`dv/tb/README.rst`). `formal` runs the proofs and cover runs of
-`dv/formal` (`doc/architecture.rst`, Formal proofs). `mutants` applies each
-deliberate test bug of `dv/mutants/mutants.tsv` to a copy of the tree and
-runs its test, and `mutants-equiv` proves the two waived rows equivalent.
-`.ci/run` installs what is missing and runs the same command from a clean
-clone. From a clean clone with an empty HOME it passed in 46 minutes on an
-eight-core machine, with layout runs on three of its cores during the first
-half.
+testbenches, the model's own tests and the float64 comparison, the top-level
+tests of the CI set (`dv/tests/ftb_ci_tests.txt`, which takes every feature
+and corner case of the requirements at least once), and prints the figures
+below. `elab` is the synthesis read of the whole design, which refuses
+latches, loops and undriven or multiply driven nets. `formal` runs the
+proofs and cover runs of `dv/formal` (`doc/architecture.rst`, Formal
+proofs). `mutants` applies each deliberate test bug of
+`dv/mutants/mutants.tsv` to a copy of the tree and runs its test, and
+`mutants-equiv` proves the two waived rows equivalent. `.ci/run` installs
+what is missing, runs the same command from a clean clone and prints its
+time.
+
+```
+make -j8 regress
+```
+
+runs what the CI leaves out: the unit and model tests again, every top-level
+test of `dv/tests/ftb_tests.txt`, the Verilator build of the testbench with
+one test, the figures of the whole list, and `coverage`, which runs
+top-level and unit tests on the Verilator build and measures line, branch
+and cover-point coverage (`dv/tb/README.rst`). Every top-level test is in
+the list, so every test runs in one of the two.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
