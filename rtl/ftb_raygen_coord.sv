@@ -13,7 +13,9 @@ module ftb_raygen_coord
 
   logic        [       15:0] center_q;
   logic        [  FIX_W-1:0] inv_focal_q;
+  logic signed [COORD_W-1:0] offset_d;
   logic signed [COORD_W-1:0] offset_q;
+  logic        [COORD_W-1:0] offset_inv_q;
   logic signed [  ProdW-1:0] low_q;
   logic signed [  ProdW-1:0] high_q;
   logic signed [    ProdW:0] scaled;
@@ -26,14 +28,21 @@ module ftb_raygen_coord
   end
 
   // u = 16 X0 + 8 r - CX from the block center in half pixels
+  // u is held twice, the copy for the high half complemented so that synthesis keeps both and
+  // each drives one product
+  always_comb begin
+    offset_d = $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
+  end
+
   always_ff @(posedge clk_i) begin
-    offset_q <= $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
+    offset_q     <= offset_d;
+    offset_inv_q <= ~offset_d;
   end
 
   // u * INV_F in two halves
   always_ff @(posedge clk_i) begin
     low_q  <= offset_q * $signed({1'b0, inv_focal_q[HALF_W-1:0]});
-    high_q <= offset_q * $signed({1'b0, inv_focal_q[FIX_W-1:HALF_W]});
+    high_q <= $signed(~offset_inv_q) * $signed({1'b0, inv_focal_q[FIX_W-1:HALF_W]});
   end
 
   assign scaled = (ProdW + 1)'(high_q) + (ProdW + 1)'(low_q >>> HALF_W);

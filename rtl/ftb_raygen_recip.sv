@@ -61,7 +61,7 @@ module ftb_raygen_recip
     seed_y_q <= seed;
   end
 
-  // newton steps, b = m y >> 15, c = 2^17 - b, y = y c >> 16, with m y taken in two stages
+  // newton steps, b = m y >> 15, c = 2^17 - b, y = y c >> 16, each product taken in two stages
   logic [SEED_W-1:0] step_m[Steps+1];
   logic [SEED_W-1:0] step_y[Steps+1];
 
@@ -77,8 +77,11 @@ module ftb_raygen_recip
     logic [  SEED_W-1:0] b_y_q;
     logic [    SEED_W:0] b_q;
     logic [  SEED_W-1:0] c_m_q;
-    logic [  SEED_W-1:0] c_y_q;
-    logic [    SEED_W:0] c_q;
+    logic [  SEED_W+7:0] c_low_q;
+    logic [  SEED_W+8:0] c_high_q;
+    logic                c_zero_q;
+    logic [         7:0] b_low_inv;
+    logic [  SEED_W-8:0] b_high_inv;
     logic [  SEED_W-1:0] d_m_q;
     logic [  SEED_W-1:0] d_y_q;
     /* verilator lint_off UNUSEDSIGNAL */
@@ -86,8 +89,10 @@ module ftb_raygen_recip
     logic [  2*SEED_W:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign scaled  = (2 * SEED_W)'(a_low_q) + ((2 * SEED_W)'(a_high_q) << 8);
-    assign product = c_y_q * c_q;
+    assign scaled = (2 * SEED_W)'(a_low_q) + ((2 * SEED_W)'(a_high_q) << 8);
+    assign b_low_inv = ~b_q[7:0];
+    assign b_high_inv = ~b_q[SEED_W:8];
+    assign product = (2 * SEED_W + 1)'(c_low_q) + ((2 * SEED_W + 1)'(c_high_q) << 8);
 
     always_ff @(posedge clk_i) begin
       a_m_q    <= step_m[n];
@@ -99,12 +104,15 @@ module ftb_raygen_recip
       b_y_q <= a_y_q;
       b_q   <= scaled[2*SEED_W-1:15];
 
-      c_m_q <= b_m_q;
-      c_y_q <= b_y_q;
-      c_q   <= (SEED_W + 1)'((SEED_W + 2)'(2 ** 17) - (SEED_W + 2)'(b_q));
+      // y c in two parts, as 2^17 - b = 256 ~b[16:8] + ~b[7:0] + 1
+      c_m_q    <= b_m_q;
+      c_low_q  <= b_y_q * b_low_inv + (SEED_W + 8)'(b_y_q);
+      c_high_q <= b_y_q * b_high_inv;
+      c_zero_q <= b_q == '0;
 
+      // c wraps to 0 when b is 0
       d_m_q <= c_m_q;
-      d_y_q <= product[2*SEED_W-1:16];
+      d_y_q <= c_zero_q ? '0 : product[2*SEED_W-1:16];
     end
 
     assign step_m[n+1] = d_m_q;
