@@ -354,20 +354,23 @@ module ftb_raytable_lane
     if (first_take) begin
       stage_q.slot    <= global_slot(first_head.index);
       stage_q.first   <= 1'b1;
-      stage_q.len     <= seg_length(seg_table_i[SEG_SINCE_MAX]);
+      stage_q.len     <= seg_table_i[SEG_SINCE_MAX];
       stage_q.t_start <= first_head.t_near;
       stage_q.geom    <= first_head.geom;
     end else if (cont_take) begin
       stage_q.slot    <= global_slot(cont_index);
       stage_q.first   <= 1'b0;
-      stage_q.len     <= seg_length(seg_table_i[{band_q[cont_index], since_q[cont_index]}]);
+      stage_q.len     <= seg_table_i[{band_q[cont_index], since_q[cont_index]}];
       stage_q.t_start <= '0;
       stage_q.geom    <= '0;
     end
   end
 
+  // the stage holds the raw table entry in len and limits it here, which keeps the limit off
+  // the path from the continuation queue through the slot state
   always_comb begin
-    stage_req = stage_q;
+    stage_req     = stage_q;
+    stage_req.len = seg_length(stage_q.len);
     if (!stage_first_q) begin
       stage_req.t_start = next_t_rdata;
     end
