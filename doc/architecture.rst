@@ -339,7 +339,12 @@ bits (rotation) and 16 by 5 bits (slab, from 4-bit pieces of ``box_lo - o``
 with the top piece signed), which the next stage sums three at a time into
 the partial products. In the same way each Newton step of the reciprocal forms
 ``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
-step takes four stages. The squares of the normalization are taken from
+step takes four stages. The product ``y c`` of each step, in the reciprocal
+and in the reciprocal square root, is likewise formed as two products of y
+with the inverted halves of b and summed in the step's last stage. Each
+lane's coordinate stage holds u twice and its rotation stage holds the
+rotation column twice, one copy complemented so that synthesis keeps both,
+and each copy drives half of the products. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products
 that the next stage sums. Each of these is formed a stage earlier from two
 pieces of its second factor (14 by 8 bits), since the camera's output
@@ -423,7 +428,9 @@ The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
 ``since`` count per slot. ``since`` is set to 3 at admission and updated
 when the segment end is taken: it becomes 0 when the end reports a contact
-sample and otherwise counts up to 3.
+sample and otherwise counts up to 3. The request stage holds the table
+entry as read, and the entry is limited to a length between the stage and
+the request queue.
 
 A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An
