@@ -325,12 +325,14 @@ count. The outside flags travel with the bundle tag, and the range of an
 outside ray is cleared before it enters the output buffer, so it leaves
 as a miss with ``outside`` set.
 
-Four lane pipelines of 46 stages (camera 8, normalize 19, reciprocal 12,
+Four lane pipelines of 47 stages (camera 9, normalize 19, reciprocal 12,
 slab 6, hit test 1) run behind the issue register, one block per lane a
 cycle. The coordinate stages (``ftb_raygen_coord``, ``u = 8 (2 X0 + r) -
 CX`` and its product with INV_FX) and the rotation products
 (``ftb_raygen_rotate``) are one module each, used by every lane's camera
-and by the row. The scale product of the normalization is formed from
+and by the row. The product with the inverse focal length is formed from
+6-bit pieces of each half of it, which the next stage sums into the halves.
+The scale product of the normalization is formed from
 pieces of at most 14 by 4 bits, summed into four partial products in the
 next stage. The rotation products of the camera and row stages and the slab
 products take one stage more, because each register that feeds them drives
@@ -341,9 +343,9 @@ the partial products. In the same way each Newton step of the reciprocal forms
 ``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
 step takes four stages. The product ``y c`` of each step, in the reciprocal
 and in the reciprocal square root, is likewise formed as two products of y
-with the inverted halves of b and summed in the step's last stage. Each
-lane's coordinate stage holds u twice and its rotation stage holds the
-rotation column twice, one copy complemented so that synthesis keeps both,
+with the inverted halves of b and summed in the step's last stage. The
+coordinate stage holds u twice and the rotation stage holds the rotation
+column twice, one copy complemented so that synthesis keeps both,
 and each copy drives half of the products. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products
 that the next stage sums. Each of these is formed a stage earlier from two

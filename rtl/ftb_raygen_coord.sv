@@ -10,12 +10,15 @@ module ftb_raygen_coord
 );
 
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
+  localparam int unsigned PieceSplit = HALF_W / 2;
+  localparam int unsigned PieceW = COORD_W + PieceSplit + 1;
 
   logic        [       15:0] center_q;
   logic        [  FIX_W-1:0] inv_focal_q;
   logic signed [COORD_W-1:0] offset_d;
   logic signed [COORD_W-1:0] offset_q;
   logic        [COORD_W-1:0] offset_inv_q;
+  logic signed [ PieceW-1:0] piece_q      [2][2];
   logic signed [  ProdW-1:0] low_q;
   logic signed [  ProdW-1:0] high_q;
   logic signed [    ProdW:0] scaled;
@@ -39,10 +42,21 @@ module ftb_raygen_coord
     offset_inv_q <= ~offset_d;
   end
 
-  // u * INV_F in two halves
+  // u * INV_F in two halves, each from two pieces of its half of INV_F
   always_ff @(posedge clk_i) begin
-    low_q  <= offset_q * $signed({1'b0, inv_focal_q[HALF_W-1:0]});
-    high_q <= $signed(~offset_inv_q) * $signed({1'b0, inv_focal_q[FIX_W-1:HALF_W]});
+    for (int half = 0; half < 2; half++) begin
+      logic signed [COORD_W-1:0] offset;
+      offset = (half == 0) ? offset_q : $signed(~offset_inv_q);
+      for (int piece = 0; piece < 2; piece++) begin
+        piece_q[half][piece] <= offset *
+            $signed({1'b0, inv_focal_q[half*HALF_W+piece*PieceSplit+:PieceSplit]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q  <= ProdW'(piece_q[0][0]) + (ProdW'(piece_q[0][1]) <<< PieceSplit);
+    high_q <= ProdW'(piece_q[1][0]) + (ProdW'(piece_q[1][1]) <<< PieceSplit);
   end
 
   assign scaled = (ProdW + 1)'(high_q) + (ProdW + 1)'(low_q >>> HALF_W);

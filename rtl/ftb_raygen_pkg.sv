@@ -21,7 +21,7 @@ package ftb_raygen_pkg;
   parameter int unsigned EXTENT_W = BOX_W + 1;
 
   // issue register to slab result
-  parameter int unsigned CAMERA_LATENCY = 8;
+  parameter int unsigned CAMERA_LATENCY = 9;
   parameter int unsigned NORM_LATENCY = 19;
   parameter int unsigned RECIP_LATENCY = 12;
   parameter int unsigned SLAB_LATENCY = 6;
