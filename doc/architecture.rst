@@ -430,9 +430,8 @@ The length of a continuation is looked up when it leaves the queue, from the
 band of the transmittance in the slot's latest ``acc_wr`` and from a two-bit
 ``since`` count per slot. ``since`` is set to 3 at admission and updated
 when the segment end is taken: it becomes 0 when the end reports a contact
-sample and otherwise counts up to 3. The request stage holds the table
-entry as read, and the entry is limited to a length between the stage and
-the request queue.
+sample and otherwise counts up to 3. All 16 table entries are limited to
+a length ahead of the lookup, so the request stage reads a length directly.
 
 A slot of a ray that ends normally is freed when finalize reads its
 accumulators, which is after the accounting of its last segment. An

@@ -335,6 +335,16 @@ module ftb_raytable_lane
   march_req_t stage_q;
   march_req_t stage_req;
 
+  // every table entry is limited ahead of the lookup, which keeps the limit off the path from
+  // the continuation queue through the slot state
+  logic [SEG_TABLE_ENTRIES-1:0][CNT_W-1:0] seg_lengths;
+
+  always_comb begin
+    for (int entry = 0; entry < SEG_TABLE_ENTRIES; entry++) begin
+      seg_lengths[entry] = seg_length(seg_table_i[entry]);
+    end
+  end
+
   assign out_credit = (32'(out_count) + 32'(stage_valid_q)) < OutDepth;
   assign cont_take  = cont_valid && out_credit;
   assign first_take = first_valid && out_credit && !cont_valid;
@@ -354,23 +364,20 @@ module ftb_raytable_lane
     if (first_take) begin
       stage_q.slot    <= global_slot(first_head.index);
       stage_q.first   <= 1'b1;
-      stage_q.len     <= seg_table_i[SEG_SINCE_MAX];
+      stage_q.len     <= seg_lengths[SEG_SINCE_MAX];
       stage_q.t_start <= first_head.t_near;
       stage_q.geom    <= first_head.geom;
     end else if (cont_take) begin
       stage_q.slot    <= global_slot(cont_index);
       stage_q.first   <= 1'b0;
-      stage_q.len     <= seg_table_i[{band_q[cont_index], since_q[cont_index]}];
+      stage_q.len     <= seg_lengths[{band_q[cont_index], since_q[cont_index]}];
       stage_q.t_start <= '0;
       stage_q.geom    <= '0;
     end
   end
 
-  // the stage holds the raw table entry in len and limits it here, which keeps the limit off
-  // the path from the continuation queue through the slot state
   always_comb begin
-    stage_req     = stage_q;
-    stage_req.len = seg_length(stage_q.len);
+    stage_req = stage_q;
     if (!stage_first_q) begin
       stage_req.t_start = next_t_rdata;
     end
