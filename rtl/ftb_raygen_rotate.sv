@@ -14,18 +14,14 @@ module ftb_raygen_rotate
   localparam int unsigned PieceW = HALF_W + PieceSplit + 2;
 
   logic        [           2:0][FIX_W-1:0] rot_q;
-  logic        [           2:0][FIX_W-1:0] rot_inv_q;
-  logic signed [    PieceW-1:0]            piece_q   [3] [4] [2];
-  logic signed [     PartW-1:0]            part_q    [3] [4];
-  logic signed [ROT_PROD_W-1:0]            low_q     [3];
-  logic signed [ROT_PROD_W-1:0]            high_q    [3];
+  logic signed [    PieceW-1:0]            piece_q[3] [4] [2];
+  logic signed [     PartW-1:0]            part_q [3] [4];
+  logic signed [ROT_PROD_W-1:0]            low_q  [3];
+  logic signed [ROT_PROD_W-1:0]            high_q [3];
 
-  // local copies of the rotation column, one per coordinate half
-  // the second is held complemented so that synthesis does not merge the two, which would give
-  // each bit the fan-out of both pieces
+  // local copy of the rotation column
   always_ff @(posedge clk_i) begin
-    rot_q     <= rot_i;
-    rot_inv_q <= ~rot_i;
+    rot_q <= rot_i;
   end
 
   // R[i] c in four parts, each from two pieces of the rotation half, to keep the product
@@ -36,16 +32,14 @@ module ftb_raygen_rotate
         logic signed [    HALF_W:0] coord_half;
         logic signed [PieceSplit:0] rot_low;
         logic signed [PieceSplit:0] rot_high;
-        logic        [   FIX_W-1:0] rot;
-        rot = ((part & 1) == 0) ? rot_q[i] : ~rot_inv_q[i];
         coord_half = ((part & 1) == 0) ?
             $signed({1'b0, coord_i[HALF_W-1:0]}) : (HALF_W + 1)'($signed(coord_i[FIX_W-1:HALF_W]));
         if (part < 2) begin
-          rot_low  = $signed({1'b0, rot[PieceSplit-1:0]});
-          rot_high = $signed({1'b0, rot[HALF_W-1:PieceSplit]});
+          rot_low  = $signed({1'b0, rot_q[i][PieceSplit-1:0]});
+          rot_high = $signed({1'b0, rot_q[i][HALF_W-1:PieceSplit]});
         end else begin
-          rot_low  = $signed({1'b0, rot[HALF_W+PieceSplit-1:HALF_W]});
-          rot_high = (PieceSplit + 1)'($signed(rot[FIX_W-1:HALF_W+PieceSplit]));
+          rot_low  = $signed({1'b0, rot_q[i][HALF_W+PieceSplit-1:HALF_W]});
+          rot_high = (PieceSplit + 1)'($signed(rot_q[i][FIX_W-1:HALF_W+PieceSplit]));
         end
         piece_q[i][part][0] <= coord_half * rot_low;
         piece_q[i][part][1] <= coord_half * rot_high;
