@@ -344,9 +344,8 @@ the partial products. In the same way each Newton step of the reciprocal forms
 step takes four stages. The product ``y c`` of each step, in the reciprocal
 and in the reciprocal square root, is likewise formed as two products of y
 with the inverted halves of b and summed in the step's last stage. The
-coordinate stage holds u twice and the rotation stage holds the rotation
-column twice, one copy complemented so that synthesis keeps both,
-and each copy drives half of the products. The squares of the normalization are taken from
+coordinate stage holds u twice, one copy complemented so that synthesis
+keeps both, and each copy drives one half of the product. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products
 that the next stage sums. Each of these is formed a stage earlier from two
 pieces of its second factor (14 by 8 bits), since the camera's output
