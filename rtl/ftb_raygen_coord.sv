@@ -32,7 +32,7 @@ module ftb_raygen_coord
 
   // u = 16 X0 + 8 r - CX from the block center in half pixels
   // u is held twice, the copy for the high half complemented so that synthesis keeps both and
-  // each drives one product
+  // each drives the pieces of one half
   always_comb begin
     offset_d = $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
   end
