@@ -10,10 +10,15 @@ module ftb_raygen_coord
 );
 
   localparam int unsigned ProdW = COORD_W + HALF_W + 1;
+  localparam int unsigned PieceSplit = HALF_W / 2;
+  localparam int unsigned PieceW = COORD_W + PieceSplit + 1;
 
   logic        [       15:0] center_q;
   logic        [  FIX_W-1:0] inv_focal_q;
+  logic signed [COORD_W-1:0] offset_d;
   logic signed [COORD_W-1:0] offset_q;
+  logic        [COORD_W-1:0] offset_inv_q;
+  logic signed [ PieceW-1:0] piece_q      [2][2];
   logic signed [  ProdW-1:0] low_q;
   logic signed [  ProdW-1:0] high_q;
   logic signed [    ProdW:0] scaled;
@@ -26,14 +31,32 @@ module ftb_raygen_coord
   end
 
   // u = 16 X0 + 8 r - CX from the block center in half pixels
-  always_ff @(posedge clk_i) begin
-    offset_q <= $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
+  // u is held twice, the copy for the high half complemented so that synthesis keeps both and
+  // each drives the pieces of one half
+  always_comb begin
+    offset_d = $signed({1'b0, coord_i, 3'b000}) - $signed({1'b0, center_q});
   end
 
-  // u * INV_F in two halves
   always_ff @(posedge clk_i) begin
-    low_q  <= offset_q * $signed({1'b0, inv_focal_q[HALF_W-1:0]});
-    high_q <= offset_q * $signed({1'b0, inv_focal_q[FIX_W-1:HALF_W]});
+    offset_q     <= offset_d;
+    offset_inv_q <= ~offset_d;
+  end
+
+  // u * INV_F in two halves, each from two pieces of its half of INV_F
+  always_ff @(posedge clk_i) begin
+    for (int half = 0; half < 2; half++) begin
+      logic signed [COORD_W-1:0] offset;
+      offset = (half == 0) ? offset_q : $signed(~offset_inv_q);
+      for (int piece = 0; piece < 2; piece++) begin
+        piece_q[half][piece] <= offset *
+            $signed({1'b0, inv_focal_q[half*HALF_W+piece*PieceSplit+:PieceSplit]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_q  <= ProdW'(piece_q[0][0]) + (ProdW'(piece_q[0][1]) <<< PieceSplit);
+    high_q <= ProdW'(piece_q[1][0]) + (ProdW'(piece_q[1][1]) <<< PieceSplit);
   end
 
   assign scaled = (ProdW + 1)'(high_q) + (ProdW + 1)'(low_q >>> HALF_W);
