@@ -214,8 +214,8 @@ to about 100 ps from run to run.
 
 | unit | worst slack (ps) | layout estimate (ps) | cells | flops | area (um^2) |
 |---|---|---|---|---|---|
-| ray generator | +25.2 | met, +122 | 183,994 | 36,371 | 31,809 |
-| ray table | +19.8 | met, +16 | 195,014 | 50,663 | 51,181 |
+| ray generator | -83.0 (port path from `ray_ready_i`) | met, +161 | 197,991 | 40,265 | 33,908 |
+| ray table | -94.9 (port path from `cfg_i` to the background color) | met, +176 | 194,736 | 50,734 | 51,262 |
 | marcher | +7.4 | met, +182 | 549,432 | 137,482 | 183,993 |
 | binner | +29.3 | met, +149 | 21,841 | 5,731 | 16,660 |
 | encoder | +63.1 | met, +168 | 629,765 | 112,446 | 88,174 |
@@ -223,21 +223,29 @@ to about 100 ps from run to run.
 | feature store | +768.4 | met, +618 | 27,469 | 8,640 | 433,323 (128 macros) |
 | tag manager | +39.1 | met, +156 | 326,995 | 40,939 | 81,536 |
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
-| writeback | +39.0 | met, +183 | 22,830 | 6,282 | 12,212 |
+| writeback | +108.2 | met, +154 | 24,414 | 6,725 | 12,546 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
-| job unit | +127.0 | met, +3 | 19,527 | 5,120 | 3,181 |
+| job unit | +149.0 | met, +17 | 20,459 | 5,351 | 3,319 |
 
-The whole design (`make synth`, 10 minutes on four threads, 5.8 GB) has
-1,998,542 cells, 410,484 flops, 910,046 um^2 and 533 macros (128 feature
+The ray generator and ray table rows are of their last change, the ray
+table's from the run just before its segment table entries were limited
+ahead of the lookup (the whole design gives that lookup +103.2 ps). In
+earlier runs of each alone the ray generator read +45.7 ps and the ray
+table +50.8 ps, with no port path among the worst. The feature store,
+compositor and AXI rows are of earlier RTL whose logic has not changed
+since, except the feature store's load assertions, which synthesis ignores.
+
+The whole design (`make synth`, 10 minutes on four threads, about 6 GB) has
+2,007,936 cells, 415,009 flops, 911,771 um^2 and 533 macros (128 feature
 banks, 32 occupancy memories and 373 register files). Its layout estimate
-misses the clock by 118 ps, on the tag manager's path from the response tag
-register to `mlp_req_valid_o` (see known issues). Before buffering the
-worst paths per unit read -59.7 ps in the ray table (the compositor's
-hand-back into the forwarding register), -56.2 ps in the marcher (a partial
-product of the step count and dt in a skip unit), -19.7 ps in the ray
-generator, and are positive elsewhere (compositor +28.8, encoder +109.2,
-writeback +128.9, job +173.1, binner +215.7, tag manager +230.5, AXI +685.9,
-feature store +1,101.4).
+meets the clock with 186 ps to spare. Before buffering the worst paths per
+unit read -28.9 ps in the ray generator (a slab test product), and are
+positive elsewhere: marcher +0.5, tag manager +9.8, compositor +32.0,
+encoder +84.1, ray table +103.2, job +122.2, writeback +150.8, binner
++215.7, AXI +517.4, feature store +1,097.1. The run before the last ray
+generator and ray table changes read -111.1 ps in the marcher, -39.6 ps in
+the ray generator and -14.8 ps in the ray table, with the layout estimate
+met by 56 ps.
 
 The synthesized netlist of the whole design runs in the simulator with the
 cell models and without timing checks. It passes the frame test
@@ -245,8 +253,7 @@ cell models and without timing checks. It passes the frame test
 frame rendered and compared with the model, 16 minutes), `reg_access`
 (`make gate`) and, started from unknown state, leaves reset with every
 control output known (`make gate-reset`). These three runs were made on the
-netlist from before the level engine took 24 stages and the marcher's
-multiplies were split further, and were not repeated on the present one.
+netlist of release 1.0 and were not repeated on the present one.
 
 ### Layout
 
@@ -324,38 +331,28 @@ whole marcher and the whole encoder were not laid out.
   the test memory's gaps on the write data channel lower that bound to 3.04
   in the same run. The ray table takes 4.0 rays a cycle on the all-miss
   frame.
-- The whole design's layout estimate (`make synth`) misses the clock by
-  118 ps, on the tag manager's path from the response tag register to
-  `mlp_req_valid_o`, which checks the response against its slot's reserved
-  entries and selects the credit limit from the result. The path read -81
-  to -295 ps across three runs, the last after the two credit limits were
-  moved a cycle ahead. The tag manager synthesized alone meets the clock.
 - A credit returns in the cycle after its response, so at a fixed MLP
   latency of 256 cycles the tag manager issues 256 requests in every 257
   cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
   review's finding on MLP credit asks for. At 255 cycles it issues one a
   cycle. The whole block at 256 cycles is bound by its sample supply
   (`top-mlp_fixed256`, 0.944).
-- Before buffering, the whole design (`make synth`) reports negative slack
-  in the ray table (-59.7 ps), marcher (-56.2 ps) and ray generator
-  (-19.7 ps). The marcher synthesized alone reads +7.4 ps (`make synth
-  SYNTH_TOP=ftb_marcher`), on the first stage of a sample position multiply.
-  Its worst paths start at a multiply operand whose bits each drive a row of
-  partial products. The layout estimate buffers such nets, so synthesis
-  spends their time on area, while the report before buffering takes them
-  unbuffered. Narrower pieces in the position and skip multiplies moved the
-  worst path between them without a lasting margin.
-- The feature store does not route with each corner in its own mode (one
-  attempt, `make layouts LAYOUT_SET=feature_store`). Clock tree synthesis
-  and its hold repair meet hold at both corners with 11,361 hold buffers,
-  the worst paths ending at the memories' data and address pins. The
-  repair of slews after global routing then adds 12,496 buffers, and global
-  routing stops (GRT-0232) with 4% of the die over capacity, up to 695% near
-  (434, 731) um. The design after clock tree synthesis, timed on placement
-  wires, shows the same 621 slew violations with one mode as with two, which
-  points away from the modes as the cause. A second attempt was not run. The
-  table keeps the earlier run, which routed and failed hold at BC by
-  250.6 ps on its outputs, checked against the slow corner's tree.
+- Before buffering, the whole design (`make synth`) reads -28.9 ps in the
+  ray generator, on a product of the slab test, and every other unit is
+  positive (the marcher by 0.5 ps). The ray generator synthesized alone
+  reads -83.0 ps, and the ray table alone -94.9 ps, each on a path from an
+  input port with its 625 ps input delay (`ray_ready_i` into the output
+  buffer's read pointer, and the background color of `cfg_i` into its
+  register), where an unbuffered inverter drives two dozen loads. Both
+  units met the clock alone in the runs before their last change (+45.7 ps
+  and +50.8 ps). The layout estimate meets the clock in every run, and
+  synthesis trades any spare time for area, so these figures float near
+  zero from run to run. Copying a register to cut its fan-out does not
+  survive synthesis unless the copy holds a different value. Each of these
+  paths had two attempts.
+- The feature store is laid out at 40% utilization with 10 um halos around
+  its memories, because at 50% with 2 um halos global routing stopped on
+  one-track channels between them (see Layout).
 - Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
   of the whole ray table). Of the four layouts also counted with one port
   clock latency over both corners, job fell from 31.6% to 21.7%, compositor
@@ -395,14 +392,19 @@ whole marcher and the whole encoder were not laid out.
   loses grid point 0 on the entry face through fixed-point rounding
   (`doc/interface.rst`, Marching), and that sample carries half the pixel's
   weight.
-- The encoder issues on 0.864 of cycles after fill on the second content
-  seed (`top-frame_content_b`) and 0.659 on the sparse frame
-  (`top-frame_sparse`), neither a target, against 0.90 aimed at for the
-  second seed. With the early close, most of the loss on the second seed is
-  cycles with no sample in the binner (9,429 of 88,934 window cycles), while
-  the marcher's first-segment requests wait 2,484 cycles on average. Cycles
-  with samples in open bins only fell to 769. The sparse frame's window is
-  769 cycles, most of it the fill and drain of its 507 samples.
+- The encoder issues on 0.837 of cycles after fill on the second content
+  seed (`top-frame_content_b` in `make regress`) and 0.659 on the sparse
+  frame (`top-frame_sparse`), neither a target, against 0.90 aimed at for
+  the second seed. The early close raised the second seed from 0.838 to
+  0.864 and the sparse frame from 0.413 to 0.659 in the binner's own runs,
+  and the encoder's deeper pipeline, merged after them, brought the second
+  seed back to 0.837. With the early close, most of the loss on the second
+  seed is cycles with no sample in the binner, while the marcher's
+  first-segment requests wait about 2,500 cycles on average.
+- Early closes are counted in PERF_BINS_AGED and PERF_BIN_PEAK with the age
+  closes, so software cannot tell the two apart. On the one-brick frame
+  every bin now closes early (`top-frame_onebrick` checks only that the
+  bins closed hold every sample at 32 a bin at most).
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
@@ -436,10 +438,6 @@ whole marcher and the whole encoder were not laid out.
   read different threads in the same cycle. The ray generator holds about
   36,000 flops, of which about 13,000 are the partial-product stages added
   for timing.
-- The last feature write of a scene load lands one cycle after the load
-  ends, before any frame's first feature read only because the front of the
-  pipeline takes far longer. An assertion in the feature store checks it in
-  simulation.
 - The binner's ready depends on the brick of the sample at its input through
   the brick table, as the insert rule requires. It is the only path from
   an input port to an output port of the binner, and it stays, for the
@@ -456,22 +454,26 @@ whole marcher and the whole encoder were not laid out.
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills, ages or closes early, so that cycle counts as OPEN.
-- Top-level coverage runs start from zeros. From a random start some
-  stopped on `thread_one_stepping` at time zero or the first clock, because
-  the testbench's reset then gave the design no falling edge after time
-  zero. The testbench now starts its reset flop high, which gives that edge
-  in the simulator's top-level tests, but the coverage runs were not
-  repeated from a random start since.
-- The unit testbenches of the tag manager and binner are not run under
-  coverage (their Verilator builds did not finish within 15 minutes), those
-  of the tag manager drain and job queue fail under Verilator in the
-  testbench, and those of the encoder, FP16 units, ray generator, RAM and
-  FIFO were not tried.
-- `.ci/run` takes 46 minutes against the 30 aimed at (measured with layout
-  runs beside it for part of the time). `test` and `coverage` take most of
-  it: every top-level test runs in the simulator and again partly under the
-  Verilator build, which with the unit coverage builds takes over 15
-  minutes to compile.
+- `.ci/run` on two cores takes CI_TIME_PLACEHOLDER against the 30 minutes
+  aimed at (see Running the checks).
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (16 minutes for
   the frame test).
+- Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
+  the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
+  and it runs in `make regress` only. `top-start_after_load` is weakly
+  sensitive, because only the last feature beats are fresh when its frame
+  starts. A DQ_CTRL.FORMAT write in a queued frame's accept cycle is tested
+  in the job unit's own testbench (`unit-job_queue-*`), not at the top level.
+- The loader models the feature store's one-cycle copy stage to know when
+  its last write has landed, because no port of the store reports it. If
+  that stage changed, the job unit's assertion that no write is pending at
+  a frame start would not notice; the store's own read-during-write
+  assertion and the loader's unit test, which uses the real store, would.
+- The ray generator's camera, row, coordinate and rotation modules carry no
+  assertions, because they have no reset port for the assertion macros.
+- The writeback's check at a frame start that the previous frame wrote all
+  its W H output tiles cannot catch a frame that wrote none. Only the frame
+  done count catches that.
+- With DQ_CTRL.FORMAT clear a queued frame runs with foveation off and its
+  gaze and radii at zero, which the specification leaves free.
