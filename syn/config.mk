@@ -46,6 +46,13 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 
+# the feature store's 128 memories with 2 um halos left channels of one
+# horizontal track, which global routing could not pass after slew repair,
+# so its memories keep the platform's 10 um halo
+ifeq ($(LAYOUT_NAME),feature_store)
+export MACRO_PLACE_HALO  = 10 10
+endif
+
 # extraction after routing took back up to 31 ps of hold at the fast corner,
 # on an output port of the writeback unit, so hold is repaired with 60 ps in hand
 export HOLD_SLACK_MARGIN  = 60
