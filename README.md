@@ -278,18 +278,21 @@ one lane alone.
 | feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
 | raytable_8 | 79,247 | 0 | 9,610 | 53.5% | +354.4 / +613.1 | +64.5 / +40.5 | 24,896 (31.4%) | proved |
 
-The rows come from `make layouts`, with each corner in its own mode, except
-those marked earlier, which are from runs with one port clock latency over
-both corners. Every layout run again routes every net with no router DRC
-violation, meets setup and hold at both corners and is proved equal to its
-RTL. The feature store does not route with the modes (see known issues), so
-its row is the earlier run, which failed hold at BC. The hold buffers are
-those of the hold repair, with their share of the layout's cells. With one
-port clock latency over both corners, which reproduced the earlier figures
-exactly, job had 10,741 hold buffers among 34,006 cells (31.6%), compositor
-6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774
-of 78,862 (31.4%). No other layout was counted then. The whole ray table
-at 1,024 slots is laid out outside the list (`make pnr-raytable
+The rows come from `make layouts` with each corner in its own mode. The rows
+of job, writeback, level_engine and feature_store are from the current RTL.
+The others are from the runs before, on older RTL for all but compositor and
+axi, whose RTL has not changed since. Every layout in the table routes every
+net with no router DRC violation, meets setup and hold at both corners and
+is proved equal to its RTL. The feature store is laid out at 40% utilization
+with 10 um halos around its memories (`syn/layouts.txt`, `syn/config.mk`),
+because at 50% with 2 um halos global routing stopped on congestion in the
+channels between them. The hold buffers are those of the hold repair, with
+their share of the layout's cells. With one port clock latency over both
+corners and the RTL before, which reproduced the earlier figures exactly,
+job had 10,741 hold buffers among 34,006 cells (31.6%), compositor 6,360 of
+29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862
+(31.4%). No other layout was counted then. The whole ray table at 1,024
+slots was laid out with the RTL before, outside the list (`make pnr-raytable
 LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
 setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
 (28.8%), every net routed with no DRC violation and equivalence proved. The
@@ -324,17 +327,9 @@ whole marcher and the whole encoder were not laid out.
   spends their time on area, while the report before buffering takes them
   unbuffered. Narrower pieces in the position and skip multiplies moved the
   worst path between them without a lasting margin.
-- The feature store does not route with each corner in its own mode (one
-  attempt, `make layouts LAYOUT_SET=feature_store`). Clock tree synthesis
-  and its hold repair meet hold at both corners with 11,361 hold buffers,
-  the worst paths ending at the memories' data and address pins. The
-  repair of slews after global routing then adds 12,496 buffers, and global
-  routing stops (GRT-0232) with 4% of the die over capacity, up to 695% near
-  (434, 731) um. The design after clock tree synthesis, timed on placement
-  wires, shows the same 621 slew violations with one mode as with two, which
-  points away from the modes as the cause. A second attempt was not run. The
-  table keeps the earlier run, which routed and failed hold at BC by
-  250.6 ps on its outputs, checked against the slow corner's tree.
+- The layout constraints set no transition limit on outputs, so 495 of the
+  feature store's read data outputs are left unbuffered, the slowest
+  (`rd_data_o[838]`) with a 700 ps slew at WC.
 - Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
   of the whole ray table). Of the four layouts also counted with one port
   clock latency over both corners, job fell from 31.6% to 21.7%, compositor
