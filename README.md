@@ -279,20 +279,22 @@ one lane alone.
 | raytable_8 | 79,247 | 0 | 9,610 | 53.5% | +354.4 / +613.1 | +64.5 / +40.5 | 24,896 (31.4%) | proved |
 
 The rows come from `make layouts` with each corner in its own mode. The rows
-of job, writeback, level_engine and feature_store are from the current RTL.
-The others are from the runs before, on older RTL for all but compositor and
-axi, whose RTL has not changed since. Every layout in the table routes every
-net with no router DRC violation, meets setup and hold at both corners and
-is proved equal to its RTL. The feature store is laid out at 40% utilization
-with 10 um halos around its memories (`syn/layouts.txt`, `syn/config.mk`),
-because at 50% with 2 um halos global routing stopped on congestion in the
-channels between them. The hold buffers are those of the hold repair, with
-their share of the layout's cells. With one port clock latency over both
-corners and the RTL before, which reproduced the earlier figures exactly,
-job had 10,741 hold buffers among 34,006 cells (31.6%), compositor 6,360 of
-29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862
-(31.4%). No other layout was counted then. The whole ray table at 1,024
-slots was laid out with the RTL before, outside the list (`make pnr-raytable
+of job, writeback, level_engine, feature_store and binner are from the RTL
+of commit 5a74fa1. Those of tagmgr_64, raytable_8, raygen_row, raygen_lane,
+raytable_lane, marcher_walk_4 and raygen are from the runs before, on older
+RTL. Those of compositor and axi are from the runs before, whose RTL has not
+changed since. Every layout in the table routes every net with no router DRC
+violation, meets setup and hold at both corners and is proved equal to its
+RTL. The feature store is laid out at 40% utilization with 10 um halos
+around its memories (`syn/layouts.txt`, `syn/config.mk`), because at 50%
+with 2 um halos global routing stopped on congestion in the channels between
+them. The hold buffers are those of the hold repair, with their share of the
+layout's cells. With one port clock latency over both corners and the RTL
+before, which reproduced the earlier figures exactly, job had 10,741 hold
+buffers among 34,006 cells (31.6%), compositor 6,360 of 29,979 (21.2%), axi
+7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862 (31.4%). No other
+layout was counted then. The whole ray table at 1,024 slots was laid out
+with the RTL before, outside the list (`make pnr-raytable
 LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
 setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
 (28.8%), every net routed with no DRC violation and equivalence proved. The
