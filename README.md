@@ -266,7 +266,7 @@ one lane alone.
 | job | 30,979 | 0 | 4,143 | 50.2% | +241.9 / +979.2 | +104.3 / +57.8 | 6,725 (21.7%) | proved |
 | compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
 | level_engine | 44,115 | 0 | 5,578 | 46.1% | +401.1 / +928.6 | +97.7 / +56.1 | 6,927 (15.7%) | proved |
-| raygen | 233,593 | 15 | 36,394 | 47.4% | +153.8 / +640.3 | +88.5 / +41.1 | 55,559 (23.8%) | proved |
+| raygen | 243,012 | 15 | 38,170 | 46.9% | +112.1 / +830.8 | +102.2 / +36.1 | 56,649 (23.3%) | proved |
 | raygen_lane | 52,179 | 0 | 7,309 | 48.3% | +161.9 / +866.4 | +93.3 / +46.6 | 12,563 (24.1%) | proved |
 | raygen_row | 8,983 | 0 | 1,265 | 48.5% | +147.4 / +1,027.9 | +111.9 / +58.2 | 1,907 (21.2%) | proved |
 | writeback | 43,161 | 32 | 14,146 | 44.6% | +676.3 / +1,082.4 | +92.7 / +36.1 | 12,602 (29.2%) | proved |
@@ -276,12 +276,12 @@ one lane alone.
 | marcher_walk_4 | 71,947 | 4 | 20,350 | 44.7% | +159.5 / +632.9 | +104.4 / +50.0 | 21,094 (29.3%) | proved |
 | axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
 | feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
-| raytable_8 | 79,247 | 0 | 9,610 | 53.5% | +354.4 / +613.1 | +64.5 / +40.5 | 24,896 (31.4%) | proved |
+| raytable_8 | 79,030 | 0 | 9,647 | 53.7% | +323.3 / +603.9 | +64.7 / +38.6 | 24,831 (31.4%) | proved |
 
 The rows come from `make layouts` with each corner in its own mode. The rows
-of job, writeback, level_engine, feature_store, binner and tagmgr_64 are
-from the RTL of commit 5a74fa1. Those of raytable_8, raygen_row,
-raygen_lane, raytable_lane, marcher_walk_4 and raygen are from the runs
+of job, writeback, level_engine, feature_store, binner, tagmgr_64,
+raytable_8 and raygen are from the RTL of commit 5a74fa1. Those of
+raygen_row, raygen_lane, raytable_lane and marcher_walk_4 are from the runs
 before, on older RTL. Those of compositor and axi are from the runs before,
 whose RTL has not changed since. Every layout in the table routes every net
 with no router DRC violation, meets setup and hold at both corners and is
