@@ -267,8 +267,8 @@ one lane alone.
 | compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
 | level_engine | 44,115 | 0 | 5,578 | 46.1% | +401.1 / +928.6 | +97.7 / +56.1 | 6,927 (15.7%) | proved |
 | raygen | 243,012 | 15 | 38,170 | 46.9% | +112.1 / +830.8 | +102.2 / +36.1 | 56,649 (23.3%) | proved |
-| raygen_lane | 52,179 | 0 | 7,309 | 48.3% | +161.9 / +866.4 | +93.3 / +46.6 | 12,563 (24.1%) | proved |
-| raygen_row | 8,983 | 0 | 1,265 | 48.5% | +147.4 / +1,027.9 | +111.9 / +58.2 | 1,907 (21.2%) | proved |
+| raygen_lane | 54,083 | 0 | 7,614 | 48.1% | +72.5 / +895.5 | +102.7 / +56.4 | 13,024 (24.1%) | proved |
+| raygen_row | 8,782 | 0 | 1,246 | 48.6% | +93.1 / +1,008.7 | +108.0 / +58.1 | 1,949 (22.2%) | proved |
 | writeback | 43,161 | 32 | 14,146 | 44.6% | +676.3 / +1,082.4 | +92.7 / +36.1 | 12,602 (29.2%) | proved |
 | binner | 37,190 | 48 | 18,036 | 32.0% | +298.2 / +536.2 | +83.1 / +53.1 | 8,097 (21.8%) | proved |
 | tagmgr_64 | 35,381 | 8 | 6,714 | 45.8% | +474.2 / +959.4 | +99.0 / +49.9 | 6,538 (18.5%) | proved |
@@ -280,19 +280,19 @@ one lane alone.
 
 The rows come from `make layouts` with each corner in its own mode. The rows
 of job, writeback, level_engine, feature_store, binner, tagmgr_64,
-raytable_8 and raygen are from the RTL of commit 5a74fa1. Those of
-raygen_row, raygen_lane, raytable_lane and marcher_walk_4 are from the runs
-before, on older RTL. Those of compositor and axi are from the runs before,
-whose RTL has not changed since. Every layout in the table routes every net
-with no router DRC violation, meets setup and hold at both corners and is
-proved equal to its RTL. The feature store is laid out at 40% utilization
-with 10 um halos around its memories (`syn/layouts.txt`, `syn/config.mk`),
-because at 50% with 2 um halos global routing stopped on congestion in the
-channels between them. The hold buffers are those of the hold repair, with
-their share of the layout's cells. With one port clock latency over both
-corners and the RTL before, which reproduced the earlier figures exactly,
-job had 10,741 hold buffers among 34,006 cells (31.6%), compositor 6,360 of
-29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862
+raytable_8, raygen_row, raygen_lane and raygen are from the RTL of commit
+5a74fa1. Those of raytable_lane and marcher_walk_4 are from the runs before,
+on older RTL. Those of compositor and axi are from the runs before, whose
+RTL has not changed since. Every layout in the table routes every net with
+no router DRC violation, meets setup and hold at both corners and is proved
+equal to its RTL. The feature store is laid out at 40% utilization with 10
+um halos around its memories (`syn/layouts.txt`, `syn/config.mk`), because
+at 50% with 2 um halos global routing stopped on congestion in the channels
+between them. The hold buffers are those of the hold repair, with their
+share of the layout's cells. With one port clock latency over both corners
+and the RTL before, which reproduced the earlier figures exactly, job had
+10,741 hold buffers among 34,006 cells (31.6%), compositor 6,360 of 29,979
+(21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862
 (31.4%). No other layout was counted then. The whole ray table at 1,024
 slots was laid out with the RTL before, outside the list (`make pnr-raytable
 LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
