@@ -332,22 +332,23 @@ whole marcher and the whole encoder were not laid out.
 - The layout constraints set no transition limit on outputs, so 495 of the
   feature store's read data outputs are left unbuffered, the slowest
   (`rd_data_o[838]`) with a 700 ps slew at WC.
-- Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
-  of the whole ray table). Of the four layouts also counted with one port
-  clock latency over both corners, job fell from 31.6% to 21.7%, compositor
-  from 21.2% to 18.0% and axi from 36.6% to 30.8%, and raytable_8 stayed at
-  31.4%. Hold is repaired with 60 ps in hand against a minimum port delay of
-  20 ps. How much of the remaining share that accounts for was not
-  measured.
+- Hold buffers make up 15.7% (level_engine) to 38.3% (feature_store) of the
+  cells of the layouts in the table, and 28.8% of the whole ray table laid
+  out with the RTL before. On the RTL before, the modes took job from 31.6%
+  to 21.7% of its cells, compositor from 21.2% to 18.0% and axi from 36.6%
+  to 30.8%, and left raytable_8 at 31.4%. Hold is repaired with 60 ps in
+  hand against a minimum port delay of 20 ps. How much of the share that
+  accounts for was not measured.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
   memories and its request queue. No signal wire crosses a memory on M5.
-- OpenROAD's own DRC check run on a routed layout read back from DEF finds
-  markers that the router's check does not (313 on tagmgr_64, 49 on
-  raygen_row, mostly one-net end-of-line and corner spacing on M1 to M3).
-  Whether the DEF round trip or a rule the router leaves out causes them
-  was not found.
+- OpenROAD's own DRC check run on a routed layout read back from DEF found
+  markers that the router's check does not (313 on tagmgr_64 and 49 on
+  raygen_row, both with the RTL before, mostly one-net end-of-line and
+  corner spacing on M1 to M3). Whether the DEF round trip or a rule the
+  router leaves out causes them was not found. The check was not run on the
+  layouts of the current RTL.
 - The proofs hold at the small sizes only (8 slots, 2-sample segments,
   4 compositor contexts, 4 bins of 4 samples, age limit 4), with the
   compositor's transmittance cut free, the binner followed through one
