@@ -272,7 +272,7 @@ one lane alone.
 | writeback | 43,161 | 32 | 14,146 | 44.6% | +676.3 / +1,082.4 | +92.7 / +36.1 | 12,602 (29.2%) | proved |
 | binner | 37,190 | 48 | 18,036 | 32.0% | +298.2 / +536.2 | +83.1 / +53.1 | 8,097 (21.8%) | proved |
 | tagmgr_64 | 35,381 | 8 | 6,714 | 45.8% | +474.2 / +959.4 | +99.0 / +49.9 | 6,538 (18.5%) | proved |
-| raytable_lane | 70,999 | 16 | 13,361 | 47.0% | +112.1 / +443.4 | +104.0 / +54.3 | 19,266 (27.1%) | proved |
+| raytable_lane | 71,176 | 16 | 13,378 | 47.4% | +130.0 / +446.9 | +97.1 / +54.3 | 20,443 (28.7%) | proved |
 | marcher_walk_4 | 71,947 | 4 | 20,350 | 44.7% | +159.5 / +632.9 | +104.4 / +50.0 | 21,094 (29.3%) | proved |
 | axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
 | feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
@@ -280,11 +280,11 @@ one lane alone.
 
 The rows come from `make layouts` with each corner in its own mode. The rows
 of job, writeback, level_engine, feature_store, binner, tagmgr_64,
-raytable_8, raygen_row, raygen_lane and raygen are from the RTL of commit
-5a74fa1. Those of raytable_lane and marcher_walk_4 are from the runs before,
-on older RTL. Those of compositor and axi are from the runs before, whose
-RTL has not changed since. Every layout in the table routes every net with
-no router DRC violation, meets setup and hold at both corners and is proved
+raytable_8, raygen_row, raygen_lane, raytable_lane and raygen are from the
+RTL of commit 5a74fa1. Those of marcher_walk_4 are from the runs before, on
+older RTL. Those of compositor and axi are from the runs before, whose RTL
+has not changed since. Every layout in the table routes every net with no
+router DRC violation, meets setup and hold at both corners and is proved
 equal to its RTL. The feature store is laid out at 40% utilization with 10
 um halos around its memories (`syn/layouts.txt`, `syn/config.mk`), because
 at 50% with 2 um halos global routing stopped on congestion in the channels
