@@ -273,32 +273,32 @@ one lane alone.
 | binner | 37,190 | 48 | 18,036 | 32.0% | +298.2 / +536.2 | +83.1 / +53.1 | 8,097 (21.8%) | proved |
 | tagmgr_64 | 35,381 | 8 | 6,714 | 45.8% | +474.2 / +959.4 | +99.0 / +49.9 | 6,538 (18.5%) | proved |
 | raytable_lane | 71,176 | 16 | 13,378 | 47.4% | +130.0 / +446.9 | +97.1 / +54.3 | 20,443 (28.7%) | proved |
-| marcher_walk_4 | 71,947 | 4 | 20,350 | 44.7% | +159.5 / +632.9 | +104.4 / +50.0 | 21,094 (29.3%) | proved |
+| marcher_walk_4 | 73,550 | 4 | 20,521 | 44.7% | +182.6 / +616.7 | +103.3 / +54.0 | 21,379 (29.1%) | proved |
 | axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
 | feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
 | raytable_8 | 79,030 | 0 | 9,647 | 53.7% | +323.3 / +603.9 | +64.7 / +38.6 | 24,831 (31.4%) | proved |
 
 The rows come from `make layouts` with each corner in its own mode. The rows
 of job, writeback, level_engine, feature_store, binner, tagmgr_64,
-raytable_8, raygen_row, raygen_lane, raytable_lane and raygen are from the
-RTL of commit 5a74fa1. Those of marcher_walk_4 are from the runs before, on
-older RTL. Those of compositor and axi are from the runs before, whose RTL
-has not changed since. Every layout in the table routes every net with no
-router DRC violation, meets setup and hold at both corners and is proved
-equal to its RTL. The feature store is laid out at 40% utilization with 10
-um halos around its memories (`syn/layouts.txt`, `syn/config.mk`), because
-at 50% with 2 um halos global routing stopped on congestion in the channels
-between them. The hold buffers are those of the hold repair, with their
-share of the layout's cells. With one port clock latency over both corners
-and the RTL before, which reproduced the earlier figures exactly, job had
-10,741 hold buffers among 34,006 cells (31.6%), compositor 6,360 of 29,979
-(21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774 of 78,862
-(31.4%). No other layout was counted then. The whole ray table at 1,024
-slots was laid out with the RTL before, outside the list (`make pnr-raytable
-LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
-setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
-(28.8%), every net routed with no DRC violation and equivalence proved. The
-whole marcher and the whole encoder were not laid out.
+raytable_8, raygen_row, raygen_lane, raytable_lane, marcher_walk_4 and
+raygen are from the RTL of commit 5a74fa1. Those of compositor and axi are
+from the runs before, whose RTL has not changed since. Every layout in the
+table routes every net with no router DRC violation, meets setup and hold at
+both corners and is proved equal to its RTL. The feature store is laid out
+at 40% utilization with 10 um halos around its memories (`syn/layouts.txt`,
+`syn/config.mk`), because at 50% with 2 um halos global routing stopped on
+congestion in the channels between them. The hold buffers are those of the
+hold repair, with their share of the layout's cells. With one port clock
+latency over both corners and the RTL before, which reproduced the earlier
+figures exactly, job had 10,741 hold buffers among 34,006 cells (31.6%),
+compositor 6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and
+raytable_8 24,774 of 78,862 (31.4%). No other layout was counted then. The
+whole ray table at 1,024 slots was laid out with the RTL before, outside the
+list (`make pnr-raytable LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80
+macros, 60,220 um^2 (46.8%), setup +268.2 / +530.0 ps, hold +44.8 / +47.0
+ps, 88,118 hold buffers (28.8%), every net routed with no DRC violation and
+equivalence proved. The whole marcher and the whole encoder were not laid
+out.
 
 ## Known issues
 
