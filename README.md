@@ -291,37 +291,46 @@ one lane alone.
 
 | layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | hold buffers | equivalence |
 |---|---|---|---|---|---|---|---|---|
-| job | 29,871 | 0 | 3,983 | 50.1% | +268.2 / +960.5 | +103.1 / +54.8 | 6,496 (21.7%) | proved |
+| job | 30,979 | 0 | 4,143 | 50.2% | +241.9 / +979.2 | +104.3 / +57.8 | 6,725 (21.7%) | proved |
 | compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
-| level_engine | 30,209 | 0 | 3,780 | 44.7% | +186.0 / +901.1 | +101.5 / +57.0 | 3,140 (10.4%) | proved |
-| raygen | 233,593 | 15 | 36,394 | 47.4% | +153.8 / +640.3 | +88.5 / +41.1 | 55,559 (23.8%) | proved |
-| raygen_lane | 52,179 | 0 | 7,309 | 48.3% | +161.9 / +866.4 | +93.3 / +46.6 | 12,563 (24.1%) | proved |
-| raygen_row | 8,983 | 0 | 1,265 | 48.5% | +147.4 / +1,027.9 | +111.9 / +58.2 | 1,907 (21.2%) | proved |
-| writeback | 39,638 | 32 | 13,694 | 44.4% | +414.8 / +624.8 | +98.1 / +37.2 | 11,683 (29.5%) | proved |
-| binner | 37,128 | 48 | 18,042 | 32.0% | +250.9 / +496.3 | +71.0 / +45.6 | 8,043 (21.7%) | proved |
-| tagmgr_64 | 35,517 | 8 | 6,734 | 45.9% | +381.0 / +916.8 | +99.6 / +57.4 | 6,575 (18.5%) | proved |
-| raytable_lane | 70,999 | 16 | 13,361 | 47.0% | +112.1 / +443.4 | +104.0 / +54.3 | 19,266 (27.1%) | proved |
-| marcher_walk_4 | 71,947 | 4 | 20,350 | 44.7% | +159.5 / +632.9 | +104.4 / +50.0 | 21,094 (29.3%) | proved |
+| level_engine | 44,115 | 0 | 5,578 | 46.1% | +401.1 / +928.6 | +97.7 / +56.1 | 6,927 (15.7%) | proved |
+| raygen | 243,012 | 15 | 38,170 | 46.9% | +112.1 / +830.8 | +102.2 / +36.1 | 56,649 (23.3%) | proved |
+| raygen_lane | 54,083 | 0 | 7,614 | 48.1% | +72.5 / +895.5 | +102.7 / +56.4 | 13,024 (24.1%) | proved |
+| raygen_row | 8,782 | 0 | 1,246 | 48.6% | +93.1 / +1,008.7 | +108.0 / +58.1 | 1,949 (22.2%) | proved |
+| writeback | 43,161 | 32 | 14,146 | 44.6% | +676.3 / +1,082.4 | +92.7 / +36.1 | 12,602 (29.2%) | proved |
+| binner | 37,190 | 48 | 18,036 | 32.0% | +298.2 / +536.2 | +83.1 / +53.1 | 8,097 (21.8%) | proved |
+| tagmgr_64 | 35,381 | 8 | 6,714 | 45.8% | +474.2 / +959.4 | +99.0 / +49.9 | 6,538 (18.5%) | proved |
+| raytable_lane | 71,176 | 16 | 13,378 | 47.4% | +130.0 / +446.9 | +97.1 / +54.3 | 20,443 (28.7%) | proved |
+| marcher_walk_4 | 73,550 | 4 | 20,521 | 44.7% | +182.6 / +616.7 | +103.3 / +54.0 | 21,379 (29.1%) | proved |
 | axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
-| feature_store (earlier) | 82,466 | 128 | 441,931 | 50.7% | +58.7 / +338.1 | +29.3 / **-250.6** | not counted | proved |
-| raytable_8 | 79,247 | 0 | 9,610 | 53.5% | +354.4 / +613.1 | +64.5 / +40.5 | 24,896 (31.4%) | proved |
+| feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
+| raytable_8 | 79,030 | 0 | 9,647 | 53.7% | +323.3 / +603.9 | +64.7 / +38.6 | 24,831 (31.4%) | proved |
 
-The rows come from `make layouts`, with each corner in its own mode, except
-those marked earlier, which are from runs with one port clock latency over
-both corners. Every layout run again routes every net with no router DRC
-violation, meets setup and hold at both corners and is proved equal to its
-RTL. The feature store does not route with the modes (see known issues), so
-its row is the earlier run, which failed hold at BC. The hold buffers are
-those of the hold repair, with their share of the layout's cells. With one
-port clock latency over both corners, which reproduced the earlier figures
-exactly, job had 10,741 hold buffers among 34,006 cells (31.6%), compositor
-6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and raytable_8 24,774
-of 78,862 (31.4%). No other layout was counted then. The whole ray table
-at 1,024 slots is laid out outside the list (`make pnr-raytable
-LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80 macros, 60,220 um^2 (46.8%),
-setup +268.2 / +530.0 ps, hold +44.8 / +47.0 ps, 88,118 hold buffers
-(28.8%), every net routed with no DRC violation and equivalence proved. The
-whole marcher and the whole encoder were not laid out.
+The rows come from `make layouts` with each corner in its own mode. The rows
+of job, writeback, level_engine, feature_store, binner, tagmgr_64,
+raytable_8, raygen_row, raygen_lane, raytable_lane, marcher_walk_4 and
+raygen are from the RTL of commit 5a74fa1. The ray generator and ray
+table were changed for timing after that commit (split Newton and camera
+products, one camera stage more, and the segment table entries limited ahead
+of the lookup), and their layouts were not run again on that RTL. Those of
+compositor and axi are from the runs before, whose RTL has not changed
+since. Every layout in the
+table routes every net with no router DRC violation, meets setup and hold at
+both corners and is proved equal to its RTL. The feature store is laid out
+at 40% utilization with 10 um halos around its memories (`syn/layouts.txt`,
+`syn/config.mk`), because at 50% with 2 um halos global routing stopped on
+congestion in the channels between them. The hold buffers are those of the
+hold repair, with their share of the layout's cells. With one port clock
+latency over both corners and the RTL before, which reproduced the earlier
+figures exactly, job had 10,741 hold buffers among 34,006 cells (31.6%),
+compositor 6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and
+raytable_8 24,774 of 78,862 (31.4%). No other layout was counted then. The
+whole ray table at 1,024 slots was laid out with the RTL before, outside the
+list (`make pnr-raytable LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80
+macros, 60,220 um^2 (46.8%), setup +268.2 / +530.0 ps, hold +44.8 / +47.0
+ps, 88,118 hold buffers (28.8%), every net routed with no DRC violation and
+equivalence proved. The whole marcher and the whole encoder were not laid
+out.
 
 ## Known issues
 
@@ -353,22 +362,26 @@ whole marcher and the whole encoder were not laid out.
 - The feature store is laid out at 40% utilization with 10 um halos around
   its memories, because at 50% with 2 um halos global routing stopped on
   one-track channels between them (see Layout).
-- Hold buffers make up 10 to 31% of the cells of the layouts run again (29%
-  of the whole ray table). Of the four layouts also counted with one port
-  clock latency over both corners, job fell from 31.6% to 21.7%, compositor
-  from 21.2% to 18.0% and axi from 36.6% to 30.8%, and raytable_8 stayed at
-  31.4%. Hold is repaired with 60 ps in hand against a minimum port delay of
-  20 ps. How much of the remaining share that accounts for was not
-  measured.
+- The layout constraints set no transition limit on outputs, so 495 of the
+  feature store's read data outputs are left unbuffered, the slowest
+  (`rd_data_o[838]`) with a 700 ps slew at WC.
+- Hold buffers make up 15.7% (level_engine) to 38.3% (feature_store) of the
+  cells of the layouts in the table, and 28.8% of the whole ray table laid
+  out with the RTL before. On the RTL before, the modes took job from 31.6%
+  to 21.7% of its cells, compositor from 21.2% to 18.0% and axi from 36.6%
+  to 30.8%, and left raytable_8 at 31.4%. Hold is repaired with 60 ps in
+  hand against a minimum port delay of 20 ps. How much of the share that
+  accounts for was not measured.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
   memories and its request queue. No signal wire crosses a memory on M5.
-- OpenROAD's own DRC check run on a routed layout read back from DEF finds
-  markers that the router's check does not (313 on tagmgr_64, 49 on
-  raygen_row, mostly one-net end-of-line and corner spacing on M1 to M3).
-  Whether the DEF round trip or a rule the router leaves out causes them
-  was not found.
+- OpenROAD's own DRC check run on a routed layout read back from DEF found
+  markers that the router's check does not (313 on tagmgr_64 and 49 on
+  raygen_row, both with the RTL before, mostly one-net end-of-line and
+  corner spacing on M1 to M3). Whether the DEF round trip or a rule the
+  router leaves out causes them was not found. The check was not run on the
+  layouts of the current RTL.
 - The proofs hold at the small sizes only (8 slots, 2-sample segments,
   4 compositor contexts, 4 bins of 4 samples, age limit 4), with the
   compositor's transmittance cut free, the binner followed through one
