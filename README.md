@@ -126,15 +126,19 @@ unbounded proofs alone. Which tool runs each step is listed in
 
 ## Measured results
 
-The figures of the first table are printed by `make test` (the test named in
-the last column). The content frames are 256x256 pixels with the MLP model
-at one result a cycle and random latency, and the segment policy at its
-reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
+The figures of the first two tables are printed by `make test` for the tests
+of the CI set and by `make regress` for the others (the test named in the
+last column). The content frames are 256x256 pixels with the MLP model at
+one result a cycle and random latency, and the segment policy at its reset
+values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7). The
+figures of the CI set are from the CI run of commit 9da5f02, those of the
+regression set from `make regress` at commit f3f6245, before the last
+timing changes of the ray generator and the ray table.
 
 | figure | target | measured | test |
 |---|---|---|---|
-| encoder issue fraction after fill, content frame | at least 0.90 | 0.918 | `top-frame_content` |
-| encoder issue fraction after fill, second content seed | none | 0.864 | `top-frame_content_b` |
+| encoder issue fraction after fill, content frame | at least 0.90 | 0.924 | `top-frame_content` |
+| encoder issue fraction after fill, second content seed | none | 0.837 | `top-frame_content_b` |
 | encoder issue fraction after fill, sparse frame | none | 0.659 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
 | squashed over emitted samples, second content seed | under 10% | 1.2% | `top-frame_content_b` |
@@ -144,14 +148,36 @@ reset values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7).
 | ray path, rays taken a cycle by the ray table, all-miss frame | 4 | 4.0 | `top-frame_miss` |
 | MLP issues a cycle at a fixed 256-cycle latency, tag manager alone | 1 | 0.996 (missed, see known issues) | `unit-tagmgr-2` |
 | MLP issues a cycle at a fixed 255-cycle latency, tag manager alone | none | 1.0 | `unit-tagmgr-2` |
-| ray table slots in use, content frame, peak and mean | none | 1,024 and 917 | `top-frame_content` |
+| ray table slots in use, content frame, peak and mean | none | 1,024 and 888 | `top-frame_content` |
 | samples per segment, content frame | none | 2.66 | `top-frame_content` |
-| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.944, bounded by the sample supply (encoder 0.818) | `top-mlp_fixed256` |
+| MLP issues a cycle at a fixed 256-cycle latency, whole block | none | 0.937, bounded by the sample supply (encoder 0.819) | `top-mlp_fixed256` |
+
+Foveated frames. The foveated content frame (`fov_content`) is the content
+frame with the gaze at (96, 96), R1 = 40 and R2 = 100, which puts five of
+its 16 regions at rate 1, six at rate 2 and five at rate 4. The foveated
+empty frame is 1280x720 (80 x 45 tiles) with the gaze at (700, 400),
+R1 = 150 and R2 = 400.
+
+| figure | full rate | foveated | test |
+|---|---|---|---|
+| rays (PERF_RAYS), content frame | 65,536 | 27,904 | `top-frame_content`, `top-frame_fov_content` |
+| frame cycles, content frame | 180,607 | 124,226 | same |
+| encoder issue fraction after fill, content frame | 0.924 | 0.922 | same |
+| squashed over emitted samples, content frame | 3.1% | 3.2% | same |
+| pixels within 2^-8 of the float64 model, content frame | 100.0% | 100.0% | `test-model` |
+| foveated empty frame 1280x720, rays (PERF_RAYS) and output tiles (PERF_TILES) | | 251,328 and 3,600 | `top-frame_fov_empty_720` |
+| foveated empty frame, pixels a cycle (write bound 3.04 in the same run) | | 3.04 | `top-frame_fov_empty_720` |
+| foveated empty frame, rays a cycle | | 0.83 | `top-frame_fov_empty_720` |
+
+The foveated content frame with R1 covering the whole image is equal bit
+for bit to the frame with foveation off (`top-fov_r1all`, and the model's
+own test). On the empty frame the write port, not the ray path, bounds the
+frame, so at rate 4 the ray generator waits on the writeback.
 
 The parts of a segment's round trip on the content frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 183,
-first-segment request queue 3,254, walk 384, bin dwell 132, encoder and
-issue 27, MLP 160, reorder wait 77, compositor 26, hand-back to next request
+testbench's probe, are in cycles (mean): continuation request queue 181,
+first-segment request queue 3,219, walk 380, bin dwell 80, encoder and
+issue 27, MLP 160, reorder wait 76, compositor 26, hand-back to next request
 5.
 
 Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
@@ -372,6 +398,10 @@ out.
   to 30.8%, and left raytable_8 at 31.4%. Hold is repaired with 60 ps in
   hand against a minimum port delay of 20 ps. How much of the share that
   accounts for was not measured.
+- The layouts of the ray generator (raygen, raygen_lane, raygen_row) and
+  the ray table (raytable_8, raytable_lane) are of the RTL before their last
+  timing changes, and the whole ray table's of the RTL before foveation. They
+  were not run again on the present RTL.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
