@@ -103,7 +103,8 @@ proofs). `mutants` applies each deliberate test bug of
 `dv/mutants/mutants.tsv` to a copy of the tree and runs its test, and
 `mutants-equiv` proves the two waived rows equivalent. `.ci/run` installs
 what is missing, runs the same command from a clean clone and prints its
-time.
+time. From a clean clone with an empty HOME, on two cores (`taskset -c
+0,1`), it passed in 2,601 s (43 minutes) at commit 9da5f02.
 
 ```
 make -j8 regress
@@ -180,14 +181,13 @@ first-segment request queue 3,219, walk 380, bin dwell 80, encoder and
 issue 27, MLP 160, reorder wait 76, compositor 26, hand-back to next request
 5.
 
-Coverage (`make coverage`, 19 top-level tests from a zero start and 11 unit
-test runs from a random start, listed in `dv/tb/README.rst`): lines 98.3%
-(3,264 of 3,320), branches 96.4% (1,221 of 1,267) and all 59 test plan
-cover points hit. Files below 90% are the FP16 add, multiply and
-fixed-to-FP16 converter (no test puts an infinite or NaN feature into a
-scene or overflows a sum), the reciprocal square root seed table (the test
-cameras address few of its entries) and the exp2 unit, whose missed lines
-were not examined.
+Coverage (`make coverage`, run by `make regress` at commit 9da5f02: 26
+top-level tests from a random start and 16 unit test runs, listed in
+`dv/tb/README.rst`): lines 100.0% (3,634 of 3,634), branches 100.0% (1,348
+of 1,348) after the exclusions of `dv/coverage/exclusions.txt`, each with its
+reason, and 57 of the 59 test plan cover points hit. The other two,
+`limit_bin_full_and_aged` and `limit_mlp_credits`, are listed with their
+reasons in `dv/coverage/known_misses.txt`.
 
 Formal (`make formal`): the ordering, ownership and age rules are proved
 unbounded, by k-induction at the small sizes, for the tag manager (induction
@@ -198,10 +198,11 @@ harness, or is listed in `doc/architecture.rst` (Formal proofs) with its
 status.
 
 Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
-28 of the 30 rows killed in 3 minutes. The other two, m12 and m24, are
-waived as equivalent, each proved by `make mutants-equiv` (Yosys's
-sequential equivalence by induction over paired registers, 66 s; m24 with
-the AXI read buffers at 2 beats, see known issues).
+35 of the 37 rows killed. Rows m36 to m41 were chosen for foveated ray
+generation rather than drawn. The other two, m12 and m24, are waived as
+equivalent, each proved by `make mutants-equiv` (Yosys's sequential
+equivalence by induction over paired registers; m24 with the AXI read
+buffers at 2 beats, see known issues).
 
 ### Segment policy
 
@@ -497,8 +498,10 @@ out.
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills, ages or closes early, so that cycle counts as OPEN.
-- `.ci/run` on two cores takes CI_TIME_PLACEHOLDER against the 30 minutes
-  aimed at (see Running the checks).
+- `.ci/run` on two cores takes 43 minutes against the 30 aimed at (see
+  Running the checks). `make regress` was run on eight cores shared with
+  layout runs and took about 40 minutes for the whole list and 30 more for
+  the coverage run, so its time on two cores was not measured.
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (16 minutes for
   the frame test).
