@@ -304,7 +304,7 @@ and checks the layouts named, each whatever the other's result, with a log
 in `build/pnr/NAME.log` and a summary at the end. The hold buffers are the
 cells that hold repair inserted, as the layout check counts them.
 
-The whole design (1.77 million cells) is past what the flow lays out here,
+The whole design (2.0 million cells) is past what the flow lays out here,
 so the units are laid out at full size where they fit and otherwise as the
 piece that repeats. The encoder is 16 level engines with a small input and
 output stage, so one level engine stands for it (no parameter sets the
