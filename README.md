@@ -90,21 +90,21 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
 make -j8 ci
 ```
 
-runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers in
-`rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped build,
-the proof-size blocks and the register header. `test` runs the unit
-testbenches, the model's own tests and the float64 comparison, the top-level
-tests of the CI set (`dv/tests/ftb_ci_tests.txt`, which takes every feature
-and corner case of the requirements at least once), and prints the figures
-below. `elab` is the synthesis read of the whole design, which refuses
-latches, loops and undriven or multiply driven nets. `formal` runs the
-proofs and cover runs of `dv/formal` (`doc/architecture.rst`, Formal
-proofs). `mutants` applies each deliberate test bug of
-`dv/mutants/mutants.tsv` to a copy of the tree and runs its test, and
-`mutants-equiv` proves the two waived rows equivalent. `.ci/run` installs
-what is missing, runs the same command from a clean clone and prints its
-time. From a clean clone with an empty HOME, on two cores (`taskset -c
-0,1`), it passed in 2,601 s (43 minutes) at commit 9da5f02.
+runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers
+in `rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped
+build, the proof-size blocks, the register header and the Verible format
+check. `test` runs the unit testbenches, the model's own tests and the
+float64 comparison, the top-level tests of the CI set
+(`dv/tests/ftb_ci_tests.txt`, which takes every feature and corner case of
+the requirements at least once), and prints the figures below. `elab` is the
+synthesis read of the whole design, which refuses latches, loops and
+undriven or multiply driven nets. `formal` runs the proofs and cover runs of
+`dv/formal` (architecture, Formal proofs). `mutants` applies each deliberate
+test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
+test, and `mutants-equiv` proves the two waived rows equivalent. `.ci/run`
+installs what is missing, runs the same command and prints its time. From a
+clean clone with an empty HOME, on two cores (`taskset -c 0,1`), it passed
+in 2,601 s (43 minutes) at commit 9da5f02.
 
 ```
 make -j8 regress
@@ -114,8 +114,8 @@ runs what the CI leaves out: the unit and model tests again, every top-level
 test of `dv/tests/ftb_tests.txt`, the Verilator build of the testbench with
 one test, the figures of the whole list, and `coverage`, which runs
 top-level and unit tests on the Verilator build and measures line, branch
-and cover-point coverage (`dv/tb/README.rst`). Every top-level test is in
-the list, so every test runs in one of the two.
+and cover-point coverage (Top-level testbench, Coverage). Every top-level
+test is in the list, so every test runs in one of the two.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -176,26 +176,27 @@ own test). On the empty frame the write port, not the ray path, bounds the
 frame, so at rate 4 the ray generator waits on the writeback.
 
 The parts of a segment's round trip on the content frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 181,
-first-segment request queue 3,219, walk 380, bin dwell 80, encoder and
-issue 27, MLP 160, reorder wait 76, compositor 26, hand-back to next request
-5.
+testbench's probe in the log of `top-frame_content`, are in cycles (mean):
+continuation request queue 181, first-segment request queue 3,219, walk 380,
+bin dwell 80, encoder and issue 27, MLP 160, reorder wait 76, compositor 26,
+hand-back to next request 5.
 
-Coverage (`make coverage`, run by `make regress` at commit 9da5f02: 26
-top-level tests from a random start and 16 unit test runs, listed in
-`dv/tb/README.rst`): lines 100.0% (3,634 of 3,634), branches 100.0% (1,348
-of 1,348) after the exclusions of `dv/coverage/exclusions.txt`, each with its
-reason, and 57 of the 59 test plan cover points hit. The other two,
-`limit_bin_full_and_aged` and `limit_mlp_credits`, are listed with their
-reasons in `dv/coverage/known_misses.txt`.
+Coverage (`make coverage`, run by `make regress` at commit 9da5f02 on 26
+top-level tests from a random start and 16 unit test runs, which Top-level
+testbench lists under Coverage): lines 100.0% (3,634 of 3,634), branches
+100.0% (1,348 of 1,348) after the exclusions of
+`dv/coverage/exclusions.txt`, each with its reason, and 57 of the 59 test
+plan cover points hit. The other two, `limit_bin_full_and_aged` and
+`limit_mlp_credits`, are listed with their reasons in
+`dv/coverage/known_misses.txt`.
 
 Formal (`make formal`): the ordering, ownership and age rules are proved
 unbounded, by k-induction at the small sizes, for the tag manager (induction
 length 4), the compositor (4), the binner (3) and the ray table (3), each
-with its cover run, in 7 minutes with all eight tasks at once. Each
-assumption a harness makes of a neighbor is an assertion of that neighbor's
-harness, or is listed in `doc/architecture.rst` (Formal proofs) with its
-status.
+with its cover run, in 7 minutes with the eight tasks run six at a time.
+Each assumption a harness makes of a neighbor is an assertion of that
+neighbor's harness, or is listed in the architecture (Formal proofs) with
+its status.
 
 Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
 35 of the 37 rows killed. Rows m36 to m41 were chosen for foveated ray
@@ -372,7 +373,7 @@ out.
   cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
   review's finding on MLP credit asks for. At 255 cycles it issues one a
   cycle. The whole block at 256 cycles is bound by its sample supply
-  (`top-mlp_fixed256`, 0.944).
+  (`top-mlp_fixed256`, 0.937).
 - Before buffering, the whole design (`make synth`) reads -28.9 ps in the
   ray generator, on a product of the slab test, and every other unit is
   positive (the marcher by 0.5 ps). The ray generator synthesized alone
@@ -434,8 +435,8 @@ out.
 - The constant-sigma ball of the termination cases differs from the float64
   model by more than 2^-8 on 5 of 1,024 pixels (99.51%). Each gains or
   loses grid point 0 on the entry face through fixed-point rounding
-  (`doc/interface.rst`, Marching), and that sample carries half the pixel's
-  weight.
+  (interface specification, Marching), and that sample carries half the
+  pixel's weight.
 - The encoder issues on 0.837 of cycles after fill on the second content
   seed (`top-frame_content_b` in `make regress`) and 0.659 on the sparse
   frame (`top-frame_sparse`), neither a target, against 0.90 aimed at for
@@ -453,11 +454,11 @@ out.
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
   counted in neither frame.
-- Some outcomes stated in `doc/interface.rst` (Concurrent events) are not
-  tested at the top level, because no port can place the cycle: a counter
-  event in the cycle before a frame start, a sample meeting its bin's age
-  limit, a pending load reading SCENE_BASE in its start cycle, and DQ_BASE
-  or DQ_SIZE writes at a frame's end.
+- Some outcomes stated in the interface specification (Concurrent events)
+  are not tested at the top level, because no port can place the cycle: a
+  counter event in the cycle before a frame start, a sample meeting its
+  bin's age limit, a pending load reading SCENE_BASE in its start cycle, and
+  DQ_BASE or DQ_SIZE writes at a frame's end.
 - The cycle sweeps (`start_at_frame_end`, `start_at_load_end`,
   `halt_disable_race`, `ring_write_at_frame_end`) measure the delay to the
   event once and assume it in every step. `queue_stop_race` answers its
@@ -485,7 +486,7 @@ out.
 - The binner's ready depends on the brick of the sample at its input through
   the brick table, as the insert rule requires. It is the only path from
   an input port to an output port of the binner, and it stays, for the
-  reason given in `doc/architecture.rst` (Unit boundaries). The tag manager
+  reason given in the architecture (Unit boundaries). The tag manager
   has no such path. The binner's opening-order array holds 128 entries of
   which at most 80 are used.
 - The AXI read-address readies depend combinationally on the clients' own
