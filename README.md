@@ -499,6 +499,10 @@ out.
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills, ages or closes early, so that cycle counts as OPEN.
+- Coverage is measured by `make regress`, not by the CI. Each top-level run
+  under coverage takes 100 to 330 s of processor time, most of it in the
+  scene load, so the coverage set does not fit the CI time (Top-level
+  testbench, Coverage).
 - `.ci/run` on two cores takes 43 minutes against the 30 aimed at (see
   Running the checks). `make regress` was run on eight cores shared with
   layout runs and took about 40 minutes for the whole list and 30 more for
@@ -508,10 +512,12 @@ out.
   the frame test).
 - Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
   the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
-  and it runs in `make regress` only. `top-start_after_load` is weakly
-  sensitive, because only the last feature beats are fresh when its frame
-  starts. A DQ_CTRL.FORMAT write in a queued frame's accept cycle is tested
-  in the job unit's own testbench (`unit-job_queue-*`), not at the top level.
+  and it runs in `make regress` only. Its pixels a cycle are printed and
+  held to no bound, so a slower depth path at rates 2 and 4 would fail no
+  test. `top-start_after_load` is weakly sensitive, because only the last
+  feature beats are fresh when its frame starts. A DQ_CTRL.FORMAT write in a
+  queued frame's accept cycle is tested in the job unit's own testbench
+  (`unit-job_queue-*`), not at the top level.
 - The loader models the feature store's one-cycle copy stage to know when
   its last write has landed, because no port of the store reports it. If
   that stage changed, the job unit's assertion that no write is pending at
