@@ -311,7 +311,7 @@ starts.
      - FOV_CTRL
      - RW S
      - 0
-     - bit 0 ENABLE of foveation, see Foveation
+     - bit 0 ENABLE of foveation, see Work tiles and foveation
    * - 0x0B4
      - FOV_GAZE
      - RW S
