@@ -137,7 +137,9 @@ the last five.
      - every top-level test asserts ``rst_ni`` from a clock flop, and
        ``tb_top`` fails a test in which the request valid moves away from a
        rising edge while the MLP keeps running. The constraints time
-       ``rst_ni`` as data. No timing run has been made.
+       ``rst_ni`` as data in the synthesis of the whole design
+       (``make synth``) and in each unit layout from the floorplan on
+       (``make pnr``).
    * - A terminated ray's marcher thread is still reading the occupancy RAM
        when the frame is done, and a queued scene load starts writing it.
      - high
@@ -292,8 +294,9 @@ the last five.
      - medium
      - Depth is staged from the color reads of each output tile at every
        rate, as at full rate.
-     - ``unit-writeback`` (rates 2 and 4), ``top-frame_fov_empty_720``
-       (pixels a cycle)
+     - ``unit-writeback`` (data of every beat at rates 2 and 4),
+       ``top-frame_fov_empty_720`` (pixels a cycle, printed and held to no
+       bound)
    * - A queued descriptor is fetched while the frame before it runs, so a
        gaze written into it is at least a frame old when its frame starts,
        and a saccade lands the fovea where the eye was.
