@@ -4,11 +4,11 @@ Design review
 The architecture was reviewed against the requirements before design work
 started, by reading concrete cases through it. Each finding below names the
 failing case, its severity, the fix taken into the design and the test or
-run that covers it. A second reading of the plan added two rows, and the
-review of occupancy skipping, termination, the binner and the descriptor
-queue added the rows after them. The review of the marcher's two walkers a
-lane added the four after those, and the review of foveated ray generation
-the last five.
+run that covers it. A second reading of the architecture added two rows,
+and the review of occupancy skipping, termination, the binner and the
+descriptor queue added the rows after them. The review of the marcher's two
+walkers a lane added the four after those, and the review of foveated ray
+generation the last five.
 
 .. list-table::
    :header-rows: 1
