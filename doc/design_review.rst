@@ -311,5 +311,7 @@ generation the last five.
      - medium
      - The foveation words and flag are read only when DQ_CTRL.FORMAT (reset
        0) is set, and the ID register's version advances.
-     - every ``top-queue_*`` test (random contents in the ignored words with
-       FORMAT clear), ``top-queue_fov_toggle``, ``top-reg_access``
+     - every ``top-queue_*`` test but ``top-queue_late_gaze`` (random
+       contents in the ignored words with FORMAT clear),
+       ``top-queue_fov_toggle`` (the same words with FORMAT set and clear),
+       ``top-reg_access``
