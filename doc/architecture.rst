@@ -561,15 +561,15 @@ towards, less one, the position after an offset x grows by less than x ``|d|``
 is at most 2^38 / ``|d|``. The bound b is the reciprocal magnitude less its
 2^-13 share and one, and 2^28 on a parallel axis. An exhaustive check of
 every magnitude from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run
-by ``make unit-marcher-1``) shows b ``|d|`` below 2^38. The reciprocal of the
-Camera section overestimates by at most 4.5 x 10^-5. The position is clamped
-to the grid, so an axis in an outer cell or block moving outwards never
-leaves it and gives no limit. E is the smallest of the three. The number of
-whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
-cycle whenever DT changes and read as zero until it is done, which is low by
-at most one, so the thread lands one or two steps past it, whichever is the
-first point beyond E. Every rounding makes the jump shorter, and a short
-jump costs one more skip.
+by ``make unit-marcher-1``) shows b ``|d|`` below 2^38. The reciprocal
+(interface specification, Camera) overestimates by at most 4.5 x 10^-5.
+The position is clamped to the grid, so an axis in an outer cell or block
+moving outwards never leaves it and gives no limit. E is the smallest of
+the three. The number of whole steps is ``(E R) >> 26``, with R =
+floor(2^26 / dt) found one bit a cycle whenever DT changes and read as
+zero until it is done, which is low by at most one, so the thread lands
+one or two steps past it, whichever is the first point beyond E. Every
+rounding makes the jump shorter, and a short jump costs one more skip.
 
 Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so
