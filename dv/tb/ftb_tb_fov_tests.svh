@@ -144,6 +144,10 @@ endclass
 
 class ftb_fov_tests extends ftb_queue_tests;
 
+  // accept cycle timing of the race tests
+  longint counter_offset;
+  longint start_latency;
+
   function new(ftb_env env);
     super.new(env);
   endfunction
@@ -158,6 +162,7 @@ class ftb_fov_tests extends ftb_queue_tests;
       "frame_fov_empty_720": test_frame_fov_empty_720();
       "queue_fov_toggle":    test_queue_fov_toggle();
       "queue_late_gaze":     test_queue_late_gaze();
+      "queue_format_race":   test_queue_format_race();
       "reset_fov_drain":     test_reset_fov_drain();
       "err_axi_write_fov":   test_err_axi_write_fov();
       "start_after_load":    test_start_after_load();
@@ -477,7 +482,7 @@ class ftb_fov_tests extends ftb_queue_tests;
 
   // Accept cycle of the running frame from PERF_CYCLES, once the counters show it started. The
   // value is taken a few cycles later, clear of the start.
-  task automatic accept_cycle(longint counter_offset, bit [31:0] previous, output longint accepted);
+  task automatic accept_cycle(bit [31:0] previous, output longint accepted);
     bit [31:0] perf;
     longint deadline = env.now() + 20_000;
     accepted = -1;
@@ -492,10 +497,79 @@ class ftb_fov_tests extends ftb_queue_tests;
     accepted = env.apb.setup_cycle - counter_offset - longint'(perf);
   endtask
 
+  // offset of PERF_CYCLES against the accept cycle, on a frame through CTRL accepted in the cycle
+  // after its write
+  task automatic measure_counter_offset(case_data c);
+    bit [31:0] perf;
+    void'(reg_frame(c, "frame through CTRL"));
+    env.guard_surfaces(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.cycles(8);
+    env.apb.read(REG_PERF_CYCLES, perf);
+    counter_offset = env.apb.setup_cycle - (env.frame_start_cycle + 1) - longint'(perf);
+    env.wait_frame(c, env.frame_timeout(c), 0, "frame through CTRL for the counter offset");
+    void'(env.sb.compare(c, "frame through CTRL for the counter offset"));
+    $display("PERF_CYCLES reads %0d less than the cycles since the accept cycle", counter_offset);
+    env.axi.guard_off();
+  endtask
+
+  // the fetch at a fixed pace, so a frame starts a fixed number of cycles after DQ_PROD moves
+  function automatic void fixed_fetch_pace(bit on);
+    env.axi.ar_pace    = on;
+    env.axi.r_pace_gap = on ? 3 : 0;
+    if (on) begin
+      env.axi.r_valid_pct  = 100;
+      env.axi.r_lat_min    = 2;
+      env.axi.r_lat_max    = 2;
+      env.axi.r_switch_pct = 0;
+    end else begin
+      env.axi.set_timing("default");
+      env.axi.r_switch_pct = 30;
+    end
+  endfunction
+
+  // cycles from the DQ_PROD write that adds f to the accept cycle of its frame, with the queue enabled
+  task automatic measure_start_latency(queued_frame f, ref int unsigned entry);
+    bit [31:0] last_perf;
+    longint prod_done, accepted;
+    put(f, entry);
+    env.apb.read(REG_PERF_CYCLES, last_perf);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    prod_done = env.apb.done_cycle;
+    accept_cycle(last_perf, accepted);
+    start_latency = accepted - prod_done;
+    $display("queued frame accepted %0d cycles after the DQ_PROD write", start_latency);
+    finish_late('{f}, next_entry(entry), f.name);
+    entry = next_entry(entry);
+  endtask
+
+  // Two frames queued by one DQ_PROD write, and a register write completing offset cycles from the
+  // first frame's accept cycle. The frames' cases give the outcome each must match.
+  task automatic race_pair(queued_frame first, queued_frame second, ref int unsigned entry, input bit [11:0] addr,
+                           input bit [31:0] old_value, input bit [31:0] new_value, input int offset,
+                           input int unsigned write_wait, input string what);
+    bit [31:0] last_perf;
+    longint prod_done, accepted, done;
+    put(first, entry);
+    put(second, next_entry(entry));
+    env.apb.write(addr, old_value);
+    wait_engine_idle(what);
+    env.apb.read(REG_PERF_CYCLES, last_perf);
+    env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
+    prod_done = env.apb.done_cycle;
+    write_at(addr, new_value, prod_done + start_latency + offset, write_wait, done);
+    accept_cycle(last_perf, accepted);
+    if (done != prod_done + start_latency + offset || accepted != prod_done + start_latency)
+      tb_fail($sformatf("%s: test setup missed its timing, write at %0d (planned %0d), accepted at %0d (planned %0d)",
+                        what, done, prod_done + start_latency + offset, accepted, prod_done + start_latency));
+    finish_late('{first, second}, next_entry(entry, 2), what);
+    entry = next_entry(entry, 2);
+  endtask
+
   // A queued frame with LATE_GAZE takes FOV_GAZE and FOV_RADII as they stand in its accept cycle:
   // a write completing in the cycle before is taken, one completing in the accept cycle or after
-  // it goes to the next frame. The accept cycle is found from PERF_CYCLES, whose offset is first
-  // measured on a frame started through CTRL, accepted in the cycle after its write.
+  // it goes to the next frame.
   task automatic late_race(string old_arg, string new_arg);
     case_data a = get_case(old_arg);
     case_data b = get_case(new_arg);
@@ -503,9 +577,7 @@ class ftb_fov_tests extends ftb_queue_tests;
     int unsigned entry = 0;
     int unsigned race_wait;
     bit [11:0] race_reg;
-    bit [31:0] old_value, new_value, perf, last_perf;
-    longint counter_offset, latency, accepted, prod_done, done;
-    queued_frame f;
+    bit [31:0] old_value, new_value;
     bit [11:0] addrs[$];
     if (a == null || b == null) return;
     same_scene(a, b);
@@ -532,69 +604,24 @@ class ftb_fov_tests extends ftb_queue_tests;
     prepare_queue(a, entry);
     write_fov_regs(a);
     write_timing(race_reg, old_value, race_wait);
-
-    // offset of PERF_CYCLES against the accept cycle
-    void'(reg_frame(a, "frame through CTRL"));
-    env.guard_surfaces(a);
-    env.clear_surfaces(a);
-    env.start_frame();
-    env.cycles(8);
-    env.apb.read(REG_PERF_CYCLES, perf);
-    counter_offset = env.apb.setup_cycle - (env.frame_start_cycle + 1) - longint'(perf);
-    env.wait_frame(a, env.frame_timeout(a), 0, "frame through CTRL for the counter offset");
-    void'(env.sb.compare(a, "frame through CTRL for the counter offset"));
-    $display("PERF_CYCLES read %0d cycles after the accept cycle shows %0d", env.apb.setup_cycle, perf);
-    env.axi.guard_off();
-
-    // the fetch at a fixed pace, so a frame starts a fixed number of cycles after DQ_PROD moves
-    env.axi.ar_pace      = 1;
-    env.axi.r_pace_gap   = 3;
-    env.axi.r_valid_pct  = 100;
-    env.axi.r_lat_min    = 2;
-    env.axi.r_lat_max    = 2;
-    env.axi.r_switch_pct = 0;
+    measure_counter_offset(a);
+    fixed_fetch_pace(1);
     env.apb.write(REG_DQ_CTRL, 32'h3);
-    f = late_frame(a, "frame for the timing");
-    put(f, entry);
-    env.apb.read(REG_PERF_CYCLES, last_perf);
-    env.apb.write(REG_DQ_PROD, next_entry(entry));
-    prod_done = env.apb.done_cycle;
-    accept_cycle(counter_offset, last_perf, accepted);
-    latency = accepted - prod_done;
-    $display("queued frame accepted %0d cycles after the DQ_PROD write, %0d-cycle write to 0x%03h", latency, race_wait,
-             race_reg);
-    setup_check(latency > longint'(race_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
-    finish_late('{f}, next_entry(entry), "frame for the timing");
-    entry = next_entry(entry);
+    measure_start_latency(late_frame(a, "frame for the timing"), entry);
+    setup_check(start_latency > longint'(race_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
 
     foreach (offsets[k]) begin
       string what = $sformatf("%s written %0d cycles from the accept cycle", race_reg == REG_FOV_GAZE ? "FOV_GAZE" : "FOV_RADII",
                               offsets[k]);
-      queued_frame first = late_frame(a, {what, ", first frame"});
-      queued_frame second = late_frame(a, {what, ", second frame"});
+      queued_frame first = late_frame(a, "first frame");
+      queued_frame second = late_frame(a, "second frame");
       first.c = (offsets[k] < 0) ? b : a;
       second.c = b;
-      put(first, entry);
-      put(second, next_entry(entry));
-      env.apb.write(race_reg, old_value);
-      wait_engine_idle(what);
-      env.apb.read(REG_PERF_CYCLES, last_perf);
-      env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
-      prod_done = env.apb.done_cycle;
-      write_at(race_reg, new_value, prod_done + latency + offsets[k], race_wait, done);
-      accept_cycle(counter_offset, last_perf, accepted);
-      if (done != prod_done + latency + offsets[k] || accepted != prod_done + latency)
-        tb_fail($sformatf("%s: test setup missed its timing, write at %0d (planned %0d), accepted at %0d (planned %0d)",
-                          what, done, prod_done + latency + offsets[k], accepted, prod_done + latency));
-      finish_late('{first, second}, next_entry(entry, 2), what);
-      entry = next_entry(entry, 2);
+      race_pair(first, second, entry, race_reg, old_value, new_value, offsets[k], race_wait, what);
     end
     env.apb.write(REG_DQ_CTRL, 0);
     check_no_stray("late gaze");
-    env.axi.ar_pace = 0;
-    env.axi.r_pace_gap = 0;
-    env.axi.set_timing("default");
-    env.axi.r_switch_pct = 30;
+    fixed_fetch_pace(0);
   endtask
 
   // LATE_GAZE descriptor whose own gaze and radii words match neither case
@@ -613,6 +640,65 @@ class ftb_fov_tests extends ftb_queue_tests;
     settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), what);
     expect_count(IRQ_FRAME_DONE, f.size(), what);
     foreach (f[k]) void'(check_frame(f[k], what));
+    check_last_counts(f[f.size() - 1], what);
+  endtask
+
+  // queue_format_race
+
+  // A queued frame reads its foveation words only with DQ_CTRL.FORMAT set in its accept cycle, so a
+  // DQ_CTRL write that changes FORMAT and completes in the cycle before is taken by the frame, and
+  // one completing in the accept cycle or after it only by the next frame. Both descriptors carry
+  // the foveation words of CASE_ON without LATE_GAZE, while the registers hold those of CASE_REGS.
+  task automatic test_queue_format_race();
+    case_data off = get_case("CASE_OFF");
+    case_data on = get_case("CASE_ON");
+    case_data regs = get_case("CASE_REGS");
+    int offsets[3] = '{-1, 0, 1};
+    int unsigned entry = 0;
+    int unsigned ctrl_wait;
+    fov_map on_map, regs_map;
+    if (off == null || on == null || regs == null) return;
+    same_scene(off, on);
+    same_scene(off, regs);
+    setup_check(!map_of(off).enable, "the foveation-off case has foveation on");
+    on_map = map_of(on);
+    regs_map = map_of(regs);
+    setup_check(on_map.enable && regs_map.enable && on_map.inside_rays() != regs_map.inside_rays(),
+                "the descriptor words and the registers do not give two different foveated frames");
+    foreach (off.reg_addr[i])
+      if (off.reg_addr[i] != REG_FOV_CTRL && off.reg_addr[i] != REG_FOV_GAZE && off.reg_addr[i] != REG_FOV_RADII &&
+          (on.reg_value(off.reg_addr[i], 0) != off.reg_data[i] || regs.reg_value(off.reg_addr[i], 0) != off.reg_data[i]))
+        tb_fail($sformatf("test setup: the cases differ at 0x%03h besides the foveation registers", off.reg_addr[i]));
+
+    frames.delete();
+    env.axi.clear_write_log();
+    prepare_queue(regs, entry);
+    write_fov_regs(regs);
+    write_timing(REG_DQ_CTRL, 32'h0, ctrl_wait);
+    measure_counter_offset(regs);
+    fixed_fetch_pace(1);
+    env.apb.write(REG_DQ_CTRL, 32'h3);
+    measure_start_latency(new_frame(on, "frame for the timing", 0, 0, 1, 1, 0), entry);
+    setup_check(start_latency > longint'(ctrl_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
+    $display("DQ_CTRL write %0d cycles from setup to completion", ctrl_wait);
+
+    for (int set = 1; set >= 0; set--) begin
+      bit [31:0] old_value = set ? 32'h1 : 32'h3;
+      bit [31:0] new_value = set ? 32'h3 : 32'h1;
+      case_data old_case = set ? off : on;
+      case_data new_case = set ? on : off;
+      foreach (offsets[k]) begin
+        string what = $sformatf("DQ_CTRL.FORMAT %s %0d cycles from the accept cycle", set ? "set" : "cleared", offsets[k]);
+        queued_frame first = new_frame(on, "first frame", 0, 0, 1, 1, 0);
+        queued_frame second = new_frame(on, "second frame", 0, 0, 1, 1, 0);
+        first.c = (offsets[k] < 0) ? new_case : old_case;
+        second.c = new_case;
+        race_pair(first, second, entry, REG_DQ_CTRL, old_value, new_value, offsets[k], ctrl_wait, what);
+      end
+    end
+    env.apb.write(REG_DQ_CTRL, 0);
+    check_no_stray("FORMAT race");
+    fixed_fetch_pace(0);
   endtask
 
   // reset_fov_drain

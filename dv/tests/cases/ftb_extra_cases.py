@@ -123,6 +123,12 @@ def case_lane_walk(rng):
     return bytes(image), regs
 
 
+# the small frame, one region, with foveation off, at rate 4 from far outside and at rate 2
+case_small_fov_off = scene.foveated(scene.case_small, (-3000, 5000), (0, 0), 0)
+case_small_fov_far = scene.foveated(scene.case_small, (-32768, -32768), (1000, 46340))
+case_small_fov_half = scene.foveated(scene.case_small, (-100, 10), (0, 200))
+
+
 EXTRA = {
     "origin_lo": case_origin_lo,
     "origin_hi": case_origin_hi,
@@ -132,6 +138,9 @@ EXTRA = {
     "thresh_zero": case_thresh_zero,
     "thresh_max": case_thresh_max,
     "lane_walk": case_lane_walk,
+    "small_fov_off": case_small_fov_off,
+    "small_fov_far": case_small_fov_far,
+    "small_fov_half": case_small_fov_half,
 }
 
 
