@@ -805,21 +805,31 @@ class ftb_fov_tests extends ftb_queue_tests;
   // start_after_load
 
   // A scene load ends only once every beat has landed, so a frame started in the first cycle
-  // allowed after it already reads the new scene. The feature store holds another scene before.
+  // allowed after it already reads the new scene. The stale scene differs from the case's only in
+  // the load's last beat, which the case's samples read, so a frame that read that beat before it
+  // landed would differ from the model.
   task automatic test_start_after_load();
     case_data c = get_case("CASE");
-    case_data other = get_case("CASE_B");
-    int unsigned ctrl_wait, differ = 0;
+    case_data stale = get_case("CASE_B");
+    int unsigned ctrl_wait;
+    int unsigned pixels[$];
     int irq_delay;
-    longint set_edge, latency, r_edge, done;
+    longint set_edge, latency, r_edge, done, mlp_offset;
     bit [31:0] irq, status;
     bit [39:0] last_beat;
     string what = "frame started in the load's last cycle";
-    if (c == null || other == null) return;
-    foreach (c.scene[i]) if (i < other.scene.size() && c.scene[i] != other.scene[i]) differ++;
-    setup_check(differ > 0, "the two cases share a scene");
+    if (c == null || stale == null) return;
+    same_scene_except_last(c, stale);
+    tile_differences(c, stale, pixels);
+    begin
+      string text = "";
+      foreach (pixels[t]) text = {text, $sformatf(" %0d", pixels[t])};
+      $display("pixels that the stale last beat changes, by tile in raster order:%s", text);
+    end
+    setup_check(pixels.size() > 0 && pixels[0] > 0, "the stale last beat changes nothing in the first work tile");
     last_beat = c.scene_base + 40'(32 * (c.scene_beats - 1));
-    env.prepare(other);
+    env.prepare(stale);
+    render_fov(stale, map_of(stale), "frame of the stale scene");
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
     write_timing(REG_CTRL, 32'h0, ctrl_wait);
 
@@ -835,12 +845,10 @@ class ftb_fov_tests extends ftb_queue_tests;
     latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
     $display("load's last cycle %0d cycles after its last read beat", latency);
 
-    // the other scene back in the tables, then the load with the start on its last cycle
-    env.load_scene_image(other);
-    env.write_case_regs(other);
+    // the stale beat back in the tables, then the load with the start on its last cycle
+    env.load_scene_image(stale);
     env.scene_load();
     env.load_scene_image(c);
-    env.write_case_regs(c);
     env.clear_surfaces(c);
     env.guard_surfaces(c);
     arm_r_hold(last_beat);
@@ -849,6 +857,7 @@ class ftb_fov_tests extends ftb_queue_tests;
     r_edge = env.now() + 8 + ctrl_wait;
     env.axi.r_release_at = r_edge;
     env.mlp.clear_stats();
+    mlp_offset = env.mlp.cyc - env.now();
     write_at(REG_CTRL, 32'h1, r_edge + latency, ctrl_wait, done);
     while (env.now() <= r_edge + latency + 2) env.cycles(1);
     if (env.axi.last_r_hold_cycle != r_edge || done != r_edge + latency)
@@ -863,6 +872,39 @@ class ftb_fov_tests extends ftb_queue_tests;
     env.wait_frame(c, env.frame_timeout(c), 0, what);
     void'(env.sb.compare(c, what));
     env.report_frame(what);
+    if (env.mlp.first_hs < 0) tb_fail({what, ": no MLP request"});
+    else
+      $display("%s: first MLP request %0d cycles after the start write, %0d after the last read beat", what,
+               env.mlp.first_hs - mlp_offset - done, env.mlp.first_hs - mlp_offset - r_edge);
   endtask
+
+  // same registers, and scenes that differ in the last beat alone
+  function automatic void same_scene_except_last(case_data a, case_data b);
+    int unsigned differ = 0;
+    bit same_regs = a.reg_addr.size() == b.reg_addr.size();
+    foreach (a.reg_addr[i])
+      if (same_regs && (a.reg_addr[i] != b.reg_addr[i] || a.reg_data[i] != b.reg_data[i])) same_regs = 0;
+    setup_check(same_regs && a.tiles() == b.tiles(), $sformatf("cases %s and %s differ in their registers", a.dir, b.dir));
+    setup_check(a.scene.size() == b.scene.size() && a.scene_beats == a.scene.size(), "the scenes differ in size");
+    foreach (a.scene[i]) if (i < b.scene.size() && a.scene[i] != b.scene[i]) differ++;
+    setup_check(differ == 1 && a.scene[a.scene.size() - 1] != b.scene[b.scene.size() - 1],
+                $sformatf("cases %s and %s differ in %0d scene beats, the last one alone was planned", a.dir, b.dir, differ));
+  endfunction
+
+  // pixels whose color or depth differs between two cases' expected surfaces, by tile
+  function automatic void tile_differences(case_data a, case_data b, output int unsigned counts[$]);
+    counts.delete();
+    for (int unsigned tile = 0; tile < a.tiles(); tile++) begin
+      int unsigned count = 0;
+      for (int unsigned p = 0; p < TILE_PIXELS; p++) begin
+        int unsigned color = tile * RGBA_TILE_BEATS + p / 4;
+        int unsigned depth = tile * DEPTH_TILE_BEATS + p / 16;
+        if (a.exp_rgba[color][64*(p%4)+:64] != b.exp_rgba[color][64*(p%4)+:64] ||
+            a.exp_depth[depth][16*(p%16)+:16] != b.exp_depth[depth][16*(p%16)+:16])
+          count++;
+      end
+      counts.push_back(count);
+    end
+  endfunction
 
 endclass

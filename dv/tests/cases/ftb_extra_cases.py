@@ -123,6 +123,35 @@ def case_lane_walk(rng):
     return bytes(image), regs
 
 
+# Level 15 at resolution 3 with K0 = 0x7FF and K1 = K2 = 0 puts every corner with x >= 2 on
+# entry 2047 of level 15, the last beat of the scene image, so every sample at x >= 1/3 reads
+# that beat. Level 15 feature 0 is the MLP's sigma control input, and the stale copy holds 65504
+# there, which makes those samples opaque.
+LATE_HASH = (0x7FF, 0, 0)
+
+
+def late_levels():
+    words = scene.reset_levels()
+    words[15] = 3
+    return words
+
+
+def case_late_beats(rng):
+    words = late_levels()
+    image = scene.scene_image(scene.blob_field(rng), scene.effective_levels(words), LATE_HASH, rng,
+                              opacity=scene.CONTENT_OPACITY)
+    regs = scene.content_registers(2, 2)
+    regs += [(f"HASH_K{i}", k) for i, k in enumerate(LATE_HASH)]
+    return image, regs + scene.level_registers(words)
+
+
+def case_late_beats_stale(rng):
+    image, regs = case_late_beats(rng)
+    image = bytearray(image)
+    image[-32:] = (0x7BFF).to_bytes(4, "little") * 8
+    return bytes(image), regs
+
+
 # the small frame, one region, with foveation off, at rate 4 from far outside and at rate 2
 case_small_fov_off = scene.foveated(scene.case_small, (-3000, 5000), (0, 0), 0)
 case_small_fov_far = scene.foveated(scene.case_small, (-32768, -32768), (1000, 46340))
@@ -138,6 +167,8 @@ EXTRA = {
     "thresh_zero": case_thresh_zero,
     "thresh_max": case_thresh_max,
     "lane_walk": case_lane_walk,
+    "late_beats": case_late_beats,
+    "late_beats_stale": case_late_beats_stale,
     "small_fov_off": case_small_fov_off,
     "small_fov_far": case_small_fov_far,
     "small_fov_half": case_small_fov_half,
