@@ -129,6 +129,11 @@ class fov_map;
     return 0;
   endfunction
 
+  function automatic bit rate_at_or_beyond(int unsigned rate, longint d2);
+    foreach (region_rate[i]) if (region_rate[i] == rate && region_d2[i] >= d2) return 1;
+    return 0;
+  endfunction
+
   function automatic bit gaze_in_image();
     return gaze_x >= 0 && gaze_y >= 0 && gaze_x < 16 * longint'(width) && gaze_y < 16 * longint'(height);
   endfunction
@@ -324,14 +329,17 @@ class ftb_fov_tests extends ftb_queue_tests;
         setup_check(m.enable && m.has_distance(m.radius1 * m.radius1) && m.has_distance(m.radius1 * m.radius1 + 1) &&
                     m.has_distance(m.radius2 * m.radius2) && m.has_distance(m.radius2 * m.radius2 + 1),
                     {what, " has no regions at d2 of exactly R1^2 and R2^2 and one beyond each"});
+      "CASE_WIDE":
+        setup_check(m.enable && m.rate_at_or_beyond(1, 64'h8000_0000) && m.rate_at_or_beyond(2, 64'h8000_0000),
+                    {what, " has no regions at rates 1 and 2 with d2 of 2^31 or more"});
       default: tb_fail($sformatf("test setup: unknown role %s", role));
     endcase
   endfunction
 
   task automatic test_fov_cases();
-    string roles[6] = '{"CASE_OFF", "CASE_CORNER", "CASE_FAR", "CASE_ZERO", "CASE_R2_BELOW", "CASE_EXACT"};
-    case_data cases[6];
-    fov_map maps[6];
+    string roles[7] = '{"CASE_OFF", "CASE_CORNER", "CASE_FAR", "CASE_ZERO", "CASE_R2_BELOW", "CASE_EXACT", "CASE_WIDE"};
+    case_data cases[7];
+    fov_map maps[7];
     foreach (roles[k]) begin
       cases[k] = get_case(roles[k]);
       if (cases[k] == null) return;

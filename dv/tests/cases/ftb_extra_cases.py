@@ -158,6 +158,11 @@ case_small_fov_far = scene.foveated(scene.case_small, (-32768, -32768), (1000, 4
 case_small_fov_half = scene.foveated(scene.case_small, (-100, 10), (0, 200))
 
 
+# radii whose squares need bit 31: from the far gaze, d2 is 2^31 for the corner region, which R1
+# of 46341 just holds at rate 1, and the other regions lie between R1 and R2 of 65535
+case_fov_wide = scene.foveated(scene.case_fov_small, (-32768, -32768), (46341, 65535))
+
+
 EXTRA = {
     "origin_lo": case_origin_lo,
     "origin_hi": case_origin_hi,
@@ -172,6 +177,7 @@ EXTRA = {
     "small_fov_off": case_small_fov_off,
     "small_fov_far": case_small_fov_far,
     "small_fov_half": case_small_fov_half,
+    "fov_wide": case_fov_wide,
 }
 
 
