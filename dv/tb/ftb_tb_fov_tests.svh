@@ -400,6 +400,11 @@ class ftb_fov_tests extends ftb_queue_tests;
     env.metric("fov_empty_720_rays", real'(env.perf["rays"]));
     env.metric("fov_empty_720_frame_cycles", real'(env.perf["cycles"]));
     env.metric("fov_empty_720_write_bound_pixels_per_cycle", env.write_bound_rate());
+    // The depth staging keeps the write port the only bound at every rate. The frame's own start and
+    // drain cost well under 2% of its 300,000 cycles.
+    if (env.perf["cycles"] == 0 || pixels / real'(env.perf["cycles"]) < 0.98 * env.write_bound_rate())
+      tb_fail($sformatf("1280x720 empty foveated frame: %0.3f pixels a cycle, below 0.98 of the write bound %0.3f",
+                        env.perf["cycles"] ? pixels / real'(env.perf["cycles"]) : 0.0, env.write_bound_rate()));
   endtask
 
   // queue_fov_toggle
