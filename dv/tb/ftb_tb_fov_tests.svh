@@ -710,8 +710,28 @@ class ftb_fov_tests extends ftb_queue_tests;
       end
     end
     env.apb.write(REG_DQ_CTRL, 0);
-    check_no_stray("FORMAT race");
     fixed_fetch_pace(0);
+
+    // with LATE_GAZE the enable still comes from word 44, whatever FOV_CTRL holds
+    late_enable(on, off, 0, entry);
+    late_enable(on, on, 1, entry);
+    check_no_stray("FORMAT race");
+  endtask
+
+  // A LATE_GAZE descriptor with word 44 set to enable, the FOV_CTRL register to its inverse and the
+  // gaze and radii registers to those of c, so the frame matches expected only if it takes its
+  // enable from the word.
+  task automatic late_enable(case_data c, case_data expected, bit enable, ref int unsigned entry);
+    queued_frame f[$];
+    f.push_back(late_frame(c, $sformatf("LATE_GAZE frame with word 44 %0s and FOV_CTRL %0s", enable ? "set" : "clear",
+                                        enable ? "clear" : "set")));
+    f[0].words[44][0] = enable;
+    f[0].c = expected;
+    env.apb.write(REG_FOV_CTRL, {31'h0, !enable});
+    env.apb.write(REG_FOV_GAZE, c.reg_value(REG_FOV_GAZE, 0));
+    env.apb.write(REG_FOV_RADII, c.reg_value(REG_FOV_RADII, 0));
+    run_ring(f, entry, 32'h3, f[0].name);
+    entry = next_entry(entry);
   endtask
 
   // reset_fov_drain
