@@ -129,6 +129,11 @@ class fov_map;
     return 0;
   endfunction
 
+  function automatic bit rate_at_or_beyond(int unsigned rate, longint d2);
+    foreach (region_rate[i]) if (region_rate[i] == rate && region_d2[i] >= d2) return 1;
+    return 0;
+  endfunction
+
   function automatic bit gaze_in_image();
     return gaze_x >= 0 && gaze_y >= 0 && gaze_x < 16 * longint'(width) && gaze_y < 16 * longint'(height);
   endfunction
@@ -144,6 +149,10 @@ endclass
 
 class ftb_fov_tests extends ftb_queue_tests;
 
+  // accept cycle timing of the race tests
+  longint counter_offset;
+  longint start_latency;
+
   function new(ftb_env env);
     super.new(env);
   endfunction
@@ -158,6 +167,7 @@ class ftb_fov_tests extends ftb_queue_tests;
       "frame_fov_empty_720": test_frame_fov_empty_720();
       "queue_fov_toggle":    test_queue_fov_toggle();
       "queue_late_gaze":     test_queue_late_gaze();
+      "queue_format_race":   test_queue_format_race();
       "reset_fov_drain":     test_reset_fov_drain();
       "err_axi_write_fov":   test_err_axi_write_fov();
       "start_after_load":    test_start_after_load();
@@ -319,14 +329,17 @@ class ftb_fov_tests extends ftb_queue_tests;
         setup_check(m.enable && m.has_distance(m.radius1 * m.radius1) && m.has_distance(m.radius1 * m.radius1 + 1) &&
                     m.has_distance(m.radius2 * m.radius2) && m.has_distance(m.radius2 * m.radius2 + 1),
                     {what, " has no regions at d2 of exactly R1^2 and R2^2 and one beyond each"});
+      "CASE_WIDE":
+        setup_check(m.enable && m.rate_at_or_beyond(1, 64'h8000_0000) && m.rate_at_or_beyond(2, 64'h8000_0000),
+                    {what, " has no regions at rates 1 and 2 with d2 of 2^31 or more"});
       default: tb_fail($sformatf("test setup: unknown role %s", role));
     endcase
   endfunction
 
   task automatic test_fov_cases();
-    string roles[6] = '{"CASE_OFF", "CASE_CORNER", "CASE_FAR", "CASE_ZERO", "CASE_R2_BELOW", "CASE_EXACT"};
-    case_data cases[6];
-    fov_map maps[6];
+    string roles[7] = '{"CASE_OFF", "CASE_CORNER", "CASE_FAR", "CASE_ZERO", "CASE_R2_BELOW", "CASE_EXACT", "CASE_WIDE"};
+    case_data cases[7];
+    fov_map maps[7];
     foreach (roles[k]) begin
       cases[k] = get_case(roles[k]);
       if (cases[k] == null) return;
@@ -387,6 +400,11 @@ class ftb_fov_tests extends ftb_queue_tests;
     env.metric("fov_empty_720_rays", real'(env.perf["rays"]));
     env.metric("fov_empty_720_frame_cycles", real'(env.perf["cycles"]));
     env.metric("fov_empty_720_write_bound_pixels_per_cycle", env.write_bound_rate());
+    // The depth staging keeps the write port the only bound at every rate. The frame's own start and
+    // drain cost well under 2% of its 300,000 cycles.
+    if (env.perf["cycles"] == 0 || pixels / real'(env.perf["cycles"]) < 0.98 * env.write_bound_rate())
+      tb_fail($sformatf("1280x720 empty foveated frame: %0.3f pixels a cycle, below 0.98 of the write bound %0.3f",
+                        env.perf["cycles"] ? pixels / real'(env.perf["cycles"]) : 0.0, env.write_bound_rate()));
   endtask
 
   // queue_fov_toggle
@@ -477,7 +495,7 @@ class ftb_fov_tests extends ftb_queue_tests;
 
   // Accept cycle of the running frame from PERF_CYCLES, once the counters show it started. The
   // value is taken a few cycles later, clear of the start.
-  task automatic accept_cycle(longint counter_offset, bit [31:0] previous, output longint accepted);
+  task automatic accept_cycle(bit [31:0] previous, output longint accepted);
     bit [31:0] perf;
     longint deadline = env.now() + 20_000;
     accepted = -1;
@@ -492,10 +510,79 @@ class ftb_fov_tests extends ftb_queue_tests;
     accepted = env.apb.setup_cycle - counter_offset - longint'(perf);
   endtask
 
+  // offset of PERF_CYCLES against the accept cycle, on a frame through CTRL accepted in the cycle
+  // after its write
+  task automatic measure_counter_offset(case_data c);
+    bit [31:0] perf;
+    void'(reg_frame(c, "frame through CTRL"));
+    env.guard_surfaces(c);
+    env.clear_surfaces(c);
+    env.start_frame();
+    env.cycles(8);
+    env.apb.read(REG_PERF_CYCLES, perf);
+    counter_offset = env.apb.setup_cycle - (env.frame_start_cycle + 1) - longint'(perf);
+    env.wait_frame(c, env.frame_timeout(c), 0, "frame through CTRL for the counter offset");
+    void'(env.sb.compare(c, "frame through CTRL for the counter offset"));
+    $display("PERF_CYCLES reads %0d less than the cycles since the accept cycle", counter_offset);
+    env.axi.guard_off();
+  endtask
+
+  // the fetch at a fixed pace, so a frame starts a fixed number of cycles after DQ_PROD moves
+  function automatic void fixed_fetch_pace(bit on);
+    env.axi.ar_pace    = on;
+    env.axi.r_pace_gap = on ? 3 : 0;
+    if (on) begin
+      env.axi.r_valid_pct  = 100;
+      env.axi.r_lat_min    = 2;
+      env.axi.r_lat_max    = 2;
+      env.axi.r_switch_pct = 0;
+    end else begin
+      env.axi.set_timing("default");
+      env.axi.r_switch_pct = 30;
+    end
+  endfunction
+
+  // cycles from the DQ_PROD write that adds f to the accept cycle of its frame, with the queue enabled
+  task automatic measure_start_latency(queued_frame f, ref int unsigned entry);
+    bit [31:0] last_perf;
+    longint prod_done, accepted;
+    put(f, entry);
+    env.apb.read(REG_PERF_CYCLES, last_perf);
+    env.apb.write(REG_DQ_PROD, next_entry(entry));
+    prod_done = env.apb.done_cycle;
+    accept_cycle(last_perf, accepted);
+    start_latency = accepted - prod_done;
+    $display("queued frame accepted %0d cycles after the DQ_PROD write", start_latency);
+    finish_late('{f}, next_entry(entry), f.name);
+    entry = next_entry(entry);
+  endtask
+
+  // Two frames queued by one DQ_PROD write, and a register write completing offset cycles from the
+  // first frame's accept cycle. The frames' cases give the outcome each must match.
+  task automatic race_pair(queued_frame first, queued_frame second, ref int unsigned entry, input bit [11:0] addr,
+                           input bit [31:0] old_value, input bit [31:0] new_value, input int offset,
+                           input int unsigned write_wait, input string what);
+    bit [31:0] last_perf;
+    longint prod_done, accepted, done;
+    put(first, entry);
+    put(second, next_entry(entry));
+    env.apb.write(addr, old_value);
+    wait_engine_idle(what);
+    env.apb.read(REG_PERF_CYCLES, last_perf);
+    env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
+    prod_done = env.apb.done_cycle;
+    write_at(addr, new_value, prod_done + start_latency + offset, write_wait, done);
+    accept_cycle(last_perf, accepted);
+    if (done != prod_done + start_latency + offset || accepted != prod_done + start_latency)
+      tb_fail($sformatf("%s: test setup missed its timing, write at %0d (planned %0d), accepted at %0d (planned %0d)",
+                        what, done, prod_done + start_latency + offset, accepted, prod_done + start_latency));
+    finish_late('{first, second}, next_entry(entry, 2), what);
+    entry = next_entry(entry, 2);
+  endtask
+
   // A queued frame with LATE_GAZE takes FOV_GAZE and FOV_RADII as they stand in its accept cycle:
   // a write completing in the cycle before is taken, one completing in the accept cycle or after
-  // it goes to the next frame. The accept cycle is found from PERF_CYCLES, whose offset is first
-  // measured on a frame started through CTRL, accepted in the cycle after its write.
+  // it goes to the next frame.
   task automatic late_race(string old_arg, string new_arg);
     case_data a = get_case(old_arg);
     case_data b = get_case(new_arg);
@@ -503,9 +590,7 @@ class ftb_fov_tests extends ftb_queue_tests;
     int unsigned entry = 0;
     int unsigned race_wait;
     bit [11:0] race_reg;
-    bit [31:0] old_value, new_value, perf, last_perf;
-    longint counter_offset, latency, accepted, prod_done, done;
-    queued_frame f;
+    bit [31:0] old_value, new_value;
     bit [11:0] addrs[$];
     if (a == null || b == null) return;
     same_scene(a, b);
@@ -532,69 +617,24 @@ class ftb_fov_tests extends ftb_queue_tests;
     prepare_queue(a, entry);
     write_fov_regs(a);
     write_timing(race_reg, old_value, race_wait);
-
-    // offset of PERF_CYCLES against the accept cycle
-    void'(reg_frame(a, "frame through CTRL"));
-    env.guard_surfaces(a);
-    env.clear_surfaces(a);
-    env.start_frame();
-    env.cycles(8);
-    env.apb.read(REG_PERF_CYCLES, perf);
-    counter_offset = env.apb.setup_cycle - (env.frame_start_cycle + 1) - longint'(perf);
-    env.wait_frame(a, env.frame_timeout(a), 0, "frame through CTRL for the counter offset");
-    void'(env.sb.compare(a, "frame through CTRL for the counter offset"));
-    $display("PERF_CYCLES read %0d cycles after the accept cycle shows %0d", env.apb.setup_cycle, perf);
-    env.axi.guard_off();
-
-    // the fetch at a fixed pace, so a frame starts a fixed number of cycles after DQ_PROD moves
-    env.axi.ar_pace      = 1;
-    env.axi.r_pace_gap   = 3;
-    env.axi.r_valid_pct  = 100;
-    env.axi.r_lat_min    = 2;
-    env.axi.r_lat_max    = 2;
-    env.axi.r_switch_pct = 0;
+    measure_counter_offset(a);
+    fixed_fetch_pace(1);
     env.apb.write(REG_DQ_CTRL, 32'h3);
-    f = late_frame(a, "frame for the timing");
-    put(f, entry);
-    env.apb.read(REG_PERF_CYCLES, last_perf);
-    env.apb.write(REG_DQ_PROD, next_entry(entry));
-    prod_done = env.apb.done_cycle;
-    accept_cycle(counter_offset, last_perf, accepted);
-    latency = accepted - prod_done;
-    $display("queued frame accepted %0d cycles after the DQ_PROD write, %0d-cycle write to 0x%03h", latency, race_wait,
-             race_reg);
-    setup_check(latency > longint'(race_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
-    finish_late('{f}, next_entry(entry), "frame for the timing");
-    entry = next_entry(entry);
+    measure_start_latency(late_frame(a, "frame for the timing"), entry);
+    setup_check(start_latency > longint'(race_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
 
     foreach (offsets[k]) begin
       string what = $sformatf("%s written %0d cycles from the accept cycle", race_reg == REG_FOV_GAZE ? "FOV_GAZE" : "FOV_RADII",
                               offsets[k]);
-      queued_frame first = late_frame(a, {what, ", first frame"});
-      queued_frame second = late_frame(a, {what, ", second frame"});
+      queued_frame first = late_frame(a, "first frame");
+      queued_frame second = late_frame(a, "second frame");
       first.c = (offsets[k] < 0) ? b : a;
       second.c = b;
-      put(first, entry);
-      put(second, next_entry(entry));
-      env.apb.write(race_reg, old_value);
-      wait_engine_idle(what);
-      env.apb.read(REG_PERF_CYCLES, last_perf);
-      env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
-      prod_done = env.apb.done_cycle;
-      write_at(race_reg, new_value, prod_done + latency + offsets[k], race_wait, done);
-      accept_cycle(counter_offset, last_perf, accepted);
-      if (done != prod_done + latency + offsets[k] || accepted != prod_done + latency)
-        tb_fail($sformatf("%s: test setup missed its timing, write at %0d (planned %0d), accepted at %0d (planned %0d)",
-                          what, done, prod_done + latency + offsets[k], accepted, prod_done + latency));
-      finish_late('{first, second}, next_entry(entry, 2), what);
-      entry = next_entry(entry, 2);
+      race_pair(first, second, entry, race_reg, old_value, new_value, offsets[k], race_wait, what);
     end
     env.apb.write(REG_DQ_CTRL, 0);
     check_no_stray("late gaze");
-    env.axi.ar_pace = 0;
-    env.axi.r_pace_gap = 0;
-    env.axi.set_timing("default");
-    env.axi.r_switch_pct = 30;
+    fixed_fetch_pace(0);
   endtask
 
   // LATE_GAZE descriptor whose own gaze and radii words match neither case
@@ -613,6 +653,85 @@ class ftb_fov_tests extends ftb_queue_tests;
     settle(300, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), what);
     expect_count(IRQ_FRAME_DONE, f.size(), what);
     foreach (f[k]) void'(check_frame(f[k], what));
+    check_last_counts(f[f.size() - 1], what);
+  endtask
+
+  // queue_format_race
+
+  // A queued frame reads its foveation words only with DQ_CTRL.FORMAT set in its accept cycle, so a
+  // DQ_CTRL write that changes FORMAT and completes in the cycle before is taken by the frame, and
+  // one completing in the accept cycle or after it only by the next frame. Both descriptors carry
+  // the foveation words of CASE_ON without LATE_GAZE, while the registers hold those of CASE_REGS.
+  task automatic test_queue_format_race();
+    case_data off = get_case("CASE_OFF");
+    case_data on = get_case("CASE_ON");
+    case_data regs = get_case("CASE_REGS");
+    int offsets[3] = '{-1, 0, 1};
+    int unsigned entry = 0;
+    int unsigned ctrl_wait;
+    fov_map on_map, regs_map;
+    if (off == null || on == null || regs == null) return;
+    same_scene(off, on);
+    same_scene(off, regs);
+    setup_check(!map_of(off).enable, "the foveation-off case has foveation on");
+    on_map = map_of(on);
+    regs_map = map_of(regs);
+    setup_check(on_map.enable && regs_map.enable && on_map.inside_rays() != regs_map.inside_rays(),
+                "the descriptor words and the registers do not give two different foveated frames");
+    foreach (off.reg_addr[i])
+      if (off.reg_addr[i] != REG_FOV_CTRL && off.reg_addr[i] != REG_FOV_GAZE && off.reg_addr[i] != REG_FOV_RADII &&
+          (on.reg_value(off.reg_addr[i], 0) != off.reg_data[i] || regs.reg_value(off.reg_addr[i], 0) != off.reg_data[i]))
+        tb_fail($sformatf("test setup: the cases differ at 0x%03h besides the foveation registers", off.reg_addr[i]));
+
+    frames.delete();
+    env.axi.clear_write_log();
+    prepare_queue(regs, entry);
+    write_fov_regs(regs);
+    write_timing(REG_DQ_CTRL, 32'h0, ctrl_wait);
+    measure_counter_offset(regs);
+    fixed_fetch_pace(1);
+    env.apb.write(REG_DQ_CTRL, 32'h3);
+    measure_start_latency(new_frame(on, "frame for the timing", 0, 0, 1, 1, 0), entry);
+    setup_check(start_latency > longint'(ctrl_wait) + 2, "the frame starts too soon after DQ_PROD to race a write");
+    $display("DQ_CTRL write %0d cycles from setup to completion", ctrl_wait);
+
+    for (int set = 1; set >= 0; set--) begin
+      bit [31:0] old_value = set ? 32'h1 : 32'h3;
+      bit [31:0] new_value = set ? 32'h3 : 32'h1;
+      case_data old_case = set ? off : on;
+      case_data new_case = set ? on : off;
+      foreach (offsets[k]) begin
+        string what = $sformatf("DQ_CTRL.FORMAT %s %0d cycles from the accept cycle", set ? "set" : "cleared", offsets[k]);
+        queued_frame first = new_frame(on, "first frame", 0, 0, 1, 1, 0);
+        queued_frame second = new_frame(on, "second frame", 0, 0, 1, 1, 0);
+        first.c = (offsets[k] < 0) ? new_case : old_case;
+        second.c = new_case;
+        race_pair(first, second, entry, REG_DQ_CTRL, old_value, new_value, offsets[k], ctrl_wait, what);
+      end
+    end
+    env.apb.write(REG_DQ_CTRL, 0);
+    fixed_fetch_pace(0);
+
+    // with LATE_GAZE the enable still comes from word 44, whatever FOV_CTRL holds
+    late_enable(on, off, 0, entry);
+    late_enable(on, on, 1, entry);
+    check_no_stray("FORMAT race");
+  endtask
+
+  // A LATE_GAZE descriptor with word 44 set to enable, the FOV_CTRL register to its inverse and the
+  // gaze and radii registers to those of c, so the frame matches expected only if it takes its
+  // enable from the word.
+  task automatic late_enable(case_data c, case_data expected, bit enable, ref int unsigned entry);
+    queued_frame f[$];
+    f.push_back(late_frame(c, $sformatf("LATE_GAZE frame with word 44 %0s and FOV_CTRL %0s", enable ? "set" : "clear",
+                                        enable ? "clear" : "set")));
+    f[0].words[44][0] = enable;
+    f[0].c = expected;
+    env.apb.write(REG_FOV_CTRL, {31'h0, !enable});
+    env.apb.write(REG_FOV_GAZE, c.reg_value(REG_FOV_GAZE, 0));
+    env.apb.write(REG_FOV_RADII, c.reg_value(REG_FOV_RADII, 0));
+    run_ring(f, entry, 32'h3, f[0].name);
+    entry = next_entry(entry);
   endtask
 
   // reset_fov_drain
@@ -719,21 +838,31 @@ class ftb_fov_tests extends ftb_queue_tests;
   // start_after_load
 
   // A scene load ends only once every beat has landed, so a frame started in the first cycle
-  // allowed after it already reads the new scene. The feature store holds another scene before.
+  // allowed after it already reads the new scene. The stale scene differs from the case's only in
+  // the load's last beat, which the case's samples read, so a frame that read that beat before it
+  // landed would differ from the model.
   task automatic test_start_after_load();
     case_data c = get_case("CASE");
-    case_data other = get_case("CASE_B");
-    int unsigned ctrl_wait, differ = 0;
+    case_data stale = get_case("CASE_B");
+    int unsigned ctrl_wait;
+    int unsigned pixels[$];
     int irq_delay;
-    longint set_edge, latency, r_edge, done;
+    longint set_edge, latency, r_edge, done, mlp_offset;
     bit [31:0] irq, status;
     bit [39:0] last_beat;
     string what = "frame started in the load's last cycle";
-    if (c == null || other == null) return;
-    foreach (c.scene[i]) if (i < other.scene.size() && c.scene[i] != other.scene[i]) differ++;
-    setup_check(differ > 0, "the two cases share a scene");
+    if (c == null || stale == null) return;
+    same_scene_except_last(c, stale);
+    tile_differences(c, stale, pixels);
+    begin
+      string text = "";
+      foreach (pixels[t]) text = {text, $sformatf(" %0d", pixels[t])};
+      $display("pixels that the stale last beat changes, by tile in raster order:%s", text);
+    end
+    setup_check(pixels.size() > 0 && pixels[0] > 0, "the stale last beat changes nothing in the first work tile");
     last_beat = c.scene_base + 40'(32 * (c.scene_beats - 1));
-    env.prepare(other);
+    env.prepare(stale);
+    render_fov(stale, map_of(stale), "frame of the stale scene");
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
     write_timing(REG_CTRL, 32'h0, ctrl_wait);
 
@@ -749,12 +878,10 @@ class ftb_fov_tests extends ftb_queue_tests;
     latency = set_edge - 1 - irq_delay - env.axi.last_r_hold_cycle;
     $display("load's last cycle %0d cycles after its last read beat", latency);
 
-    // the other scene back in the tables, then the load with the start on its last cycle
-    env.load_scene_image(other);
-    env.write_case_regs(other);
+    // the stale beat back in the tables, then the load with the start on its last cycle
+    env.load_scene_image(stale);
     env.scene_load();
     env.load_scene_image(c);
-    env.write_case_regs(c);
     env.clear_surfaces(c);
     env.guard_surfaces(c);
     arm_r_hold(last_beat);
@@ -763,6 +890,7 @@ class ftb_fov_tests extends ftb_queue_tests;
     r_edge = env.now() + 8 + ctrl_wait;
     env.axi.r_release_at = r_edge;
     env.mlp.clear_stats();
+    mlp_offset = env.mlp.cyc - env.now();
     write_at(REG_CTRL, 32'h1, r_edge + latency, ctrl_wait, done);
     while (env.now() <= r_edge + latency + 2) env.cycles(1);
     if (env.axi.last_r_hold_cycle != r_edge || done != r_edge + latency)
@@ -777,6 +905,39 @@ class ftb_fov_tests extends ftb_queue_tests;
     env.wait_frame(c, env.frame_timeout(c), 0, what);
     void'(env.sb.compare(c, what));
     env.report_frame(what);
+    if (env.mlp.first_hs < 0) tb_fail({what, ": no MLP request"});
+    else
+      $display("%s: first MLP request %0d cycles after the start write, %0d after the last read beat", what,
+               env.mlp.first_hs - mlp_offset - done, env.mlp.first_hs - mlp_offset - r_edge);
   endtask
+
+  // same registers, and scenes that differ in the last beat alone
+  function automatic void same_scene_except_last(case_data a, case_data b);
+    int unsigned differ = 0;
+    bit same_regs = a.reg_addr.size() == b.reg_addr.size();
+    foreach (a.reg_addr[i])
+      if (same_regs && (a.reg_addr[i] != b.reg_addr[i] || a.reg_data[i] != b.reg_data[i])) same_regs = 0;
+    setup_check(same_regs && a.tiles() == b.tiles(), $sformatf("cases %s and %s differ in their registers", a.dir, b.dir));
+    setup_check(a.scene.size() == b.scene.size() && a.scene_beats == a.scene.size(), "the scenes differ in size");
+    foreach (a.scene[i]) if (i < b.scene.size() && a.scene[i] != b.scene[i]) differ++;
+    setup_check(differ == 1 && a.scene[a.scene.size() - 1] != b.scene[b.scene.size() - 1],
+                $sformatf("cases %s and %s differ in %0d scene beats, the last one alone was planned", a.dir, b.dir, differ));
+  endfunction
+
+  // pixels whose color or depth differs between two cases' expected surfaces, by tile
+  function automatic void tile_differences(case_data a, case_data b, output int unsigned counts[$]);
+    counts.delete();
+    for (int unsigned tile = 0; tile < a.tiles(); tile++) begin
+      int unsigned count = 0;
+      for (int unsigned p = 0; p < TILE_PIXELS; p++) begin
+        int unsigned color = tile * RGBA_TILE_BEATS + p / 4;
+        int unsigned depth = tile * DEPTH_TILE_BEATS + p / 16;
+        if (a.exp_rgba[color][64*(p%4)+:64] != b.exp_rgba[color][64*(p%4)+:64] ||
+            a.exp_depth[depth][16*(p%16)+:16] != b.exp_depth[depth][16*(p%16)+:16])
+          count++;
+      end
+      counts.push_back(count);
+    end
+  endfunction
 
 endclass
