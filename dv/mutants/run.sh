@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # run the mutants of mutants.tsv, each in its own copy of the work tree
-# usage: dv/mutants/run.sh [unit ...]   (with no unit every row runs)
+# usage: dv/mutants/run.sh [unit or id ...]   (with neither every row runs)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
@@ -64,7 +64,7 @@ run_one() {
 export -f run_one
 
 units=" $* "
-rows=$(awk -F '\t' -v units="$units" 'NR > 2 && (units == "  " || index(units, " " $2 " "))' "$table")
+rows=$(awk -F '\t' -v units="$units" 'NR > 2 && (units == "  " || index(units, " " $1 " ") || index(units, " " $2 " "))' "$table")
 [ -n "$rows" ] || { echo "no rows selected"; exit 1; }
 tests=$(cut -f8 <<< "$rows" | sort -u)
 mkdir -p "$build"
