@@ -198,9 +198,12 @@ harness, or is listed in `doc/architecture.rst` (Formal proofs) with its
 status.
 
 Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
-35 of the 37 rows killed. Rows m36 to m41 were chosen for foveated ray
-generation rather than drawn. The other two, m12 and m24, are waived as
-equivalent, each proved by `make mutants-equiv` (Yosys's sequential
+44 of the 47 rows killed. The last full run killed 35 of the first 37 rows,
+and the ten rows drawn later for foveated ray generation, its drain and the
+job block (m42 to m51) were run on their own by `dv/mutants/run.sh` with
+their ids, which killed nine. Rows m36 to m41 were chosen for foveated ray
+generation rather than drawn. The other three, m12, m24 and m42, are waived
+as equivalent, each proved by `make mutants-equiv` (Yosys's sequential
 equivalence by induction over paired registers; m24 with the AXI read
 buffers at 2 beats, see known issues).
 
