@@ -466,11 +466,13 @@ module ftb_writeback_drain
 
 `ifndef FTB_NO_ASSERT
   // output tiles started in this frame, by position, kept for the checks only; a frame
-  // start checks that the frame before it, if it wrote anything, wrote every tile of its image
+  // start checks that the frame before it, if there was one since reset, wrote every tile of
+  // its image
   localparam int unsigned MaxTiles = 2 ** (2 * TILES_W);
 
   logic tile_written_q[MaxTiles];
   logic [TileNumW:0] tiles_written_q;
+  logic frame_seen_q;
   logic [TILES_W-1:0] prep_x_q;
   logic [TILES_W-1:0] prep_y_q;
   logic [TileNumW-1:0] prep_place;
@@ -490,11 +492,13 @@ module ftb_writeback_drain
         tile_written_q[n] <= 1'b0;
       end
       tiles_written_q <= '0;
+      frame_seen_q <= 1'b0;
     end else if (frame_start_i) begin
       for (int n = 0; n < MaxTiles; n++) begin
         tile_written_q[n] <= 1'b0;
       end
       tiles_written_q <= '0;
+      frame_seen_q <= 1'b1;
     end else if (start) begin
       tile_written_q[prep_place] <= 1'b1;
       tiles_written_q <= tiles_written_q + 1'b1;
@@ -508,7 +512,7 @@ module ftb_writeback_drain
       start |-> prep_num_q == TileNumW'(width_tiles_q) * TileNumW'(prep_y_q) + TileNumW'(prep_x_q))
   `FTB_ASSERT(
       frame_tiles_all,
-      frame_start_i && tiles_written_q != '0 |-> 32'(tiles_written_q) == 32'(width_tiles_q) * 32'(height_tiles_q))
+      frame_start_i && frame_seen_q |-> 32'(tiles_written_q) == 32'(width_tiles_q) * 32'(height_tiles_q))
   `FTB_ASSERT(no_start_at_frame_start, !(frame_start_i && start))
 `endif
 

@@ -528,8 +528,5 @@ out.
   assertion and the loader's unit test, which uses the real store, would.
 - The ray generator's camera, row, coordinate and rotation modules carry no
   assertions, because they have no reset port for the assertion macros.
-- The writeback's check at a frame start that the previous frame wrote all
-  its W H output tiles cannot catch a frame that wrote none. Only the frame
-  done count catches that.
 - With DQ_CTRL.FORMAT clear a queued frame runs with foveation off and its
   gaze and radii at zero, which the specification leaves free.
