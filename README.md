@@ -262,25 +262,33 @@ table +50.8 ps, with no port path among the worst. The feature store,
 compositor and AXI rows are of earlier RTL whose logic has not changed
 since, except the feature store's load assertions, which synthesis ignores.
 
-The whole design (`make synth`, 10 minutes on four threads, about 6 GB) has
-2,007,936 cells, 415,009 flops, 911,771 um^2 and 533 macros (128 feature
-banks, 32 occupancy memories and 373 register files). Its layout estimate
-meets the clock with 186 ps to spare. Before buffering the worst paths per
-unit read -28.9 ps in the ray generator (a slab test product), and are
-positive elsewhere: marcher +0.5, tag manager +9.8, compositor +32.0,
-encoder +84.1, ray table +103.2, job +122.2, writeback +150.8, binner
-+215.7, AXI +517.4, feature store +1,097.1. The run before the last ray
+The whole design (`make synth` at commit c2576a9, 16 minutes on four
+threads with the machine loaded by other jobs, 7 minutes of processor time,
+5.6 GB at peak) has 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533
+macros (128 feature banks, 32 occupancy memories and 373 register files).
+Its layout estimate meets the clock with 186 ps to spare. Before buffering
+the worst paths per unit read -28.9 ps in the ray generator (a slab test
+product), and are positive elsewhere: marcher +0.5, tag manager +9.8,
+compositor +32.0, encoder +84.1, ray table +103.2, job +122.2, writeback
++150.8, binner +215.7, AXI +517.4, feature store +1,097.1. The run before
+on the same RTL gave the same figures. The run before the last ray
 generator and ray table changes read -111.1 ps in the marcher, -39.6 ps in
 the ray generator and -14.8 ps in the ray table, with the layout estimate
 met by 56 ps.
 
 The synthesized netlist of the whole design runs in the simulator with the
-cell models and without timing checks. It passes the frame test
-`mlp_fixed256` (`make gate GATE_TEST=mlp_fixed256`, scene load over AXI, a
-frame rendered and compared with the model, 16 minutes), `reg_access`
-(`make gate`) and, started from unknown state, leaves reset with every
-control output known (`make gate-reset`). These three runs were made on the
-netlist of release 1.0 and were not repeated on the present one.
+cell models and without timing checks. The netlist of `make synth` at
+commit c2576a9, with foveated ray generation, passes the tests below, and
+every frame took the same number of cycles as in the RTL run of its test.
+The times are wall clock on a machine shared with other jobs, which gave
+each run half to three quarters of a core.
+
+| test | make target | content | time |
+|---|---|---|---|
+| `mlp_fixed256` | `make gate GATE_TEST=mlp_fixed256` | scene load over AXI, one frame at a fixed MLP latency of 256 cycles, compared with the model | 17 min |
+| `fov_cases` | `make gate GATE_TEST=fov_cases` | seven foveated and plain frames on one scene, each compared with the model | 30 min |
+| `reg_access` | `make gate` | reset values, writes and error responses of every register over APB, the foveation registers included | 2 min |
+| `reset_x` | `make gate-reset` | from unknown state, every control output known once reset is applied | 1 min |
 
 ### Layout
 
@@ -503,8 +511,10 @@ out.
   layout runs and took about 40 minutes for the whole list and 30 more for
   the coverage run, so its time on two cores was not measured.
 - The gate-level tests use the cell models without timing checks, so they
-  check function and reset, not timing, and run outside CI (16 minutes for
-  the frame test).
+  check function and reset, not timing, and run outside CI (17 and 30
+  minutes for the two frame tests). Of the top-level tests only
+  `mlp_fixed256`, `fov_cases` and `reg_access` have run on the netlist,
+  that of commit c2576a9.
 - Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
   the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
   and it runs in `make regress` only. `top-start_after_load` is weakly
