@@ -279,16 +279,17 @@ met by 56 ps.
 The synthesized netlist of the whole design runs in the simulator with the
 cell models and without timing checks. The netlist of `make synth` at
 commit c2576a9, with foveated ray generation, passes the tests below, and
-every frame took the same number of cycles as in the RTL run of its test.
-The times are wall clock on a machine shared with other jobs, which gave
-each run half to three quarters of a core.
+each test printed the same cycle counts, counters and figures as its RTL
+run. The runs shared the machine with other jobs, so the wall clock times
+vary with its load more than the processor times do.
 
-| test | make target | content | time |
-|---|---|---|---|
-| `mlp_fixed256` | `make gate GATE_TEST=mlp_fixed256` | scene load over AXI, one frame at a fixed MLP latency of 256 cycles, compared with the model | 17 min |
-| `fov_cases` | `make gate GATE_TEST=fov_cases` | seven foveated and plain frames on one scene, each compared with the model | 30 min |
-| `reg_access` | `make gate` | reset values, writes and error responses of every register over APB, the foveation registers included | 2 min |
-| `reset_x` | `make gate-reset` | from unknown state, every control output known once reset is applied | 1 min |
+| test | make target | content | processor time (min) | wall clock (min) |
+|---|---|---|---|---|
+| `mlp_fixed256` | `make gate GATE_TEST=mlp_fixed256` | scene load over AXI, one frame at a fixed MLP latency of 256 cycles, compared with the model | 7.0 | 17 |
+| `fov_cases` | `make gate GATE_TEST=fov_cases` | seven foveated and plain frames on one scene, each compared with the model | 16.8 | 30 |
+| `frame_fov_content` | `make gate GATE_TEST=frame_fov_content` | the content frame foveated with all three rates (124,231 cycles), compared with the model | 19.3 | 19 |
+| `reg_access` | `make gate` | reset values, writes and error responses of every register over APB, the foveation registers included | 1.2 | 2 |
+| `reset_x` | `make gate-reset` | from unknown state, every control output known once reset is applied | 0.4 | 0.5 |
 
 ### Layout
 
@@ -511,10 +512,12 @@ out.
   layout runs and took about 40 minutes for the whole list and 30 more for
   the coverage run, so its time on two cores was not measured.
 - The gate-level tests use the cell models without timing checks, so they
-  check function and reset, not timing, and run outside CI (17 and 30
-  minutes for the two frame tests). Of the top-level tests only
-  `mlp_fixed256`, `fov_cases` and `reg_access` have run on the netlist,
-  that of commit c2576a9.
+  check function and reset, not timing, and run outside CI (7 to 19
+  minutes of processor time for each frame test). Of the top-level tests
+  only `mlp_fixed256`, `fov_cases`, `frame_fov_content` and `reg_access`
+  have run on the netlist, that of commit c2576a9. The netlist holds no
+  assertions, and the testbench runs on it without the files bound into the
+  RTL hierarchy, so only the testbench's own checks apply there.
 - Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
   the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
   and it runs in `make regress` only. `top-start_after_load` is weakly
