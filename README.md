@@ -384,15 +384,15 @@ out.
   (`top-mlp_fixed256`, 0.944).
 - Before buffering, the whole design (`make synth`) reads -28.9 ps in the
   ray generator, on a product of the slab test, and every other unit is
-  positive (the marcher by 0.5 ps). The ray generator synthesized alone
-  reads -83.0 ps, and the ray table alone -94.9 ps, each on a path from an
-  input port with its 625 ps input delay (`ray_ready_i` into the output
-  buffer's read pointer, and the background color of `cfg_i` into its
-  register), where an unbuffered inverter drives two dozen loads. Both
-  units met the clock alone in the runs before their last change (+45.7 ps
-  and +50.8 ps). The layout estimate meets the clock in every run, and
-  synthesis trades any spare time for area, so these figures float near
-  zero from run to run. Copying a register to cut its fan-out does not
+  positive (the marcher by 0.5 ps), at commit c2576a9. The ray generator
+  synthesized alone reads -83.0 ps, and the ray table alone -94.9 ps, each
+  on a path from an input port with its 625 ps input delay (`ray_ready_i`
+  into the output buffer's read pointer, and the background color of `cfg_i`
+  into its register), where an unbuffered inverter drives two dozen loads.
+  Both units met the clock alone in the runs before their last change
+  (+45.7 ps and +50.8 ps). The layout estimate meets the clock in every
+  run, and synthesis trades any spare time for area, so these figures float
+  near zero from run to run. Copying a register to cut its fan-out does not
   survive synthesis unless the copy holds a different value. Each of these
   paths had two attempts.
 - The feature store is laid out at 40% utilization with 10 um halos around
