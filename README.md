@@ -278,10 +278,11 @@ met by 56 ps.
 
 The synthesized netlist of the whole design runs in the simulator with the
 cell models and without timing checks. The netlist of `make synth` at
-commit c2576a9, with foveated ray generation, passes the tests below, and
-each test printed the same cycle counts, counters and figures as its RTL
-run. The runs shared the machine with other jobs, so the wall clock times
-vary with its load more than the processor times do.
+commit c2576a9, with foveated ray generation, passes the tests below. Each
+frame test printed the same cycle counts, counters and figures as its RTL
+run on the same commit (`make top-NAME`). The runs shared the machine with
+other jobs, so the wall clock times vary with its load more than the
+processor times do.
 
 | test | make target | content | processor time (min) | wall clock (min) |
 |---|---|---|---|---|
