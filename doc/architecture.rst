@@ -343,7 +343,9 @@ the partial products. In the same way each Newton step of the reciprocal forms
 ``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
 step takes four stages. The product ``y c`` of each step, in the reciprocal
 and in the reciprocal square root, is likewise formed as two products of y
-with the inverted halves of b and summed in the step's last stage. The
+with the inverted halves of b and summed in the step's last stage. These two
+stages are one module (``ftb_raygen_newton_scale``), whose parameters give
+c as 2^17 - b or 3 2^16 - b and the shift of the result. The
 coordinate stage holds u twice, one copy complemented so that synthesis
 keeps both, and each copy drives one half of the product. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products

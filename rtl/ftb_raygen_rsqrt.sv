@@ -58,24 +58,13 @@ module ftb_raygen_rsqrt
     logic [  SEED_W-1:0] b_m_q;
     logic [  SEED_W-1:0] b_y_q;
     logic [    SEED_W:0] b_q;
-    logic [  SEED_W-1:0] c_m_q;
-    logic [  SEED_W+7:0] c_low_q;
-    logic [  SEED_W+9:0] c_high_q;
-    logic [         7:0] b_low_inv;
-    logic [  SEED_W-8:0] b_high_inv;
-    logic [  SEED_W-1:0] d_m_q;
-    logic [  SEED_W-1:0] d_y_q;
     /* verilator lint_off UNUSEDSIGNAL */
     logic [2*SEED_W-1:0] square;
     logic [2*SEED_W-1:0] scaled;
-    logic [2*SEED_W+1:0] product;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign square = step_y[n] * step_y[n];
     assign scaled = a_m_q * a_q;
-    assign b_low_inv = ~b_q[7:0];
-    assign b_high_inv = ~b_q[SEED_W:8];
-    assign product = (2 * SEED_W + 2)'(c_low_q) + ((2 * SEED_W + 2)'(c_high_q) << 8);
 
     always_ff @(posedge clk_i) begin
       a_m_q <= step_m[n];
@@ -85,18 +74,19 @@ module ftb_raygen_rsqrt
       b_m_q <= a_m_q;
       b_y_q <= a_y_q;
       b_q   <= scaled[SEED_W+14:14];
-
-      // y c in two parts, as 3 2^16 - b = 256 (~b[16:8] + 256) + ~b[7:0] + 1
-      c_m_q    <= b_m_q;
-      c_low_q  <= b_y_q * b_low_inv + (SEED_W + 8)'(b_y_q);
-      c_high_q <= b_y_q * b_high_inv + ((SEED_W + 10)'(b_y_q) << 8);
-
-      d_m_q <= c_m_q;
-      d_y_q <= product[SEED_W+16:17];
     end
 
-    assign step_m[n+1] = d_m_q;
-    assign step_y[n+1] = d_y_q;
+    ftb_raygen_newton_scale #(
+        .Base (3),
+        .Shift(17)
+    ) u_scale (
+        .clk_i(clk_i),
+        .m_i  (b_m_q),
+        .y_i  (b_y_q),
+        .b_i  (b_q),
+        .m_o  (step_m[n+1]),
+        .y_o  (step_y[n+1])
+    );
   end
 
   ftb_raygen_delay #(

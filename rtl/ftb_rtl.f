@@ -32,6 +32,7 @@ rtl/ftb_raygen_camera.sv
 rtl/ftb_raygen_coord.sv
 rtl/ftb_raygen_delay.sv
 rtl/ftb_raygen_lane.sv
+rtl/ftb_raygen_newton_scale.sv
 rtl/ftb_raygen_norm.sv
 rtl/ftb_raygen_rate.sv
 rtl/ftb_raygen_recip.sv

@@ -10,6 +10,7 @@ rtl/ftb_raygen_coord.sv
 rtl/ftb_raygen_rotate.sv
 rtl/ftb_raygen_row.sv
 rtl/ftb_raygen_camera.sv
+rtl/ftb_raygen_newton_scale.sv
 rtl/ftb_raygen_rsqrt.sv
 rtl/ftb_raygen_norm.sv
 rtl/ftb_raygen_recip.sv
