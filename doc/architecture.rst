@@ -571,7 +571,13 @@ whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
 cycle whenever DT changes and read as zero until it is done, which is low by
 at most one, so the thread lands one or two steps past it, whichever is the
 first point beyond E. Every rounding makes the jump shorter, and a short
-jump costs one more skip.
+jump costs one more skip. The products g b of each axis, E R and the step
+count times dt are each formed from 7-bit pieces of the first factor times
+the high and low part of the second, which the next stage sums into the
+two parts. E R and the step count times dt share one module
+(``ftb_marcher_product``), while the three g b products stay in the skip
+itself, since as module instances they left the marcher's layout estimate
+from synthesis about 100 ps worse (``make synth SYNTH_TOP=ftb_marcher``).
 
 Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so

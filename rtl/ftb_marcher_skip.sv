@@ -94,7 +94,8 @@ module ftb_marcher_skip
     outer_q3 <= outer_q2;
   end
 
-  // gap times the reciprocal bound, each operand in pieces
+  // gap times the reciprocal bound, each operand in pieces; kept inline, because with one
+  // ftb_marcher_product per axis the marcher's layout estimate from synthesis was 100 ps worse
   logic [2:0][GapW+BoundHiW-1:0] cross_hi_q;
   logic [2:0][GapW+BoundLoW-1:0] cross_lo_q;
 
@@ -151,33 +152,27 @@ module ftb_marcher_skip
   end
 
   // whole points inside the reach from the frame reciprocal of dt, low by at most one
-  logic [TW+RecipHiW-1:0] steps_hi_q;
-  logic [TW+RecipLoW-1:0] steps_lo_q;
+  logic [TW+RecipHiW-1:0] steps_hi;
+  logic [TW+RecipLoW-1:0] steps_lo;
+  logic [TW-1:0] reach_q4;
   logic [TW-1:0] reach_q5;
 
-  logic [Pieces-1:0][PieceW+RecipHiW-1:0] steps_part_hi_q;
-  logic [Pieces-1:0][PieceW+RecipLoW-1:0] steps_part_lo_q;
-  logic [TW-1:0] reach_q4;
+  ftb_marcher_product #(
+      .XW    (TW),
+      .YW    (RecipW),
+      .LoW   (RecipLoW),
+      .PieceW(PieceW),
+      .Pieces(Pieces)
+  ) u_steps (
+      .clk_i(clk_i),
+      .x_i  (reach_min_q),
+      .y_i  (recip_i),
+      .hi_o (steps_hi),
+      .lo_o (steps_lo)
+  );
 
   always_ff @(posedge clk_i) begin
-    logic [PaddedW-1:0] reach;
-    reach = PaddedW'(reach_min_q);
-    for (int piece = 0; piece < Pieces; piece++) begin
-      steps_part_hi_q[piece] <= reach[PieceW*piece+:PieceW] * recip_i[RecipW-1:RecipLoW];
-      steps_part_lo_q[piece] <= reach[PieceW*piece+:PieceW] * recip_i[RecipLoW-1:0];
-    end
     reach_q4 <= reach_min_q;
-  end
-
-  always_ff @(posedge clk_i) begin
-    steps_hi_q <= ((TW + RecipHiW)'(steps_part_hi_q[3]) << (3 * PieceW))
-        + ((TW + RecipHiW)'(steps_part_hi_q[2]) << (2 * PieceW))
-        + ((TW + RecipHiW)'(steps_part_hi_q[1]) << PieceW)
-        + (TW + RecipHiW)'(steps_part_hi_q[0]);
-    steps_lo_q <= ((TW + RecipLoW)'(steps_part_lo_q[3]) << (3 * PieceW))
-        + ((TW + RecipLoW)'(steps_part_lo_q[2]) << (2 * PieceW))
-        + ((TW + RecipLoW)'(steps_part_lo_q[1]) << PieceW)
-        + (TW + RecipLoW)'(steps_part_lo_q[0]);
     reach_q5 <= reach_q4;
   end
 
@@ -186,40 +181,34 @@ module ftb_marcher_skip
 
   always_ff @(posedge clk_i) begin
     logic [TW+RecipW:0] full;
-    full = ((TW + RecipW + 1)'(steps_hi_q) << RecipLoW) + (TW + RecipW + 1)'(steps_lo_q);
+    full = ((TW + RecipW + 1)'(steps_hi) << RecipLoW) + (TW + RecipW + 1)'(steps_lo);
     steps_q  <= TW'(full >> RecipExp);
     reach_q6 <= SumW'(reach_q5);
   end
 
   // the counted steps as a t offset
-  logic [TW+DtHiW-1:0] span_hi_q;
-  logic [TW+DtLoW-1:0] span_lo_q;
+  logic [TW+DtHiW-1:0] span_hi;
+  logic [TW+DtLoW-1:0] span_lo;
+  logic [SumW-1:0] reach_less_q6;
   logic [SumW-1:0] reach_less_q;
 
-  logic [Pieces-1:0][PieceW+DtHiW-1:0] span_part_hi_q;
-  logic [Pieces-1:0][PieceW+DtLoW-1:0] span_part_lo_q;
-  logic [SumW-1:0] reach_less_q6;
+  ftb_marcher_product #(
+      .XW    (TW),
+      .YW    (FIX_W),
+      .LoW   (DtLoW),
+      .PieceW(PieceW),
+      .Pieces(Pieces)
+  ) u_span (
+      .clk_i(clk_i),
+      .x_i  (steps_q),
+      .y_i  (dt_i),
+      .hi_o (span_hi),
+      .lo_o (span_lo)
+  );
 
   always_ff @(posedge clk_i) begin
-    logic [PaddedW-1:0] steps;
-    steps = PaddedW'(steps_q);
-    for (int piece = 0; piece < Pieces; piece++) begin
-      span_part_hi_q[piece] <= steps[PieceW*piece+:PieceW] * dt_i[FIX_W-1:DtLoW];
-      span_part_lo_q[piece] <= steps[PieceW*piece+:PieceW] * dt_i[DtLoW-1:0];
-    end
     reach_less_q6 <= reach_q6 - SumW'(dt_i);
-  end
-
-  always_ff @(posedge clk_i) begin
-    span_hi_q <= ((TW + DtHiW)'(span_part_hi_q[3]) << (3 * PieceW))
-        + ((TW + DtHiW)'(span_part_hi_q[2]) << (2 * PieceW))
-        + ((TW + DtHiW)'(span_part_hi_q[1]) << PieceW)
-        + (TW + DtHiW)'(span_part_hi_q[0]);
-    span_lo_q <= ((TW + DtLoW)'(span_part_lo_q[3]) << (3 * PieceW))
-        + ((TW + DtLoW)'(span_part_lo_q[2]) << (2 * PieceW))
-        + ((TW + DtLoW)'(span_part_lo_q[1]) << PieceW)
-        + (TW + DtLoW)'(span_part_lo_q[0]);
-    reach_less_q <= reach_less_q6;
+    reach_less_q  <= reach_less_q6;
   end
 
   logic [SumW-1:0] span_q;
@@ -227,7 +216,7 @@ module ftb_marcher_skip
 
   always_ff @(posedge clk_i) begin
     logic [TW+FIX_W:0] full;
-    full = ((TW + FIX_W + 1)'(span_hi_q) << DtLoW) + (TW + FIX_W + 1)'(span_lo_q);
+    full = ((TW + FIX_W + 1)'(span_hi) << DtLoW) + (TW + FIX_W + 1)'(span_lo);
     span_q        <= (full >= (TW + FIX_W + 1)'(TMax)) ? SumW'(TMax) : SumW'(full);
     reach_less_q8 <= reach_less_q;
   end
