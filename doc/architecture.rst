@@ -488,8 +488,9 @@ free thread, and the two walkers are offered the requests in turn, so they
 fill evenly. Retirement takes one thread a cycle and alternates between
 the walkers when both have one finished. The lane shows the head of one
 walker's sample queue at a time, in turn when both have one, and keeps
-showing it until it is taken. The samples of one segment come from one
-thread, so they stay in order. A segment end can leave the lane while
+showing it until it is taken. These three turns are each an instance of
+one round-robin module (``ftb_marcher_turn``). The samples of one segment
+come from one thread, so they stay in order. A segment end can leave the lane while
 samples of its segment still wait in the queue, which the ray table allows
 because it requests a slot's next segment only once the segment is
 accounted.

@@ -52,28 +52,6 @@ module ftb_marcher_lane
     logic [FIX_W-1:0] t;
   } resume_t;
 
-  // first walker at or after the turn that asks
-  function automatic logic [WalkerW-1:0] next_walker(logic [NumWalkers-1:0] request,
-                                                     logic [WalkerW-1:0] turn);
-    logic [WalkerW-1:0] pick;
-    pick = turn;
-    for (int offset = NumWalkers - 1; offset >= 0; offset--) begin
-      logic [WalkerW:0] candidate;
-      candidate = (WalkerW + 1)'(turn) + (WalkerW + 1)'(offset);
-      if (candidate >= (WalkerW + 1)'(NumWalkers)) begin
-        candidate -= (WalkerW + 1)'(NumWalkers);
-      end
-      if (request[candidate[WalkerW-1:0]]) begin
-        pick = candidate[WalkerW-1:0];
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic logic [WalkerW-1:0] after(logic [WalkerW-1:0] walker);
-    return (32'(walker) == NumWalkers - 1) ? '0 : walker + 1'b1;
-  endfunction
-
   if (NumWalkers < 2) begin : g_walker_check
     $fatal(1, "NumWalkers must be at least 2");
   end
@@ -102,7 +80,6 @@ module ftb_marcher_lane
   // request intake, taking turns between walkers that have a free thread
   logic accept;
   logic [NumWalkers-1:0] walk_has_free;
-  logic [WalkerW-1:0] intake_turn_q;
   logic [WalkerW-1:0] intake_walker;
   logic [NumThreads-1:0] free_thread;
   logic [RayAddrW-1:0] req_addr;
@@ -111,24 +88,23 @@ module ftb_marcher_lane
     assign walk_has_free[walker] = walk_free[walker] != '0;
   end
 
-  assign intake_walker = next_walker(walk_has_free, intake_turn_q);
-  assign free_thread = walk_free[intake_walker];
   assign req_ready_o = walk_has_free != '0;
   assign accept = req_valid_i && req_ready_o;
   assign req_addr = req_i.slot[SLOT_W-1:LANE_W];
 
-  always_comb begin
-    walk_alloc = '0;
-    walk_alloc[intake_walker] = accept;
-  end
+  ftb_marcher_turn #(
+      .NumWalkers(NumWalkers)
+  ) u_intake_turn (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(walk_has_free),
+      .ready_i  (accept),
+      .take_i   (accept),
+      .pick_o   (intake_walker),
+      .grant_o  (walk_alloc)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      intake_turn_q <= '0;
-    end else if (accept) begin
-      intake_turn_q <= after(intake_walker);
-    end
-  end
+  assign free_thread = walk_free[intake_walker];
 
   // ray geometry and resume state
   geom_t geom_rdata;
@@ -255,7 +231,6 @@ module ftb_marcher_lane
   assign load_far_less = (TW + 1)'(load_far_q) - (TW + 1)'(dt_i);
 
   // retirement, one thread a cycle, taking turns between walkers
-  logic [WalkerW-1:0] retire_turn_q;
   logic [WalkerW-1:0] retire_walker;
   logic seg_fifo_ready;
   logic [SegCountW-1:0] unused_seg_count;
@@ -263,24 +238,23 @@ module ftb_marcher_lane
   logic [TW-1:0] retire_t;
   logic [CNT_W-1:0] retire_count;
 
-  assign retire_walker = next_walker(walk_retire_valid, retire_turn_q);
   assign retire = (walk_retire_valid != '0) && seg_fifo_ready;
+
+  ftb_marcher_turn #(
+      .NumWalkers(NumWalkers)
+  ) u_retire_turn (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(walk_retire_valid),
+      .ready_i  (retire),
+      .take_i   (retire),
+      .pick_o   (retire_walker),
+      .grant_o  (walk_retire_ready)
+  );
+
   assign retire_slot = walk_retire_slot[retire_walker];
   assign retire_t = walk_retire_t[retire_walker];
   assign retire_count = walk_retire_count[retire_walker];
-
-  always_comb begin
-    walk_retire_ready = '0;
-    walk_retire_ready[retire_walker] = retire;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_turn_q <= '0;
-    end else if (retire) begin
-      retire_turn_q <= after(retire_walker);
-    end
-  end
 
   always_comb begin
     resume_wdata.prev_occupied = walk_retire_prev_occ[retire_walker];
@@ -359,43 +333,27 @@ module ftb_marcher_lane
   end
 
   // sample output, taking turns between walkers; a sample shown and not taken stays shown
-  logic [WalkerW-1:0] out_turn_q;
-  logic out_shown_q;
-  logic [WalkerW-1:0] out_pick_q;
   logic [WalkerW-1:0] out_walker;
   logic queue_pop;
   sample_t queue_out;
 
-  always_comb begin
-    if (out_shown_q) begin
-      out_walker = out_pick_q;
-    end else begin
-      out_walker = next_walker(walk_sample_valid, out_turn_q);
-    end
-  end
-
   assign sample_valid_o = walk_sample_valid != '0;
-  assign queue_out = walk_sample[out_walker];
   assign queue_pop = sample_valid_o && sample_ready_i;
 
-  always_comb begin
-    walk_sample_ready = '0;
-    walk_sample_ready[out_walker] = sample_ready_i;
-  end
+  ftb_marcher_turn #(
+      .NumWalkers(NumWalkers),
+      .Hold      (1'b1)
+  ) u_out_turn (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(walk_sample_valid),
+      .ready_i  (sample_ready_i),
+      .take_i   (queue_pop),
+      .pick_o   (out_walker),
+      .grant_o  (walk_sample_ready)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_turn_q  <= '0;
-      out_shown_q <= 1'b0;
-      out_pick_q  <= '0;
-    end else begin
-      out_shown_q <= sample_valid_o && !sample_ready_i;
-      out_pick_q  <= out_walker;
-      if (queue_pop) begin
-        out_turn_q <= after(out_walker);
-      end
-    end
-  end
+  assign queue_out = walk_sample[out_walker];
 
   always_comb begin
     sample_o.slot  = queue_out.slot;

@@ -26,6 +26,7 @@ rtl/ftb_marcher_occ.sv
 rtl/ftb_marcher_pos.sv
 rtl/ftb_marcher_product.sv
 rtl/ftb_marcher_skip.sv
+rtl/ftb_marcher_turn.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_raygen.sv

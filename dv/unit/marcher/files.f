@@ -6,6 +6,7 @@ rtl/ftb_fifo.sv
 rtl/ftb_marcher_pos.sv
 rtl/ftb_marcher_product.sv
 rtl/ftb_marcher_skip.sv
+rtl/ftb_marcher_turn.sv
 rtl/ftb_marcher_lane.sv
 rtl/ftb_marcher_walk.sv
 rtl/ftb_marcher_occ.sv
