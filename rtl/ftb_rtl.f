@@ -24,7 +24,9 @@ rtl/ftb_marcher_lane.sv
 rtl/ftb_marcher_walk.sv
 rtl/ftb_marcher_occ.sv
 rtl/ftb_marcher_pos.sv
+rtl/ftb_marcher_product.sv
 rtl/ftb_marcher_skip.sv
+rtl/ftb_marcher_turn.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_raygen.sv
@@ -32,6 +34,7 @@ rtl/ftb_raygen_camera.sv
 rtl/ftb_raygen_coord.sv
 rtl/ftb_raygen_delay.sv
 rtl/ftb_raygen_lane.sv
+rtl/ftb_raygen_newton_scale.sv
 rtl/ftb_raygen_norm.sv
 rtl/ftb_raygen_rate.sv
 rtl/ftb_raygen_recip.sv
