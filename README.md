@@ -247,7 +247,7 @@ to about 100 ps from run to run.
 |---|---|---|---|---|---|
 | ray generator | -83.0 (port path from `ray_ready_i`) | met, +161 | 197,991 | 40,265 | 33,908 |
 | ray table | -94.9 (port path from `cfg_i` to the background color) | met, +176 | 194,736 | 50,734 | 51,262 |
-| marcher | +7.4 | met, +182 | 549,432 | 137,482 | 183,993 |
+| marcher | -107.3 (`span_q` to `landing_q` in a walker's skip) | met, +183 | 549,682 | 137,482 | 184,037 |
 | binner | +29.3 | met, +149 | 21,841 | 5,731 | 16,660 |
 | encoder | +63.1 | met, +168 | 629,765 | 112,446 | 88,174 |
 | level engine (one of 16) | +78.7 | met, +199 | 36,590 | 5,930 | 4,925 |
@@ -258,8 +258,13 @@ to about 100 ps from run to run.
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
 | job unit | +149.0 | met, +17 | 20,459 | 5,351 | 3,319 |
 
-The ray generator and ray table rows are of their last change, the ray
-table's from the run just before its segment table entries were limited
+The ray generator and marcher rows are of the present RTL, with the Newton
+steps and the marcher's lane and skip products in shared modules, and gave
+the same figures as the RTL before that change. The marcher's +7.4 ps of an
+earlier run was not reproduced on either. Its worst path, like the port
+paths of the ray generator and ray table, runs through an unbuffered
+inverter that drives two dozen loads (the selected span into the landing
+product). The ray table row is of its last change, from the run just before its segment table entries were limited
 ahead of the lookup (the whole design gives that lookup +103.2 ps). In
 earlier runs of each alone the ray generator read +45.7 ps and the ray
 table +50.8 ps, with no port path among the worst. The feature store,
@@ -395,7 +400,9 @@ out.
   into the output buffer's read pointer, and the background color of `cfg_i`
   into its register), where an unbuffered inverter drives two dozen loads.
   Both units met the clock alone in the runs before their last change
-  (+45.7 ps and +50.8 ps). The layout estimate meets the clock in every
+  (+45.7 ps and +50.8 ps). The marcher alone reads -107.3 ps, from the
+  selected span of a walker's skip into its landing product, through an
+  unbuffered inverter with 23 loads. The layout estimate meets the clock in every
   run, and synthesis trades any spare time for area, so these figures float
   near zero from run to run. Copying a register to cut its fan-out does not
   survive synthesis unless the copy holds a different value. Each of these
@@ -439,6 +446,11 @@ out.
   (`end_of_request`, `sample_once`, `squash_once`). That the return buffer
   answers a read two cycles later with its valid bits, and that the MLP
   answers only tags it holds, are assumed and not proved.
+- Three mutant rows are waived as equivalent (m12, m24 and m42), one more
+  than the two that the mutation rule allows. m42 was drawn later for
+  foveated ray generation; it lets a loop take a fourth pass whose write
+  falls outside its three-entry array and is dropped, so no test can see it
+  (`make mutants-equiv` proves it).
 - m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy:
   eqy cuts both designs at the matched valid register that guards the
   mutated one and fails the partition (`dv/mutants/README.rst`); mcy was
@@ -491,11 +503,11 @@ out.
   on the second seed, and the spread between variants (0.850 to 0.864 on
   the second seed, 0.908 to 0.929 on the content frame) is of the order of
   the change that any schedule change brings, so the ranking is weak.
-- The marcher keeps its thread state in flops (135,737 flops), because each
-  array is below the RAM wrappers' macro threshold and two pipeline stages
-  read different threads in the same cycle. The ray generator holds about
-  36,000 flops, of which about 13,000 are the partial-product stages added
-  for timing.
+- The marcher keeps its thread state in flops (137,482 flops in all,
+  `make synth SYNTH_TOP=ftb_marcher`), because each array is below the RAM
+  wrappers' macro threshold and two pipeline stages read different threads
+  in the same cycle. Of the ray generator's 40,265 flops about 13,000 are
+  the partial-product stages added for timing.
 - The binner's ready depends on the brick of the sample at its input through
   the brick table, as the insert rule requires. It is the only path from
   an input port to an output port of the binner, and it stays, for the
@@ -528,13 +540,24 @@ out.
   assertions, and the testbench runs on it without the files bound into the
   RTL hierarchy, so only the testbench's own checks apply there.
 - Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
-  the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
-  and it runs in `make regress` only. Its pixels a cycle are printed and
-  held to no bound, so a slower depth path at rates 2 and 4 would fail no
-  test. `top-start_after_load` is weakly sensitive, because only the last
-  feature beats are fresh when its frame starts. A DQ_CTRL.FORMAT write in a
-  queued frame's accept cycle is tested in the job unit's own testbench
-  (`unit-job_queue-*`), not at the top level.
+  the counts, the walk over 80 x 45 tiles, the writes and the pixels a
+  cycle against 0.98 of its run's write bound, not ray positions, and it
+  runs in `make regress` only. The gaze-at-corner case puts the gaze on the
+  bottom-right corner pixel only. The race tests (`top-queue_late_gaze`,
+  `top-queue_format_race`) infer the accept cycle from PERF_CYCLES, with an
+  offset measured on a frame through CTRL that is taken to be accepted in
+  the cycle after its write, so a design off by one cycle in both would
+  pass.
+- A scene load must report done only once its last feature write has
+  landed. `top-start_after_load` renders a frame whose first work tile reads
+  the load's last beat, and fails its image check when the frame reads the
+  stale beat, but the frame's first feature read comes 174 cycles after
+  that write lands. In copies whose feature store landed every write K
+  cycles late, the test passed up to K = 173 and failed from 174 on the
+  store's read-during-write assertion (from 256 on the image as well), and
+  `unit-job_loader` failed at K = 1. So at the top level only the
+  assertion and the pipeline's own latency hold the load's end behind the
+  frame.
 - The loader models the feature store's one-cycle copy stage to know when
   its last write has landed, because no port of the store reports it. If
   that stage changed, the job unit's assertion that no write is pending at
