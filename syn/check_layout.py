@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CORNER_KEYS = ("setup", "hold", "slew", "slew_violations")
 SIGNOFF_KEYS = ["nets", "unrouted", "cells", "macros", "hold_buffers", "area", "core", "utilization"]
 DRC_KEY = "detailedroute__route__drc_errors"
 
@@ -25,13 +26,13 @@ def read_signoff(layout):
     figures = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if len(words) == 3 and words[0] in ("setup", "hold"):
+        if len(words) == 3 and words[0] in CORNER_KEYS:
             figures[(words[0], words[1])] = float(words[2])
         elif len(words) == 2:
             figures[words[0]] = float(words[1])
         elif words:
             raise Missing(f"{path}: unparsed line '{line}'")
-    needed = SIGNOFF_KEYS + [(check, corner) for check in ("setup", "hold") for corner in CORNERS]
+    needed = SIGNOFF_KEYS + [(check, corner) for check in CORNER_KEYS for corner in CORNERS]
     for key in needed:
         if key not in figures:
             raise Missing(f"{path}: no figure for {key}")
@@ -86,13 +87,19 @@ def check(layout):
         for corner in CORNERS:
             if figures[(check_kind, corner)] < 0:
                 faults.append(f"{check_kind} slack {figures[(check_kind, corner)]:.1f} ps at {corner}")
+    for corner in CORNERS:
+        if figures[("slew_violations", corner)] > 0 or figures[("slew", corner)] < 0:
+            faults.append(
+                f"{int(figures[('slew_violations', corner)])} pins over their transition limit at {corner}"
+                f" (worst slack {figures[('slew', corner)]:.1f} ps)"
+            )
     return figures, faults
 
 
 def line(layout, figures):
     slacks = " ".join(
         f"{check_kind}_{corner.lower()}={figures[(check_kind, corner)]:.1f}"
-        for check_kind in ("setup", "hold")
+        for check_kind in ("setup", "hold", "slew")
         for corner in CORNERS
     )
     return (

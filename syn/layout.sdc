@@ -35,3 +35,11 @@ set_input_delay -max $io_max -clock clk_ports $timed_inputs
 set_input_delay -min $io_min -clock clk_ports $timed_inputs
 set_output_delay -max $io_max -clock clk_ports [all_outputs]
 set_output_delay -min $io_min -clock clk_ports [all_outputs]
+
+# an output left to the library's own limits is not checked at the port, so
+# one memory's read data reached 700 ps at the slow corner. The design takes
+# the 320 ps limit of every ASAP7 cell output, and each output carries the
+# input pin of the port buffer (BUFx2) that the neighbor places on its side,
+# 0.577 fF at the fast corner and 0.507 fF at the slow one.
+set_max_transition 320 [current_design]
+set_load 0.577 [all_outputs]

@@ -8,6 +8,31 @@ foreach corner $::env(LAYOUT_CORNERS) {
   puts $report [format "hold %s %.1f" $corner [worst_slack -min -corner $corner]]
 }
 
+# worst transition slack and the pins over their limit; no line when no pin
+# has a limit, which the layout check takes as a fault
+foreach corner $::env(LAYOUT_CORNERS) {
+  sta::redirect_string_begin
+  report_check_types -max_slew -max_count 1 -scenes $corner
+  set worst [sta::redirect_string_end]
+  sta::redirect_string_begin
+  report_check_types -max_slew -violators -scenes $corner
+  set violators [sta::redirect_string_end]
+  set slew_pattern {^\S+\s+[-0-9.]+\s+[-0-9.]+\s+([-0-9.]+)\s+\((MET|VIOLATED)\)$}
+  foreach row [split $worst "\n"] {
+    if {[regexp $slew_pattern [string trim $row] -> slack]} {
+      puts $report [format "slew %s %.1f" $corner $slack]
+      break
+    }
+  }
+  set over 0
+  foreach row [split $violators "\n"] {
+    if {[regexp $slew_pattern [string trim $row]]} {
+      incr over
+    }
+  }
+  puts $report "slew_violations $corner $over"
+}
+
 # signal nets with two or more pins, and those without a wire
 set block [ord::get_db_block]
 set nets 0
