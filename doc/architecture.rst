@@ -343,7 +343,9 @@ the partial products. In the same way each Newton step of the reciprocal forms
 ``m y`` as two 16 by 8 bit products and sums them in the next stage, so a
 step takes four stages. The product ``y c`` of each step, in the reciprocal
 and in the reciprocal square root, is likewise formed as two products of y
-with the inverted halves of b and summed in the step's last stage. The
+with the inverted halves of b and summed in the step's last stage. These two
+stages are one module (``ftb_raygen_newton_scale``), whose parameters give
+c as 2^17 - b or 3 2^16 - b and the shift of the result. The
 coordinate stage holds u twice, one copy complemented so that synthesis
 keeps both, and each copy drives one half of the product. The squares of the normalization are taken from
 the low 13 bits and the high 14 bits of each component, as three products
@@ -486,8 +488,9 @@ free thread, and the two walkers are offered the requests in turn, so they
 fill evenly. Retirement takes one thread a cycle and alternates between
 the walkers when both have one finished. The lane shows the head of one
 walker's sample queue at a time, in turn when both have one, and keeps
-showing it until it is taken. The samples of one segment come from one
-thread, so they stay in order. A segment end can leave the lane while
+showing it until it is taken. These three turns are each an instance of
+one round-robin module (``ftb_marcher_turn``). The samples of one segment
+come from one thread, so they stay in order. A segment end can leave the lane while
 samples of its segment still wait in the queue, which the ray table allows
 because it requests a slot's next segment only once the segment is
 accounted.
@@ -561,15 +564,21 @@ towards, less one, the position after an offset x grows by less than x ``|d|``
 is at most 2^38 / ``|d|``. The bound b is the reciprocal magnitude less its
 2^-13 share and one, and 2^28 on a parallel axis. An exhaustive check of
 every magnitude from 2^10 to 2^23 (``dv/unit/marcher/recip_bound.py``, run
-by ``make unit-marcher-1``) shows b ``|d|`` below 2^38. The reciprocal of the
-Camera section overestimates by at most 4.5 x 10^-5. The position is clamped
+by ``make unit-marcher-1``) shows b ``|d|`` below 2^38. The reciprocal (interface
+specification, Camera) overestimates by at most 4.5 x 10^-5. The position is clamped
 to the grid, so an axis in an outer cell or block moving outwards never
 leaves it and gives no limit. E is the smallest of the three. The number of
 whole steps is ``(E R) >> 26``, with R = floor(2^26 / dt) found one bit a
 cycle whenever DT changes and read as zero until it is done, which is low by
 at most one, so the thread lands one or two steps past it, whichever is the
 first point beyond E. Every rounding makes the jump shorter, and a short
-jump costs one more skip.
+jump costs one more skip. The products g b of each axis, E R and the step
+count times dt are each formed from 7-bit pieces of the first factor times
+the high and low part of the second, which the next stage sums into the
+two parts. E R and the step count times dt share one module
+(``ftb_marcher_product``), while the three g b products stay in the skip
+itself, since as module instances they left the marcher's layout estimate
+from synthesis about 100 ps worse (``make synth SYNTH_TOP=ftb_marcher``).
 
 Samples enter a 16-entry queue per walker. A credit is taken at every issue
 and returned when the point is dropped or its sample leaves the queue, so

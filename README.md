@@ -90,21 +90,21 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
 make -j8 ci
 ```
 
-runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers in
-`rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped build,
-the proof-size blocks and the register header. `test` runs the unit
-testbenches, the model's own tests and the float64 comparison, the top-level
-tests of the CI set (`dv/tests/ftb_ci_tests.txt`, which takes every feature
-and corner case of the requirements at least once), and prints the figures
-below. `elab` is the synthesis read of the whole design, which refuses
-latches, loops and undriven or multiply driven nets. `formal` runs the
-proofs and cover runs of `dv/formal` (`doc/architecture.rst`, Formal
-proofs). `mutants` applies each deliberate test bug of
-`dv/mutants/mutants.tsv` to a copy of the tree and runs its test, and
-`mutants-equiv` proves the two waived rows equivalent. `.ci/run` installs
-what is missing, runs the same command from a clean clone and prints its
-time. From a clean clone with an empty HOME, on two cores (`taskset -c
-0,1`), it passed in 2,601 s (43 minutes) at commit 9da5f02.
+runs the CI targets in turn. `lint` runs Verilator `-Wall` with the waivers
+in `rtl/lint.vlt` and slang, both on the behavioral and the macro-mapped
+build, the proof-size blocks, the register header and the Verible format
+check. `test` runs the unit testbenches, the model's own tests and the
+float64 comparison, the top-level tests of the CI set
+(`dv/tests/ftb_ci_tests.txt`, which takes every feature and corner case of
+the requirements at least once), and prints the figures below. `elab` is the
+synthesis read of the whole design, which refuses latches, loops and
+undriven or multiply driven nets. `formal` runs the proofs and cover runs of
+`dv/formal` (architecture, Formal proofs). `mutants` applies each deliberate
+test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
+test, and `mutants-equiv` proves the two waived rows equivalent. `.ci/run`
+installs what is missing, runs the same command and prints its time. From a
+clean clone with an empty HOME, on two cores (`taskset -c 0,1`), it passed
+in 2,601 s (43 minutes) at commit 9da5f02.
 
 ```
 make -j8 regress
@@ -114,8 +114,8 @@ runs what the CI leaves out: the unit and model tests again, every top-level
 test of `dv/tests/ftb_tests.txt`, the Verilator build of the testbench with
 one test, the figures of the whole list, and `coverage`, which runs
 top-level and unit tests on the Verilator build and measures line, branch
-and cover-point coverage (`dv/tb/README.rst`). Every top-level test is in
-the list, so every test runs in one of the two.
+and cover-point coverage (Top-level testbench, Coverage). Every top-level
+test is in the list, so every test runs in one of the two.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -176,31 +176,35 @@ own test). On the empty frame the write port, not the ray path, bounds the
 frame, so at rate 4 the ray generator waits on the writeback.
 
 The parts of a segment's round trip on the content frame, from the
-testbench's probe, are in cycles (mean): continuation request queue 181,
-first-segment request queue 3,219, walk 380, bin dwell 80, encoder and
-issue 27, MLP 160, reorder wait 76, compositor 26, hand-back to next request
-5.
+testbench's probe in the log of `top-frame_content`, are in cycles (mean):
+continuation request queue 181, first-segment request queue 3,219, walk 380,
+bin dwell 80, encoder and issue 27, MLP 160, reorder wait 76, compositor 26,
+hand-back to next request 5.
 
-Coverage (`make coverage`, run by `make regress` at commit 9da5f02: 26
-top-level tests from a random start and 16 unit test runs, listed in
-`dv/tb/README.rst`): lines 100.0% (3,634 of 3,634), branches 100.0% (1,348
-of 1,348) after the exclusions of `dv/coverage/exclusions.txt`, each with its
-reason, and 57 of the 59 test plan cover points hit. The other two,
-`limit_bin_full_and_aged` and `limit_mlp_credits`, are listed with their
-reasons in `dv/coverage/known_misses.txt`.
+Coverage (`make coverage`, run by `make regress` at commit 9da5f02 on 26
+top-level tests from a random start and 16 unit test runs, which Top-level
+testbench lists under Coverage): lines 100.0% (3,634 of 3,634), branches
+100.0% (1,348 of 1,348) after the exclusions of
+`dv/coverage/exclusions.txt`, each with its reason, and 57 of the 59 test
+plan cover points hit. The other two, `limit_bin_full_and_aged` and
+`limit_mlp_credits`, are listed with their reasons in
+`dv/coverage/known_misses.txt`.
 
 Formal (`make formal`): the ordering, ownership and age rules are proved
 unbounded, by k-induction at the small sizes, for the tag manager (induction
 length 4), the compositor (4), the binner (3) and the ray table (3), each
-with its cover run, in 7 minutes with all eight tasks at once. Each
-assumption a harness makes of a neighbor is an assertion of that neighbor's
-harness, or is listed in `doc/architecture.rst` (Formal proofs) with its
-status.
+with its cover run, in 7 minutes with the eight tasks run six at a time.
+Each assumption a harness makes of a neighbor is an assertion of that
+neighbor's harness, or is listed in the architecture (Formal proofs) with
+its status.
 
 Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
-35 of the 37 rows killed. Rows m36 to m41 were chosen for foveated ray
-generation rather than drawn. The other two, m12 and m24, are waived as
-equivalent, each proved by `make mutants-equiv` (Yosys's sequential
+44 of the 47 rows killed. The last full run killed 35 of the first 37 rows,
+and the ten rows drawn later for foveated ray generation, its drain and the
+job block (m42 to m51) were run on their own by `dv/mutants/run.sh` with
+their ids, which killed nine. Rows m36 to m41 were chosen for foveated ray
+generation rather than drawn. The other three, m12, m24 and m42, are waived
+as equivalent, each proved by `make mutants-equiv` (Yosys's sequential
 equivalence by induction over paired registers; m24 with the AXI read
 buffers at 2 beats, see known issues).
 
@@ -262,25 +266,35 @@ table +50.8 ps, with no port path among the worst. The feature store,
 compositor and AXI rows are of earlier RTL whose logic has not changed
 since, except the feature store's load assertions, which synthesis ignores.
 
-The whole design (`make synth`, 10 minutes on four threads, about 6 GB) has
-2,007,936 cells, 415,009 flops, 911,771 um^2 and 533 macros (128 feature
-banks, 32 occupancy memories and 373 register files). Its layout estimate
-meets the clock with 186 ps to spare. Before buffering the worst paths per
-unit read -28.9 ps in the ray generator (a slab test product), and are
-positive elsewhere: marcher +0.5, tag manager +9.8, compositor +32.0,
-encoder +84.1, ray table +103.2, job +122.2, writeback +150.8, binner
-+215.7, AXI +517.4, feature store +1,097.1. The run before the last ray
+The whole design (`make synth` at commit c2576a9, 16 minutes on four
+threads with the machine loaded by other jobs, 7 minutes of processor time,
+5.6 GB at peak) has 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533
+macros (128 feature banks, 32 occupancy memories and 373 register files).
+Its layout estimate meets the clock with 186 ps to spare. Before buffering
+the worst paths per unit read -28.9 ps in the ray generator (a slab test
+product), and are positive elsewhere: marcher +0.5, tag manager +9.8,
+compositor +32.0, encoder +84.1, ray table +103.2, job +122.2, writeback
++150.8, binner +215.7, AXI +517.4, feature store +1,097.1. The run before
+on the same RTL gave the same figures. The run before the last ray
 generator and ray table changes read -111.1 ps in the marcher, -39.6 ps in
 the ray generator and -14.8 ps in the ray table, with the layout estimate
 met by 56 ps.
 
 The synthesized netlist of the whole design runs in the simulator with the
-cell models and without timing checks. It passes the frame test
-`mlp_fixed256` (`make gate GATE_TEST=mlp_fixed256`, scene load over AXI, a
-frame rendered and compared with the model, 16 minutes), `reg_access`
-(`make gate`) and, started from unknown state, leaves reset with every
-control output known (`make gate-reset`). These three runs were made on the
-netlist of release 1.0 and were not repeated on the present one.
+cell models and without timing checks. The netlist of `make synth` at
+commit c2576a9, with foveated ray generation, passes the tests below. Each
+frame test printed the same cycle counts, counters and figures as its RTL
+run on the same commit (`make top-NAME`). The runs shared the machine with
+other jobs, so the wall clock times vary with its load more than the
+processor times do.
+
+| test | make target | content | processor time (min) | wall clock (min) |
+|---|---|---|---|---|
+| `mlp_fixed256` | `make gate GATE_TEST=mlp_fixed256` | scene load over AXI, one frame at a fixed MLP latency of 256 cycles, compared with the model | 7.0 | 17 |
+| `fov_cases` | `make gate GATE_TEST=fov_cases` | seven foveated and plain frames on one scene, each compared with the model | 16.8 | 30 |
+| `frame_fov_content` | `make gate GATE_TEST=frame_fov_content` | the content frame foveated with all three rates (124,231 cycles), compared with the model | 19.3 | 19 |
+| `reg_access` | `make gate` | reset values, writes and error responses of every register over APB, the foveation registers included | 1.2 | 2 |
+| `reset_x` | `make gate-reset` | from unknown state, every control output known once reset is applied | 0.4 | 0.5 |
 
 ### Layout
 
@@ -372,18 +386,18 @@ out.
   cycles (0.996, `unit-tagmgr-2`) against the one a cycle that the design
   review's finding on MLP credit asks for. At 255 cycles it issues one a
   cycle. The whole block at 256 cycles is bound by its sample supply
-  (`top-mlp_fixed256`, 0.944).
+  (`top-mlp_fixed256`, 0.937).
 - Before buffering, the whole design (`make synth`) reads -28.9 ps in the
   ray generator, on a product of the slab test, and every other unit is
-  positive (the marcher by 0.5 ps). The ray generator synthesized alone
-  reads -83.0 ps, and the ray table alone -94.9 ps, each on a path from an
-  input port with its 625 ps input delay (`ray_ready_i` into the output
-  buffer's read pointer, and the background color of `cfg_i` into its
-  register), where an unbuffered inverter drives two dozen loads. Both
-  units met the clock alone in the runs before their last change (+45.7 ps
-  and +50.8 ps). The layout estimate meets the clock in every run, and
-  synthesis trades any spare time for area, so these figures float near
-  zero from run to run. Copying a register to cut its fan-out does not
+  positive (the marcher by 0.5 ps), at commit c2576a9. The ray generator
+  synthesized alone reads -83.0 ps, and the ray table alone -94.9 ps, each
+  on a path from an input port with its 625 ps input delay (`ray_ready_i`
+  into the output buffer's read pointer, and the background color of `cfg_i`
+  into its register), where an unbuffered inverter drives two dozen loads.
+  Both units met the clock alone in the runs before their last change
+  (+45.7 ps and +50.8 ps). The layout estimate meets the clock in every
+  run, and synthesis trades any spare time for area, so these figures float
+  near zero from run to run. Copying a register to cut its fan-out does not
   survive synthesis unless the copy holds a different value. Each of these
   paths had two attempts.
 - The feature store is laid out at 40% utilization with 10 um halos around
@@ -434,8 +448,8 @@ out.
 - The constant-sigma ball of the termination cases differs from the float64
   model by more than 2^-8 on 5 of 1,024 pixels (99.51%). Each gains or
   loses grid point 0 on the entry face through fixed-point rounding
-  (`doc/interface.rst`, Marching), and that sample carries half the pixel's
-  weight.
+  (interface specification, Marching), and that sample carries half the
+  pixel's weight.
 - The encoder issues on 0.837 of cycles after fill on the second content
   seed (`top-frame_content_b` in `make regress`) and 0.659 on the sparse
   frame (`top-frame_sparse`), neither a target, against 0.90 aimed at for
@@ -453,11 +467,11 @@ out.
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
   counted in neither frame.
-- Some outcomes stated in `doc/interface.rst` (Concurrent events) are not
-  tested at the top level, because no port can place the cycle: a counter
-  event in the cycle before a frame start, a sample meeting its bin's age
-  limit, a pending load reading SCENE_BASE in its start cycle, and DQ_BASE
-  or DQ_SIZE writes at a frame's end.
+- Some outcomes stated in the interface specification (Concurrent events)
+  are not tested at the top level, because no port can place the cycle: a
+  counter event in the cycle before a frame start, a sample meeting its
+  bin's age limit, a pending load reading SCENE_BASE in its start cycle, and
+  DQ_BASE or DQ_SIZE writes at a frame's end.
 - The cycle sweeps (`start_at_frame_end`, `start_at_load_end`,
   `halt_disable_race`, `ring_write_at_frame_end`) measure the delay to the
   event once and assume it in every step. `queue_stop_race` answers its
@@ -485,7 +499,7 @@ out.
 - The binner's ready depends on the brick of the sample at its input through
   the brick table, as the insert rule requires. It is the only path from
   an input port to an output port of the binner, and it stays, for the
-  reason given in `doc/architecture.rst` (Unit boundaries). The tag manager
+  reason given in the architecture (Unit boundaries). The tag manager
   has no such path. The binner's opening-order array holds 128 entries of
   which at most 80 are used.
 - The AXI read-address readies depend combinationally on the clients' own
@@ -498,19 +512,29 @@ out.
   do.
 - The encoder cause counters count a bin as closed only from the cycle
   after it fills, ages or closes early, so that cycle counts as OPEN.
+- Coverage is measured by `make regress`, not by the CI. Each top-level run
+  under coverage takes 100 to 330 s of processor time, most of it in the
+  scene load, so the coverage set does not fit the CI time (Top-level
+  testbench, Coverage).
 - `.ci/run` on two cores takes 43 minutes against the 30 aimed at (see
   Running the checks). `make regress` was run on eight cores shared with
   layout runs and took about 40 minutes for the whole list and 30 more for
   the coverage run, so its time on two cores was not measured.
 - The gate-level tests use the cell models without timing checks, so they
-  check function and reset, not timing, and run outside CI (16 minutes for
-  the frame test).
+  check function and reset, not timing, and run outside CI (7 to 19
+  minutes of processor time for each frame test). Of the top-level tests
+  only `mlp_fixed256`, `fov_cases`, `frame_fov_content` and `reg_access`
+  have run on the netlist, that of commit c2576a9. The netlist holds no
+  assertions, and the testbench runs on it without the files bound into the
+  RTL hierarchy, so only the testbench's own checks apply there.
 - Foveation: `top-frame_fov_empty_720` renders a uniform image, so it checks
   the counts, the walk over 80 x 45 tiles and the writes, not ray positions,
-  and it runs in `make regress` only. `top-start_after_load` is weakly
-  sensitive, because only the last feature beats are fresh when its frame
-  starts. A DQ_CTRL.FORMAT write in a queued frame's accept cycle is tested
-  in the job unit's own testbench (`unit-job_queue-*`), not at the top level.
+  and it runs in `make regress` only. Its pixels a cycle are printed and
+  held to no bound, so a slower depth path at rates 2 and 4 would fail no
+  test. `top-start_after_load` is weakly sensitive, because only the last
+  feature beats are fresh when its frame starts. A DQ_CTRL.FORMAT write in a
+  queued frame's accept cycle is tested in the job unit's own testbench
+  (`unit-job_queue-*`), not at the top level.
 - The loader models the feature store's one-cycle copy stage to know when
   its last write has landed, because no port of the store reports it. If
   that stage changed, the job unit's assertion that no write is pending at
@@ -518,8 +542,5 @@ out.
   assertion and the loader's unit test, which uses the real store, would.
 - The ray generator's camera, row, coordinate and rotation modules carry no
   assertions, because they have no reset port for the assertion macros.
-- The writeback's check at a frame start that the previous frame wrote all
-  its W H output tiles cannot catch a frame that wrote none. Only the frame
-  done count catches that.
 - With DQ_CTRL.FORMAT clear a queued frame runs with foveation off and its
   gaze and radii at zero, which the specification leaves free.
