@@ -308,14 +308,18 @@ registers, since the ports meet other units' registers on the same tree.
 Each corner is timed in a mode of its own (`syn/corner_modes.tcl`), so the
 port clock takes that corner's own arrival and a port is never checked
 against the other corner's tree.
-M5 is blocked over each memory, so that the router reaches its pins on M4
-from the side. `make pnr-NAME` lays out one line of `syn/layouts.txt` and
-fails when a net is unrouted, the router's check finds a DRC violation with
-the blockages in or in the final layout, or a slack is negative at either
-corner. `make eqcheck-NAME` proves the routed netlist equal to its RTL, and
-`make pnr` runs every line. `make -j2 layouts LAYOUT_SET="job axi"` lays out
-and checks the layouts named, each whatever the other's result, with a log
-in `build/pnr/NAME.log` and a summary at the end. The hold buffers are the
+Every pin, ports included, is held to the 320 ps transition limit of the
+ASAP7 cells, and every output drives the input pin of the port buffer that
+the neighboring unit places (BUFx2, 0.577 fF), so that no output is left to
+a slow edge that no limit checks. M5 is blocked over each memory, so that
+the router reaches its pins on M4 from the side. `make pnr-NAME` lays out
+one line of `syn/layouts.txt` and fails when a net is unrouted, the router's
+check finds a DRC violation with the blockages in or in the final layout, a
+slack is negative or a pin is over its transition limit at either corner.
+`make eqcheck-NAME` proves the routed netlist equal to its RTL, and `make
+pnr` runs every line. `make -j2 layouts LAYOUT_SET="job axi"` lays out and
+checks the layouts named, each whatever the other's result, with a log in
+`build/pnr/NAME.log` and a summary at the end. The hold buffers are the
 cells that hold repair inserted, as the layout check counts them.
 
 The whole design (2.0 million cells) is past what the flow lays out here,
@@ -330,48 +334,44 @@ not), and the tag manager at 64 slots, since its per-slot state scales with
 the slot count. The ray generator is laid out whole, and its row logic and
 one lane alone.
 
-| layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | hold buffers | equivalence |
-|---|---|---|---|---|---|---|---|---|
-| job | 30,979 | 0 | 4,143 | 50.2% | +241.9 / +979.2 | +104.3 / +57.8 | 6,725 (21.7%) | proved |
-| compositor | 28,837 | 0 | 4,048 | 47.6% | +114.5 / +1,015.8 | +100.3 / +57.1 | 5,188 (18.0%) | proved |
-| level_engine | 44,115 | 0 | 5,578 | 46.1% | +401.1 / +928.6 | +97.7 / +56.1 | 6,927 (15.7%) | proved |
-| raygen | 243,012 | 15 | 38,170 | 46.9% | +112.1 / +830.8 | +102.2 / +36.1 | 56,649 (23.3%) | proved |
-| raygen_lane | 54,083 | 0 | 7,614 | 48.1% | +72.5 / +895.5 | +102.7 / +56.4 | 13,024 (24.1%) | proved |
-| raygen_row | 8,782 | 0 | 1,246 | 48.6% | +93.1 / +1,008.7 | +108.0 / +58.1 | 1,949 (22.2%) | proved |
-| writeback | 43,161 | 32 | 14,146 | 44.6% | +676.3 / +1,082.4 | +92.7 / +36.1 | 12,602 (29.2%) | proved |
-| binner | 37,190 | 48 | 18,036 | 32.0% | +298.2 / +536.2 | +83.1 / +53.1 | 8,097 (21.8%) | proved |
-| tagmgr_64 | 35,381 | 8 | 6,714 | 45.8% | +474.2 / +959.4 | +99.0 / +49.9 | 6,538 (18.5%) | proved |
-| raytable_lane | 71,176 | 16 | 13,378 | 47.4% | +130.0 / +446.9 | +97.1 / +54.3 | 20,443 (28.7%) | proved |
-| marcher_walk_4 | 73,550 | 4 | 20,521 | 44.7% | +182.6 / +616.7 | +103.3 / +54.0 | 21,379 (29.1%) | proved |
-| axi | 17,699 | 15 | 6,255 | 33.9% | +235.3 / +513.7 | +107.9 / +53.0 | 5,453 (30.8%) | proved |
-| feature_store | 95,823 | 128 | 443,798 | 40.6% | +117.9 / +606.6 | +68.4 / +30.4 | 36,678 (38.3%) | proved |
-| raytable_8 | 79,030 | 0 | 9,647 | 53.7% | +323.3 / +603.9 | +64.7 / +38.6 | 24,831 (31.4%) | proved |
+| layout | cells | macros | area (um^2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | transition slack WC / BC (ps) | hold buffers | equivalence |
+|---|---|---|---|---|---|---|---|---|---|
+| job | 30,913 | 0 | 4,135 | 50.1% | +214.3 / +1,032.2 | +99.7 / +56.7 | +130.4 / +219.9 | 6,810 (22.0%) | proved |
+| compositor | 28,734 | 0 | 4,044 | 47.4% | +122.7 / +1,013.1 | +106.0 / +58.2 | +72.4 / +197.8 | 5,142 (17.9%) | proved |
+| level_engine | 44,002 | 0 | 5,563 | 46.0% | +385.9 / +921.8 | +98.3 / +55.0 | +120.7 / +214.3 | 6,901 (15.7%) | proved |
+| raygen | 248,771 | 15 | 38,763 | 46.8% | +161.9 / +832.8 | +87.0 / +44.2 | +88.3 / +209.7 | 55,935 (22.5%) | proved |
+| raygen_lane | 54,334 | 0 | 7,686 | 47.7% | +107.9 / +866.3 | +101.9 / +56.8 | +120.9 / +214.7 | 12,587 (23.2%) | proved |
+| raygen_row | 9,185 | 0 | 1,303 | 48.4% | +139.1 / +1,005.7 | +110.2 / +58.5 | +130.8 / +224.2 | 1,958 (21.3%) | proved |
+| writeback | 44,052 | 32 | 14,223 | 44.9% | +557.2 / +1,075.7 | +114.7 / +54.9 | +79.4 / +201.8 | 13,231 (30.0%) | proved |
+| binner | 37,672 | 48 | 18,060 | 32.0% | +311.5 / +540.5 | +117.6 / +46.8 | +87.5 / +176.0 | 8,090 (21.5%) | proved |
+| tagmgr_64 | 35,477 | 8 | 6,705 | 45.7% | +464.3 / +945.7 | +110.1 / +54.2 | +108.4 / +217.4 | 6,752 (19.0%) | proved |
+| raytable_lane | 71,561 | 16 | 13,370 | 47.2% | +170.6 / +470.7 | +91.3 / +54.7 | +112.2 / +217.3 | 20,515 (28.7%) | proved |
+| marcher_walk_4 | 72,123 | 4 | 20,465 | 44.6% | +186.4 / +667.6 | +93.9 / +54.2 | +97.4 / +212.8 | 19,973 (27.7%) | proved |
+| axi | 18,577 | 15 | 6,337 | 34.3% | +241.3 / +511.5 | +109.0 / +48.7 | +108.6 / +214.7 | 6,049 (32.6%) | proved |
+| feature_store | 93,097 | 128 | 443,215 | 40.5% | +142.2 / +670.0 | +82.1 / +24.2 | +132.9 / +193.8 | 36,500 (39.2%) | proved |
+| raytable_8 | 79,078 | 0 | 9,642 | 53.5% | +293.5 / +593.3 | +61.6 / +34.2 | +117.3 / +222.4 | 24,846 (31.4%) | proved |
+| raytable | 308,191 | 80 | 60,335 | 46.7% | +200.5 / +512.1 | +65.5 / +48.0 | +86.7 / +201.1 | 86,905 (28.2%) | proved |
 
-The rows come from `make layouts` with each corner in its own mode. The rows
-of job, writeback, level_engine, feature_store, binner, tagmgr_64,
-raytable_8, raygen_row, raygen_lane, raytable_lane, marcher_walk_4 and
-raygen are from the RTL of commit 5a74fa1. The ray generator and ray
-table were changed for timing after that commit (split Newton and camera
-products, one camera stage more, and the segment table entries limited ahead
-of the lookup), and their layouts were not run again on that RTL. Those of
-compositor and axi are from the runs before, whose RTL has not changed
-since. Every layout in the
-table routes every net with no router DRC violation, meets setup and hold at
-both corners and is proved equal to its RTL. The feature store is laid out
-at 40% utilization with 10 um halos around its memories (`syn/layouts.txt`,
+The rows come from `make layouts`, whose check (`syn/check_layout.py`) gives
+as transition slack the worst over every pin at that corner. The rows of
+raygen, raygen_lane, raygen_row, axi, marcher_walk_4 and writeback are from
+commit c0a290f, after the ray generator's Newton steps and the marcher's
+skip products and walker turns were restructured, and the other rows from
+commit ceb15df, whose RTL of those units is the same. The writeback drain
+changed between the two only in its assertions, and its layout gave the same
+figures on both. The row raytable is the whole ray table at 1,024 slots,
+laid out outside the list (`make layouts LAYOUT_SET=raytable
+LAYOUT_UNIT=ftb_raytable`). Every layout in the table routes every net with
+no router DRC violation, meets setup, hold and the transition limit at both
+corners and is proved equal to its RTL. The feature store is laid out at 40%
+utilization with 10 um halos around its memories (`syn/layouts.txt`,
 `syn/config.mk`), because at 50% with 2 um halos global routing stopped on
 congestion in the channels between them. The hold buffers are those of the
 hold repair, with their share of the layout's cells. With one port clock
-latency over both corners and the RTL before, which reproduced the earlier
-figures exactly, job had 10,741 hold buffers among 34,006 cells (31.6%),
-compositor 6,360 of 29,979 (21.2%), axi 7,102 of 19,404 (36.6%) and
-raytable_8 24,774 of 78,862 (31.4%). No other layout was counted then. The
-whole ray table at 1,024 slots was laid out with the RTL before, outside the
-list (`make pnr-raytable LAYOUT_UNIT=ftb_raytable`): 306,492 cells, 80
-macros, 60,220 um^2 (46.8%), setup +268.2 / +530.0 ps, hold +44.8 / +47.0
-ps, 88,118 hold buffers (28.8%), every net routed with no DRC violation and
-equivalence proved. The whole marcher and the whole encoder were not laid
-out.
+latency over both corners and older RTL, job had 10,741 hold buffers among
+34,006 cells (31.6%), compositor 6,360 of 29,979 (21.2%), axi 7,102 of
+19,404 (36.6%) and raytable_8 24,774 of 78,862 (31.4%). The whole marcher
+and the whole encoder were not laid out.
 
 ## Known issues
 
@@ -403,30 +403,29 @@ out.
 - The feature store is laid out at 40% utilization with 10 um halos around
   its memories, because at 50% with 2 um halos global routing stopped on
   one-track channels between them (see Layout).
-- The layout constraints set no transition limit on outputs, so 495 of the
-  feature store's read data outputs are left unbuffered, the slowest
-  (`rd_data_o[838]`) with a 700 ps slew at WC.
-- Hold buffers make up 15.7% (level_engine) to 38.3% (feature_store) of the
-  cells of the layouts in the table, and 28.8% of the whole ray table laid
-  out with the RTL before. On the RTL before, the modes took job from 31.6%
-  to 21.7% of its cells, compositor from 21.2% to 18.0% and axi from 36.6%
-  to 30.8%, and left raytable_8 at 31.4%. Hold is repaired with 60 ps in
-  hand against a minimum port delay of 20 ps. How much of the share that
-  accounts for was not measured.
-- The layouts of the ray generator (raygen, raygen_lane, raygen_row) and
-  the ray table (raytable_8, raytable_lane) are of the RTL before their last
-  timing changes, and the whole ray table's of the RTL before foveation. They
-  were not run again on the present RTL.
+- The layouts give their inputs ideal edges (no driving cell), and each
+  output's load is one port buffer pin without the wire between the units,
+  so the transition limit is checked on the unit's own wires only.
+- Hold buffers make up 15.7% (level_engine) to 39.2% (feature_store) of the
+  cells of the layouts in the table, and 28.2% of the whole ray table. Hold
+  is repaired with 60 ps in hand against a minimum port delay of 20 ps. How
+  much of the share that accounts for was not measured.
 - The whole encoder and the whole marcher were not laid out (see Layout for
   the pieces that stand for them). The encoder's input and output stage was
   never laid out alone, nor were the marcher lane's geometry and resume
   memories and its request queue. No signal wire crosses a memory on M5.
-- OpenROAD's own DRC check run on a routed layout read back from DEF found
-  markers that the router's check does not (313 on tagmgr_64 and 49 on
-  raygen_row, both with the RTL before, mostly one-net end-of-line and
-  corner spacing on M1 to M3). Whether the DEF round trip or a rule the
-  router leaves out causes them was not found. The check was not run on the
-  layouts of the current RTL.
+- OpenROAD's own DRC check, run on a routed layout read back from DEF, finds
+  markers that the router's check does not: 180 on job and 194 on tagmgr_64
+  (commit ceb15df) and 61 on raygen_row (commit c0a290f), on M1 to M6. Most
+  lie on one net (138, 151 and 37), as end-of-line keep-out, metal spacing
+  and a few minimum widths, and most of the others are corner spacing
+  between two nets on M2. The one marker looked at closely is an M2 jog of
+  one track between two vias of the same net. The router's own check of the
+  same DEF files finds none and counts 1,227, 1,374 and 429 line ends that a
+  stricter reading of the rules would flag, so the markers come from how the
+  two checks read the rules, not from the DEF round trip. Which reading the
+  platform's rules intend was not settled. This check is not part of `make
+  pnr` and has no make target.
 - The proofs hold at the small sizes only (8 slots, 2-sample segments,
   4 compositor contexts, 4 bins of 4 samples, age limit 4), with the
   compositor's transmittance cut free, the binner followed through one
