@@ -6,7 +6,7 @@ RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
 .PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci regress test-top-all lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
-	test-top test-verilator coverage elab synth pnr eqcheck layouts gate gate-reset clean
+	test-top test-verilator coverage elab synth pnr equiv layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
 # top-level tests of the CI set, and regress the whole list with the coverage run
@@ -358,7 +358,7 @@ synth:
 		|| { tail -30 $(SYNTH_DIR)/synth.log; exit 1; }
 	cat $(SYNTH_DIR)/report.txt
 
-# layouts of syn/layouts.txt, outside CI: make pnr-NAME lays out one and eqcheck-NAME checks
+# layouts of syn/layouts.txt, outside CI: make pnr-NAME lays out one and equiv-NAME checks
 # its routed netlist; a name not in the list takes LAYOUT_UNIT, LAYOUT_UTIL and LAYOUT_PARAMS
 LAYOUT_LIST := syn/layouts.txt
 LAYOUTS     := $(shell awk '!/^\#/ && NF { print $$1 }' $(LAYOUT_LIST))
@@ -370,7 +370,7 @@ layout_unit   = $(or $(word 2,$(call layout_line,$(1))),$(LAYOUT_UNIT))
 layout_util   = $(or $(word 3,$(call layout_line,$(1))),$(LAYOUT_UTIL))
 layout_params = $(subst =, ,$(or $(wordlist 4,99,$(call layout_line,$(1))),$(LAYOUT_PARAMS)))
 
-pnr: $(addprefix pnr-,$(LAYOUTS)) $(addprefix eqcheck-,$(LAYOUTS))
+pnr: $(addprefix pnr-,$(LAYOUTS)) $(addprefix equiv-,$(LAYOUTS))
 	$(PYTHON) syn/check_layout.py --summary $(addprefix $(LAYOUT_DIR)/,$(LAYOUTS))
 
 pnr-%:
@@ -378,7 +378,7 @@ pnr-%:
 	$(call layout_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*),$(call layout_params,$*),$(call layout_util,$*))
 	$(PYTHON) syn/check_layout.py $(LAYOUT_DIR)/$*
 
-eqcheck: $(addprefix eqcheck-,$(LAYOUTS))
+equiv: $(addprefix equiv-,$(LAYOUTS))
 
 # a chosen list, each laid out and then checked whatever its timing, with a log
 # beside its folder: make -j2 layouts LAYOUT_SET="job axi"
@@ -390,10 +390,10 @@ layouts: $(addprefix layout-,$(LAYOUT_SET))
 layout-%:
 	@mkdir -p $(LAYOUT_DIR)
 	-$(MAKE) --no-print-directory pnr-$* > $(LAYOUT_DIR)/$*.log 2>&1
-	-$(MAKE) --no-print-directory eqcheck-$* >> $(LAYOUT_DIR)/$*.log 2>&1
+	-$(MAKE) --no-print-directory equiv-$* >> $(LAYOUT_DIR)/$*.log 2>&1
 	@tail -3 $(LAYOUT_DIR)/$*.log
 
-eqcheck-%:
+equiv-%:
 	$(call equiv_run,$(LAYOUT_DIR)/$*,$*,$(call layout_unit,$*))
 	@tail -5 $(LAYOUT_DIR)/$*/equiv/equiv.log
 	@test "$$(cat $(LAYOUT_DIR)/$*/equiv/equiv.rc)" = 0 || { echo "FAIL equivalence of $*"; exit 1; }

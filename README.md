@@ -321,7 +321,7 @@ the router reaches its pins on M4 from the side. `make pnr-NAME` lays out
 one line of `syn/layouts.txt` and fails when a net is unrouted, the router's
 check finds a DRC violation with the blockages in or in the final layout, a
 slack is negative or a pin is over its transition limit at either corner.
-`make eqcheck-NAME` proves the routed netlist equal to its RTL, and `make
+`make equiv-NAME` proves the routed netlist equal to its RTL, and `make
 pnr` runs every line. `make -j2 layouts LAYOUT_SET="job axi"` lays out and
 checks the layouts named, each whatever the other's result, with a log in
 `build/pnr/NAME.log` and a summary at the end. The hold buffers are the
