@@ -115,7 +115,9 @@ test of `dv/tests/ftb_tests.txt`, the Verilator build of the testbench with
 one test, the figures of the whole list, and `coverage`, which runs
 top-level and unit tests on the Verilator build and measures line, branch
 and cover-point coverage (Top-level testbench, Coverage). Every top-level
-test is in the list, so every test runs in one of the two.
+test is in the list, so every test runs in one of the two. From a clean
+clone on two cores (`taskset -c 0,1 make -j2 regress`) it passed in 6,675 s
+(111 minutes) at commit c2576a9.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -133,13 +135,13 @@ last column). The content frames are 256x256 pixels with the MLP model at
 one result a cycle and random latency, and the segment policy at its reset
 values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7). The
 figures of the CI set are from the CI run of commit 9da5f02, those of the
-regression set from `make regress` at commit f3f6245, before the last
-timing changes of the ray generator and the ray table.
+regression set from `make regress` at commit c2576a9. Every figure of the
+CI set was the same in that regression run.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | encoder issue fraction after fill, content frame | at least 0.90 | 0.924 | `top-frame_content` |
-| encoder issue fraction after fill, second content seed | none | 0.837 | `top-frame_content_b` |
+| encoder issue fraction after fill, second content seed | none | 0.836 | `top-frame_content_b` |
 | encoder issue fraction after fill, sparse frame | none | 0.659 | `top-frame_sparse` |
 | squashed over emitted samples, content frame | under 10% | 3.1% | `top-frame_content` |
 | squashed over emitted samples, second content seed | under 10% | 1.2% | `top-frame_content_b` |
@@ -181,7 +183,7 @@ continuation request queue 181, first-segment request queue 3,219, walk 380,
 bin dwell 80, encoder and issue 27, MLP 160, reorder wait 76, compositor 26,
 hand-back to next request 5.
 
-Coverage (`make coverage`, run by `make regress` at commit 9da5f02 on 26
+Coverage (`make coverage`, run by `make regress` at commit c2576a9 on 26
 top-level tests from a random start and 16 unit test runs, which Top-level
 testbench lists under Coverage): lines 100.0% (3,634 of 3,634), branches
 100.0% (1,348 of 1,348) after the exclusions of
@@ -280,7 +282,9 @@ the worst paths per unit read -28.9 ps in the ray generator (a slab test
 product), and are positive elsewhere: marcher +0.5, tag manager +9.8,
 compositor +32.0, encoder +84.1, ray table +103.2, job +122.2, writeback
 +150.8, binner +215.7, AXI +517.4, feature store +1,097.1. The run before
-on the same RTL gave the same figures. The run before the last ray
+on the same RTL gave the same figures, and so did a run at commit e2474ec,
+after the Newton steps and the marcher's lane and skip products were put in
+shared modules, to the cell. The run before the last ray
 generator and ray table changes read -111.1 ps in the marcher, -39.6 ps in
 the ray generator and -14.8 ps in the ray table, with the layout estimate
 met by 56 ps.
@@ -300,6 +304,9 @@ processor times do.
 | `frame_fov_content` | `make gate GATE_TEST=frame_fov_content` | the content frame foveated with all three rates (124,231 cycles), compared with the model | 19.3 | 19 |
 | `reg_access` | `make gate` | reset values, writes and error responses of every register over APB, the foveation registers included | 1.2 | 2 |
 | `reset_x` | `make gate-reset` | from unknown state, every control output known once reset is applied | 0.4 | 0.5 |
+
+On the netlist of commit e2474ec, `make gate GATE_TEST=mlp_fixed256` and
+`make gate-reset` passed again.
 
 ### Layout
 
@@ -461,13 +468,13 @@ and the whole encoder were not laid out.
   loses grid point 0 on the entry face through fixed-point rounding
   (interface specification, Marching), and that sample carries half the
   pixel's weight.
-- The encoder issues on 0.837 of cycles after fill on the second content
+- The encoder issues on 0.836 of cycles after fill on the second content
   seed (`top-frame_content_b` in `make regress`) and 0.659 on the sparse
   frame (`top-frame_sparse`), neither a target, against 0.90 aimed at for
   the second seed. The early close raised the second seed from 0.838 to
   0.864 and the sparse frame from 0.413 to 0.659 in the binner's own runs,
   and the encoder's deeper pipeline, merged after them, brought the second
-  seed back to 0.837. With the early close, most of the loss on the second
+  seed back to 0.836. With the early close, most of the loss on the second
   seed is cycles with no sample in the binner, while the marcher's
   first-segment requests wait about 2,500 cycles on average.
 - Early closes are counted in PERF_BINS_AGED and PERF_BIN_PEAK with the age
@@ -528,9 +535,7 @@ and the whole encoder were not laid out.
   scene load, so the coverage set does not fit the CI time (Top-level
   testbench, Coverage).
 - `.ci/run` on two cores takes 43 minutes against the 30 aimed at (see
-  Running the checks). `make regress` was run on eight cores shared with
-  layout runs and took about 40 minutes for the whole list and 30 more for
-  the coverage run, so its time on two cores was not measured.
+  Running the checks). `make regress` takes 111 minutes on two cores.
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (7 to 19
   minutes of processor time for each frame test). Of the top-level tests
