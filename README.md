@@ -104,7 +104,7 @@ test bug of `dv/mutants/mutants.tsv` to a copy of the tree and runs its
 test, and `mutants-equiv` proves the two waived rows equivalent. `.ci/run`
 installs what is missing, runs the same command and prints its time. From a
 clean clone with an empty HOME, on two cores (`taskset -c 0,1`), it passed
-in 2,601 s (43 minutes) at commit 9da5f02.
+in 2,685 s (45 minutes) at commit 6a8bb01.
 
 ```
 make -j8 regress
@@ -134,7 +134,7 @@ of the CI set and by `make regress` for the others (the test named in the
 last column). The content frames are 256x256 pixels with the MLP model at
 one result a cycle and random latency, and the segment policy at its reset
 values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7). The
-figures of the CI set are from the CI run of commit 9da5f02, those of the
+figures of the CI set are from the CI run of commit 6a8bb01, those of the
 regression set from `make regress` at commit c2576a9. Every figure of the
 CI set was the same in that regression run.
 
@@ -200,15 +200,14 @@ Each assumption a harness makes of a neighbor is an assertion of that
 neighbor's harness, or is listed in the architecture (Formal proofs) with
 its status.
 
-Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`):
-44 of the 47 rows killed. The last full run killed 35 of the first 37 rows,
-and the ten rows drawn later for foveated ray generation, its drain and the
-job block (m42 to m51) were run on their own by `dv/mutants/run.sh` with
-their ids, which killed nine. Rows m36 to m41 were chosen for foveated ray
-generation rather than drawn. The other three, m12, m24 and m42, are waived
-as equivalent, each proved by `make mutants-equiv` (Yosys's sequential
-equivalence by induction over paired registers; m24 with the AXI read
-buffers at 2 beats, see known issues).
+Mutants (`make mutants`, the deliberate test bugs of `dv/mutants/mutants.tsv`,
+in the CI run of commit 6a8bb01): 44 of the 47 rows killed. Rows m36 to m41
+were chosen for foveated ray generation rather than drawn, and m42 to m51
+were drawn later from the ray generator, the writeback and the job block.
+The other three, m12, m24 and m42, survive and are waived as equivalent,
+each proved by `make mutants-equiv` (Yosys's sequential equivalence by
+induction over paired registers; m24 with the AXI read buffers at 2 beats,
+see known issues).
 
 ### Segment policy
 
@@ -534,7 +533,7 @@ and the whole encoder were not laid out.
   under coverage takes 100 to 330 s of processor time, most of it in the
   scene load, so the coverage set does not fit the CI time (Top-level
   testbench, Coverage).
-- `.ci/run` on two cores takes 43 minutes against the 30 aimed at (see
+- `.ci/run` on two cores takes 45 minutes against the 30 aimed at (see
   Running the checks). `make regress` takes 111 minutes on two cores.
 - The gate-level tests use the cell models without timing checks, so they
   check function and reset, not timing, and run outside CI (7 to 19
