@@ -117,7 +117,8 @@ top-level and unit tests on the Verilator build and measures line, branch
 and cover-point coverage (Top-level testbench, Coverage). Every top-level
 test is in the list, so every test runs in one of the two. From a clean
 clone on two cores (`taskset -c 0,1 make -j2 regress`) it passed in 6,675 s
-(111 minutes) at commit c2576a9.
+(111 minutes) at commit c2576a9, and on four cores (`make -j4 regress`) in
+3,829 s at commit 6a8bb01.
 
 Outside CI, `make synth` synthesizes the whole design (or one unit with
 `SYNTH_TOP`) at the slow corner, `make pnr` lays out the units of
@@ -135,8 +136,9 @@ last column). The content frames are 256x256 pixels with the MLP model at
 one result a cycle and random latency, and the segment policy at its reset
 values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7). The
 figures of the CI set are from the CI run of commit 6a8bb01, those of the
-regression set from `make regress` at commit c2576a9. Every figure of the
-CI set was the same in that regression run.
+regression set from `make regress` at commit 6a8bb01, which printed every
+figure of the whole list as the run at commit c2576a9 did. Every figure of
+the CI set was the same in those regression runs.
 
 | figure | target | measured | test |
 |---|---|---|---|
@@ -183,10 +185,10 @@ continuation request queue 181, first-segment request queue 3,219, walk 380,
 bin dwell 80, encoder and issue 27, MLP 160, reorder wait 76, compositor 26,
 hand-back to next request 5.
 
-Coverage (`make coverage`, run by `make regress` at commit c2576a9 on 26
+Coverage (`make coverage`, run by `make regress` at commit 6a8bb01 on 26
 top-level tests from a random start and 16 unit test runs, which Top-level
-testbench lists under Coverage): lines 100.0% (3,634 of 3,634), branches
-100.0% (1,348 of 1,348) after the exclusions of
+testbench lists under Coverage): lines 100.0% (3,607 of 3,607), branches
+100.0% (1,343 of 1,343) after the exclusions of
 `dv/coverage/exclusions.txt`, each with its reason, and 57 of the 59 test
 plan cover points hit. The other two, `limit_bin_full_and_aged` and
 `limit_mlp_credits`, are listed with their reasons in
