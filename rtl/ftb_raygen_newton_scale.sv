@@ -33,7 +33,9 @@ module ftb_raygen_newton_scale
   logic [ProductW-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // y c in two parts, as Base 2^16 - b = 256 (~b[16:8] + (Base - 2) 256) + ~b[7:0] + 1
+  // y c in two parts, as Base 2^16 - b = 256 (~b[16:8] + (Base - 2) 256) + ~b[7:0] + 1. At b = 0
+  // this gives (Base - 2) 2^16, so Base 3 is only right for b > 0. The square root's b is 0 only
+  // when n2 is 0, whose ray misses with a zero direction whatever y is.
   assign b_low_inv  = ~b_i[7:0];
   assign b_high_inv = ~b_i[SEED_W:8];
 
