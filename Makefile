@@ -258,8 +258,7 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_uni
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed
-# and from a random start (see dv/tb/README.rst, where the top-level set, cut down to fit the CI
-# time, is given as well)
+# and from a random start (see dv/tb/README.rst, where the top-level set is given as well)
 COV_DIR        := $(BUILD)/coverage
 COV_TOP_START  := +verilator+rand+reset+2
 COV_UNIT_START := +verilator+rand+reset+2
