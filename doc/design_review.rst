@@ -7,8 +7,9 @@ failing case, its severity, the fix taken into the design and the test or
 run that covers it. A second reading of the architecture added two rows,
 and the review of occupancy skipping, termination, the binner and the
 descriptor queue added the rows after them. The review of the marcher's two
-walkers a lane added the four after those, and the review of foveated ray
-generation the last five.
+walkers a lane added the four after those, the review of foveated ray
+generation the five after those, and the review of INT8 feature tables the
+last three.
 
 .. list-table::
    :header-rows: 1
@@ -315,3 +316,34 @@ generation the last five.
        contents in the ignored words with FORMAT clear),
        ``top-queue_fov_toggle`` (the same words with FORMAT set and clear),
        ``top-reg_access``
+   * - With a dense limit of 31 for INT8 levels, LEVEL[2] at s = 30 with
+       DENSE set is hashed as FP16 but dense as INT8, so corner (2, 2, 2)
+       reads index 0x625 in one format and 273 in the other, and a table
+       built for 2,048 entries a bank and written into both halves renders
+       wrong with no error.
+     - high
+     - One dense rule in both formats, DENSE set and s at most 23.
+     - ``unit-level_engine`` (both formats, dense at s = 23 and DENSE with
+       s = 24 hashed), ``top-frame_int8_mixed`` (the same levels at the top
+       level), the model's own tests
+   * - Legal scale codes zero a level or make its features NaN. A level
+       whose features stay within 0.005 needs a scale of 3.94e-5, which is
+       subnormal in FP16 and flushed, and a scale of infinity turns an
+       all-zero corner set into NaN.
+     - high
+     - The scale is taken times 2^-8 inside the one multiply, and a frame
+       whose INT8 level has a scale exponent field of 0 or 31 is refused,
+       ERR_DESC_BAD from the queue and ERR_SCALE from the registers.
+     - ``top-int8_scale`` (scales at exponent fields 1 and 30, refusals at
+       0 and 31 from the registers and from a descriptor, an FP16 level with
+       such a scale accepted), ``unit-job_queue-*``
+   * - The half select and INT8 conversion had no stage. Beside the RAM
+       output register they add about ten gate levels either after the bank
+       outputs, which drive no logic before a register, or ahead of the
+       corner product's first partial-product stage.
+     - medium
+     - A stage of its own after the RAM output register, counted in the
+       encoder's depth, credits and output buffer.
+     - ``make synth SYNTH_TOP=ftb_level_engine`` and the level_engine
+       layout (slack), ``unit-level_engine``, ``unit-encoder`` (credits),
+       ``top-frame_int8_content`` (issue fraction after fill)

@@ -174,7 +174,7 @@ starts.
    * - 0x000
      - ID
      - RO
-     - 0x46544202
+     - 0x46544203
      - block identifier
    * - 0x004
      - CTRL
@@ -296,17 +296,17 @@ starts.
      - HASH_K0
      - RW S
      - 0x00000001
-     - hash constant of x, bits 10:0 are used
+     - hash constant of x, bits 11:0 are used (bit 11 by INT8 levels only)
    * - 0x0A4
      - HASH_K1
      - RW S
      - 0x9E3779B1
-     - hash constant of y, bits 10:0 are used
+     - hash constant of y, bits 11:0 are used (bit 11 by INT8 levels only)
    * - 0x0A8
      - HASH_K2
      - RW S
      - 0x30025795
-     - hash constant of z, bits 10:0 are used
+     - hash constant of z, bits 11:0 are used (bit 11 by INT8 levels only)
    * - 0x0B0
      - FOV_CTRL
      - RW S
@@ -326,7 +326,8 @@ starts.
      - LEVEL[16]
      - RW S
      - see below
-     - bits 11:0 resolution in cells per axis, bit 16 DENSE
+     - bits 11:0 resolution in cells per axis, bit 15 INT8, bit 16 DENSE, bits 31:17 SCALE, see
+       Encoding
    * - 0x100
      - PERF_CYCLES
      - RO
@@ -396,7 +397,7 @@ starts.
      - PERF_BINS_AGED
      - RO
      - 0
-     - bins closed before they were full, by age or early
+     - bins closed by age before they were full
    * - 0x138
      - PERF_BIN_PEAK
      - RO
@@ -442,6 +443,11 @@ starts.
      - RO
      - 0
      - output tiles whose color and depth write responses have both returned
+   * - 0x15C
+     - PERF_BINS_EARLY
+     - RO
+     - 0
+     - bins closed early, see below
    * - 0x200 + 0x20 k
      - PERF_LANE_ISSUE[k]
      - RO
@@ -476,8 +482,8 @@ starts.
      - DQ_CTRL
      - RW
      - 0
-     - bit 0 ENABLE of the descriptor queue, bit 1 FORMAT, set when the ring holds descriptors with
-       the foveation words
+     - bit 0 ENABLE of the descriptor queue, bits 2:1 FORMAT, the descriptor version of the ring,
+       see Descriptor queue
    * - 0x184
      - DQ_BASE_LO
      - RW
@@ -506,7 +512,7 @@ starts.
 
 The reset resolutions of LEVEL[0] to LEVEL[15] are 16, 22, 30, 42, 58, 80,
 111, 153, 212, 294, 406, 561, 776, 1072, 1482 and 2048, with DENSE set for
-levels 0 and 1. POSE resets to the identity rotation (0x400000 on the
+levels 0 and 1, INT8 clear and SCALE 0x3C00 (1.0) on every level. POSE resets to the identity rotation (0x400000 on the
 diagonal) and a zero translation. The counters are cleared when a frame start
 is accepted, from registers or from a descriptor. PERF_CYCLES counts while
 FRAME_BUSY is set. The other counters count every event from that start to
@@ -532,11 +538,12 @@ between them, as when the engine is idle.
 
 Samples are gathered into bins by brick before the encoder. A bin closes
 when it is full (PERF_BINS_FULL), when its oldest sample reaches the age
-limit, or early. The oldest open bin closes early when the encoder input was
-ready in the previous cycle, no closed bin waits behind the one being
-drained and that one has at most two samples left to read, at most one bin a
-cycle. PERF_BINS_AGED and PERF_BIN_PEAK count the bins closed by age and
-early together. While samples reach the binner more slowly than the encoder
+limit (PERF_BINS_AGED), or early (PERF_BINS_EARLY). The oldest open bin
+closes early when the encoder input was ready in the previous cycle, no
+closed bin waits behind the one being drained and that one has at most two
+samples left to read, at most one bin a cycle. A bin that reaches its age
+limit in a cycle in which it would also close early is counted as aged.
+PERF_BIN_PEAK takes the bins closed by age and early together. While samples reach the binner more slowly than the encoder
 takes them, the encoder and the MLP therefore see short runs of samples of
 one brick. The close never changes the image.
 
@@ -609,6 +616,9 @@ IRQ_STATUS AND IRQ_ENABLE is set.
    * - 12
      - ERR_QUEUE_BUSY
      - a frame start or scene load was written to CTRL while DQ_CTRL.ENABLE was set
+   * - 13
+     - ERR_SCALE
+     - a frame start was refused because an INT8 level has a scale exponent field of 0 or 31
 
 
 Frames and scene loads
@@ -618,8 +628,11 @@ A write of 1 to CTRL.FRAME_START requests a frame. The request is refused
 with ERR_START_BUSY when FRAME_BUSY is set, with ERR_NO_SCENE when
 SCENE_VALID is clear (this includes a load in progress or pending), and with
 ERR_ORIGIN when any translation entry of POSE lies outside [-8, 9), that is
-when its signed value is below -0x400000 or at least 0x480000. The checks are
-made in that order and only the first failing one is flagged. A refused frame
+when its signed value is below -0x400000 or at least 0x480000, and with
+ERR_SCALE when a LEVEL register with INT8 set has a SCALE exponent field
+(LEVEL bits 31:27) of 0 or 31. The SCALE of a level with INT8 clear is not
+checked. The checks are made in that order and only the first failing one
+is flagged. A refused frame
 changes nothing else. A frame with a width or height of zero tiles writes
 nothing and is done in the cycle after it starts. An accepted frame latches the shadow registers, clears
 the performance counters, sets FRAME_BUSY and starts ray generation. The
@@ -683,11 +696,27 @@ words 8 and 9 (the offsets of SCENE_BASE_LO and SCENE_BASE_HI) before the
 frame. Every other word and bit is ignored. A descriptor changes no register
 that software can read, so the registers keep the values software wrote.
 
-The foveation words 44 to 46 (FOV_CTRL, FOV_GAZE and FOV_RADII) and flag
-bit 2 LATE_GAZE are read only when DQ_CTRL.FORMAT is set in the cycle the
-descriptor's frame is accepted. With FORMAT clear they are ignored, as ring
-contents written for an earlier version of the block may hold anything
-there, and the frame runs with foveation off. With FORMAT set, the frame
+DQ_CTRL.FORMAT gives the version of the descriptors in the ring, as it
+stands in the cycle a descriptor's frame is accepted. Each version reads the
+words and bits of the one before it and adds its own, and every word or bit
+that the version does not read is ignored, because ring contents written for
+an earlier version of the block may hold anything there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FORMAT
+     - descriptor words read
+   * - 0
+     - the words of the table below, without words 44 to 46 and flag bit 2,
+       and the LEVEL words without bits 15 and 31:17, so every level is FP16
+   * - 1
+     - adds the foveation words 44 to 46 and flag bit 2 LATE_GAZE
+   * - 2
+     - adds bit 15 INT8 and bits 31:17 SCALE of the LEVEL words 48 to 63
+
+A write of 3 to FORMAT completes with ``pslverr_o`` high and has no effect.
+Below version 1 the frame runs with foveation off. From version 1 the frame
 takes its FOV_CTRL from word 44, and its gaze and radii from words 45 and 46,
 or, when LATE_GAZE is set, from the FOV_GAZE and FOV_RADII registers as they
 stand in the accept cycle. A register write that completes in the accept
@@ -702,7 +731,7 @@ move the fovea of a queued frame up to the cycle before it starts.
      - content
    * - 0x004
      - 1
-     - flags, bit 1 SCENE_LOAD, bit 2 LATE_GAZE (read with DQ_CTRL.FORMAT only)
+     - flags, bit 1 SCENE_LOAD, bit 2 LATE_GAZE (from version 1)
    * - 0x020, 0x024
      - 8, 9
      - scene image address, bits 31:0 and bits 39:32 in bits 7:0
@@ -717,15 +746,17 @@ move the fovea of a queued frame up to the cycle before it starts.
      - HASH_K0 to HASH_K2
    * - 0x0B0 to 0x0B8
      - 44 to 46
-     - FOV_CTRL, FOV_GAZE and FOV_RADII, read with DQ_CTRL.FORMAT only
+     - FOV_CTRL, FOV_GAZE and FOV_RADII (from version 1)
    * - 0x0C0 to 0x0FC
      - 48 to 63
-     - LEVEL[0] to LEVEL[15]
+     - LEVEL[0] to LEVEL[15], bits 15 and 31:17 from version 2
 
 A descriptor is malformed when its width or height in tiles is zero, when a
 translation entry of its POSE lies outside [-8, 9) as for ERR_ORIGIN, when
 bits 11:0 of its color or depth surface address are not zero, or when it
-asks for a scene load and bits 11:0 of its scene address are not zero.
+asks for a scene load and bits 11:0 of its scene address are not zero, or,
+at version 2, when a LEVEL word with INT8 set has a SCALE exponent field
+(bits 31:27) of 0 or 31.
 
 The queue runs while DQ_CTRL.ENABLE is set and QUEUE_HALTED is clear, which
 STATUS.QUEUE_RUNNING shows. A running queue fetches the descriptor at the
@@ -814,10 +845,21 @@ is the little-endian 64-bit word at byte ``8 c`` of the fine grid, and fine
 cell (fx, fy, fz) within it, each 0 to 3, is bit ``fx + 4 fy + 16 fz``.
 
 The feature tables hold 16 levels of eight parity banks of 2,048 entries.
-Entry i of bank b of level l is the 32-bit little-endian word at byte
-``32 (2048 l + i) + 4 b`` of the tables. Its bits 15:0 are feature 0 and its
-bits 31:16 feature 1, both FP16. One 256-bit beat therefore carries the eight
-banks of one index, bank b in bits ``32b+31:32b``.
+Word i of bank b of level l is the 32-bit little-endian word at byte
+``32 (2048 l + i) + 4 b`` of the tables. One 256-bit beat therefore carries
+the eight banks of one word index, bank b in bits ``32b+31:32b``. The loader
+writes every word as it is, whatever the level's format.
+
+An FP16 level holds 2,048 entries a bank. Entry i is word i, with feature 0
+in bits 15:0 and feature 1 in bits 31:16, both FP16.
+
+An INT8 level holds 4,096 entries a bank. Entry i is bits 15:0 of word
+``i mod 2048`` when i is below 2,048 and bits 31:16 of that word otherwise.
+Within those 16 bits, feature 0 is the low byte and feature 1 the high byte,
+each a two's complement integer q from -128 to 127. A table built for 2,048
+entries a bank (an FP16 table's indexing with 11-bit hashes) is written as
+an INT8 level by placing each entry in both halves of its word, so that
+entries i and i + 2048 are equal.
 
 
 Output surfaces
@@ -1141,7 +1183,9 @@ Encoding
 ~~~~~~~~
 
 Each sample is encoded at 16 levels. Level l uses ``s = LEVEL[l].res``, with
-0 taken as 1, and dense indexing when DENSE is set and s is at most 23.
+0 taken as 1, and dense indexing when DENSE is set and s is at most 23, in
+both formats. The level is INT8 when LEVEL[l].INT8 is set and FP16
+otherwise.
 
 .. code-block:: text
 
@@ -1157,18 +1201,41 @@ Each sample is encoded at 16 levels. Level l uses ``s = LEVEL[l].res``, with
      h[i]   = x[i] >> 1
      dense:  H = (s + 2) >> 1
              index = h[0] + H (h[1] + H h[2])
-     hashed: index = ((h[0] K0) XOR (h[1] K1) XOR (h[2] K2)) & 0x7FF
-     (f0, f1) = entry index of bank of level l
+     hashed: index = ((h[0] K0) XOR (h[1] K1) XOR (h[2] K2)) & M
+     word   = word (index & 0x7FF) of bank of level l
+     FP16:   f0 = word & 0xFFFF
+             f1 = word >> 16
+     INT8:   e  = (word >> (16 (index >> 11))) & 0xFFFF
+             f0 = int8(e & 0xFF)
+             f1 = int8(e >> 8)
      w      = mul(mul(wb[0], wb[1]), wb[2])        # wb[i] = w1[i] if b[i] else w0[i]
      p0[c]  = mul(w, f0)
      p1[c]  = mul(w, f1)
-   feature[2 l]     = add(add(add(p0[0], p0[1]), add(p0[2], p0[3])),
-                          add(add(p0[4], p0[5]), add(p0[6], p0[7])))
-   feature[2 l + 1] = the same over p1
+   sum0 = add(add(add(p0[0], p0[1]), add(p0[2], p0[3])),
+              add(add(p0[4], p0[5]), add(p0[6], p0[7])))
+   sum1 = the same over p1
+   FP16: feature[2 l] = sum0,                feature[2 l + 1] = sum1
+   INT8: feature[2 l] = mulscale(sum0, S),   feature[2 l + 1] = mulscale(sum1, S)
 
-K0, K1 and K2 are bits 10:0 of HASH_K0, HASH_K1 and HASH_K2, and mul and
-add are the FP16 operations above. Because the bank is the parity of the
-corner, the eight corners of a cell always fall into eight different banks.
+K0, K1 and K2 are bits 11:0 of HASH_K0, HASH_K1 and HASH_K2. The mask M is
+0x7FF for an FP16 level and 0xFFF for an INT8 level, so a dense index and
+every index of an FP16 level lie below 2,048 and an INT8 level's half select
+is index bit 11. The low 11 bits of an INT8 level's hash equal the FP16
+level's hash. Because the bank is the parity of the corner, the eight
+corners of a cell always fall into eight different banks.
+
+mul and add are the FP16 operations above. ``int8(v)`` is the 8-bit two's
+complement value v as an FP16 number, which is exact, with 0 as +0. S is
+LEVEL[l].SCALE, the bits 14:0 of a positive FP16 number with an exponent
+field from 1 to 30 (a frame with any other on an INT8 level is refused, see
+Frames and scene loads). ``mulscale(a, S)`` is the exact product of a, S and
+2^-8, rounded once by the FP16 rules above: NaN when a is NaN, infinity of
+a's sign when a is infinite, zero of a's sign when a is zero, and otherwise
+rounded to 11 significant bits, flushed below 2^-14 and infinite from 2^16.
+The scale therefore spans about 2^-22 to 256 in effect, and an INT8 entry q
+stands for ``q S 2^-8``. Only the weight products, the sums and this one
+multiply round, so an FP16 level gives exactly the result it had before
+INT8 levels existed.
 
 Compositing
 ~~~~~~~~~~~
@@ -1237,8 +1304,9 @@ Errors
      - PSLVERR, no effect
    * - APB write to a read-only register
      - PSLVERR, no effect
-   * - frame start while busy, without a scene, or with the origin out of range
-     - refused, ERR_START_BUSY, ERR_NO_SCENE or ERR_ORIGIN
+   * - frame start while busy, without a scene, with the origin out of range or
+       with an INT8 level's scale exponent field at 0 or 31
+     - refused, ERR_START_BUSY, ERR_NO_SCENE, ERR_ORIGIN or ERR_SCALE
    * - scene load while a frame is running
      - refused, ERR_LOAD_BUSY
    * - read response other than OKAY during a scene load
@@ -1317,8 +1385,15 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        the written one. A write that completes in the cycle before the accept
        cycle is taken by the frame
    * - DQ_CTRL.FORMAT written in the accept cycle of a queued frame
-     - the frame reads its descriptor with FORMAT as it stood before the
-       write
+     - the frame reads its descriptor, and is checked as malformed, with
+       FORMAT as it stood before the write, and the next frame with the
+       written one. A write that completes in the cycle before the accept
+       cycle is taken by the frame
+   * - a LEVEL register written in or around the accept cycle of a queued
+       frame
+     - the frame takes its levels from its descriptor only, at every
+       FORMAT, and the register keeps the written value for frames started
+       from the registers
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write

@@ -306,6 +306,8 @@ module ftb_job_queue
         if (beat_q == beat_of(REG_LEVEL_BASE + APB_ADDR_W'(4 * l))) begin
           desc_q.level[l].res   <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][RES_W-1:0];
           desc_q.level[l].dense <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][16];
+          desc_q.level[l].int8  <= 1'b0;
+          desc_q.level[l].scale <= LEVEL_SCALE_RESET;
         end
       end
     end

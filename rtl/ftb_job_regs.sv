@@ -223,7 +223,9 @@ module ftb_job_regs
       end
     end else if ((word >= W_LEVEL_BASE) && (word < W_LEVEL_BASE + WORD_W'(NUM_LEVELS))) begin
       read_word[RES_W-1:0] = level_q[LEVEL_W'(word-W_LEVEL_BASE)].res;
-      read_word[16]        = level_q[LEVEL_W'(word-W_LEVEL_BASE)].dense;
+      read_word[LEVEL_INT8_BIT] = level_q[LEVEL_W'(word-W_LEVEL_BASE)].int8;
+      read_word[LEVEL_DENSE_BIT] = level_q[LEVEL_W'(word-W_LEVEL_BASE)].dense;
+      read_word[LEVEL_SCALE_LSB+:SCALE_W] = level_q[LEVEL_W'(word-W_LEVEL_BASE)].scale;
     end else if ((word >= W_PERF_BASE) && (word < W_PERF_BASE + WORD_W'(NUM_PERF))) begin
       addr_read_only = 1'b1;
       for (int i = 0; i < NUM_PERF; i++) begin
@@ -378,6 +380,8 @@ module ftb_job_regs
       for (int l = 0; l < NUM_LEVELS; l++) begin
         level_q[l].res   <= RES_W'(LEVEL_RES_RESET[l]);
         level_q[l].dense <= LEVEL_DENSE_RESET[l];
+        level_q[l].int8  <= 1'b0;
+        level_q[l].scale <= LEVEL_SCALE_RESET;
       end
       irq_enable_q <= '0;
       fov_enable_q <= 1'b0;
@@ -391,7 +395,9 @@ module ftb_job_regs
       end
       if ((word >= W_LEVEL_BASE) && (word < W_LEVEL_BASE + WORD_W'(NUM_LEVELS))) begin
         level_q[LEVEL_W'(word-W_LEVEL_BASE)].res   <= merged[RES_W-1:0];
-        level_q[LEVEL_W'(word-W_LEVEL_BASE)].dense <= merged[16];
+        level_q[LEVEL_W'(word-W_LEVEL_BASE)].int8  <= merged[LEVEL_INT8_BIT];
+        level_q[LEVEL_W'(word-W_LEVEL_BASE)].dense <= merged[LEVEL_DENSE_BIT];
+        level_q[LEVEL_W'(word-W_LEVEL_BASE)].scale <= merged[LEVEL_SCALE_LSB+:SCALE_W];
       end
       if ((word >= W_HASH_K0) && (word < W_HASH_K0 + WORD_W'(3))) begin
         hash_k_q[2'(word-W_HASH_K0)] <= merged;

@@ -33,7 +33,7 @@ package ftb_pkg;
   parameter int unsigned TILES_W = 8;
   parameter int unsigned FP16_W = 16;
   parameter int unsigned DEPTH_W = 16;
-  parameter int unsigned HASH_W = 11;
+  parameter int unsigned HASH_W = 12;
   parameter int unsigned SEG_TABLE_ENTRIES = 16;
   parameter int unsigned SEG_BANDS = 4;
   parameter int unsigned SEG_SINCE_MAX = 3;
@@ -152,7 +152,8 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_OPEN = 12'h150;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_EMPTY = 12'h154;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_TILES = 12'h158;
-  parameter int unsigned NUM_PERF = 23;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_BINS_EARLY = 12'h15C;
+  parameter int unsigned NUM_PERF = 24;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
   parameter int unsigned PERF_LANE_STRIDE = 32;
   parameter int unsigned PERF_LANE_ISSUE = 0;
@@ -169,7 +170,7 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_PROD = 12'h190;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CONS = 12'h194;
 
-  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4202;
+  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4203;
 
   // control and status bits
   typedef enum int unsigned {
@@ -200,15 +201,24 @@ package ftb_pkg;
     IRQ_QUEUE_EMPTY    = 9,
     IRQ_ERR_DESC_READ  = 10,
     IRQ_ERR_DESC_BAD   = 11,
-    IRQ_ERR_QUEUE_BUSY = 12
+    IRQ_ERR_QUEUE_BUSY = 12,
+    IRQ_ERR_SCALE      = 13
   } irq_bit_e;
 
-  parameter int unsigned NUM_IRQ = 13;
+  parameter int unsigned NUM_IRQ = 14;
 
   typedef enum int unsigned {
     DQ_CTRL_ENABLE = 0,
     DQ_CTRL_FORMAT = 1
   } dq_ctrl_bit_e;
+
+  // DQ_CTRL.FORMAT, bits 2:1, the descriptor version of the ring
+  parameter int unsigned DQ_FORMAT_W = 2;
+  typedef enum logic [DQ_FORMAT_W-1:0] {
+    DESC_VERSION_BASE = 2'd0,
+    DESC_VERSION_FOV  = 2'd1,
+    DESC_VERSION_INT8 = 2'd2
+  } desc_version_e;
 
   typedef enum int unsigned {FOV_CTRL_ENABLE = 0} fov_ctrl_bit_e;
 
@@ -219,10 +229,19 @@ package ftb_pkg;
     RATE_4 = 2'd2
   } rate_e;
 
+  // LEVEL register fields; SCALE holds bits 14:0 of a positive FP16 scale, taken times 2^-8
+  parameter int unsigned LEVEL_INT8_BIT = 15;
+  parameter int unsigned LEVEL_DENSE_BIT = 16;
+  parameter int unsigned LEVEL_SCALE_LSB = 17;
+  parameter int unsigned SCALE_W = FP16_W - 1;
+  parameter logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 15'h3C00;
+
   // per-level encoder setup
   typedef struct packed {
-    logic             dense;
-    logic [RES_W-1:0] res;
+    logic               int8;
+    logic [SCALE_W-1:0] scale;
+    logic               dense;
+    logic [RES_W-1:0]   res;
   } level_cfg_t;
 
   // frame parameters, stable from frame start to frame done

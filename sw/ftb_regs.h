@@ -2,7 +2,7 @@
 #ifndef FTB_REGS_H
 #define FTB_REGS_H
 
-#define FTB_ID_VALUE 0x46544202u
+#define FTB_ID_VALUE 0x46544203u
 
 #define FTB_REG_ID 0x000u
 #define FTB_REG_CTRL 0x004u
@@ -58,6 +58,7 @@
 #define FTB_REG_PERF_ENC_OPEN 0x150u
 #define FTB_REG_PERF_ENC_EMPTY 0x154u
 #define FTB_REG_PERF_TILES 0x158u
+#define FTB_REG_PERF_BINS_EARLY 0x15Cu
 #define FTB_REG_PERF_LANE_BASE 0x200u
 #define FTB_REG_DQ_CTRL 0x180u
 #define FTB_REG_DQ_BASE_LO 0x184u
@@ -101,13 +102,22 @@
 #define FTB_IRQ_ERR_DESC_READ (1u << 10)
 #define FTB_IRQ_ERR_DESC_BAD (1u << 11)
 #define FTB_IRQ_ERR_QUEUE_BUSY (1u << 12)
+#define FTB_IRQ_ERR_SCALE (1u << 13)
 
 #define FTB_DQ_CTRL_ENABLE (1u << 0)
 #define FTB_DQ_CTRL_FORMAT (1u << 1)
 
 #define FTB_FOV_CTRL_ENABLE (1u << 0)
 
+#define FTB_LEVEL_INT8 (1u << 15)
 #define FTB_LEVEL_DENSE (1u << 16)
+#define FTB_LEVEL_SCALE(fp16_bits) (((unsigned)(fp16_bits) & 0x7FFFu) << 17)
+#define FTB_DQ_CTRL_FORMAT_SHIFT 1u
+#define FTB_DQ_CTRL_FORMAT_MASK (3u << FTB_DQ_CTRL_FORMAT_SHIFT)
+#define FTB_DQ_VERSION(v) (((unsigned)(v) & 3u) << FTB_DQ_CTRL_FORMAT_SHIFT)
+#define FTB_DQ_VERSION_BASE 0u
+#define FTB_DQ_VERSION_FOV 1u
+#define FTB_DQ_VERSION_INT8 2u
 #define FTB_SEG_TABLE_SHIFT(k) (4u * ((k) & 7u))
 #define FTB_SEG_TABLE_ENTRY_MASK 0xFu
 #define FTB_CONTACT_MASK 0xFu
