@@ -11,6 +11,8 @@ TARGETS = [
     ("content_b_enc_issue_fraction", 0.90, ">=", "encoder issue fraction after fill, second content seed"),
     ("content_squash_fraction", 0.10, "<", "squashed over emitted samples, content frame"),
     ("content_b_squash_fraction", 0.10, "<", "squashed over emitted samples, second content seed"),
+    ("int8_content_enc_issue_fraction", 0.90, ">=", "encoder issue fraction after fill, INT8 content frame"),
+    ("int8_content_squash_fraction", 0.10, "<", "squashed over emitted samples, INT8 content frame"),
     ("content_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, content frame"),
     ("content_b_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, second content seed"),
     ("empty_frame_rays_per_cycle", 4.0, ">=", "empty scene, rays per cycle, frame level"),
@@ -19,7 +21,8 @@ TARGETS = [
 ]
 
 # figures measured only by tests of the regression set, required with --all
-REGRESSION_ONLY = {"content_b_enc_issue_fraction", "content_b_squash_fraction"}
+REGRESSION_ONLY = {"content_b_enc_issue_fraction", "content_b_squash_fraction", "int8_content_enc_issue_fraction",
+                   "int8_content_squash_fraction"}
 
 # figures printed beside a target figure, with what they mean
 COMPANIONS = [
@@ -34,7 +37,8 @@ COMPANIONS = [
     ("content_slots_mean", "content frame, mean ray table slots in use"),
     ("content_segment_mean_length", "content frame, samples emitted per segment"),
     ("content_bin_mean_at_close", "content frame, samples per closed bin"),
-    ("content_bin_peak_aged", "content frame, largest bin closed by age"),
+    ("content_bin_peak", "content frame, largest bin closed by age or early"),
+    ("content_bins_early_share", "content frame, share of bins closed early"),
     ("content_bins_aged_share", "content frame, share of bins closed by age"),
 ]
 

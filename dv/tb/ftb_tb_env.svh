@@ -334,11 +334,14 @@ class ftb_env;
   endfunction
 
   task automatic read_perf();
+    bit [31:0] early;
     foreach (PERF_NAMES[i]) begin
       bit [31:0] value;
       apb.read(REG_PERF_CYCLES + 12'(4 * i), value);
       perf[PERF_NAMES[i]] = value;
     end
+    apb.read(REG_PERF_BINS_EARLY, early);
+    perf["bins_early"] = early;
   endtask
 
   // wait for FRAME_DONE and an idle engine, then check the counters and the interrupt
@@ -365,7 +368,6 @@ class ftb_env;
     // check_counts runs only on frames started with the engine idle, which makes segments exact
     string exact[4] = '{"rays", "composited", "terminated", "segments"};
     string needed[7] = '{"rays", "composited", "terminated", "segments", "occupied", "hits", "term_last"};
-    longint unsigned closed, emitted, lowest, highest;
     foreach (needed[i])
       if (!c.counts.exists(needed[i])) begin
         tb_fail($sformatf("%s: counts.txt has no %s", what, needed[i]));
@@ -408,16 +410,32 @@ class ftb_env;
       tb_fail($sformatf("%s: PERF slot_cycles %0d above the peak %0d over %0d cycles", what, perf["slot_cycles"],
                         perf["slots_peak"], now() - frame_start_cycle));
 
-    // every emitted sample passed through one closed bin
-    emitted = perf["emitted"];
-    closed  = longint'(perf["bins_full"]) + perf["bins_aged"];
-    lowest  = longint'(perf["bins_full"]) * BIN_DEPTH + perf["bins_aged"];
-    highest = longint'(perf["bins_full"]) * BIN_DEPTH + longint'(perf["bins_aged"]) * perf["bin_peak"];
-    if (perf["bin_peak"] > BIN_DEPTH || (perf["bins_aged"] > 0) != (perf["bin_peak"] > 0))
-      tb_fail($sformatf("%s: PERF bin_peak %0d with %0d bins closed by age", what, perf["bin_peak"], perf["bins_aged"]));
+    check_bins(what, NUM_BINS);
+  endfunction
+
+  // Every emitted sample passed through one closed bin, and a bin that closes by age or early
+  // holds at least one sample and at most the peak. Early closes come at most one a cycle. An
+  // aged bin stayed open for the age limit, and at most open_bins bins are open at once, so the
+  // age closes are bounded by the cycles since the start.
+  function automatic void check_bins(string what, int unsigned open_bins);
+    longint unsigned partial = longint'(perf["bins_aged"]) + perf["bins_early"];
+    longint unsigned emitted = perf["emitted"];
+    longint unsigned closed  = longint'(perf["bins_full"]) + partial;
+    longint unsigned lowest  = longint'(perf["bins_full"]) * BIN_DEPTH + partial;
+    longint unsigned highest = longint'(perf["bins_full"]) * BIN_DEPTH + partial * perf["bin_peak"];
+    longint unsigned span    = now() - frame_start_cycle;
+    if (perf["bin_peak"] > BIN_DEPTH || (partial > 0) != (perf["bin_peak"] > 0))
+      tb_fail($sformatf("%s: PERF bin_peak %0d with %0d bins closed by age and %0d early", what, perf["bin_peak"],
+                        perf["bins_aged"], perf["bins_early"]));
     if (emitted < lowest || emitted > highest || (emitted > 0 && closed == 0))
-      tb_fail($sformatf("%s: PERF emitted %0d outside the %0d to %0d samples of %0d full and %0d aged bins (peak %0d)",
-                        what, emitted, lowest, highest, perf["bins_full"], perf["bins_aged"], perf["bin_peak"]));
+      tb_fail($sformatf("%s: PERF emitted %0d outside the %0d to %0d samples of %0d full, %0d aged and %0d early bins (peak %0d)",
+                        what, emitted, lowest, highest, perf["bins_full"], perf["bins_aged"], perf["bins_early"],
+                        perf["bin_peak"]));
+    if (perf["bins_early"] > span)
+      tb_fail($sformatf("%s: PERF bins_early %0d in %0d cycles, at most one a cycle", what, perf["bins_early"], span));
+    if (longint'(perf["bins_aged"]) * (AGE_LIMIT - 1) > longint'(open_bins) * span)
+      tb_fail($sformatf("%s: PERF bins_aged %0d, more than %0d open bins can age in %0d cycles at an age limit of %0d",
+                        what, perf["bins_aged"], open_bins, span, AGE_LIMIT));
   endfunction
 
   // every slot, marcher thread and MLP tag is released after frame done; a load
@@ -466,9 +484,9 @@ class ftb_env;
              perf["issued"], perf["composited"], perf["squashed"], perf["enc_issue"],
              perf["enc_window"], perf["mlp_stall"], mlp.max_outstanding, axi.max_reads_out,
              axi.max_writes_out);
-    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bin_peak %0d terminated %0d term_last %0d",
+    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bins_early %0d bin_peak %0d terminated %0d term_last %0d",
              what, perf["segments"], perf["slot_cycles"], perf["slots_peak"], perf["bins_full"],
-             perf["bins_aged"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
+             perf["bins_aged"], perf["bins_early"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
   endfunction
 
   // encoder cause and marcher lane counters, read once the engine is idle

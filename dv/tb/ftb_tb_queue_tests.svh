@@ -6,8 +6,8 @@ localparam bit [39:0] SURFACE_STRIDE = 40'h00_0100_0000;
 localparam bit [39:0] SCENE_B_BASE = 40'h05_0040_0000;
 localparam bit [39:0] SCENE_C_BASE = 40'h06_0080_0000;
 
-// bits of a shadowed descriptor word that the register keeps
-function automatic bit [31:0] desc_word_mask(int unsigned word);
+// bits of a shadowed descriptor word that the register keeps and the descriptor version reads
+function automatic bit [31:0] desc_word_mask(int unsigned word, bit [1:0] version = DESC_VERSION_BASE);
   if (word == 10 || word == 12) return 32'hFFFF_FFFF;
   if (word == 11 || word == 13) return 32'h0000_00FF;
   if (word == 16 || word == 35 || word == 37) return 32'h0000_FFFF;
@@ -16,11 +16,11 @@ function automatic bit [31:0] desc_word_mask(int unsigned word);
   if (word == 34) return 32'h00FF_FFFF;
   if (word == 39) return 32'h0000_000F;
   if (word >= 40 && word <= 42) return 32'hFFFF_FFFF;
-  if (word >= 48 && word <= 63) return 32'h0001_0FFF;
+  if (word >= 48 && word <= 63) return (version >= DESC_VERSION_INT8) ? 32'hFFFF_8FFF : 32'h0001_0FFF;
   return 32'h0;
 endfunction
 
-// foveation words, read only with DQ_CTRL.FORMAT set
+// foveation words, read from descriptor version 1 on
 function automatic bit [31:0] desc_fov_mask(int unsigned word);
   if (word == 44) return 32'h0000_0001;
   if (word == 45 || word == 46) return 32'hFFFF_FFFF;
@@ -52,8 +52,8 @@ class queued_frame;
   bit [39:0]   scene_base;
   bit          junk;
   bit          from_regs;
-  // descriptor for a ring read with DQ_CTRL.FORMAT set, and its LATE_GAZE flag
-  bit          format;
+  // descriptor version of the ring (DQ_CTRL.FORMAT), and the LATE_GAZE flag from version 1 on
+  bit [1:0]    format;
   bit          late_gaze;
   bit [31:0]   words[64];
 endclass
@@ -135,8 +135,8 @@ class ftb_queue_tests extends ftb_tests;
     for (int l = 0; l < 16; l++) words[48 + l] = 32'(level_res[l]) | ((l < 2) ? 32'h0001_0000 : 32'h0);
   endfunction
 
-  // The case's register writes as a descriptor, every ignored word and bit random. Without
-  // FORMAT the foveation words and LATE_GAZE are ignored, so they stay random as well.
+  // The case's register writes as a descriptor, every ignored word and bit random. At version 0
+  // the foveation words and LATE_GAZE are ignored, so they stay random as well.
   function automatic void build_desc(queued_frame f);
     bit [31:0] words[64];
     foreach (words[i]) words[i] = $urandom();
@@ -156,7 +156,7 @@ class ftb_queue_tests extends ftb_tests;
     words[13] = {24'h0, f.depth_base[39:32]};
     if (f.junk) begin
       for (int w = 0; w < 64; w++)
-        if (desc_shadow_word(w)) words[w] |= $urandom() & ~desc_word_mask(w);
+        if (desc_shadow_word(w)) words[w] |= $urandom() & ~desc_word_mask(w, f.format);
       if (f.format) words[44] |= $urandom() & ~desc_fov_mask(44);
       words[1] = $urandom();
     end else begin
@@ -173,7 +173,7 @@ class ftb_queue_tests extends ftb_tests;
   endfunction
 
   function automatic queued_frame new_frame(case_data c, string name, bit load = 0,
-                                            bit [39:0] scene_base = 0, bit junk = 0, bit format = 0,
+                                            bit [39:0] scene_base = 0, bit junk = 0, bit [1:0] format = 0,
                                             bit late_gaze = 0);
     queued_frame f = new();
     f.c          = c;

@@ -7,7 +7,7 @@ typedef struct {
 // coarse grid, fine grid and feature tables, 512 bytes a burst
 localparam int unsigned LOAD_BURSTS = (512 + 32 * 1024 + 1024 * 1024) / 512;
 
-typedef class ftb_fov_tests;
+typedef class ftb_int8_tests;
 
 class ftb_tests;
 
@@ -73,7 +73,7 @@ class ftb_tests;
       "load_pending_requests": test_load_pending_requests();
       "bin_stall":       test_bin_stall();
       default: begin
-        ftb_fov_tests others = new(env);
+        ftb_int8_tests others = new(env);
         bit known;
         others.dispatch(name, known);
         if (!known) tb_fail($sformatf("unknown test %s", name));
@@ -86,15 +86,14 @@ class ftb_tests;
   // registers
 
   // ID from the register table, not from the package
-  localparam bit [31:0] BLOCK_ID = 32'h4654_4202;
+  localparam bit [31:0] BLOCK_ID = 32'h4654_4203;
 
   // read-write registers with their reset values and writable bits, without
   // DQ_CTRL to keep the queue disabled and without the ring indices, whose
   // writes are checked against DQ_SIZE
   function automatic void reg_table(ref reg_spec_t regs[$]);
-    bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
-    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_1FFF});
+    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_3FFF});
     regs.push_back('{REG_SCENE_BASE_LO, 32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_SCENE_BASE_HI, 32'h0,        32'h0000_00FF});
     regs.push_back('{REG_RGBA_BASE_LO,  32'h0,        32'hFFFF_F000});
@@ -122,15 +121,21 @@ class ftb_tests;
     regs.push_back('{REG_FOV_GAZE,      32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_FOV_RADII,     32'h0,        32'hFFFF_FFFF});
     for (int l = 0; l < 16; l++)
-      regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
+      regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), level_reset_value(l), 32'hFFFF_8FFF});
     regs.push_back('{REG_DQ_BASE_LO,    32'h0,        32'hFFFF_FF00});
     regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
+  endfunction
+
+  // LEVEL[l] after reset: the resolution, DENSE on levels 0 and 1, INT8 clear and a scale of 1.0
+  function automatic bit [31:0] level_reset_value(int unsigned l);
+    bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
+    return {15'h3C00, (l < 2) ? 1'b1 : 1'b0, 1'b0, 3'd0, level_reset[l]};
   endfunction
 
   // every counter register: the frame counters, the encoder causes and the marcher lane blocks
   function automatic void perf_addresses(ref bit [11:0] addrs[$]);
     addrs.delete();
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TILES; a += 4) addrs.push_back(a);
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_BINS_EARLY; a += 4) addrs.push_back(a);
     for (int lane = 0; lane < NUM_LANES; lane++)
       foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
   endfunction
@@ -189,7 +194,7 @@ class ftb_tests;
 
     // PSLVERR cases, nothing may change
     bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0BC,
-                 12'h15C, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
+                 12'h160, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
                  12'h181, 12'h196, 12'h0B1, 12'h0B6, 12'h15A};
     read_only = '{REG_ID, REG_STATUS};
@@ -240,11 +245,13 @@ class ftb_tests;
     env.apb.write(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE));
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "W1C");
 
-    // no scene is flagged ahead of a bad origin
+    // no scene is flagged ahead of a bad origin and a bad INT8 scale
     env.apb.write(REG_POSE_BASE + 12'h0C, 32'h0080_0000);
+    env.apb.write(REG_LEVEL_BASE + 12'h14, {5'd0, 10'h155, 1'b0, 1'b1, 3'd0, 12'd80});
+    env.apb.write(REG_LEVEL_BASE + 12'h18, {5'd31, 10'h000, 1'b0, 1'b1, 3'd0, 12'd111});
     env.apb.write(REG_CTRL, 32'h1);
     env.cycles(4);
-    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "no scene ahead of origin");
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "no scene ahead of origin and scale");
     env.apb.write(REG_IRQ_STATUS, IRQ_ALL);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
@@ -293,20 +300,37 @@ class ftb_tests;
     env.apb.write(REG_DQ_PROD, 32'h5);
 
     // FORMAT alone leaves the queue stopped, and byte 0 holds both fields
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFE);
-    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT alone");
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFA);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT 1 alone");
     env.cycles(4);
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT alone");
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FF01, 4'hE);
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FF05, 4'hE);
     env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without strobe 0");
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFC);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL.FORMAT 2 alone");
+    env.cycles(4);
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT 2 alone");
+
+    // FORMAT 3 is refused and changes nothing, with or without ENABLE
+    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'h0000_0006, 4'hF, data, err);
+    if (!err) tb_fail("DQ_CTRL.FORMAT 3 completed without PSLVERR");
+    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFF, 4'hF, data, err);
+    if (!err) tb_fail("DQ_CTRL.FORMAT 3 with ENABLE completed without PSLVERR");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL after refused writes of FORMAT 3");
+    env.cycles(4);
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after refused writes of FORMAT 3");
     env.apb.write(REG_DQ_CTRL, 32'h0);
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL cleared");
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFF);
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFF3);
     env.apb.read_expect(REG_DQ_CTRL, 32'h3, '1, "DQ_CTRL reserved bits");
     env.cycles(4);
     env.read_status(status);
     if (status != 32'h28)
       tb_fail($sformatf("STATUS 0x%02h with the queue enabled and empty, expected 0x28", status));
+    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'h0000_0006, 4'hF, data, err);
+    if (!err) tb_fail("DQ_CTRL.FORMAT 3 without ENABLE completed without PSLVERR while the queue runs");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h3, '1, "DQ_CTRL after a refused write of FORMAT 3 while the queue runs");
+    env.apb.read_expect(REG_STATUS, 32'h28, '1, "STATUS after a refused write of FORMAT 3 while the queue runs");
     foreach (locked[i]) begin
       env.apb.xfer(1'b1, locked[i], ~written[i], 4'hF, data, err);
       if (!err) tb_fail($sformatf("write to 0x%03h completed without PSLVERR while the queue runs", locked[i]));
@@ -369,16 +393,18 @@ class ftb_tests;
 
   // segment, slot and bin figures of the last frame
   task automatic pipeline_metrics(string prefix);
-    longint unsigned closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"];
+    longint unsigned closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"] + env.perf["bins_early"];
     env.metric({prefix, "_squash_fraction"}, env.ratio(env.perf["squashed"], env.perf["emitted"]));
     env.metric({prefix, "_slots_peak"}, real'(env.perf["slots_peak"]));
     env.metric({prefix, "_slots_mean"}, env.ratio(env.perf["slot_cycles"], env.perf["cycles"]));
     env.metric({prefix, "_segment_mean_length"}, env.ratio(env.perf["emitted"], env.perf["segments"]));
     env.metric({prefix, "_bins_full"}, real'(env.perf["bins_full"]));
     env.metric({prefix, "_bins_aged"}, real'(env.perf["bins_aged"]));
-    env.metric({prefix, "_bin_peak_aged"}, real'(env.perf["bin_peak"]));
+    env.metric({prefix, "_bins_early"}, real'(env.perf["bins_early"]));
+    env.metric({prefix, "_bin_peak"}, real'(env.perf["bin_peak"]));
     env.metric({prefix, "_bin_mean_at_close"}, closed ? real'(env.perf["emitted"]) / real'(closed) : 0.0);
     env.metric({prefix, "_bins_aged_share"}, closed ? real'(env.perf["bins_aged"]) / real'(closed) : 0.0);
+    env.metric({prefix, "_bins_early_share"}, closed ? real'(env.perf["bins_early"]) / real'(closed) : 0.0);
   endtask
 
   // segment policy registers as the frame used them
@@ -452,8 +478,8 @@ class ftb_tests;
         else void'(env.sb.same_as(c, color, depth, what));
         if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
         if (k == 1 && env.perf["squashed"] == 0) tb_fail({what, ": no sample squashed"});
-        $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
-                 env.perf["bins_aged"]);
+        $display("%s: %0d squashed, %0d bins full, %0d aged, %0d early", what, env.perf["squashed"],
+                 env.perf["bins_full"], env.perf["bins_aged"], env.perf["bins_early"]);
       end
     end
     env.mlp.set_latency("random");
@@ -578,9 +604,9 @@ class ftb_tests;
     env.metric("lane_walk_frame_cycles", real'(env.perf["cycles"]));
   endtask
 
-  // every sample in one brick, so the brick's bins close one after another; how many close
-  // full and how many early depends on when the encoder would idle, so only the count of
-  // closes against the bin size is checked here
+  // Every sample is in one brick, so the brick's bins close one after another and one is open at
+  // a time. How many close full depends on when the encoder would idle, but the samples reach
+  // the binner more slowly than the encoder takes them, so bins close early.
   task automatic test_frame_onebrick();
     longint unsigned closed;
     case_data c = get_case("CASE");
@@ -589,10 +615,14 @@ class ftb_tests;
     env.render(c, "one-brick frame");
     env.metric("onebrick_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
     pipeline_metrics("onebrick");
-    closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"];
+    closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"] + env.perf["bins_early"];
     if (closed * BIN_DEPTH < env.perf["emitted"])
       tb_fail($sformatf("one-brick frame: %0d bins closed (%0d full) for %0d samples", closed,
                         env.perf["bins_full"], env.perf["emitted"]));
+    env.check_bins("one-brick frame, one open bin", 1);
+    if (env.perf["bins_early"] == 0)
+      tb_fail($sformatf("one-brick frame: no bin closed early, %0d full and %0d aged", env.perf["bins_full"],
+                        env.perf["bins_aged"]));
   endtask
 
   // another segment table and contact count give the identical image
