@@ -59,5 +59,6 @@ package ftb_tb_pkg;
   `include "ftb_tb_tests.svh"
   `include "ftb_tb_queue_tests.svh"
   `include "ftb_tb_fov_tests.svh"
+  `include "ftb_tb_int8_tests.svh"
 
 endpackage

@@ -115,7 +115,8 @@ module tb_top;
     env = new(ctl_if, apb_if, axi_if, mlp_if);
     tests = new(env);
     if (test_name == "fov_r1all") env.watchdog_cycles = 64'd12_000_000;
-    else if (test_name == "frame_content" || test_name == "frame_content_b" || test_name == "frame_fov_content")
+    else if (test_name == "frame_content" || test_name == "frame_content_b" || test_name == "frame_fov_content" ||
+             test_name == "frame_int8_content")
       env.watchdog_cycles = 64'd8_000_000;
     else env.watchdog_cycles = 64'd4_000_000;
     if ($value$plusargs("WATCHDOG=%d", watchdog)) env.watchdog_cycles = watchdog;
