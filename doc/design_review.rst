@@ -296,8 +296,8 @@ last three.
      - Depth is staged from the color reads of each output tile at every
        rate, as at full rate.
      - ``unit-writeback`` (data of every beat at rates 2 and 4),
-       ``top-frame_fov_empty_720`` (pixels a cycle, printed and held to no
-       bound)
+       ``top-frame_fov_empty_720`` (pixels a cycle, printed and held to at
+       least 0.98 of the write bound)
    * - A queued descriptor is fetched while the frame before it runs, so a
        gaze written into it is at least a frame old when its frame starts,
        and a saccade lands the fovea where the eye was.
