@@ -1,6 +1,9 @@
 module ftb_fp16_mul
   import ftb_pkg::*;
-(
+#(
+    // the exact product is scaled by 2^ExpOffset before it is rounded and range checked
+    parameter int ExpOffset = 0
+) (
     input  logic              clk_i,
     input  logic [       1:0] en_i,
     input  logic [FP16_W-1:0] a_i,
@@ -17,8 +20,13 @@ module ftb_fp16_mul
   localparam int unsigned PartialW = SigW + PieceW;
   localparam int unsigned SumW = ExpW + 2;
   localparam logic [ExpW-1:0] ExpMax = '1;
-  localparam logic signed [SumW-1:0] Bias = SumW'(15);
+  localparam logic signed [SumW-1:0] Bias = SumW'(15 - ExpOffset);
   localparam logic [FP16_W-1:0] QuietNan = 16'h7E00;
+
+  // a product of normal operands has a biased exponent from -13 to 48 before the offset
+  if (ExpOffset < -51 || ExpOffset > 15) begin : g_offset_check
+    $fatal(1, "ExpOffset must keep the exponent within SumW bits");
+  end
 
   typedef enum logic [1:0] {
     ClassNormal,
