@@ -21,8 +21,8 @@ module ftb_encoder
     output logic                       perf_issue_o
 );
 
-  localparam int unsigned NumStages = 24;
-  localparam int unsigned StRead = 10;
+  localparam int unsigned NumStages = 27;
+  localparam int unsigned StRead = 9;
   localparam int unsigned BufDepth = NumStages + 4;
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
   localparam int unsigned EncW = $bits(enc_out_t);

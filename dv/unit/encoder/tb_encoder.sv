@@ -13,7 +13,7 @@ module tb_encoder;
   localparam int unsigned ModeStream = 1;
   localparam int unsigned NoneMark = 16'hFFFF;
   // latency budget of the encoder within the transit path
-  localparam int unsigned MaxDepth = 25;
+  localparam int unsigned MaxDepth = 28;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b1;
