@@ -25,7 +25,7 @@ module ftb_encoder
   localparam int unsigned StRead = 9;
   localparam int unsigned BufDepth = NumStages + 4;
   localparam int unsigned CreditW = $clog2(BufDepth + 1);
-  localparam int unsigned EncW = $bits(enc_out_t);
+  localparam int unsigned FeatW = NUM_FEATURES * FP16_W;
 
   // input handshake and dead-slot squash
   logic in_fire;
@@ -120,32 +120,48 @@ module ftb_encoder
   // the issue strobe leaves from a flop, a cycle late, to keep the dead-slot select off the port
   assign perf_issue_o = valid_q[1];
 
-  // output buffer
-  enc_out_t result;
+  // Output buffer. The features and the sample fields are held in two queues of BufDepth
+  // entries that push and pop together, because one array of whole entries would pass the
+  // size that synthesis builds from flops.
   logic buf_ready;
   logic [$clog2(BufDepth+1)-1:0] buf_count;
-
-  assign result = '{
-          tag: side_q[NumStages].tag,
-          t: side_q[NumStages].t,
-          delta: side_q[NumStages].delta,
-          feat: feat
-      };
+  logic [NUM_FEATURES-1:0][FP16_W-1:0] out_feat;
+  logic side_buf_ready;
+  logic side_buf_valid;
+  logic [$clog2(BufDepth+1)-1:0] side_buf_count;
+  side_t out_side;
 
   ftb_fifo #(
-      .Width(EncW),
+      .Width(FeatW),
       .Depth(BufDepth)
-  ) u_out_buf (
+  ) u_feat_buf (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (valid_q[NumStages]),
       .in_ready_o (buf_ready),
-      .in_i       (result),
+      .in_i       (feat),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_o      (out_o),
+      .out_o      (out_feat),
       .count_o    (buf_count)
   );
+
+  ftb_fifo #(
+      .Width($bits(side_t)),
+      .Depth(BufDepth)
+  ) u_side_buf (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (valid_q[NumStages]),
+      .in_ready_o (side_buf_ready),
+      .in_i       (side_q[NumStages]),
+      .out_valid_o(side_buf_valid),
+      .out_ready_i(out_ready_i),
+      .out_o      (out_side),
+      .count_o    (side_buf_count)
+  );
+
+  assign out_o = '{tag: out_side.tag, t: out_side.t, delta: out_side.delta, feat: out_feat};
 
   assign out_fire = out_valid_o && out_ready_i;
 
@@ -164,6 +180,9 @@ module ftb_encoder
   `FTB_ASSERT(credit_bound, 32'(credit_q) <= BufDepth)
   `FTB_ASSERT(credit_matches, credit_q == in_flight)
   `FTB_ASSERT(buffer_never_full_on_push, valid_q[NumStages] |-> buf_ready)
+  `FTB_ASSERT(
+      buffers_in_step,
+      {side_buf_ready, side_buf_valid, side_buf_count} == {buf_ready, out_valid_o, buf_count})
   `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown(out_o))
   `FTB_ASSERT(squash_known, squash_valid_o |-> !$isunknown(squash_o))
   // the flag holds until the token is counted, because the segment cannot be accounted before
