@@ -750,10 +750,16 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 28-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 24 stages to the buffer. The buffer holds the pipeline
+credit of the 31-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 27 stages to the buffer, so a sample reaches the
+output 28 cycles after its input handshake. The buffer holds the pipeline
 depth plus four entries, so a stalled output does not throttle a full stream
-at once, and stays below the size at which synthesis asks for a macro.
+at once. One sample a cycle needs at least 29 entries. An entry is 573 bits,
+and one array of 29 or more entries would pass the 16,384 bits that
+synthesis builds from flops. The buffer is therefore held as two queues that
+push and pop together, one of the 512 feature bits (15,872 bits) and one of
+the tag, t and delta (1,891 bits), and the encoder asserts that their counts
+stay equal.
 Every FP16 multiply and add takes three stages. A multiply registers three
 partial products of the significands with the operand classes, then their
 sum, and then rounds and normalizes. An add registers the larger operand
@@ -781,29 +787,52 @@ which is loaded in every cycle and therefore kept apart by synthesis.
    * - 5
      - vertex halves and fractions
    * - 6
-     - index products and bank addresses, interpolation weights
+     - index products, bank addresses and half selects, interpolation weights
    * - 7 to 9
-     - pair weights (FP16 multiplies)
+     - pair weights (FP16 multiplies), feature read in stage 9 with the bank
+       addresses held until then
    * - 10 to 12
-     - corner weights (FP16 multiplies), feature read in stage 10 with the bank
-       addresses held until then, read data registered in stage 12
+     - corner weights (FP16 multiplies), read data registered in stage 11,
+       half select and INT8 conversion in stage 12
    * - 13 to 15
      - corner products (FP16 multiplies)
    * - 16 to 24
-     - FP16 sum tree, three stages a level, the last sum registered as the engine output
+     - FP16 sum tree, three stages a level
+   * - 25 to 27
+     - scale multiply of an INT8 level (FP16 multiply) or the FP16 sum held
+       beside it, the feature registered as the engine output
 
-Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 6. The addresses wait four
-stages so that the read data and the corner weights meet in stage 12. The
-interpolation weights are stored in bank order
+Only the low 12 bits of each index product are kept, so the products and
+the exclusive-or share stage 6. The bank address is the low 11 bits of the
+index in both formats. Bit 11 of a hashed INT8 level's index is its half
+select, which is 0 for an FP16 level and a dense one. The half selects
+travel beside the addresses, which wait three stages, and on past the read,
+so that the read data meets them in stage 11 and its converted entries meet
+the corner weights in stage 12. The interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
 32 bits, each a single-port RAM without an output register. Each level
-engine registers its eight entries in stage 12 itself, so the bank outputs
+engine registers its eight words in stage 11 itself, so the bank outputs
 drive no logic before a register and the store's read data needs no budget
 at the encoder's ports.
+
+The conversion stage takes the half of each word that its half select names
+and turns each byte into the FP16 value of its two's complement integer,
+which is exact. The word of an FP16 level passes unchanged, so the corner
+products and the sum tree are the same in both formats. The sum of an INT8
+level is then multiplied by its scale in an ``ftb_fp16_mul`` whose exponent
+offset of -8 takes the factor 2^-8 before the one rounding. For an FP16
+level that multiplier is not enabled, and the sum is delayed by three
+registers instead, so its features are those of the sum tree bit for bit.
+The format and the scale are level constants loaded from ``cfg_i`` a cycle
+after it changes, like the resolution, because they change only between
+frames. Checks tag each sample at the input handshake and keep its format,
+half selects and unscaled sum under the tag. They assert that the half
+selects used by the conversion and the format and scale used by the
+multiply are the sample's own, and that an FP16 level's output is its
+unscaled sum.
 
 Each level of the store registers its own copy of the ``feat_wr`` strobe,
 index and data, loaded only by a strobe for that level, and its eight banks
