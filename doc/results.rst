@@ -522,17 +522,17 @@ to about 100 ps from run to run.
      - 5,731
      - 16,660
    * - encoder
-     - +63.1
-     - met, +168
-     - 629,765
-     - 112,446
-     - 88,174
+     - +8.8
+     - met, +148
+     - 694,057
+     - 122,409
+     - 96,205
    * - level engine (one of 16)
-     - +78.7
-     - met, +199
-     - 36,590
-     - 5,930
-     - 4,925
+     - +74.2
+     - met, +191
+     - 39,647
+     - 6,433
+     - 5,349
    * - feature store
      - +768.4
      - met, +618
@@ -572,8 +572,13 @@ to about 100 ps from run to run.
 
 The ray generator and marcher rows are of the present RTL, with the Newton
 steps and the marcher's lane and skip products in shared modules, and gave
-the same figures as the RTL before that change. The marcher's +7.4 ps of an
-earlier run was not reproduced on either. Its worst path, like the port
+the same figures as the RTL before that change. The encoder and level
+engine rows are of the RTL with INT8 levels, whose engines take 27 stages.
+At commit 174d0fd, before them, the same runs gave the encoder -8.6 ps (a
+resolution product of one engine), met by 147 ps, with 629,805 cells and
+112,446 flops, and the level engine +78.7 ps, met by 199 ps, with 36,590
+cells and 5,930 flops. The marcher's +7.4 ps of an earlier run was not
+reproduced on either. Its worst path, like the port
 paths of the ray generator and ray table, runs through an unbuffered
 inverter that drives two dozen loads (the selected span into the landing
 product). The ray table row is of its last change, from the run just before

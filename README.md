@@ -149,8 +149,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   round-robin choice, and the AXI slice data registers are not reset (their valids are).
 - The wake-up bound is tested by the tag manager drain's own testbench, and the tag manager
   testbench's compositor model holds one slot at a time.
-- The synthesis read warns that a read of the encoder's 28-entry output buffer could pass its end;
-  its pointers wrap at 27 and never do.
+- The synthesis read warns that a read of the encoder's 31-entry output buffer queues could pass
+  their end; their pointers wrap at 30 and never do.
 - The encoder cause counters count a bin as closed only from the cycle after it fills, ages or
   closes early, so that cycle counts as OPEN.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
