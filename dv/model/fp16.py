@@ -111,6 +111,31 @@ def add(a, b):
     return round_exact(1 if n < 0 else 0, abs(n), low)
 
 
+def from_int8(byte):
+    """int8(v): the two's complement byte as an exact FP16 pattern, 0 as +0"""
+    value = byte - 256 if byte & 0x80 else byte
+    if value == 0:
+        return 0
+    return round_exact(1 if value < 0 else 0, abs(value), 0)
+
+
+def mulscale(a, scale):
+    """a S 2^-8 rounded once, S the 15-bit pattern of a positive normal FP16"""
+    exponent = (scale >> 10) & 0x1F
+    if not 1 <= exponent <= 30:
+        raise ValueError(f"scale {scale:#x} has exponent field {exponent}")
+    if is_nan(a):
+        return NAN
+    sign = sign_of(a)
+    if is_inf(a):
+        return (sign << 15) | 0x7C00
+    if is_zero(a):
+        return sign << 15
+    ma, ea = significand(a)
+    ms, es = significand(scale)
+    return round_exact(sign, ma * ms, ea + es - 8)
+
+
 def to_float(h):
     """value of an FP16 pattern with subnormals flushed"""
     if is_nan(h):
@@ -167,6 +192,12 @@ def vmul(a, b):
 def vadd(a, b):
     with np.errstate(invalid="ignore"):
         return vround(a + b)
+
+
+def vmulscale(a, scale):
+    """mulscale of float64 arrays holding FP16 values; a S is exact in float64"""
+    with np.errstate(invalid="ignore"):
+        return vround(np.asarray(a, dtype=np.float64) * DECODE[scale & 0x7FFF] * 2.0 ** -8)
 
 
 def vbits(y):

@@ -46,13 +46,22 @@ RO, WO, RW, W1C = "RO", "WO", "RW", "W1C"
 
 LEVEL_RESET = [16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048]
 
+# LEVEL fields
+LEVEL_INT8 = 1 << 15
+LEVEL_DENSE = 1 << 16
+LEVEL_SCALE_SHIFT = 17
+SCALE_RESET = 0x3C00
+LEVEL_MASK = 0xFFFF8FFF
+# the bits of a LEVEL word that descriptors below version 2 read
+LEVEL_FP16_MASK = 0x10FFF
+
 # offset: name, access, reset, mask, shadowed
 REGISTERS = {
-    0x000: ("ID", RO, 0x46544202, 0xFFFFFFFF, False),
+    0x000: ("ID", RO, 0x46544203, 0xFFFFFFFF, False),
     0x004: ("CTRL", WO, 0, 0x3, False),
     0x008: ("STATUS", RO, 0x8, 0x7F, False),
-    0x00C: ("IRQ_STATUS", W1C, 0, 0x1FFF, False),
-    0x010: ("IRQ_ENABLE", RW, 0, 0x1FFF, False),
+    0x00C: ("IRQ_STATUS", W1C, 0, 0x3FFF, False),
+    0x010: ("IRQ_ENABLE", RW, 0, 0x3FFF, False),
     0x020: ("SCENE_BASE_LO", RW, 0, 0xFFFFF000, False),
     0x024: ("SCENE_BASE_HI", RW, 0, 0xFF, False),
     0x028: ("RGBA_BASE_LO", RW, 0, 0xFFFFF000, True),
@@ -77,7 +86,7 @@ REGISTERS = {
     0x0B0: ("FOV_CTRL", RW, 0, 0x1, True),
     0x0B4: ("FOV_GAZE", RW, 0, 0xFFFFFFFF, True),
     0x0B8: ("FOV_RADII", RW, 0, 0xFFFFFFFF, True),
-    0x180: ("DQ_CTRL", RW, 0, 0x3, False),
+    0x180: ("DQ_CTRL", RW, 0, 0x7, False),
     0x184: ("DQ_BASE_LO", RW, 0, 0xFFFFFF00, False),
     0x188: ("DQ_BASE_HI", RW, 0, 0xFF, False),
     0x18C: ("DQ_SIZE", RW, 0, 0xFF, False),
@@ -87,7 +96,7 @@ REGISTERS = {
 PERF_NAMES = ["CYCLES", "RAYS", "EMITTED", "ISSUED", "COMPOSITED", "SQUASHED", "ENC_ISSUE",
               "ENC_WINDOW", "MLP_STALL", "SEGMENTS", "SLOT_CYCLES", "SLOTS_PEAK", "BINS_FULL",
               "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST", "ENC_KILL", "ENC_HELD",
-              "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES"]
+              "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES", "BINS_EARLY"]
 LANE_NAMES = ["ISSUE", "CREDIT", "NO_ELIGIBLE", "NO_THREAD", "POINTS", "SKIPS"]
 LANES = 4
 for _i, _name in enumerate(PERF_NAMES):
@@ -101,8 +110,9 @@ for _i in range(12):
                                  0xFFFFFF, True)
 for _l in range(16):
     REGISTERS[0x0C0 + 4 * _l] = (f"LEVEL{_l}", RW,
-                                 LEVEL_RESET[_l] | ((1 << 16) if _l < 2 else 0),
-                                 0x10FFF, True)
+                                 LEVEL_RESET[_l] | (LEVEL_DENSE if _l < 2 else 0)
+                                 | (SCALE_RESET << LEVEL_SCALE_SHIFT),
+                                 LEVEL_MASK, True)
 OFFSETS = {name: offset for offset, (name, *_rest) in REGISTERS.items()}
 
 IRQ_FRAME_DONE = 1 << 0
@@ -110,6 +120,15 @@ IRQ_SCENE_DONE = 1 << 1
 IRQ_ERR_NO_SCENE = 1 << 5
 IRQ_ERR_ORIGIN = 1 << 6
 IRQ_ERR_QUEUE_BUSY = 1 << 12
+IRQ_ERR_SCALE = 1 << 13
+
+# DQ_CTRL.FORMAT, the descriptor version of the ring
+DQ_FORMAT_SHIFT = 1
+DESC_VERSION_BASE = 0
+DESC_VERSION_FOV = 1
+DESC_VERSION_INT8 = 2
+DESC_FLAG_SCENE_LOAD = 1 << 1
+DESC_FLAG_LATE_GAZE = 1 << 2
 
 # written only while QUEUE_RUNNING and FRAME_BUSY are clear
 QUEUE_LOCKED = (0x184, 0x188, 0x18C, 0x194)
@@ -126,6 +145,19 @@ def signed(value, width):
 
 def sat_s24(x):
     return max(-(1 << 23), min((1 << 23) - 1, x))
+
+
+def origin_out_of_range(values):
+    for row in range(3):
+        t = signed(values[0x050 + 4 * (4 * row + 3)], 24)
+        if t < -0x400000 or t >= 0x480000:
+            return True
+    return False
+
+
+def scale_refused(word):
+    """an INT8 level whose SCALE exponent field is 0 or 31"""
+    return bool(word & LEVEL_INT8) and ((word >> 27) & 0x1F) in (0, 31)
 
 
 class Registers:
@@ -155,6 +187,8 @@ class Registers:
         after = (self.values[offset] & ~(byte_mask & mask)) | data
         size, prod, cons = self.values[0x18C], self.values[0x190], self.values[0x194]
         if offset in (0x190, 0x194) and after > size or offset == 0x18C and after < max(prod, cons):
+            return True
+        if offset == 0x180 and (after >> DQ_FORMAT_SHIFT) & 3 == 3:
             return True
         if access == W1C:
             self.values[offset] &= ~data
@@ -189,12 +223,61 @@ class Registers:
         if not self.scene_valid:
             self.values[0x00C] |= IRQ_ERR_NO_SCENE
             return None
-        for row in range(3):
-            t = signed(self.values[0x050 + 4 * (4 * row + 3)], 24)
-            if t < -0x400000 or t >= 0x480000:
-                self.values[0x00C] |= IRQ_ERR_ORIGIN
-                return None
+        if origin_out_of_range(self.values):
+            self.values[0x00C] |= IRQ_ERR_ORIGIN
+            return None
+        if any(scale_refused(self.values[0x0C0 + 4 * level]) for level in range(16)):
+            self.values[0x00C] |= IRQ_ERR_SCALE
+            return None
         return FrameConfig(dict(self.values))
+
+    def descriptor_frame(self, words):
+        """the frame of a 64-word descriptor at the ring's version, or None when malformed
+
+        The registers give FOV_GAZE and FOV_RADII for LATE_GAZE, as they
+        stand in the accept cycle.
+        """
+        version = (self.values[0x180] >> DQ_FORMAT_SHIFT) & 3
+        return descriptor_config(words, version, self.values)
+
+
+# descriptor words: the low address words are taken whole, the others as the registers
+DESC_ADDRESS_WORDS = (10, 12)
+DESC_ADDRESS_HIGH_WORDS = (11, 13)
+DESC_REGISTER_WORDS = tuple(range(16, 40)) + (40, 41, 42)
+DESC_FOV_WORDS = (44, 45, 46)
+DESC_LEVEL_WORDS = tuple(range(48, 64))
+
+
+def descriptor_config(words, version, live):
+    """FrameConfig of a descriptor read at a version, None when malformed
+
+    live holds the register values of the accept cycle, used for LATE_GAZE
+    only. Words and bits that the version does not read are ignored.
+    """
+    if version not in (DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8):
+        raise ValueError(f"descriptor version {version}")
+    values = {offset: spec[2] for offset, spec in REGISTERS.items()}
+    for word in DESC_ADDRESS_WORDS:
+        values[4 * word] = words[word]
+    for word in DESC_ADDRESS_HIGH_WORDS + DESC_REGISTER_WORDS:
+        values[4 * word] = words[word] & REGISTERS[4 * word][3]
+    values[0x0B0] = values[0x0B4] = values[0x0B8] = 0
+    if version >= DESC_VERSION_FOV:
+        for word in DESC_FOV_WORDS:
+            values[4 * word] = words[word] & REGISTERS[4 * word][3]
+        if words[1] & DESC_FLAG_LATE_GAZE:
+            values[0x0B4], values[0x0B8] = live[0x0B4], live[0x0B8]
+    level_mask = LEVEL_MASK if version >= DESC_VERSION_INT8 else LEVEL_FP16_MASK
+    for word in DESC_LEVEL_WORDS:
+        values[4 * word] = words[word] & level_mask
+
+    malformed = (values[0x040] & 0xFF == 0 or values[0x040] >> 8 & 0xFF == 0
+                 or origin_out_of_range(values)
+                 or words[10] & 0xFFF or words[12] & 0xFFF
+                 or words[1] & DESC_FLAG_SCENE_LOAD and words[8] & 0xFFF
+                 or any(scale_refused(values[4 * word]) for word in DESC_LEVEL_WORDS))
+    return None if malformed else FrameConfig(values)
 
 
 class FrameConfig:
@@ -217,12 +300,17 @@ class FrameConfig:
         self.t_thresh = v[0x088]
         self.depth_scale = v[0x08C]
         self.bg = [v[0x090] & 0xFFFF, v[0x090] >> 16, v[0x094] & 0xFFFF]
-        self.hash_k = [v[0x0A0 + 4 * i] & 0x7FF for i in range(3)]
+        self.hash_k = [v[0x0A0 + 4 * i] & 0xFFF for i in range(3)]
+        # levels hold (s, dense) as before INT8; int8 and scale are per level beside them
         self.levels = []
+        self.int8 = []
+        self.scale = []
         for level in range(16):
             word = v[0x0C0 + 4 * level]
             res = (word & 0xFFF) or 1
-            self.levels.append((res, bool(word >> 16 & 1) and res <= 23))
+            self.levels.append((res, bool(word & LEVEL_DENSE) and res <= 23))
+            self.int8.append(bool(word & LEVEL_INT8))
+            self.scale.append((word >> LEVEL_SCALE_SHIFT) & 0x7FFF)
         self.fov_enable = bool(v[0x0B0] & 1)
         self.gaze = (signed(v[0x0B4], 16), signed(v[0x0B4] >> 16, 16))
         self.radii = (v[0x0B8] & 0xFFFF, v[0x0B8] >> 16)
@@ -351,11 +439,18 @@ class Scene:
         words = np.frombuffer(image, dtype="<u4", count=16 * 2048 * 8,
                               offset=FEAT_OFFSET).astype(np.int64)
         words = words.reshape(16, 2048, 8).transpose(0, 2, 1)
+        self.words = words
         # per level and bank, the feature values as float64
         self.feat0 = fp16.DECODE[words & 0xFFFF]
         self.feat1 = fp16.DECODE[words >> 16]
         self.flat0 = self.feat0.reshape(16, 8 * 2048)
         self.flat1 = self.feat1.reshape(16, 8 * 2048)
+
+        # the same words read as INT8 levels: entry i of a bank in the low half of
+        # word i below 2048 and in the high half of word i - 2048 from there
+        entries = np.concatenate([words & 0xFFFF, words >> 16], axis=2)
+        self.int0 = (((entries & 0xFF) ^ 0x80) - 0x80).astype(np.float64).reshape(16, 8 * 4096)
+        self.int1 = (((entries >> 8) ^ 0x80) - 0x80).astype(np.float64).reshape(16, 8 * 4096)
 
         coarse = np.unpackbits(np.frombuffer(image, dtype=np.uint8, count=512),
                                bitorder="little").astype(bool)
@@ -578,14 +673,32 @@ def march(config, scene, rays, chunk=1 << 22):
             "owner": owner, "k": k, "t": t, "pos": pos, "contact": contact, "last": last}
 
 
+def corner_entries(config, level, pos):
+    """bank and entry index of the eight corners of (3, N) positions at one level, (8, N) each"""
+    res, dense = config.levels[level]
+    mask = 0xFFF if config.int8[level] else 0x7FF
+    k0, k1, k2 = config.hash_k
+    cell = (pos * res) >> 24
+    half = (res + 2) >> 1
+    banks, indices = [], []
+    for c in range(8):
+        x = [cell[i] + ((c >> i) & 1) for i in range(3)]
+        banks.append((x[0] & 1) + 2 * (x[1] & 1) + 4 * (x[2] & 1))
+        h = [x[i] >> 1 for i in range(3)]
+        if dense:
+            indices.append(h[0] + half * (h[1] + half * h[2]))
+        else:
+            indices.append(((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & mask)
+    return np.stack(banks), np.stack(indices)
+
+
 def encode(config, scene, pos):
     """32 FP16 features per sample, (N, 32) patterns"""
     n = pos.shape[1]
     out = np.empty((n, 32), dtype=np.int64)
-    k0, k1, k2 = config.hash_k
-    for level, (res, dense) in enumerate(config.levels):
+    for level, (res, _dense) in enumerate(config.levels):
+        int8 = config.int8[level]
         xs = pos * res
-        cell = xs >> 24
         frac = (xs >> 8) & 0xFFFF
         w0 = WEIGHT[65536 - frac]
         w1 = WEIGHT[frac]
@@ -593,24 +706,24 @@ def encode(config, scene, pos):
         for b0 in range(2):
             for b1 in range(2):
                 pair[b0, b1] = fp16.vmul(w1[0] if b0 else w0[0], w1[1] if b1 else w0[1])
+        banks, indices = corner_entries(config, level, pos)
+        if int8:
+            entries = banks * 4096 + indices
+            table0, table1 = scene.int0[level], scene.int1[level]
+        else:
+            entries = banks * 2048 + indices
+            table0, table1 = scene.flat0[level], scene.flat1[level]
         p0, p1 = [], []
-        half = (res + 2) >> 1
         for c in range(8):
             b = [(c >> i) & 1 for i in range(3)]
-            x = [cell[i] + b[i] for i in range(3)]
-            bank = (x[0] & 1) + 2 * (x[1] & 1) + 4 * (x[2] & 1)
-            h = [x[i] >> 1 for i in range(3)]
-            if dense:
-                index = h[0] + half * (h[1] + half * h[2])
-            else:
-                index = ((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & 0x7FF
             w = fp16.vmul(pair[b[0], b[1]], w1[2] if b[2] else w0[2])
-            entry = bank * 2048 + index
-            p0.append(fp16.vmul(w, scene.flat0[level].take(entry)))
-            p1.append(fp16.vmul(w, scene.flat1[level].take(entry)))
+            p0.append(fp16.vmul(w, table0.take(entries[c])))
+            p1.append(fp16.vmul(w, table1.take(entries[c])))
         for j, p in ((2 * level, p0), (2 * level + 1, p1)):
             total = fp16.vadd(fp16.vadd(fp16.vadd(p[0], p[1]), fp16.vadd(p[2], p[3])),
                               fp16.vadd(fp16.vadd(p[4], p[5]), fp16.vadd(p[6], p[7])))
+            if int8:
+                total = fp16.vmulscale(total, config.scale[level])
             out[:, j] = fp16.vbits(total)
     return out
 

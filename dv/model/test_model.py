@@ -809,24 +809,31 @@ def frame_rays(config, scene_image):
 class RegisterTest(unittest.TestCase):
     def test_reset_and_access(self):
         registers = ftb_model.Registers()
-        self.assertEqual(registers.read(0x000), (0x46544202, False))
-        self.assertEqual(registers.read(0x0C4), (22 | (1 << 16), False))
+        self.assertEqual(registers.read(0x000), (0x46544203, False))
+        self.assertEqual(registers.read(0x0C4), (22 | (1 << 16) | (0x3C00 << 17), False))
+        self.assertEqual(registers.read(0x0C8), (30 | (0x3C00 << 17), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
         self.assertEqual(registers.read(0x084), (0x13578882, False))
         self.assertEqual(registers.read(0x098), (0x86428318, False))
         self.assertEqual(registers.read(0x09C), (0x7, False))
-        for offset in list(range(0x100, 0x15C, 4)) + [0x200 + 0x20 * k + 4 * i
+        for offset in list(range(0x100, 0x160, 4)) + [0x200 + 0x20 * k + 4 * i
                                                          for k in range(4) for i in range(6)]:
             self.assertEqual(registers.read(offset), (0, False))
             self.assertTrue(registers.write(offset, 1))
-        for offset in (0x15C, 0x218, 0x21C, 0x280, 0x0AC, 0x0BC):
+        self.assertEqual(ftb_model.OFFSETS["PERF_BINS_EARLY"], 0x15C)
+        for offset in (0x160, 0x218, 0x21C, 0x280, 0x0AC, 0x0BC):
             self.assertEqual(registers.read(offset), (0, True), hex(offset))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
         self.assertFalse(registers.write(0x020, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x020)[0], 0xFFFFF000)
         self.assertFalse(registers.write(0x0C0, 0xFFFFFFFF, strobe=0x5))
-        self.assertEqual(registers.read(0x0C0)[0], 0x100FF)
+        self.assertEqual(registers.read(0x0C0)[0], 0x78FF00FF)
+        self.assertFalse(registers.write(0x0C0, 0xFFFFFFFF))
+        self.assertEqual(registers.read(0x0C0)[0], 0xFFFF8FFF)
+        self.assertFalse(registers.write(0x00C, 0xFFFFFFFF))
+        self.assertFalse(registers.write(0x010, 0xFFFFFFFF))
+        self.assertEqual(registers.read(0x010)[0], 0x3FFF)
         self.assertFalse(registers.write(0x09C, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x09C)[0], 0xF)
         self.assertFalse(registers.write(0x004, 1))
@@ -852,7 +859,7 @@ class RegisterTest(unittest.TestCase):
             self.assertEqual(registers.read(offset)[0], 0xFF)
         registers.write(0x194, 0x12)
         registers.write(0x190, 0x12)
-        self.assertFalse(registers.write(0x180, 0xFF))
+        self.assertFalse(registers.write(0x180, 0xFB))
         self.assertEqual(registers.read(0x180)[0], 3)
         for offset in ftb_model.QUEUE_LOCKED:
             before = registers.read(offset)[0]
@@ -903,11 +910,19 @@ class RegisterTest(unittest.TestCase):
         self.assertFalse(later.fov_enable)
         self.assertEqual(later.gaze, (48, 64))
 
-    def test_queue_format_bit(self):
+    def test_queue_format_field(self):
         registers = ftb_model.Registers()
-        self.assertFalse(registers.write(0x180, 0xFFFFFFFE))
+        self.assertFalse(registers.write(0x180, 0xFFFFFFFA))
         self.assertEqual(registers.read(0x180)[0], 2)
         self.assertFalse(registers.queue_running())
+        self.assertFalse(registers.write(0x180, 0x4))
+        self.assertEqual(registers.read(0x180)[0], 4)
+        # FORMAT 3 is refused, also when the byte strobes leave it at 3
+        self.assertTrue(registers.write(0x180, 0x6))
+        self.assertTrue(registers.write(0x180, 0xFFFFFFFE))
+        self.assertEqual(registers.read(0x180)[0], 4)
+        self.assertFalse(registers.write(0x180, 0x6, strobe=0x2))
+        self.assertEqual(registers.read(0x180)[0], 4)
 
     def test_shadow_copy(self):
         registers = program([("DT", 0x1234), ("SEG_TABLE1", 0x9ABCDEF0), ("CONTACT", 5)])
