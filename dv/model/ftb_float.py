@@ -2,6 +2,7 @@ import numpy as np
 
 import fp16
 import mlp
+from ftb_model import FEAT_OFFSET
 
 TOLERANCE = 2.0 ** -8
 TARGET = 0.99
@@ -85,6 +86,18 @@ def generate_rays(config, box, blocks):
     return hit, t_near, t_far, direction, origin
 
 
+def dequantized(image, level, scale):
+    """(8, 4096) real values of the two features of an INT8 level, q S 2^-8"""
+    start = FEAT_OFFSET + 32 * 2048 * level
+    data = np.frombuffer(image, dtype=np.int8, count=32 * 2048, offset=start)
+    # bytes of word i of bank b: feature 0 and 1 of entry i, then of entry i + 2048
+    data = data.reshape(2048, 8, 4).transpose(1, 2, 0).astype(np.float64)
+    step = fp16.to_float(scale) * 2.0 ** -8
+    feature0 = np.concatenate([data[:, 0], data[:, 2]], axis=1) * step
+    feature1 = np.concatenate([data[:, 1], data[:, 3]], axis=1) * step
+    return feature0, feature1
+
+
 def encode(config, scene, pos):
     n = pos.shape[1]
     out = np.empty((n, 32))
@@ -94,6 +107,12 @@ def encode(config, scene, pos):
         cell = np.floor(xs).astype(np.int64)
         frac = xs - cell
         half = (res + 2) >> 1
+        if config.int8[level]:
+            mask = 0xFFF
+            table0, table1 = dequantized(scene.image, level, config.scale[level])
+        else:
+            mask = 0x7FF
+            table0, table1 = scene.feat0[level], scene.feat1[level]
         sum0 = np.zeros(n)
         sum1 = np.zeros(n)
         for c in range(8):
@@ -104,12 +123,12 @@ def encode(config, scene, pos):
             if dense:
                 index = h[0] + half * (h[1] + half * h[2])
             else:
-                index = ((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & 0x7FF
+                index = ((h[0] * k0) ^ (h[1] * k1) ^ (h[2] * k2)) & mask
             w = np.ones(n)
             for i in range(3):
                 w = w * (frac[i] if b[i] else 1.0 - frac[i])
-            sum0 += w * scene.feat0[level][bank, index]
-            sum1 += w * scene.feat1[level][bank, index]
+            sum0 += w * table0[bank, index]
+            sum1 += w * table1[bank, index]
         out[:, 2 * level] = sum0
         out[:, 2 * level + 1] = sum1
     return out
