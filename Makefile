@@ -156,6 +156,8 @@ test-model:
 	cat $(BUILD)/model/float_check_content_b.log
 	$(PYTHON) dv/model/check_float.py --case term_first > $(BUILD)/model/float_check_term_first.log
 	cat $(BUILD)/model/float_check_term_first.log
+	$(PYTHON) dv/model/check_float.py --case int8_content > $(BUILD)/model/float_check_int8_content.log
+	cat $(BUILD)/model/float_check_int8_content.log
 
 # top-level tests, each a line of the test list: name, seed, case plusargs
 
@@ -166,7 +168,7 @@ CI_TESTS  := $(shell awk '!/^\#/ && NF { print $$1 }' $(CI_LIST))
 CI_STRAY  := $(filter-out $(TOP_TESTS),$(CI_TESTS))
 MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan \
 	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720 \
-	fov_gaze_b fov_radii_b
+	fov_gaze_b fov_radii_b int8_content int8_mixed int8_scale_ends int8_small int8_small_fp16
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
 	late_beats late_beats_stale fov_wide
 

@@ -1,7 +1,8 @@
 import numpy as np
 
 import fp16
-from ftb_model import FEAT_OFFSET, LEVEL_RESET, OFFSETS, SCENE_BYTES
+from ftb_model import (FEAT_OFFSET, LEVEL_FP16_MASK, LEVEL_INT8, LEVEL_RESET, LEVEL_SCALE_SHIFT,
+                       OFFSETS, SCENE_BYTES)
 
 SEED = 20240
 
@@ -11,6 +12,7 @@ DEPTH_BASE = 0x01_C000_0000
 
 HASH_RESET = (0x00000001, 0x9E3779B1, 0x30025795)
 DENSE = 1 << 16
+INT8 = LEVEL_INT8
 
 
 class Field:
@@ -80,7 +82,8 @@ def level_vertices(res, rng, limit=1 << 18):
     return rng.integers(0, side, size=(limit, 3))
 
 
-def entry_of(vertices, res, dense, hash_k):
+def entry_of(vertices, res, dense, hash_k, mask=0x7FF):
+    """bank and index of (N, 3) vertices, with the 12-bit hash for mask 0xFFF"""
     x = vertices.astype(np.int64)
     bank = (x[:, 0] & 1) + 2 * (x[:, 1] & 1) + 4 * (x[:, 2] & 1)
     h = x >> 1
@@ -88,19 +91,23 @@ def entry_of(vertices, res, dense, hash_k):
         half = (res + 2) >> 1
         index = h[:, 0] + half * (h[:, 1] + half * h[:, 2])
     else:
-        k = [value & 0x7FF for value in hash_k]
-        index = ((h[:, 0] * k[0]) ^ (h[:, 1] * k[1]) ^ (h[:, 2] * k[2])) & 0x7FF
+        k = [value & mask for value in hash_k]
+        index = ((h[:, 0] * k[0]) ^ (h[:, 1] * k[1]) ^ (h[:, 2] * k[2])) & mask
     return bank, index
 
 
-def feature_tables(field, levels, hash_k, rng, control=None, opacity=1.0, sigma=None):
-    """(16, 2048, 8) feature 0 and feature 1 values in float64
+def feature_tables(field, levels, hash_k, rng, control=None, opacity=1.0, sigma=None, wide=(),
+                   shape=None):
+    """(16, 4096, 8) feature 0 and feature 1 values in float64
 
     opacity scales the level 0 density; a given sigma replaces every density
-    feature by a constant that the MLP turns into that sigma.
+    feature by a constant that the MLP turns into that sigma. The levels in
+    wide take 4,096 entries a bank by the 12-bit hash. Every other level is
+    built for 2,048 entries, which entries 2048 and up repeat. shape, when
+    given, maps a level, its vertices and values to the values to store.
     """
-    feat0 = np.zeros((16, 2048, 8))
-    feat1 = np.zeros((16, 2048, 8))
+    feat0 = np.zeros((16, 4096, 8))
+    feat1 = np.zeros((16, 4096, 8))
     for level, (res, dense) in enumerate(levels):
         vertices = level_vertices(res, rng)
         density, a, b = field.evaluate(vertices / float(res))
@@ -117,28 +124,91 @@ def feature_tables(field, levels, hash_k, rng, control=None, opacity=1.0, sigma=
             values = (flat, values[1])
         if level == 15 and control is not None:
             values = control(vertices)
-        bank, index = entry_of(vertices, res, dense, hash_k)
+        if shape is not None:
+            values = shape(level, vertices, values)
+        entries = 4096 if level in wide and not dense else 2048
+        bank, index = entry_of(vertices, res, dense, hash_k, entries - 1)
         slot = index * 8 + bank
-        hits = np.bincount(slot, minlength=2048 * 8)
+        hits = np.bincount(slot, minlength=entries * 8)
         for table, value in ((feat0, values[0]), (feat1, values[1])):
-            total = np.bincount(slot, weights=value, minlength=2048 * 8)
-            table[level] = (total / np.maximum(hits, 1)).reshape(2048, 8)
+            total = np.bincount(slot, weights=value, minlength=entries * 8)
+            average = (total / np.maximum(hits, 1)).reshape(entries, 8)
+            table[level] = average if entries == 4096 else np.concatenate([average, average])
     return feat0, feat1
 
 
+# INT8 levels
+
+def level_word(res, dense=False, scale=None):
+    """a LEVEL word, INT8 with the 15-bit scale pattern when scale is given"""
+    word = res | (DENSE if dense else 0)
+    if scale is not None:
+        word |= INT8 | (scale << LEVEL_SCALE_SHIFT)
+    return word
+
+
+def choose_scale(values, top=127):
+    """the smallest SCALE that maps the largest magnitude to at most top, exponent 1 to 30"""
+    largest = float(np.max(np.abs(np.nan_to_num(values)), initial=0.0))
+    if largest == 0.0:
+        return 0x3C00
+    pattern = fp16.from_float(largest * 256.0 / top)
+    if fp16.to_float(pattern) * top / 256.0 < largest:
+        pattern += 1
+    return min(max(pattern, 0x0400), 0x7BFF)
+
+
+def quantize(values, scale):
+    """q = round(value / (S 2^-8)), saturated to -128..127"""
+    step = fp16.to_float(scale) * 2.0 ** -8
+    return np.clip(np.rint(np.nan_to_num(values) / step), -128, 127).astype(np.int64)
+
+
+def int8_words(q0, q1, dense):
+    """(4096, 8) entries to (2048, 8) words, entry i + 2048 in the high half of word i
+
+    A dense level reads the low halves only, so its high halves hold the
+    negated entries, which a wrong half select would then show.
+    """
+    entry = (q0 & 0xFF) | ((q1 & 0xFF) << 8)
+    low = entry[:2048]
+    if dense:
+        negated = (np.clip(-q0[:2048], -128, 127) & 0xFF) | ((np.clip(-q1[:2048], -128, 127) & 0xFF) << 8)
+        return low | (negated << 16)
+    return low | (entry[2048:] << 16)
+
+
 def scene_image(field, levels, hash_k, rng, control=None, empty=False, occupied=None,
-                **features):
-    """occupied, when given, is the field whose support is marked in the grids"""
+                scales=None, top=127, shape=None, **features):
+    """occupied, when given, is the field whose support is marked in the grids
+
+    scales, when given, lists per level None for FP16, a 15-bit SCALE
+    pattern, or "auto" for the scale that maps the level's largest
+    magnitude to top; it returns the chosen scales beside the image then.
+    """
     image = bytearray(SCENE_BYTES)
     if empty:
         return bytes(image)
     coarse, fine = occupancy(occupied or field)
     image[0:len(coarse)] = coarse
     image[0x1000:0x1000 + len(fine)] = fine
-    feat0, feat1 = feature_tables(field, levels, hash_k, rng, control, **features)
-    words = fp16.vfrom_float(feat0) | (fp16.vfrom_float(feat1) << 16)
+    wide = [] if scales is None else [level for level, scale in enumerate(scales)
+                                      if scale is not None]
+    feat0, feat1 = feature_tables(field, levels, hash_k, rng, control, wide=wide, shape=shape,
+                                  **features)
+    words = fp16.vfrom_float(feat0[:, :2048]) | (fp16.vfrom_float(feat1[:, :2048]) << 16)
+    if scales is None:
+        image[FEAT_OFFSET:] = words.astype("<u4").tobytes()
+        return bytes(image)
+    chosen = list(scales)
+    for level in wide:
+        if chosen[level] == "auto":
+            chosen[level] = choose_scale(np.concatenate([feat0[level], feat1[level]]), top)
+        q0 = quantize(feat0[level], chosen[level])
+        q1 = quantize(feat1[level], chosen[level])
+        words[level] = int8_words(q0, q1, levels[level][1])
     image[FEAT_OFFSET:] = words.astype("<u4").tobytes()
-    return bytes(image)
+    return bytes(image), chosen
 
 
 # camera
@@ -413,6 +483,97 @@ def case_empty_720(rng):
     return scene_image(None, None, None, rng, empty=True), regs
 
 
+# INT8 scenes
+
+def int8_content(rng, width, height, scales=None, **options):
+    """the content scene and view with INT8 levels, every level by default"""
+    words = reset_levels()
+    levels = effective_levels(words)
+    if scales is None:
+        scales = ["auto"] * 16
+    image, chosen = scene_image(blob_field(rng), levels, HASH_RESET, rng,
+                                opacity=CONTENT_OPACITY, scales=scales, **options)
+    words = [level_word(word & 0xFFF, bool(word & DENSE), scale)
+             for word, scale in zip(words, chosen)]
+    regs = content_registers(width, height) + level_registers(words)
+    return image, regs
+
+
+def case_int8_content(rng):
+    return int8_content(rng, 16, 16)
+
+
+def case_int8_small(rng):
+    return int8_content(rng, 2, 2)
+
+
+def case_int8_small_fp16(rng):
+    # the registers of a ring below version 2, which reads no INT8 or SCALE bit
+    image, regs = case_int8_small(rng)
+    return image, [(name, value & LEVEL_FP16_MASK if name.startswith("LEVEL") else value)
+                   for name, value in regs]
+
+
+# even levels FP16, odd levels INT8, with an INT8 level dense at 23 and one hashed at 24
+MIXED_RESOLUTIONS = [16, 23, 30, 24, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048]
+MIXED_TOP = 160
+
+
+def mixed_shape(level, vertices, values):
+    # the color feature of the hashed INT8 levels stretched to span both ends
+    if level % 2 and level > 1 and level < 15:
+        return values[0], 3.0 * values[1]
+    return values
+
+
+def case_int8_mixed(rng):
+    words = [level_word(res, level < 4) for level, res in enumerate(MIXED_RESOLUTIONS)]
+    levels = effective_levels(words)
+    scales = [None if level % 2 == 0 else "auto" for level in range(16)]
+    # the largest magnitudes map beyond the INT8 range, so the extremes saturate at -128 and 127
+    image, chosen = scene_image(blob_field(rng), levels, HASH_RESET, rng, opacity=CONTENT_OPACITY,
+                                scales=scales, top=MIXED_TOP, shape=mixed_shape)
+    words = [level_word(word & 0xFFF, bool(word & DENSE), scale)
+             for word, scale in zip(words, chosen)]
+    regs = content_registers(2, 2) + level_registers(words)
+    return image, regs
+
+
+# INT8 levels at the ends of the scale range: exponent field 1, where a scaled sum
+# lies below 2^-14 unless its magnitude exceeds 128, and exponent field 30, where
+# the entries are kept to a few steps so that the features stay finite and the
+# MLP's control limit of 1024 is not reached
+SMALLEST_SCALES = {2: 0x07FF, 3: 0x0400}
+LARGEST_SCALES = {4: 0x7BFF, 5: 0x7800}
+
+
+def scale_ends_shape(level, vertices, values):
+    density, color = values
+    scale = SMALLEST_SCALES.get(level, LARGEST_SCALES.get(level))
+    if scale is None:
+        return values
+    step = fp16.to_float(scale) * 2.0 ** -8
+    if level == 2:
+        # feature 0 at -128 and feature 1 at 127 in every entry
+        return np.full(len(vertices), -128.0 * step), np.full(len(vertices), 127.0 * step)
+    if level in LARGEST_SCALES:
+        return np.clip(np.rint(4.0 * density), 0, 3) * step, np.clip(np.rint(4.0 * color), -2, 2) * step
+    return values
+
+
+def case_int8_scale_ends(rng):
+    words = reset_levels()
+    scales = [None] * 16
+    for level, scale in {**SMALLEST_SCALES, **LARGEST_SCALES}.items():
+        scales[level] = scale
+    levels = effective_levels(words)
+    image, chosen = scene_image(blob_field(rng), levels, HASH_RESET, rng, opacity=CONTENT_OPACITY,
+                                scales=scales, shape=scale_ends_shape)
+    words = [level_word(word & 0xFFF, bool(word & DENSE), scale)
+             for word, scale in zip(words, chosen)]
+    return image, content_registers(2, 2) + level_registers(words)
+
+
 # gaze and radii (R1, R2) in pixels of the foveated cases
 FOVEATION = {
     "fov_content": (case_content, (96, 96), (40, 100)),
@@ -448,6 +609,11 @@ CASES = {
     "term_last": case_term_last,
     "term_inf": case_term_inf,
     "term_nan": case_term_nan,
+    "int8_content": case_int8_content,
+    "int8_mixed": case_int8_mixed,
+    "int8_scale_ends": case_int8_scale_ends,
+    "int8_small": case_int8_small,
+    "int8_small_fp16": case_int8_small_fp16,
 }
 for _name, (_case, _gaze, _radii) in FOVEATION.items():
     CASES[_name] = foveated(_case, _gaze, _radii, 0 if _name.endswith("_off") else 1)

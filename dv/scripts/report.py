@@ -13,6 +13,7 @@ TARGETS = [
     ("content_b_squash_fraction", 0.10, "<", "squashed over emitted samples, second content seed"),
     ("content_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, content frame"),
     ("content_b_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, second content seed"),
+    ("int8_content_float_agreement", 0.99, ">=", "pixels within 2^-8 of the float64 model, INT8 content frame"),
     ("empty_frame_rays_per_cycle", 4.0, ">=", "empty scene, rays per cycle, frame level"),
     ("miss_ray_table_rays_per_cycle", 4.0, ">=", "rays per cycle on the ray path, all-miss frame"),
     ("mlp_fixed256_unit_issue_rate", 1.0, ">=", "MLP issues per cycle at a fixed 256-cycle latency, tag manager alone"),
