@@ -1,4 +1,5 @@
 import ctypes
+import importlib.util
 import math
 import os
 import subprocess
@@ -1082,6 +1083,421 @@ class CaseFileTest(unittest.TestCase):
             self.assertEqual(first[:8], bytes([0x00, 0x3C, 0x00, 0x38, 0x00, 0x20, 0, 0]))
             regs = [line.split() for line in open(os.path.join(folder, "regs.txt"))]
             self.assertTrue(all(len(a) == 3 and len(b) == 8 for a, b in regs))
+
+
+def load_encoder_model():
+    """the scalar model of the encoder unit test, written apart from this one"""
+    path = os.path.join(HERE, "..", "unit", "encoder", "ftb_model.py")
+    spec = importlib.util.spec_from_file_location("encoder_model", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+ENCODER_MODEL = load_encoder_model()
+
+
+def level_value(res, dense=False, scale=None):
+    return scene.level_word(res, dense, scale)
+
+
+def feature_image(words):
+    """a scene image holding (16, 8, 2048) feature words"""
+    image = bytearray(ftb_model.SCENE_BYTES)
+    table = np.asarray(words, dtype=np.int64).transpose(0, 2, 1).astype("<u4")
+    image[ftb_model.FEAT_OFFSET:] = table.tobytes()
+    return bytes(image)
+
+
+def encoder_config(levels, hash_k=scene.HASH_RESET):
+    writes = [(f"HASH_K{i}", k) for i, k in enumerate(hash_k)]
+    writes += [(f"LEVEL{l}", word) for l, word in enumerate(levels)]
+    return program(writes).start_frame()
+
+
+def random_words(rng):
+    """feature words with every byte value and FP16 specials among them"""
+    words = rng.integers(0, 1 << 32, size=(16, 8, 2048), dtype=np.int64)
+    normal = rng.integers(0, 1 << 32, size=words.shape, dtype=np.int64)
+    # most FP16 pairs of moderate size, so that the sums stay informative
+    exponents = rng.integers(8, 20, size=words.shape + (2,), dtype=np.int64)
+    pairs = (rng.integers(0, 2, size=exponents.shape) << 15) | (exponents << 10) \
+        | rng.integers(0, 1024, size=exponents.shape)
+    moderate = pairs[..., 0] | (pairs[..., 1] << 16)
+    return np.where(rng.random(words.shape) < 0.8, moderate, words ^ (normal & 0))
+
+
+def edge_positions(rng, count):
+    values = [0, 1, 0xFF, 0x100, 0x7FFFFF, 0x800000, 0xFFFF00, (1 << 24) - 2, (1 << 24) - 1]
+    pos = rng.integers(0, 1 << 24, size=(3, count), dtype=np.int64)
+    picks = rng.random((3, count)) < 0.2
+    return np.where(picks, rng.choice(values, size=(3, count)), pos)
+
+
+class Int8ArithmeticTest(unittest.TestCase):
+    def test_int8_conversion(self):
+        self.assertEqual(fp16.from_int8(0x80), 0xD800)
+        self.assertEqual(fp16.from_int8(0x7F), 0x57F0)
+        self.assertEqual(fp16.from_int8(0x00), 0x0000)
+        self.assertEqual(fp16.from_int8(0xFF), 0xBC00)
+        for byte in range(256):
+            value = byte - 256 if byte >= 128 else byte
+            self.assertEqual(fp16.to_float(fp16.from_int8(byte)), value)
+            self.assertEqual(fp16.from_int8(byte), ENCODER_MODEL.int8_to_fp16(byte), byte)
+
+    def test_mulscale_scale_ends(self):
+        # exponent field 1: 128 S 2^-8 lies just below 2^-14 and flushes, 128.125 rounds up to it
+        self.assertEqual(fp16.mulscale(h(128.0), 0x07FF), 0x0000)
+        self.assertEqual(fp16.mulscale(h(-128.0), 0x07FF), 0x8000)
+        self.assertEqual(fp16.mulscale(h(128.125), 0x07FF), 0x0400)
+        self.assertEqual(fp16.mulscale(h(-128.125), 0x07FF), 0x8400)
+        self.assertEqual(fp16.mulscale(h(256.0), 0x0400), 0x0400)
+        self.assertEqual(fp16.mulscale(h(255.875), 0x0400), 0x0000)
+        # exponent field 30: 128 times 65504 2^-8 stays finite, twice that overflows
+        self.assertEqual(fp16.mulscale(h(128.0), 0x7BFF), h(32752.0))
+        self.assertEqual(fp16.mulscale(h(-128.0), 0x7BFF), h(-32752.0))
+        self.assertEqual(fp16.mulscale(h(256.0), 0x7BFF), 0x7BFF)
+        self.assertEqual(fp16.mulscale(h(256.25), 0x7BFF), fp16.POS_INF)
+        self.assertEqual(fp16.mulscale(h(512.0), 0x7800), fp16.POS_INF)
+        self.assertEqual(fp16.mulscale(h(-512.0), 0x7800), fp16.NEG_INF)
+        self.assertEqual(fp16.mulscale(h(511.75), 0x7800), h(65504.0))
+        # SCALE 1.0 divides by 256 exactly
+        self.assertEqual(fp16.mulscale(h(3.0), 0x3C00), h(3.0 / 256))
+
+    def test_mulscale_rounding(self):
+        # (1 + 2^-10)(1 + 2^-10) rounds down, 1025 and 1027 times 1.5 are ties to even
+        self.assertEqual(fp16.mulscale(0x3C01, 0x5C01), 0x3C02)
+        self.assertEqual(fp16.mulscale(0x3C01, 0x5E00), 0x3E02)
+        self.assertEqual(fp16.mulscale(0x3C03, 0x5E00), 0x3E04)
+        self.assertEqual(fp16.mulscale(0xBC03, 0x5E00), 0xBE04)
+        self.assertEqual(fp16.mulscale(0x3BFF, 0x5C01), 0x3C00)
+
+    def test_mulscale_specials(self):
+        for scale in (0x0400, 0x3C00, 0x7BFF):
+            self.assertEqual(fp16.mulscale(0x7E00, scale), fp16.NAN)
+            self.assertEqual(fp16.mulscale(0xFC01, scale), fp16.NAN)
+            self.assertEqual(fp16.mulscale(fp16.POS_INF, scale), fp16.POS_INF)
+            self.assertEqual(fp16.mulscale(fp16.NEG_INF, scale), fp16.NEG_INF)
+            self.assertEqual(fp16.mulscale(0x0000, scale), 0x0000)
+            self.assertEqual(fp16.mulscale(0x8000, scale), 0x8000)
+            # a zero exponent field is zero of its sign
+            self.assertEqual(fp16.mulscale(0x0001, scale), 0x0000)
+            self.assertEqual(fp16.mulscale(0x83FF, scale), 0x8000)
+        for scale in (0x0000, 0x03FF, 0x7C00, 0x7FFF):
+            with self.assertRaises(ValueError):
+                fp16.mulscale(0x3C00, scale)
+
+    def test_mulscale_forms_agree(self):
+        rng = np.random.default_rng(13)
+        specials = [0, 0x8000, 0x0001, 0x8200, 0x0400, 0x7BFF, 0xFBFF, 0x7C00, 0xFC00, 0x7E00,
+                    0x7C01, 0x5800, 0x5801, 0xD800, 0x5C00, 0x5C01]
+        a = np.concatenate([rng.integers(0, 65536, 40000), np.repeat(specials, 8)])
+        scales = [0x0400, 0x07FF, 0x3C00, 0x7800, 0x7BFF, 0x2D1F, 0x5C01, 0x0401]
+        scale = np.concatenate([(rng.integers(1, 31, 40000) << 10) | rng.integers(0, 1024, 40000),
+                                np.tile(scales, len(specials))])
+        for i in range(len(a)):
+            x, s = int(a[i]), int(scale[i])
+            expected = fp16.mulscale(x, s)
+            self.assertEqual(ENCODER_MODEL.fp16_mulscale(x, s), expected, (hex(x), hex(s)))
+        for s in set(scale.tolist()):
+            chosen = scale == s
+            vector = fp16.vbits(fp16.vmulscale(fp16.DECODE[a[chosen]], s))
+            expected = [fp16.mulscale(int(x), s) for x in a[chosen]]
+            self.assertEqual(vector.tolist(), expected, hex(s))
+
+
+class Int8EncodeTest(unittest.TestCase):
+    def test_half_select(self):
+        words = np.zeros((16, 8, 2048), dtype=np.int64)
+        words[3, 5, 17] = 0x7F80_01FF
+        words[3, 2, 2047] = 0x0080_7F00
+        words[3, 1, 5] = 0x3C00_BC00
+        view = ftb_model.Scene(feature_image(words))
+        table0 = view.int0[3].reshape(8, 4096)
+        table1 = view.int1[3].reshape(8, 4096)
+        self.assertEqual((table0[5, 17], table1[5, 17]), (-1.0, 1.0))
+        self.assertEqual((table0[5, 17 + 2048], table1[5, 17 + 2048]), (-128.0, 127.0))
+        self.assertEqual((table0[2, 2047], table1[2, 2047]), (0.0, 127.0))
+        self.assertEqual((table0[2, 4095], table1[2, 4095]), (-128.0, 0.0))
+        self.assertEqual((table0[1, 5], table1[1, 5]), (0.0, -68.0))
+        self.assertEqual((table0[1, 5 + 2048], table1[1, 5 + 2048]), (0.0, 60.0))
+        self.assertEqual(np.count_nonzero(table0) + np.count_nonzero(table1), 8)
+        # the FP16 view of the same word
+        self.assertEqual((view.feat0[3, 1, 5], view.feat1[3, 1, 5]), (-1.0, 1.0))
+        reference = ftb_float.dequantized(feature_image(words), 3, 0x5C00)
+        self.assertTrue(np.array_equal(reference[0], table0))
+        self.assertTrue(np.array_equal(reference[1], table1))
+
+    def test_twelve_bit_hash(self):
+        hash_k = (0x00000801, 0x9E3779B1, 0x30025795)
+        levels = [level_value(300, scale=0x3C00 if l % 2 else None) for l in range(16)]
+        config = encoder_config(levels, hash_k)
+        self.assertEqual(config.hash_k, [0x801, 0x9B1, 0x795])
+        pos = edge_positions(np.random.default_rng(17), 4000)
+        banks_fp16, fp16_index = ftb_model.corner_entries(config, 0, pos)
+        banks_int8, int8_index = ftb_model.corner_entries(config, 1, pos)
+        self.assertTrue(np.array_equal(banks_fp16, banks_int8))
+        self.assertTrue(np.array_equal(int8_index & 0x7FF, fp16_index))
+        self.assertLess(int(fp16_index.max()), 2048)
+        high = int8_index >= 2048
+        self.assertGreater(int(high.sum()), 0.4 * high.size)
+        self.assertLess(int(high.sum()), 0.6 * high.size)
+        # bit 11 of K0 alone reaches bit 11 of the index
+        cell = (pos * 300) >> 24
+        h0 = (cell[0] + 0) >> 1
+        h1, h2 = cell[1] >> 1, cell[2] >> 1
+        expected = ((h0 * 0x801) ^ (h1 * 0x9B1) ^ (h2 * 0x795)) & 0xFFF
+        self.assertTrue(np.array_equal(int8_index[0], expected))
+        k0_low = encoder_config(levels, (1, 0x9E3779B1, 0x30025795))
+        self.assertTrue(np.array_equal(ftb_model.corner_entries(k0_low, 0, pos)[1], fp16_index))
+        self.assertFalse(np.array_equal(ftb_model.corner_entries(k0_low, 1, pos)[1], int8_index))
+
+    def test_dense_rule_in_both_formats(self):
+        pos = edge_positions(np.random.default_rng(19), 4000)
+        for scale in (None, 0x3C00):
+            config = encoder_config([level_value(23, True, scale), level_value(24, True, scale)]
+                                    + [level_value(16)] * 14)
+            self.assertEqual(config.levels[:2], [(23, True), (24, False)])
+            self.assertEqual(config.int8[:2], [scale is not None] * 2)
+            banks, index = ftb_model.corner_entries(config, 0, pos)
+            cell = (pos * 23) >> 24
+            x = [cell[i] + 1 for i in range(3)]
+            self.assertTrue(np.array_equal(index[7], (x[0] >> 1) + 12 * ((x[1] >> 1) + 12 * (x[2] >> 1))))
+            self.assertLessEqual(int(index.max()), 11 + 12 * (11 + 12 * 11))
+            _banks, index = ftb_model.corner_entries(config, 1, pos)
+            h = [((pos[i] * 24) >> 24) >> 1 for i in range(3)]
+            mask = 0x7FF if scale is None else 0xFFF
+            self.assertTrue(np.array_equal(index[0], ((h[0] * 1) ^ (h[1] * 0x9B1) ^ (h[2] * 0x795)) & mask))
+            if scale is not None:
+                self.assertGreater(int((index >= 2048).sum()), 1000)
+
+    def test_fp16_level_unchanged(self):
+        rng = np.random.default_rng(23)
+        image = feature_image(random_words(rng))
+        view = ftb_model.Scene(image)
+        pos = edge_positions(rng, 3000)
+        plain = [level_value(res, l < 2) for l, res in enumerate(ftb_model.LEVEL_RESET)]
+        base = ftb_model.encode(encoder_config(plain, (1, 0x1B1, 0x795)), view, pos)
+        # SCALE bits without INT8, bit 11 of every K, and other levels INT8
+        junk = [word | (0x7FFF << 17) for word in plain]
+        mixed = [level_value(res, l < 2, 0x3C00) if l % 2 else plain[l]
+                 for l, res in enumerate(ftb_model.LEVEL_RESET)]
+        for levels in (junk, mixed):
+            other = ftb_model.encode(encoder_config(levels, scene.HASH_RESET), view, pos)
+            fp16_levels = [l for l in range(16) if not levels[l] & scene.INT8]
+            columns = [j for l in fp16_levels for j in (2 * l, 2 * l + 1)]
+            self.assertTrue(np.array_equal(other[:, columns], base[:, columns]))
+        self.assertFalse(np.array_equal(other, base))
+
+    def test_int8_matches_scalar_model(self):
+        rng = np.random.default_rng(29)
+        words = random_words(rng)
+        view = ftb_model.Scene(feature_image(words))
+        tables = [[[(int(w) & 0xFFFF, int(w) >> 16) for w in words[level, bank]] for bank in range(8)]
+                  for level in range(16)]
+        setups = [
+            ([23, 24, 0, 1, 2, 7, 16, 22, 100, 300, 1024, 2047, 2048, 3000, 4095, 4094],
+             [True, True, True, False, False, True, True, True] + [False] * 8,
+             [0x0400, 0x07FF, 0x7800, 0x7BFF, 0x3C00, None, 0x2D1F, 0x5555,
+              0x0401, None, 0x7BFE, 0x3C01, 0x1234, None, 0x4321, 0x6000],
+             (0x00000801, 0x9E3779B1, 0x30025795)),
+            (list(ftb_model.LEVEL_RESET), [True, True] + [False] * 14,
+             [0x3C00 if l % 2 else None for l in range(16)], (0xFFF, 0x800, 0x7FF)),
+        ]
+        for resolutions, dense, scales, hash_k in setups:
+            levels = [level_value(r, d, s) for r, d, s in zip(resolutions, dense, scales)]
+            config = encoder_config(levels, hash_k)
+            pos = edge_positions(rng, 150)
+            vector = ftb_model.encode(config, view, pos)
+            scalar_levels = [(res, dense_, int(int8), scale)
+                             for (res, dense_), int8, scale in zip(config.levels, config.int8,
+                                                                   config.scale)]
+            special = 0
+            for i in range(pos.shape[1]):
+                expected = ENCODER_MODEL.encode([int(p) for p in pos[:, i]], scalar_levels,
+                                                config.hash_k, tables)
+                self.assertEqual(vector[i].tolist(), expected, i)
+                special += sum(1 for f in expected if (f & 0x7C00) in (0, 0x7C00))
+            self.assertGreater(special, 50)
+
+
+class Int8RegisterTest(unittest.TestCase):
+    def test_scale_refusal(self):
+        registers = program([])
+        self.assertIsNotNone(registers.start_frame())
+        for scale, refused in ((0x0000, True), (0x03FF, True), (0x0400, False), (0x07FF, False),
+                               (0x7BFF, False), (0x7C00, True), (0x7FFF, True)):
+            registers.write(0x0C8, level_value(30, scale=scale))
+            self.assertEqual(registers.start_frame() is None, refused, hex(scale))
+            self.assertEqual(bool(registers.read(0x00C)[0] & ftb_model.IRQ_ERR_SCALE), refused)
+            registers.write(0x00C, 0xFFFFFFFF)
+        # a level with INT8 clear is not checked
+        registers.write(0x0C8, 30 | (0x7C00 << 17))
+        self.assertIsNotNone(registers.start_frame())
+        # the origin is checked first and only the first failing check is flagged
+        registers.write(0x0FC, level_value(2048, scale=0))
+        registers.write(0x05C, 0x480000)
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_ORIGIN)
+        registers.write(0x00C, 0xFFFFFFFF)
+        registers.write(0x05C, 0)
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_SCALE)
+
+    def descriptor(self, **fields):
+        words = [0] * 64
+        words[16] = 0x0202
+        words[10], words[12] = 0x8000_0000, 0xC000_1000
+        for i in range(12):
+            row, column = divmod(i, 4)
+            words[20 + i] = 0x400000 if row == column else 0
+        words[40:43] = list(scene.HASH_RESET)
+        words[48:64] = [ftb_model.REGISTERS[0x0C0 + 4 * l][2] for l in range(16)]
+        for word, value in fields.items():
+            words[int(word[1:])] = value
+        return words
+
+    def test_descriptor_versions(self):
+        live = dict(ftb_model.Registers().values)
+        live[0x0B4], live[0x0B8] = 0x00100020, 0x00500040
+        fov = {"w1": ftb_model.DESC_FLAG_LATE_GAZE, "w44": 1, "w45": 0x00030004, "w46": 0x00090008}
+        int8_word = level_value(58, scale=0x2D1F) | (1 << 14)
+        words = self.descriptor(w51=int8_word, w17=0x1234, **fov)
+        configs = [ftb_model.descriptor_config(words, version, live) for version in range(3)]
+        self.assertEqual([c.cx for c in configs], [0x1234] * 3)
+        self.assertEqual([c.fov_enable for c in configs], [False, True, True])
+        self.assertEqual(configs[1].gaze, (0x20, 0x10))
+        self.assertEqual(configs[1].radii, (0x40, 0x50))
+        self.assertEqual([c.int8[3] for c in configs], [False, False, True])
+        self.assertEqual([c.scale[3] for c in configs], [0, 0, 0x2D1F])
+        self.assertEqual([c.levels[3] for c in configs], [(58, False)] * 3)
+        self.assertEqual(configs[0].values[0x0CC], 58)
+        self.assertEqual(configs[2].values[0x0CC], int8_word & ftb_model.LEVEL_MASK)
+        without_late = self.descriptor(w44=1, w45=0x00030004, w46=0x00090008)
+        self.assertEqual(ftb_model.descriptor_config(without_late, 1, live).gaze, (4, 3))
+        with self.assertRaises(ValueError):
+            ftb_model.descriptor_config(words, 3, live)
+
+    def test_descriptor_malformed(self):
+        live = ftb_model.Registers().values
+        bad_scale = self.descriptor(w60=level_value(1072, scale=0x7C00))
+        self.assertIsNotNone(ftb_model.descriptor_config(bad_scale, 0, live))
+        self.assertIsNotNone(ftb_model.descriptor_config(bad_scale, 1, live))
+        self.assertIsNone(ftb_model.descriptor_config(bad_scale, 2, live))
+        for scale, accepted in ((0x0400, True), (0x7BFF, True), (0x03FF, False)):
+            words = self.descriptor(w49=level_value(22, True, scale))
+            self.assertEqual(ftb_model.descriptor_config(words, 2, live) is not None, accepted)
+        # the SCALE of a level with INT8 clear is not checked
+        self.assertIsNotNone(ftb_model.descriptor_config(self.descriptor(w49=22), 2, live))
+        for fields in ({"w16": 0x0200}, {"w16": 0x0002}, {"w23": 0x480000}, {"w10": 0x8000_0800},
+                       {"w12": 0x0000_0001}, {"w1": ftb_model.DESC_FLAG_SCENE_LOAD, "w8": 0x10}):
+            for version in range(3):
+                self.assertIsNone(ftb_model.descriptor_config(self.descriptor(**fields), version,
+                                                              live), (fields, version))
+        self.assertIsNotNone(ftb_model.descriptor_config(self.descriptor(w8=0x10), 0, live))
+        registers = ftb_model.Registers()
+        registers.write(0x180, 2 << 1)
+        self.assertIsNone(registers.descriptor_frame(bad_scale))
+        registers.write(0x180, 1 << 1)
+        self.assertIsNotNone(registers.descriptor_frame(bad_scale))
+
+
+class Int8CaseTest(unittest.TestCase):
+    def read_entries(self, frame, view, level):
+        shaded = frame.acc["result"][:, 0] >= 0
+        banks, index = ftb_model.corner_entries(frame.config, level, frame.samples["pos"][:, shaded])
+        entries = banks * 4096 + index
+        return index, view.int0[level][entries], view.int1[level][entries]
+
+    def test_mixed_reads_every_corner_of_the_format(self):
+        image, registers = build_registers("int8_mixed")
+        config = registers.start_frame()
+        frame = ftb_model.render(config, ftb_model.Scene(image), keep=True)
+        view = ftb_model.Scene(image)
+        self.assertEqual(config.int8, [bool(l % 2) for l in range(16)])
+        self.assertEqual(config.levels[1], (23, True))
+        self.assertEqual(config.levels[3], (24, False))
+        for level in range(1, 16, 2):
+            index, q0, q1 = self.read_entries(frame, view, level)
+            q = np.concatenate([q0, q1])
+            if level == 1:
+                self.assertLess(int(index.max()), 2048)
+            else:
+                self.assertGreater(int((index >= 2048).sum()), 0.3 * index.size, level)
+            self.assertGreater(int((q == 0).sum()), 100, level)
+        reached = set()
+        for level in (1, 3):
+            index, q0, q1 = self.read_entries(frame, view, level)
+            for value in (-128, 127):
+                for q in (q0, q1):
+                    if np.any(q == value):
+                        reached.add((level, value))
+                        if level == 3:
+                            self.assertTrue(np.any((q == value) & (index >= 2048)), value)
+        self.assertEqual(reached, {(1, -128), (1, 127), (3, -128), (3, 127)})
+        # the FP16 levels give what an FP16 frame of the same words gives
+        fp16_only = dict(config.values)
+        for level in range(16):
+            fp16_only[0x0C0 + 4 * level] &= ftb_model.LEVEL_FP16_MASK
+        shaded = np.nonzero(frame.acc["result"][:, 0] >= 0)[0]
+        plain = ftb_model.encode(ftb_model.FrameConfig(fp16_only), view, frame.samples["pos"][:, shaded])
+        columns = [j for l in range(0, 16, 2) for j in (2 * l, 2 * l + 1)]
+        self.assertTrue(np.array_equal(frame.features[shaded][:, columns], plain[:, columns]))
+        self.assertFalse(np.array_equal(frame.features[shaded], plain))
+
+    def test_content_every_level_int8(self):
+        config = build_registers("int8_small")[1].start_frame()
+        self.assertEqual(config.int8, [True] * 16)
+        self.assertEqual([res for res, _ in config.levels], ftb_model.LEVEL_RESET)
+        self.assertEqual([dense for _, dense in config.levels], [True, True] + [False] * 14)
+        for scale in config.scale:
+            self.assertTrue(1 <= scale >> 10 <= 30, hex(scale))
+        # each level's largest entry maps near 127
+        image = scene.build("int8_small")[0]
+        view = ftb_model.Scene(image)
+        for level in range(16):
+            largest = max(np.abs(view.int0[level]).max(), np.abs(view.int1[level]).max())
+            self.assertGreaterEqual(largest, 120, level)
+
+    def test_small_fp16_reads_the_same_words(self):
+        image, writes = scene.build("int8_small")
+        image_fp16, writes_fp16 = scene.build("int8_small_fp16")
+        self.assertEqual(image, image_fp16)
+        self.assertEqual(len(writes), len(writes_fp16))
+        for (offset, value), (offset_fp16, value_fp16) in zip(writes, writes_fp16):
+            self.assertEqual(offset, offset_fp16)
+            if 0x0C0 <= offset < 0x100:
+                self.assertEqual(value_fp16, value & ftb_model.LEVEL_FP16_MASK)
+                self.assertNotEqual(value_fp16, value)
+            else:
+                self.assertEqual(value_fp16, value)
+        # a version 1 descriptor of the INT8 registers gives the frame of the FP16 registers
+        registers = ftb_model.Registers()
+        for offset, value in writes:
+            registers.write(offset, value)
+        words = [registers.values.get(4 * w, 0) for w in range(64)]
+        descriptor = ftb_model.descriptor_config(words, 1, registers.values)
+        direct = build_registers("int8_small_fp16")[1].start_frame()
+        for key in ("levels", "int8", "scale", "hash_k"):
+            self.assertEqual(getattr(descriptor, key), getattr(direct, key), key)
+
+    def test_scale_ends(self):
+        image, registers = build_registers("int8_scale_ends")
+        config = registers.start_frame()
+        self.assertEqual([config.scale[l] for l in range(2, 6)], [0x07FF, 0x0400, 0x7BFF, 0x7800])
+        self.assertEqual([l for l in range(16) if config.int8[l]], [2, 3, 4, 5])
+        frame = ftb_model.render(config, ftb_model.Scene(image), keep=True)
+        shaded = frame.acc["result"][:, 0] >= 0
+        features = frame.features[shaded]
+        self.assertTrue(set(features[:, 4].tolist()) <= {0x8000, 0x8400, 0x8401})
+        self.assertGreater(int((features[:, 4] == 0x8400).sum()), 0)
+        self.assertTrue(np.all(features[:, 5] == 0))
+        self.assertTrue(np.all(features[:, 6:8] & 0x7FFF == 0))
+        for column in (8, 9, 10, 11):
+            magnitude = fp16.DECODE[features[:, column]]
+            self.assertTrue(np.all(np.abs(magnitude) < 1024), column)
+            self.assertGreater(float(np.abs(magnitude).max()), 100.0, column)
+        self.assertTrue(np.all(frame.result[shaded] & 0x7C00 != 0x7C00))
 
 
 if __name__ == "__main__":

@@ -105,6 +105,34 @@ def fp16_add(a, b):
     return round_value(sign, abs(total), -24)
 
 
+def int8_to_fp16(byte):
+    """The two's complement byte as FP16; every value up to 128 in magnitude is exact."""
+    value = byte & 0xFF
+    if value == 0:
+        return 0
+    sign = value >> 7
+    magnitude = 256 - value if sign else value
+    width = magnitude.bit_length()
+    # magnitude * 2^0 with the leading one at bit 10
+    return (sign << 15) | ((width - 1 + 15) << 10) | ((magnitude << (11 - width)) & 0x3FF)
+
+
+def fp16_mulscale(a, scale):
+    """a times the positive FP16 scale (bits 14:0) times 2^-8, one rounding."""
+    _, e, _ = _fields(scale)
+    assert 1 <= e <= 30, "scale exponent field %d" % e
+    if is_nan(a):
+        return QUIET_NAN
+    sign = a >> 15
+    if is_inf(a):
+        return (sign << 15) | POS_INF
+    if is_zero(a):
+        return sign << 15
+    ma, ea = _significand(a)
+    ms, es = _significand(scale)
+    return round_value(sign, ma * ms, ea + es - 8)
+
+
 def fp16_from_fixed(x, frac):
     if x == 0:
         return 0
@@ -125,17 +153,37 @@ def level_scale(res):
     return res if res != 0 else 1
 
 
+def level_fields(level_cfg):
+    """(res, dense, int8, scale) of a level given as (res, dense) or with int8 and scale."""
+    if len(level_cfg) == 2:
+        return level_cfg[0], level_cfg[1], 0, 0x3C00
+    return tuple(level_cfg)
+
+
 def corner_index(level_cfg, hash_k, h):
-    res, dense = level_cfg
+    res, dense, int8, _ = level_fields(level_cfg)
     s = level_scale(res)
     if dense and s <= 23:
         size = (s + 2) >> 1
         return h[0] + size * (h[1] + size * h[2])
-    return ((h[0] * hash_k[0]) ^ (h[1] * hash_k[1]) ^ (h[2] * hash_k[2])) & 0x7FF
+    mask = 0xFFF if int8 else 0x7FF
+    k = [value & 0xFFF for value in hash_k]
+    return ((h[0] * k[0]) ^ (h[1] * k[1]) ^ (h[2] * k[2])) & mask
+
+
+def corner_features(level_cfg, table, bank, index):
+    """(f0, f1) FP16 of one corner; table[bank][word] is the FP16 pair (bits 15:0, 31:16)."""
+    _, _, int8, _ = level_fields(level_cfg)
+    low, high = table[bank][index % BANK_ENTRIES]
+    if not int8:
+        return low, high
+    half = high if index >= BANK_ENTRIES else low
+    return int8_to_fp16(half & 0xFF), int8_to_fp16(half >> 8)
 
 
 def encode_level(pos, level_cfg, hash_k, table):
-    """Two features of one level. table[bank][index] is (f0, f1)."""
+    """Two features of one level. table[bank][word] is the word's (bits 15:0, bits 31:16)."""
+    _, _, int8, scale = level_fields(level_cfg)
     s = level_scale(level_cfg[0])
     cell = []
     weights = []
@@ -152,7 +200,7 @@ def encode_level(pos, level_cfg, hash_k, table):
         bank = (x[0] & 1) + 2 * (x[1] & 1) + 4 * (x[2] & 1)
         h = [v >> 1 for v in x]
         index = corner_index(level_cfg, hash_k, h)
-        f0, f1 = table[bank][index]
+        f0, f1 = corner_features(level_cfg, table, bank, index)
         w = fp16_mul(fp16_mul(weights[0][b[0]], weights[1][b[1]]), weights[2][b[2]])
         p0.append(fp16_mul(w, f0))
         p1.append(fp16_mul(w, f1))
@@ -161,11 +209,13 @@ def encode_level(pos, level_cfg, hash_k, table):
         return fp16_add(fp16_add(fp16_add(p[0], p[1]), fp16_add(p[2], p[3])),
                         fp16_add(fp16_add(p[4], p[5]), fp16_add(p[6], p[7])))
 
+    if int8:
+        return fp16_mulscale(tree(p0), scale), fp16_mulscale(tree(p1), scale)
     return tree(p0), tree(p1)
 
 
 def encode(pos, levels, hash_k, tables):
-    """All 32 features of one sample; levels[l] is (res, dense)."""
+    """All 32 features of one sample; levels[l] is (res, dense) or (res, dense, int8, scale)."""
     features = []
     for level in range(NUM_LEVELS):
         features.extend(encode_level(pos, levels[level], hash_k, tables[level]))
