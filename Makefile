@@ -53,7 +53,7 @@ lint-header:
 test: test-unit test-model test-top
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
-UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
+UNIT_TESTS := ram fifo fp16 encoder level_engine marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
 	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
 	job_perf job_queue-1 job_queue-2
 
@@ -81,6 +81,10 @@ unit-fp16:
 unit-encoder:
 	$(PYTHON) dv/unit/encoder/gen_encoder.py --seed 1 --out $(BUILD)/vectors/encoder
 	$(call sim_run,-f dv/unit/encoder/files.f +vectors=$(BUILD)/vectors/encoder,tb_encoder,1,$(call sim_random_start,ftb_encoder))
+
+unit-level_engine:
+	$(PYTHON) dv/unit/encoder/gen_level_engine.py --seed 1 --out $(BUILD)/vectors/level_engine
+	$(call sim_run,-f dv/unit/encoder/files_level_engine.f +vectors=$(BUILD)/vectors/level_engine,tb_level_engine,1,$(call sim_random_start,ftb_level_engine))
 
 unit-compositor-%:
 	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
