@@ -773,14 +773,14 @@ Layouts
      - 5,142 (17.9%)
      - proved
    * - level_engine
-     - 44,002
+     - 48,163
      - 0
-     - 5,563
-     - 46.0%
-     - +385.9 / +921.8
-     - +98.3 / +55.0
-     - +120.7 / +214.3
-     - 6,901 (15.7%)
+     - 6,076
+     - 45.9%
+     - +331.0 / +918.5
+     - +100.7 / +57.3
+     - +124.6 / +206.1
+     - 7,576 (15.7%)
      - proved
    * - raygen
      - 248,771
@@ -909,6 +909,9 @@ of raygen, raygen_lane, raygen_row, axi, marcher_walk_4 and writeback are
 from commit c0a290f, after the ray generator's Newton steps and the
 marcher's skip products and walker turns were restructured, and the other
 rows from commit ceb15df, whose RTL of those units is the same. The
+level_engine row is of the RTL with INT8 levels (commit 8b74ddf). At commit
+ceb15df that layout had 44,002 cells, 5,563 um^2, setup slacks of +385.9
+and +921.8 ps and 6,901 hold buffers. The
 writeback drain changed between the two only in its assertions, and its
 layout gave the same figures on both. The row raytable is the whole ray
 table at 1,024 slots, laid out outside the list (``make layouts
