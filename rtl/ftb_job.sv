@@ -72,6 +72,7 @@ module ftb_job
   logic [APB_DATA_W-1:0] fov_gaze;
   logic [APB_DATA_W-1:0] fov_radii;
   logic origin_bad;
+  logic scale_bad;
   logic [AXI_ADDR_W-1:0] scene_base;
 
   // control
@@ -84,6 +85,7 @@ module ftb_job
   logic refuse_busy;
   logic refuse_no_scene;
   logic refuse_origin;
+  logic refuse_scale;
   logic frame_accept;
   logic frame_done;
   logic load_refuse;
@@ -99,7 +101,7 @@ module ftb_job
 
   // descriptor queue
   logic queue_enable;
-  logic queue_format;
+  desc_version_e queue_format;
   logic queue_running;
   logic queue_halted;
   logic [APB_DATA_W-1:0] queue_base_lo;
@@ -165,6 +167,7 @@ module ftb_job
       .fov_gaze_o           (fov_gaze),
       .fov_radii_o          (fov_radii),
       .origin_bad_o         (origin_bad),
+      .scale_bad_o          (scale_bad),
       .tiles_total_o        (tiles_total),
       .scene_base_o         (scene_base),
       .frame_accept_i       (frame_accept),
@@ -180,8 +183,10 @@ module ftb_job
       && (!scene_valid_q || loading || load_pending_q);
   assign refuse_origin   = start_req && !queue_enable && !frame_busy_q && scene_valid_q
       && !loading && !load_pending_q && origin_bad;
+  assign refuse_scale    = start_req && !queue_enable && !frame_busy_q && scene_valid_q
+      && !loading && !load_pending_q && !origin_bad && scale_bad;
   assign register_accept = start_req && !queue_enable && !refuse_busy && !refuse_no_scene
-      && !refuse_origin;
+      && !refuse_origin && !refuse_scale;
   assign frame_accept = register_accept || queue_frame_start;
   assign frame_done = frame_busy_q && (tiles_left_q == '0);
 
@@ -242,6 +247,7 @@ module ftb_job
     irq_set[IRQ_ERR_DESC_READ]  = queue_read_error;
     irq_set[IRQ_ERR_DESC_BAD]   = queue_bad;
     irq_set[IRQ_ERR_QUEUE_BUSY] = refuse_queue;
+    irq_set[IRQ_ERR_SCALE]      = refuse_scale;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,7 +347,7 @@ module ftb_job
   `FTB_ASSERT(frame_after_load_writes, frame_accept |-> !load_writes_pending)
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
   `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req, refuse_busy, refuse_no_scene,
-                                     refuse_origin, register_accept}))
+                                     refuse_origin, refuse_scale, register_accept}))
   `FTB_ASSERT(one_load_source, !(load_start && queue_load_start))
   `FTB_ASSERT_KNOWN(irq_known, irq_o)
   `FTB_COVER(frame_refused_busy, refuse_busy)

@@ -7,22 +7,22 @@ module ftb_job_queue
     input logic rst_ni,
 
     // register writes, landing in the completing apb cycle
-    input  logic                  ctrl_write_i,
-    input  logic                  base_lo_write_i,
-    input  logic                  base_hi_write_i,
-    input  logic                  size_write_i,
-    input  logic                  prod_write_i,
-    input  logic                  cons_write_i,
-    input  logic [APB_DATA_W-1:0] write_data_i,
-    output logic                  enable_o,
-    output logic                  format_o,
-    output logic                  running_o,
-    output logic                  halted_o,
-    output logic [APB_DATA_W-1:0] base_lo_o,
-    output logic [APB_DATA_W-1:0] base_hi_o,
-    output logic [DQ_INDEX_W-1:0] size_o,
-    output logic [DQ_INDEX_W-1:0] prod_o,
-    output logic [DQ_INDEX_W-1:0] cons_o,
+    input  logic                           ctrl_write_i,
+    input  logic                           base_lo_write_i,
+    input  logic                           base_hi_write_i,
+    input  logic                           size_write_i,
+    input  logic                           prod_write_i,
+    input  logic                           cons_write_i,
+    input  logic          [APB_DATA_W-1:0] write_data_i,
+    output logic                           enable_o,
+    output desc_version_e                  format_o,
+    output logic                           running_o,
+    output logic                           halted_o,
+    output logic          [APB_DATA_W-1:0] base_lo_o,
+    output logic          [APB_DATA_W-1:0] base_hi_o,
+    output logic          [DQ_INDEX_W-1:0] size_o,
+    output logic          [DQ_INDEX_W-1:0] prod_o,
+    output logic          [DQ_INDEX_W-1:0] cons_o,
 
     // engine state
     input logic frame_busy_i,
@@ -90,7 +90,8 @@ module ftb_job_queue
 
   // registers
   logic enable_q;
-  logic format_q;
+  desc_version_e format_q;
+  desc_version_e format_next;
   logic halted_q;
   logic [RING_W-1:0] base_q;
   logic [DQ_INDEX_W-1:0] size_q;
@@ -108,6 +109,7 @@ module ftb_job_queue
   logic [RING_W-1:0] ar_entry_q;
   logic [BEAT_W-1:0] beat_q;
   logic [WORDS_PER_BEAT-1:0][APB_DATA_W-1:0] beat_words;
+  logic [NUM_LEVELS-1:0][APB_DATA_W-1:0] level_words;
   logic beat_take;
   logic beat_last;
   logic read_error_q;
@@ -127,7 +129,13 @@ module ftb_job_queue
   logic address_bad_q;
   logic scene_address_bad_q;
   logic origin_bad;
+  logic bad;
   logic bad_q;
+  logic bad_next;
+  logic scale_bad;
+  logic scale_bad_q;
+  logic scale_bad_next;
+  logic malformed_q;
   logic [TILE_COUNT_W-1:0] tiles_q;
   logic ready;
   logic fault;
@@ -141,14 +149,17 @@ module ftb_job_queue
   endfunction
 
   // the entry after the one whose frame runs, or DQ_CONS when none runs
-  assign cons_next   = ring_next(cons_q, size_q);
+  assign cons_next = ring_next(cons_q, size_q);
   assign fetch_index = queue_frame_q ? cons_next : cons_q;
 
   // ring registers
+  assign format_next = ctrl_write_i ? desc_version_e'(write_data_i[DQ_CTRL_FORMAT+:DQ_FORMAT_W])
+      : format_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
-      format_q <= 1'b0;
+      format_q <= DESC_VERSION_BASE;
       base_q   <= '0;
       size_q   <= '0;
       prod_q   <= '0;
@@ -156,7 +167,7 @@ module ftb_job_queue
     end else begin
       if (ctrl_write_i) begin
         enable_q <= write_data_i[DQ_CTRL_ENABLE];
-        format_q <= write_data_i[DQ_CTRL_FORMAT];
+        format_q <= format_next;
       end
       if (base_lo_write_i) begin
         base_q[APB_DATA_W-9:0] <= write_data_i[APB_DATA_W-1:8];
@@ -239,6 +250,12 @@ module ftb_job_queue
   // descriptor fields, placed as the beats arrive
   assign beat_words = r_i.data;
 
+  always_comb begin
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      level_words[l] = beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
       if (beat_q == beat_of(REG_SCENE_BASE_LO)) begin
@@ -304,10 +321,10 @@ module ftb_job_queue
       end
       for (int l = 0; l < NUM_LEVELS; l++) begin
         if (beat_q == beat_of(REG_LEVEL_BASE + APB_ADDR_W'(4 * l))) begin
-          desc_q.level[l].res   <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][RES_W-1:0];
-          desc_q.level[l].dense <= beat_words[lane_of(REG_LEVEL_BASE+APB_ADDR_W'(4*l))][16];
-          desc_q.level[l].int8  <= 1'b0;
-          desc_q.level[l].scale <= LEVEL_SCALE_RESET;
+          desc_q.level[l].res   <= level_words[l][RES_W-1:0];
+          desc_q.level[l].int8  <= level_words[l][LEVEL_INT8_BIT];
+          desc_q.level[l].dense <= level_words[l][LEVEL_DENSE_BIT];
+          desc_q.level[l].scale <= level_words[l][LEVEL_SCALE_LSB+:SCALE_W];
         end
       end
     end
@@ -327,19 +344,42 @@ module ftb_job_queue
     end
   end
 
+  always_comb begin
+    scale_bad = 1'b0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (desc_q.level[l].int8 && ((desc_q.level[l].scale[SCALE_W-1-:SCALE_EXP_W] == '0)
+          || (desc_q.level[l].scale[SCALE_W-1-:SCALE_EXP_W] == '1))) begin
+        scale_bad = 1'b1;
+      end
+    end
+  end
+
+  assign bad = origin_bad || address_bad_q || (scene_load_q && scene_address_bad_q)
+      || (desc_q.width_tiles == '0) || (desc_q.height_tiles == '0);
+  assign bad_next = (state_q == QueueCheck) ? bad : bad_q;
+  assign scale_bad_next = (state_q == QueueCheck) ? scale_bad : scale_bad_q;
+
+  // The scale check counts only at version 2 as FORMAT stands in the cycle the frame would be
+  // accepted. It is combined with the version from the next values of both, so that the start
+  // decision reads one flop as it did before the check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bad_q   <= 1'b0;
-      tiles_q <= '0;
-    end else if (state_q == QueueCheck) begin
-      bad_q <= origin_bad || address_bad_q || (scene_load_q && scene_address_bad_q)
-          || (desc_q.width_tiles == '0) || (desc_q.height_tiles == '0);
-      tiles_q <= TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles);
+      bad_q       <= 1'b0;
+      scale_bad_q <= 1'b0;
+      malformed_q <= 1'b0;
+      tiles_q     <= '0;
+    end else begin
+      bad_q       <= bad_next;
+      scale_bad_q <= scale_bad_next;
+      malformed_q <= bad_next || (scale_bad_next && (format_next == DESC_VERSION_INT8));
+      if (state_q == QueueCheck) begin
+        tiles_q <= TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles);
+      end
     end
   end
 
   // dispatch of the checked descriptor
-  assign fault = read_error_q || bad_q;
+  assign fault = read_error_q || malformed_q;
   assign ready = (state_q == QueueReady) && running && !fault;
   assign load_wait_o = ready && scene_load_q;
   assign load_start_o = load_wait_o && engine_idle_i && !load_pending_i;
@@ -349,7 +389,8 @@ module ftb_job_queue
   // a faulty descriptor halts the queue only once the frame ahead of it is done,
   // so that DQ_CONS and the interrupt name the faulty entry
   assign halt_read = (state_q == QueueReady) && running && read_error_q && !queue_frame_q;
-  assign halt_bad = (state_q == QueueReady) && running && bad_q && !read_error_q && !queue_frame_q;
+  assign halt_bad = (state_q == QueueReady) && running && malformed_q && !read_error_q
+      && !queue_frame_q;
   assign halt_load = (state_q == QueueLoading) && loader_done_i && loader_error_i
       && !drop_q && enable_q;
   assign halt_no_scene = ready && !scene_load_q && scene_settled && !scene_valid_i;
@@ -421,11 +462,17 @@ module ftb_job_queue
     end
   end
 
-  // the foveation words count only under FORMAT as it stands in the accept cycle, so stale
-  // ring contents written for an older block cannot turn foveation on
+  // words and bits beyond the ring's version are dropped as FORMAT stands in the accept cycle,
+  // so stale ring contents written for an older block cannot turn foveation or INT8 on
   always_comb begin
     cfg_o = desc_q;
-    if (!format_q) begin
+    if (format_q != DESC_VERSION_INT8) begin
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        cfg_o.level[l].int8  = 1'b0;
+        cfg_o.level[l].scale = LEVEL_SCALE_RESET;
+      end
+    end
+    if (format_q == DESC_VERSION_BASE) begin
       cfg_o.fov_enable = 1'b0;
       cfg_o.gaze_x     = '0;
       cfg_o.gaze_y     = '0;
@@ -457,6 +504,10 @@ module ftb_job_queue
       no_ring_write_while_running,
       (base_lo_write_i || base_hi_write_i || size_write_i || cons_write_i) |-> !running && !frame_busy_i)
   `FTB_ASSERT(halt_implies_enable, halted_q |-> enable_q)
+  `FTB_ASSERT(malformed_at_version,
+              malformed_q == (bad_q || (scale_bad_q && (format_q == DESC_VERSION_INT8))))
+  `FTB_ASSERT(format_listed,
+              format_q inside {DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8})
   `FTB_ASSERT(indices_in_ring, (prod_q <= size_q) && (cons_q <= size_q))
   `FTB_ASSERT(halt_between_frames, halt |-> !queue_frame_q)
   `FTB_ASSERT(cons_only_on_queue_done,

@@ -19,23 +19,23 @@ module ftb_job_regs
     output logic                  pslverr_o,
 
     // state shown in reads
-    input logic                                                     frame_busy_i,
-    input logic                                                     loading_i,
-    input logic                                                     scene_valid_i,
-    input logic                                                     engine_idle_i,
-    input logic                                                     load_pending_i,
-    input logic                                                     queue_enable_i,
-    input logic                                                     queue_format_i,
-    input logic                                                     queue_running_i,
-    input logic                                                     queue_halted_i,
-    input logic [APB_DATA_W-1:0]                                    queue_base_lo_i,
-    input logic [APB_DATA_W-1:0]                                    queue_base_hi_i,
-    input logic [DQ_INDEX_W-1:0]                                    queue_size_i,
-    input logic [DQ_INDEX_W-1:0]                                    queue_prod_i,
-    input logic [DQ_INDEX_W-1:0]                                    queue_cons_i,
-    input logic [   NUM_IRQ-1:0]                                    irq_status_i,
-    input logic [  NUM_PERF-1:0][   APB_DATA_W-1:0]                 perf_count_i,
-    input logic [ NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count_i,
+    input logic                                                              frame_busy_i,
+    input logic                                                              loading_i,
+    input logic                                                              scene_valid_i,
+    input logic                                                              engine_idle_i,
+    input logic                                                              load_pending_i,
+    input logic                                                              queue_enable_i,
+    input desc_version_e                                                     queue_format_i,
+    input logic                                                              queue_running_i,
+    input logic                                                              queue_halted_i,
+    input logic          [APB_DATA_W-1:0]                                    queue_base_lo_i,
+    input logic          [APB_DATA_W-1:0]                                    queue_base_hi_i,
+    input logic          [DQ_INDEX_W-1:0]                                    queue_size_i,
+    input logic          [DQ_INDEX_W-1:0]                                    queue_prod_i,
+    input logic          [DQ_INDEX_W-1:0]                                    queue_cons_i,
+    input logic          [   NUM_IRQ-1:0]                                    irq_status_i,
+    input logic          [  NUM_PERF-1:0][   APB_DATA_W-1:0]                 perf_count_i,
+    input logic          [ NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count_i,
 
     // register writes
     output logic                  start_req_o,
@@ -54,6 +54,7 @@ module ftb_job_regs
 
     // frame setup
     output logic                        origin_bad_o,
+    output logic                        scale_bad_o,
     output logic       [ 2*TILES_W-1:0] tiles_total_o,
     output logic       [AXI_ADDR_W-1:0] scene_base_o,
     input  logic                        frame_accept_i,
@@ -150,6 +151,7 @@ module ftb_job_regs
   logic addr_read_only;
   logic addr_ring;
   logic index_error;
+  logic format_error;
   logic access_error;
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] strobe_mask;
@@ -189,6 +191,8 @@ module ftb_job_regs
   logic load_req_q;
   logic origin_bad;
   logic origin_bad_q;
+  logic scale_bad;
+  logic scale_bad_q;
   logic [TILE_COUNT_W-1:0] tiles_total_q;
   frame_cfg_t cfg_d;
   frame_cfg_t cfg_q;
@@ -291,7 +295,7 @@ module ftb_job_regs
         W_FOV_RADII:     read_word = {radius2_q, radius1_q};
         W_DQ_CTRL: begin
           read_word[DQ_CTRL_ENABLE] = queue_enable_i;
-          read_word[DQ_CTRL_FORMAT] = queue_format_i;
+          read_word[DQ_CTRL_FORMAT+:DQ_FORMAT_W] = queue_format_i;
         end
         W_DQ_BASE_LO: begin
           addr_ring = 1'b1;
@@ -320,9 +324,14 @@ module ftb_job_regs
       && (pwdata_i[DQ_INDEX_W-1:0] > queue_size_i)) || ((word == W_DQ_SIZE)
       && ((pwdata_i[DQ_INDEX_W-1:0] < queue_prod_i) || (pwdata_i[DQ_INDEX_W-1:0] < queue_cons_i))));
 
+  // FORMAT has no version 3
+  assign format_error = pstrb_i[0] && (word == W_DQ_CTRL)
+      && (pwdata_i[DQ_CTRL_FORMAT+:DQ_FORMAT_W] == DQ_FORMAT_W'(3));
+
   // the ring registers are locked while the queue runs or a frame is busy
   assign access_error = !addr_listed || (paddr_q[1:0] != 2'b00) || (pwrite_q && addr_read_only)
-      || (pwrite_q && addr_ring && (queue_running_i || frame_busy_i)) || (pwrite_q && index_error);
+      || (pwrite_q && addr_ring && (queue_running_i || frame_busy_i)) || (pwrite_q && index_error)
+      || (pwrite_q && format_error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,12 +473,24 @@ module ftb_job_regs
     end
   end
 
+  always_comb begin
+    scale_bad = 1'b0;
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (level_q[l].int8 && ((level_q[l].scale[SCALE_W-1-:SCALE_EXP_W] == '0)
+          || (level_q[l].scale[SCALE_W-1-:SCALE_EXP_W] == '1))) begin
+        scale_bad = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       origin_bad_q  <= 1'b0;
+      scale_bad_q   <= 1'b0;
       tiles_total_q <= TILE_COUNT_W'(1);
     end else begin
       origin_bad_q  <= origin_bad;
+      scale_bad_q   <= scale_bad;
       tiles_total_q <= width_tiles_q * height_tiles_q;
     end
   end
@@ -519,6 +540,7 @@ module ftb_job_regs
   assign start_req_o = start_req_q;
   assign load_req_o = load_req_q;
   assign origin_bad_o = origin_bad_q;
+  assign scale_bad_o = scale_bad_q;
   assign tiles_total_o = tiles_total_q;
   assign scene_base_o = {scene_hi_q, scene_lo_q, 12'h000};
 

@@ -235,6 +235,7 @@ package ftb_pkg;
   parameter int unsigned LEVEL_SCALE_LSB = 17;
   parameter int unsigned SCALE_W = FP16_W - 1;
   parameter logic [SCALE_W-1:0] LEVEL_SCALE_RESET = 15'h3C00;
+  parameter int unsigned SCALE_EXP_W = 5;  // an INT8 level refuses an exponent field of 0 or 31
 
   // per-level encoder setup
   typedef struct packed {

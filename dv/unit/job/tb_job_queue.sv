@@ -212,6 +212,8 @@ module tb_job_queue;
   int done_margin = 1000;
   int loads_ended = 0;
   logic irq_q = 1'b0;
+  int unsigned irq_rise_cycle = 0;
+  bit loads_watched = 1'b1;
 
   always @(posedge clk) begin
     if (rst_n && occ_wr_valid) last_occ_write = int'(cycle);
@@ -222,7 +224,8 @@ module tb_job_queue;
                        cycle, last_occ_write, last_feat_write));
       if (int'(cycle) - last_feat_write < start_margin) start_margin = int'(cycle) - last_feat_write;
     end
-    if (rst_n && irq && !irq_q) begin
+    if (rst_n && irq && !irq_q) irq_rise_cycle = cycle;
+    if (rst_n && irq && !irq_q && loads_watched) begin
       loads_ended++;
       if ((int'(cycle) < last_feat_write + 2) || (int'(cycle) < last_occ_write + 1))
         fail($sformatf("SCENE_DONE shown in cycle %0d behind scene writes in cycles %0d and %0d",
@@ -449,7 +452,36 @@ module tb_job_queue;
     hold_on_start = 1'b0;
   endtask
 
-  localparam logic [31:0] IdValue = 32'h4654_4202;
+  localparam logic [31:0] IdValue = 32'h4654_4203;
+
+  // LEVEL: res 11:0, INT8 15, DENSE 16, SCALE 31:17, reset to FP16 with a scale of 1.0
+  localparam logic [31:0] LevelMask = 32'hFFFF_8FFF;
+  localparam int unsigned LevelResReset[16] = '{
+      16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048
+  };
+
+  function automatic logic [31:0] level_reset(int unsigned l);
+    return {15'h3C00, l < 2, 4'h0, 12'(LevelResReset[l])};
+  endfunction
+
+  // a LEVEL word with the given format and scale exponent field, every other bit random
+  function automatic logic [31:0] level_word(bit int8, int unsigned exponent);
+    logic [31:0] word = $urandom;
+    word[15] = int8;
+    word[31:27] = 5'(exponent);
+    return word;
+  endfunction
+
+  // a random LEVEL word that every version accepts
+  function automatic logic [31:0] level_legal();
+    logic [31:0] word = $urandom;
+    if (word[15]) word[31:27] = 5'($urandom_range(30, 1));
+    return word;
+  endfunction
+
+  function automatic logic [31:0] dq_ctrl(int unsigned version, bit enable);
+    return (32'(version) << 1) | 32'(enable);
+  endfunction
 
   // reset values, read before anything is written
   task automatic reset_values();
@@ -458,10 +490,59 @@ module tb_job_queue;
     expect_reg(REG_FOV_GAZE, 0, '1, "FOV_GAZE reset");
     expect_reg(REG_FOV_RADII, 0, '1, "FOV_RADII reset");
     expect_reg(REG_PERF_TILES, 0, '1, "PERF_TILES reset");
+    expect_reg(REG_PERF_BINS_EARLY, 0, '1, "PERF_BINS_EARLY reset");
     expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL reset");
+    for (int l = 0; l < 16; l++)
+      expect_reg(REG_LEVEL_BASE + 12'(4 * l), level_reset(l), '1, $sformatf("LEVEL[%0d] reset", l));
   endtask
 
-  // read-write with byte strobes and reserved bits, DQ_CTRL.FORMAT beside ENABLE
+  // LEVEL with byte strobes and reserved bits, then back to the reset values
+  task automatic level_registers();
+    logic [31:0] rdata, data, mask, model;
+    logic [ 3:0] strobe;
+    logic [11:0] addr;
+    bit err;
+    for (int l = 0; l < 16; l++) begin
+      addr  = REG_LEVEL_BASE + 12'(4 * l);
+      model = level_reset(l);
+      for (int k = 0; k < 6; k++) begin
+        data   = $urandom;
+        strobe = (k == 0) ? 4'hF : 4'($urandom);
+        for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+        apb(1'b1, addr, data, strobe, rdata, err);
+        if (err) fail($sformatf("write to LEVEL[%0d] refused", l));
+        model = ((model & ~mask) | (data & mask)) & LevelMask;
+        expect_reg(addr, model, '1, $sformatf("LEVEL[%0d] after strobe %h", l, strobe));
+      end
+      write(addr, level_reset(l));
+    end
+    write(REG_IRQ_ENABLE, '1);
+    expect_reg(REG_IRQ_ENABLE, 32'h0000_3FFF, '1, "IRQ_ENABLE with ERR_SCALE");
+    write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
+  endtask
+
+  // DQ_CTRL.FORMAT takes the versions 0 to 2, and a write of 3 is refused whole
+  task automatic format_register();
+    logic [31:0] rdata;
+    bit err;
+    for (int version = 0; version < 3; version++) begin
+      write(REG_DQ_CTRL, ($urandom & ~32'h7) | dq_ctrl(version, 1'b0));
+      expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, $sformatf("DQ_CTRL version %0d", version));
+      write_refused(REG_DQ_CTRL, ($urandom & ~32'h7) | dq_ctrl(3, 1'b1), "DQ_CTRL version 3");
+      expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, "DQ_CTRL after version 3 refused");
+      expect_reg(REG_STATUS, 0, StatusRunning, "queue after version 3 refused");
+      apb(1'b1, REG_DQ_CTRL, '1, 4'hE, rdata, err);
+      if (err) fail("DQ_CTRL write without byte 0 refused");
+      expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, "DQ_CTRL written without byte 0");
+    end
+    write(REG_DQ_CTRL, dq_ctrl(1, 1'b1));
+    write_refused(REG_DQ_CTRL, dq_ctrl(3, 1'b0), "DQ_CTRL version 3 with the queue enabled");
+    expect_reg(REG_DQ_CTRL, dq_ctrl(1, 1'b1), '1, "DQ_CTRL enabled after version 3 refused");
+    write(REG_DQ_CTRL, 0);
+    expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL cleared");
+  endtask
+
+  // read-write with byte strobes and reserved bits
   task automatic fov_registers();
     logic [31:0] rdata;
     logic [31:0] model[3];
@@ -491,12 +572,6 @@ module tb_job_queue;
     expect_reg(REG_FOV_CTRL, 1, '1, "FOV_CTRL written without byte 0");
     write(REG_FOV_CTRL, 32'hFFFF_FFFE);
     expect_reg(REG_FOV_CTRL, 0, '1, "FOV_CTRL cleared");
-    write(REG_DQ_CTRL, 32'hFFFF_FFFE);
-    expect_reg(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT alone");
-    apb(1'b1, REG_DQ_CTRL, '1, 4'hE, rdata, err);
-    expect_reg(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without byte 0");
-    write(REG_DQ_CTRL, 0);
-    expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL cleared");
   endtask
 
   function automatic void expect_fov(frame_cfg_t got, logic enable, logic [31:0] gaze,
@@ -551,9 +626,22 @@ module tb_job_queue;
     clear_irq();
   endtask
 
-  // descriptors with random foveation words and flags, the words taken only under FORMAT
-  task automatic queue_fov_words(bit format);
+  function automatic void expect_levels(frame_cfg_t got, logic [31:0] words[16], int unsigned version,
+                                        string what);
+    for (int l = 0; l < 16; l++) begin
+      logic int8 = (version == 2) && words[l][15];
+      if (got.level[l].res !== words[l][11:0] || got.level[l].dense !== words[l][16]
+          || got.level[l].int8 !== int8 || (version == 2 && got.level[l].scale !== words[l][31:17]))
+        fail($sformatf("%s: LEVEL[%0d] res 0x%03h dense %0b int8 %0b scale 0x%04h from word 0x%08h",
+                       what, l, got.level[l].res, got.level[l].dense, got.level[l].int8,
+                       got.level[l].scale, words[l]));
+    end
+  endfunction
+
+  // descriptors with random foveation words, flags and levels, each part taken from its version on
+  task automatic queue_versions(int unsigned version);
     logic [31:0] words[RingSize][3];
+    logic [31:0] levels[RingSize][16];
     bit late[RingSize];
     logic [31:0] live_gaze = $urandom;
     logic [31:0] live_radii = $urandom;
@@ -561,7 +649,7 @@ module tb_job_queue;
     write(REG_DQ_CTRL, 0);
     write(REG_DQ_CONS, 0);
     write(REG_DQ_PROD, 0);
-    write(REG_FOV_CTRL, format ? 0 : 1);
+    write(REG_FOV_CTRL, version == 0);
     write(REG_FOV_GAZE, live_gaze);
     write(REG_FOV_RADII, live_radii);
     started.delete();
@@ -574,20 +662,236 @@ module tb_job_queue;
         words[e][w] = $urandom;
         ring[e][REG_FOV_CTRL/4+w] = words[e][w];
       end
+      for (int l = 0; l < 16; l++) begin
+        levels[e][l] = (version == 2) ? level_legal() : $urandom;
+        ring[e][REG_LEVEL_BASE/4+l] = levels[e][l];
+      end
     end
     write(REG_DQ_PROD, RingSize);
-    write(REG_DQ_CTRL, format ? 32'h3 : 32'h1);
-    wait_reg(REG_DQ_CONS, '1, RingSize, "frames with foveation words");
+    write(REG_DQ_CTRL, dq_ctrl(version, 1'b1));
+    wait_reg(REG_DQ_CONS, '1, RingSize, $sformatf("frames at version %0d", version));
+    expect_reg(REG_IRQ_STATUS, 0, bit_of(IRQ_ERR_DESC_BAD), $sformatf("version %0d", version));
     if (started_cfg.size() != RingSize) fail($sformatf("%0d frames started", started_cfg.size()));
     for (int e = 0; e < RingSize && e < started_cfg.size(); e++) begin
-      string what = $sformatf("entry %0d, FORMAT %0b, LATE_GAZE %0b, FOV_CTRL word 0x%08h", e,
-                              format, late[e], words[e][0]);
-      if (!format) expect_fov(started_cfg[e], 1'b0, '0, '0, what);
+      string what = $sformatf("entry %0d, version %0d, LATE_GAZE %0b, FOV_CTRL word 0x%08h", e,
+                              version, late[e], words[e][0]);
+      if (version == 0) expect_fov(started_cfg[e], 1'b0, '0, '0, what);
       else if (late[e]) expect_fov(started_cfg[e], words[e][0][0], live_gaze, live_radii, what);
       else expect_fov(started_cfg[e], words[e][0][0], words[e][1], words[e][2], what);
+      expect_levels(started_cfg[e], levels[e], version, what);
     end
     write(REG_DQ_CTRL, 0);
     write(REG_FOV_CTRL, 0);
+    clear_irq();
+  endtask
+
+  // One descriptor whose level has the given INT8 bit and scale exponent field, the other levels
+  // legal. It is malformed only at version 2 on an INT8 level with a field of 0 or 31.
+  task automatic queue_scale(int unsigned version, bit int8, int unsigned exponent);
+    logic [31:0] levels[16];
+    int unsigned level = $urandom_range(15);
+    bit refused = (version == 2) && int8 && (exponent == 0 || exponent == 31);
+    string what = $sformatf("version %0d, LEVEL[%0d] int8 %0b, exponent field %0d", version, level,
+                            int8, exponent);
+    wait_idle_frames();
+    write(REG_DQ_CTRL, 0);
+    write(REG_DQ_CONS, 0);
+    write(REG_DQ_PROD, 0);
+    clear_irq();
+    started.delete();
+    started_cfg.delete();
+    fill(0, 1'b0, 1'b0, 1'b0);
+    for (int l = 0; l < 16; l++) begin
+      levels[l] = (l == level) ? level_word(int8, exponent) : level_legal();
+      ring[0][REG_LEVEL_BASE/4+l] = levels[l];
+    end
+    write(REG_DQ_PROD, 1);
+    write(REG_DQ_CTRL, dq_ctrl(version, 1'b1));
+    if (refused) begin
+      wait_reg(REG_STATUS, StatusHalted, StatusHalted, what);
+      idle(20);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_DESC_BAD), '1, what);
+      expect_reg(REG_DQ_CONS, 0, '1, {what, ": DQ_CONS"});
+      expect_reg(REG_STATUS, 0, StatusBusy, what);
+      if (started.size() != 0) fail($sformatf("%s: refused frame started", what));
+    end else begin
+      wait_reg(REG_DQ_CONS, '1, 1, what);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE) | bit_of(IRQ_QUEUE_EMPTY), '1, what);
+      if (started_cfg.size() != 1) fail($sformatf("%s: %0d frames started", what, started_cfg.size()));
+      else expect_levels(started_cfg[0], levels, version, what);
+    end
+    write(REG_DQ_CTRL, 0);
+    clear_irq();
+  endtask
+
+  // FORMAT written around the accept cycle of a descriptor with an INT8 level whose scale exponent
+  // field is 0, from version 2 to 1 (to_fov) or from 1 to 2. The frame is judged with the version
+  // as it stands in the accept cycle: at version 1 it starts, at version 2 the queue halts there.
+  task automatic format_at_accept(bit to_fov);
+    int unsigned latency = 0;
+    int unsigned accept;
+    bit seen[int];
+    bit taken, want_start, started_b;
+    int unsigned from_version = to_fov ? 2 : 1;
+    int unsigned to_version = to_fov ? 1 : 2;
+    steady = 1'b1;
+    hold_on_start = 1'b1;
+    loads_watched = 1'b0;
+    write(REG_IRQ_ENABLE, bit_of(IRQ_ERR_DESC_BAD));
+    for (int offset = -5; offset <= 4; offset++) begin
+      write(REG_DQ_CTRL, 0);
+      wait_idle_frames();
+      clear_irq();
+      write(REG_DQ_CONS, 0);
+      write(REG_DQ_PROD, 0);
+      fill(0, 1'b0, 1'b0, 1'b0);
+      fill(1, 1'b0, 1'b0, 1'b0);
+      ring[1][REG_RGBA_BASE_LO/4] = 32'h2400_0000;
+      ring[1][REG_LEVEL_BASE/4+$urandom_range(15)] = level_word(1'b1, 0);
+      started.delete();
+      started_cfg.delete();
+      start_cycles.delete();
+      write(REG_DQ_PROD, 2);
+      write(REG_DQ_CTRL, dq_ctrl(offset < -4 ? 1 : from_version, 1'b1));
+      idle(300);
+      if (started.size() != 1)
+        fail($sformatf("format pass %0d: %0d frames started", offset, started.size()));
+      if (offset < -4) begin
+        hold_frame = 1'b0;
+        wait_started(2, "format pass without a write");
+        latency = start_cycles[1] - last_tile_cycle;
+        hold_frame = 1'b0;
+        wait_reg(REG_DQ_CONS, '1, 2, "format pass without a write");
+        continue;
+      end
+      fork
+        begin
+          idle(offset > 0 ? offset : 0);
+          write(REG_DQ_CTRL, dq_ctrl(to_version, 1'b1));
+        end
+        begin
+          idle(offset < 0 ? -offset : 0);
+          @(posedge clk) hold_frame = 1'b0;
+        end
+      join
+      idle(50);
+      accept = last_tile_cycle + latency - 1;
+      taken = complete_cycle < accept;
+      want_start = taken == to_fov;
+      started_b = started.size() > 1;
+      seen[int'(complete_cycle) - int'(accept)] = 1'b1;
+      $display("format %0d to %0d: write completed %0d cycles from the accept cycle, started %0b",
+               from_version, to_version, int'(complete_cycle) - int'(accept), started_b);
+      if (started_b != want_start)
+        fail($sformatf("format %0d to %0d completing %0d cycles from the accept: started %0b",
+                       from_version, to_version, int'(complete_cycle) - int'(accept), started_b));
+      if (started_b && start_cycles[1] != accept + 1)
+        fail($sformatf("format pass %0d: start moved by the write", offset));
+      if (!started_b) begin
+        if (irq_rise_cycle != accept + 1)
+          fail($sformatf("format pass %0d: ERR_DESC_BAD shown in cycle %0d, accept cycle %0d", offset,
+                         irq_rise_cycle, accept));
+        expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_DESC_BAD), bit_of(IRQ_ERR_DESC_BAD),
+                   $sformatf("format pass %0d", offset));
+        expect_reg(REG_DQ_CONS, 1, '1, $sformatf("format pass %0d DQ_CONS", offset));
+      end else begin
+        expect_fov(started_cfg[1], 1'b0, '0, '0, $sformatf("format pass %0d", offset));
+        hold_frame = 1'b0;
+        wait_reg(REG_DQ_CONS, '1, 2, $sformatf("format pass %0d", offset));
+      end
+    end
+    for (int k = -2; k <= 1; k++)
+      if (!seen.exists(k)) fail($sformatf("format: no write completed %0d cycles from the accept", k));
+    write(REG_DQ_CTRL, 0);
+    write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
+    wait_idle_frames();
+    clear_irq();
+    loads_watched = 1'b1;
+    steady = 1'b0;
+    hold_on_start = 1'b0;
+  endtask
+
+  // A register frame start is refused with ERR_SCALE for an INT8 level with an exponent field of
+  // 0 or 31, behind ERR_START_BUSY and ERR_ORIGIN, and changes nothing else.
+  task automatic register_scale();
+    logic [31:0] cycles_before;
+    logic [31:0] levels[16];
+    int unsigned level;
+    int unsigned count;
+    wait_idle_frames();
+    clear_irq();
+    started.delete();
+    started_cfg.delete();
+    for (int k = 0; k < 2; k++) begin
+      level = $urandom_range(15);
+      write(REG_LEVEL_BASE + 12'(4 * level), level_word(1'b1, k ? 31 : 0));
+      read(REG_PERF_CYCLES, cycles_before);
+      write(REG_CTRL, bit_of(CTRL_FRAME_START));
+      idle(10);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_SCALE), '1, $sformatf("LEVEL[%0d] refused", level));
+      expect_reg(REG_STATUS, 0, StatusBusy, "refused frame");
+      expect_reg(REG_PERF_CYCLES, cycles_before, '1, "counters after a refused frame");
+      if (started.size() != 0) fail("frame with a refused scale started");
+      clear_irq();
+
+      write(REG_POSE_BASE + 12'h0C, 32'h0048_0000);
+      write(REG_CTRL, bit_of(CTRL_FRAME_START));
+      idle(10);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_ORIGIN), '1, "origin ahead of scale");
+      write(REG_POSE_BASE + 12'h0C, 0);
+      clear_irq();
+      write(REG_LEVEL_BASE + 12'(4 * level), level_reset(level));
+    end
+
+    // busy ahead of scale, and the shadow copy kept through the frame
+    hold_on_start = 1'b1;
+    for (int l = 0; l < 16; l++) begin
+      levels[l] = level_legal() & LevelMask;
+      write(REG_LEVEL_BASE + 12'(4 * l), levels[l]);
+    end
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "register frame with legal levels");
+    level = $urandom_range(15);
+    write(REG_LEVEL_BASE + 12'(4 * level), level_word(1'b1, 31));
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_START_BUSY), '1, "busy ahead of scale");
+    expect_levels(cfg, levels, 2, "register frame after a level write in the frame");
+    if (started_cfg.size() > 0) expect_levels(started_cfg[0], levels, 2, "register frame");
+    wait_idle_frames();
+    clear_irq();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_SCALE), '1, "scale after the busy frame");
+    clear_irq();
+    hold_on_start = 1'b0;
+
+    // accepted: exponent fields 0 and 31 on FP16 levels, 1 and 30 on INT8 levels
+    count = started.size();
+    for (int k = 0; k < 4; k++) begin
+      for (int l = 0; l < 16; l++) begin
+        levels[l] = level_word(k >= 2, (k == 0) ? 0 : (k == 1) ? 31 : (k == 2) ? 1 : 30) & LevelMask;
+        write(REG_LEVEL_BASE + 12'(4 * l), levels[l]);
+      end
+      write(REG_CTRL, bit_of(CTRL_FRAME_START));
+      count++;
+      wait_started(count, $sformatf("register frame, case %0d", k));
+      wait_idle_frames();
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), '1, $sformatf("register frame, case %0d", k));
+      if (started_cfg.size() == count)
+        expect_levels(started_cfg[count-1], levels, 2, $sformatf("register frame, case %0d", k));
+      clear_irq();
+    end
+    for (int l = 0; l < 16; l++) write(REG_LEVEL_BASE + 12'(4 * l), level_reset(l));
+  endtask
+
+  // without a scene, ERR_NO_SCENE comes ahead of the scale check
+  task automatic scale_behind_no_scene();
+    write(REG_LEVEL_BASE, level_word(1'b1, 0));
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_NO_SCENE), '1, "no scene ahead of scale");
+    write(REG_LEVEL_BASE, level_reset(0));
     clear_irq();
   endtask
 
@@ -626,7 +930,7 @@ module tb_job_queue;
       started_cfg.delete();
       start_cycles.delete();
       write(REG_DQ_PROD, 2);
-      write(REG_DQ_CTRL, 32'h3);
+      write(REG_DQ_CTRL, dq_ctrl(1, 1'b1));
       idle(300);
       if (started.size() != 1)
         fail($sformatf("late write %0d pass %0d: %0d frames started", which, offset, started.size()));
@@ -684,8 +988,11 @@ module tb_job_queue;
 
     reset_values();
     write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
+    level_registers();
+    format_register();
     ring_indices();
     write(REG_DQ_BASE_LO, RingBase);
+    scale_behind_no_scene();
     register_load();
 
     // a register frame ahead of the queue leaves DQ_CONS alone
@@ -858,11 +1165,19 @@ module tb_job_queue;
 
     fov_registers();
     register_frame_fov();
-    for (int k = 0; k < 2; k++) begin
-      queue_fov_words(1'b0);
-      queue_fov_words(1'b1);
-    end
+    for (int k = 0; k < 2; k++)
+      for (int version = 0; version < 3; version++) queue_versions(version);
     for (int which = 0; which < 3; which++) late_write_at_start(which);
+    register_scale();
+    for (int version = 0; version < 3; version++)
+      for (int int8 = 0; int8 < 2; int8++) begin
+        queue_scale(version, int8, 0);
+        queue_scale(version, int8, 31);
+      end
+    queue_scale(2, 1'b1, 1);
+    queue_scale(2, 1'b1, 30);
+    format_at_accept(1'b1);
+    format_at_accept(1'b0);
 
     $display("scene loads ended %0d, tightest frame start %0d cycles and SCENE_DONE %0d cycles after the last feature write",
              loads_ended, start_margin, done_margin);
