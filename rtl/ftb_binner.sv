@@ -21,6 +21,7 @@ module ftb_binner
     output logic                 draining_o,
     output logic                 perf_full_o,
     output logic                 perf_aged_o,
+    output logic                 perf_early_o,
     output logic    [CountW-1:0] perf_aged_count_o
 );
 
@@ -130,6 +131,7 @@ module ftb_binner
   closed_entry_t head_next;
   logic closed_any;
   logic oldest_closed_q;
+  logic early_closed_q;
   closed_entry_t oldest_entry_q;
   logic [CountW-1:0] aged_count_q;
   logic full_q;
@@ -316,6 +318,7 @@ module ftb_binner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       oldest_closed_q <= 1'b0;
+      early_closed_q  <= 1'b0;
       oldest_entry_q  <= '0;
       aged_count_q    <= '0;
       full_q          <= 1'b0;
@@ -323,6 +326,7 @@ module ftb_binner
       out_ready_q     <= 1'b0;
     end else begin
       oldest_closed_q <= oldest_close;
+      early_closed_q  <= early_close;
       aged_count_q    <= oldest_close ? CountW'(oldest_entry.count) : '0;
       full_q          <= fill;
       out_ready_q     <= out_ready_i;
@@ -516,7 +520,8 @@ module ftb_binner
   assign draining_o = closed_any || cur_valid_q || read_q || read2_q || out_buffered;
 
   assign perf_full_o = full_q;
-  assign perf_aged_o = oldest_closed_q;
+  assign perf_aged_o = oldest_closed_q && !early_closed_q;
+  assign perf_early_o = early_closed_q;
   assign perf_aged_count_o = aged_count_q;
 
   `FTB_ASSERT_HS(in_stable, in_valid_i, in_ready_o, in_i)

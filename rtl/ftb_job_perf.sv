@@ -38,7 +38,8 @@ module ftb_job_perf
     PerfEncGap     = 19,
     PerfEncOpen    = 20,
     PerfEncEmpty   = 21,
-    PerfTiles      = 22
+    PerfTiles      = 22,
+    PerfBinsEarly  = 23
   } perf_index_e;
 
   typedef enum int unsigned {
@@ -63,6 +64,7 @@ module ftb_job_perf
   logic [NumCounters-1:0][APB_DATA_W-1:0] increment;
   logic [NumCounters-1:0] accumulate;
   logic slots_higher;
+  logic bin_closed;
   logic bin_higher;
   logic [NumCauses-1:0][APB_DATA_W-1:0] cause_run_q;
   logic [NumCauses-1:0] cause_hit;
@@ -93,6 +95,7 @@ module ftb_job_perf
     increment[PerfSlotCycles] = APB_DATA_W'(event_q.slots_in_use);
     increment[PerfBinsFull]   = APB_DATA_W'(event_q.bin_full);
     increment[PerfBinsAged]   = APB_DATA_W'(event_q.bin_aged);
+    increment[PerfBinsEarly]  = APB_DATA_W'(event_q.bin_early);
     increment[PerfTerminated] = APB_DATA_W'(event_q.terminated);
     increment[PerfTermLast]   = APB_DATA_W'(event_q.term_last);
     increment[PerfTiles]      = APB_DATA_W'(event_q.tile_written);
@@ -112,7 +115,8 @@ module ftb_job_perf
   assign slots_higher = event_q.slots_in_use > count_q[PerfSlotsPeak][$bits(
       event_q.slots_in_use
   )-1:0];
-  assign bin_higher = event_q.bin_aged && (event_q.bin_aged_count > count_q[PerfBinPeak][$bits(
+  assign bin_closed = event_q.bin_aged || event_q.bin_early;
+  assign bin_higher = bin_closed && (event_q.bin_aged_count > count_q[PerfBinPeak][$bits(
       event_q.bin_aged_count
   )-1:0]);
 
@@ -205,7 +209,9 @@ module ftb_job_perf
 
   `FTB_ASSERT(rays_range, event_i.rays <= 3'(NUM_LANES))
   `FTB_ASSERT(slots_range, 32'(event_i.slots_in_use) <= NUM_SLOTS)
-  `FTB_ASSERT(bin_count_range, event_i.bin_aged |-> 32'(event_i.bin_aged_count) <= BIN_DEPTH)
+  `FTB_ASSERT(bin_count_range,
+              event_i.bin_aged || event_i.bin_early |-> 32'(event_i.bin_aged_count) <= BIN_DEPTH)
+  `FTB_ASSERT(one_close_kind, !(event_i.bin_aged && event_i.bin_early))
   `FTB_ASSERT(no_clear_while_busy, clear_i |-> !busy_i)
   `FTB_ASSERT(peaks_fit,
               (count_q[PerfSlotsPeak] <= NUM_SLOTS) && (count_q[PerfBinPeak] <= BIN_DEPTH))

@@ -489,6 +489,7 @@ package ftb_pkg;
     logic [SLOT_W:0]                slots_in_use;
     logic                           bin_full;
     logic                           bin_aged;
+    logic                           bin_early;
     logic [$clog2(BIN_DEPTH+1)-1:0] bin_aged_count;
     logic                           terminated;
     logic                           term_last;

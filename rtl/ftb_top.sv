@@ -200,6 +200,7 @@ module ftb_top
   logic                                  perf_term_last;
   logic                                  perf_bin_full;
   logic                                  perf_bin_aged;
+  logic                                  perf_bin_early;
   logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
   logic                                  bin_open_held;
   logic                                  bin_draining;
@@ -406,6 +407,7 @@ module ftb_top
       .draining_o       (bin_draining),
       .perf_full_o      (perf_bin_full),
       .perf_aged_o      (perf_bin_aged),
+      .perf_early_o     (perf_bin_early),
       .perf_aged_count_o(perf_bin_aged_count)
   );
 
@@ -536,6 +538,7 @@ module ftb_top
     perf_event.slots_in_use   = perf_slots_in_use;
     perf_event.bin_full       = perf_bin_full;
     perf_event.bin_aged       = perf_bin_aged;
+    perf_event.bin_early      = perf_bin_early;
     perf_event.bin_aged_count = perf_bin_aged_count;
     perf_event.terminated     = perf_terminated;
     perf_event.term_last      = perf_term_last;

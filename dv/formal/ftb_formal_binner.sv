@@ -35,6 +35,7 @@ module ftb_formal_binner
       .idle_o           (),
       .perf_full_o      (),
       .perf_aged_o      (),
+      .perf_early_o     (),
       .perf_aged_count_o()
   );
 

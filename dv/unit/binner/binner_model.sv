@@ -19,6 +19,7 @@ module ftb_binner
     output logic                         idle_o,
     output logic                         perf_full_o,
     output logic                         perf_aged_o,
+    output logic                         perf_early_o,
     output logic [$clog2(BinDepth+1)-1:0] perf_aged_count_o
 );
 
@@ -34,6 +35,7 @@ module ftb_binner
   int held;
   int perf_full_due[longint];
   int perf_aged_due[longint];
+  int perf_early_due[longint];
 
   logic [NUM_BRICKS-1:0] joinable;
   logic free_any;
@@ -58,7 +60,8 @@ module ftb_binner
     end
     bin_close[bin] = cycle;
     close_order.push_back(bin);
-    if (aged != 0) perf_aged_due[cycle+PerfDelay] = store[bin].size();
+    if (aged == 1) perf_aged_due[cycle+PerfDelay] = store[bin].size();
+    else if (aged == 2) perf_early_due[cycle+PerfDelay] = store[bin].size();
     else perf_full_due[cycle+PerfDelay] = 1;
   endtask
 
@@ -72,6 +75,7 @@ module ftb_binner
       close_order.delete();
       perf_full_due.delete();
       perf_aged_due.delete();
+      perf_early_due.delete();
       cycle = 0;
       held = 0;
       joinable <= '0;
@@ -82,6 +86,7 @@ module ftb_binner
       idle_o <= 1'b1;
       perf_full_o <= 1'b0;
       perf_aged_o <= 1'b0;
+      perf_early_o <= 1'b0;
       perf_aged_count_o <= '0;
     end else begin
       // output handshake
@@ -137,7 +142,9 @@ module ftb_binner
       end
       perf_full_o <= perf_full_due.exists(cycle);
       perf_aged_o <= perf_aged_due.exists(cycle);
-      perf_aged_count_o <= perf_aged_due.exists(cycle) ? perf_aged_due[cycle] : 0;
+      perf_early_o <= perf_early_due.exists(cycle);
+      perf_aged_count_o <= perf_aged_due.exists(cycle) ? perf_aged_due[cycle]
+          : perf_early_due.exists(cycle) ? perf_early_due[cycle] : 0;
     end
   end
 

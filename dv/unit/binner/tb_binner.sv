@@ -41,6 +41,7 @@ module tb_binner;
   logic idle;
   logic perf_full;
   logic perf_aged;
+  logic perf_early;
   logic [CountW-1:0] perf_aged_count;
 
   ftb_binner #(
@@ -59,6 +60,7 @@ module tb_binner;
       .idle_o           (idle),
       .perf_full_o      (perf_full),
       .perf_aged_o      (perf_aged),
+      .perf_early_o     (perf_early),
       .perf_aged_count_o(perf_aged_count)
   );
 
@@ -136,7 +138,9 @@ module tb_binner;
     int count;
     int unsigned number;
   } close_note_t;
-  close_note_t perf_wait[2][$];
+  close_note_t perf_wait[3][$];
+  longint perf_strobes[3] = '{0, 0, 0};
+  longint perf_dropped[3] = '{0, 0, 0};
   logic [FIX_W-1:0] slot_t_out[NUM_SLOTS];
   bit slot_t_seen[NUM_SLOTS];
   logic [FIX_W-1:0] bin_t_out[int];
@@ -160,7 +164,11 @@ module tb_binner;
   longint resets_with_data = 0;
 
   function automatic int close_kind_index(close_kind_e kind);
-    return (kind == CLOSE_FULL) ? 0 : 1;
+    case (kind)
+      CLOSE_FULL: return 0;
+      CLOSE_AGED: return 1;
+      default: return 2;
+    endcase
   endfunction
 
   function automatic string kind_name(close_kind_e kind);
@@ -288,8 +296,10 @@ module tb_binner;
 
   task automatic reset_scoreboard();
     model.clear();
-    perf_wait[0].delete();
-    perf_wait[1].delete();
+    foreach (perf_wait[kind]) begin
+      perf_dropped[kind] += perf_wait[kind].size();
+      perf_wait[kind].delete();
+    end
     bin_t_out.delete();
     held = 0;
     last_stalled = 0;
@@ -448,21 +458,24 @@ module tb_binner;
     offer_valid = 0;
   endtask
 
-  // Both strobes are held to one delay after the close, learned from the first strobe seen. An
-  // early close pulses perf_aged_o as an age close does.
+  // The three strobes are held to one delay after the close, learned from the first strobe seen.
+  // The sample count is given with an age close and with an early close.
   task automatic check_perf();
-    logic strobe[2];
+    logic strobe[3];
+    string names[3] = '{"perf_full_o", "perf_aged_o", "perf_early_o"};
     strobe[0] = perf_full;
     strobe[1] = perf_aged;
+    strobe[2] = perf_early;
     foreach (model.closed_now[i]) begin
       binner_bin bin = model.closed_now[i];
       perf_wait[close_kind_index(bin.kind)].push_back('{close_cycle: cycle, count: bin.samples.size(),
                                                          number: bin.number});
     end
-    for (int kind = 0; kind < 2; kind++) begin
-      string name = kind ? "perf_aged_o" : "perf_full_o";
+    for (int kind = 0; kind < 3; kind++) begin
+      string name = names[kind];
       int window;
       if (strobe[kind] === 1'b1) begin
+        perf_strobes[kind]++;
         if (perf_wait[kind].size() == 0) begin
           fail($sformatf("%s with no bin of that kind closed", name));
         end else begin
@@ -474,7 +487,7 @@ module tb_binner;
             fail($sformatf("%s for bin %0d closed in cycle %0d came %0d cycles later, earlier strobes %0d",
                            name, note.number, note.close_cycle, delay, perf_delay));
           end
-          if (kind == 1 && int'(perf_aged_count) != note.count) begin
+          if (kind != 0 && int'(perf_aged_count) != note.count) begin
             fail($sformatf("perf_aged_count_o %0d for bin %0d, which held %0d", perf_aged_count,
                            note.number, note.count));
           end
@@ -508,7 +521,7 @@ module tb_binner;
       return;
     end
     reset_seen = 0;
-    if ($isunknown({in_ready, out_valid, idle, perf_full, perf_aged})) fail("control output unknown");
+    if ($isunknown({in_ready, out_valid, idle, perf_full, perf_aged, perf_early})) fail("control output unknown");
     in_fire  = in_valid && in_ready;
     out_fire = out_valid && out_ready;
     check_input();
@@ -611,7 +624,8 @@ module tb_binner;
     longint start = cycle;
     gen_on = 0;
     sink_steady(100);
-    while (!model.empty() || offer_valid || perf_wait[0].size() > 0 || perf_wait[1].size() > 0) begin
+    while (!model.empty() || offer_valid || perf_wait[0].size() > 0 || perf_wait[1].size() > 0
+           || perf_wait[2].size() > 0) begin
       if (cycle - start > work_limit()) begin
         fail($sformatf("watchdog: drain did not finish, %0d samples held", model.held()));
         $fatal(1, "tb_binner: %s hung", test_name);
@@ -1155,9 +1169,21 @@ module tb_binner;
     if (taken_count != sent_count + dropped_count || !model.empty()) begin
       fail($sformatf("%0d samples taken, %0d sent, %0d dropped by reset", taken_count, sent_count, dropped_count));
     end
+    // each strobe counts its own kind of close, less those whose strobe a reset cut off
+    if (perf_strobes[0] + perf_dropped[0] != model.closes_full)
+      fail($sformatf("%0d perf_full_o strobes and %0d cut off by reset for %0d full bins", perf_strobes[0],
+                     perf_dropped[0], model.closes_full));
+    if (perf_strobes[1] + perf_dropped[1] != model.closes_aged)
+      fail($sformatf("%0d perf_aged_o strobes and %0d cut off by reset for %0d bins closed by age",
+                     perf_strobes[1], perf_dropped[1], model.closes_aged));
+    if (perf_strobes[2] + perf_dropped[2] != model.closes_early)
+      fail($sformatf("%0d perf_early_o strobes and %0d cut off by reset for %0d bins closed early",
+                     perf_strobes[2], perf_dropped[2], model.closes_early));
     $display("tb_binner %s: bins %0d depth %0d age %0d, %0d cycles, %0d samples, %0d full, %0d aged and %0d early bins",
              name, NumBins, BinDepth, AgeLimit, cycle, sent_count, model.closes_full, model.closes_aged,
              model.closes_early);
+    $display("tb_binner %s: %0d full, %0d aged and %0d early strobes, %0d, %0d and %0d cut off by reset", name,
+             perf_strobes[0], perf_strobes[1], perf_strobes[2], perf_dropped[0], perf_dropped[1], perf_dropped[2]);
     $display("tb_binner %s: %0d stall cycles, first-sample latency up to %0d (%0d checked), bin switch up to %0d (%0d checked), perf delay %0d",
              name, stall_cycles, latency_worst, latency_checks, switch_worst, switch_checks, perf_delay);
     if (errors != 0) $error("tb_binner %s: FAIL, %0d errors", name, errors);

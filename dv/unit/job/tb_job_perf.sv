@@ -7,7 +7,7 @@ module tb_job_perf;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  localparam int unsigned NumCounters = 23;
+  localparam int unsigned NumCounters = 24;
   localparam int unsigned NumLaneCounters = 6;
   localparam int unsigned FirstCause = 17;
   localparam int unsigned Cycles = 40000;
@@ -38,6 +38,7 @@ module tb_job_perf;
   longint unsigned windows_checked = 0;
   longint unsigned causes_seen[6] = '{default: 0};
   longint unsigned tiles_seen = 0;
+  longint unsigned early_seen = 0;
   longint cycle = 0;
   longint first_issue = -1;
   int unsigned failures = 0;
@@ -66,7 +67,8 @@ module tb_job_perf;
         if (event_seen.slots_in_use > expected[11]) expected[11] = event_seen.slots_in_use;
         expected[12] += event_seen.bin_full;
         expected[13] += event_seen.bin_aged;
-        if (event_seen.bin_aged && event_seen.bin_aged_count > expected[14])
+        expected[23] += event_seen.bin_early;
+        if ((event_seen.bin_aged || event_seen.bin_early) && event_seen.bin_aged_count > expected[14])
           expected[14] = event_seen.bin_aged_count;
         expected[15] += event_seen.terminated;
         expected[16] += event_seen.term_last;
@@ -133,6 +135,7 @@ module tb_job_perf;
   // frames of random length with random strobes, clears only while not busy
   // as in the job unit, FRAME_BUSY rises in the cycle after the start
   always @(negedge clk) begin
+    int unsigned close_kind;
     if (clear) busy = 1'b1;
     else if (busy && ($urandom % 3000 == 0)) busy = 1'b0;
     clear = !busy && ($urandom % 200 == 0);
@@ -147,7 +150,10 @@ module tb_job_perf;
     event_in.slots_in_use   = ($urandom % 50 == 0) ? (SLOT_W + 1)'($urandom % (NUM_SLOTS + 1))
                                                    : (SLOT_W + 1)'($urandom % 64);
     event_in.bin_full       = ($urandom % 7) == 0;
-    event_in.bin_aged       = ($urandom % 9) == 0;
+    // the binner closes at most one bin by age or early in a cycle
+    close_kind              = $urandom % 9;
+    event_in.bin_aged       = close_kind == 0;
+    event_in.bin_early      = close_kind == 1;
     event_in.bin_aged_count = ($clog2(BIN_DEPTH + 1))'($urandom % (BIN_DEPTH + 1));
     event_in.terminated     = ($urandom % 11) == 0;
     event_in.term_last      = ($urandom % 13) == 0;
@@ -158,6 +164,7 @@ module tb_job_perf;
     event_in.enc_issue      = event_in.enc_cycle == ENC_CYCLE_TOOK;
     causes_seen[int'(event_in.enc_cycle)]++;
     tiles_seen += event_in.tile_written;
+    early_seen += event_in.bin_early;
     for (int k = 0; k < NUM_LANES; k++) begin
       event_in.lane[k].cycle  = lane_cycle_e'($urandom % 4);
       event_in.lane[k].points = LANE_EVENT_W'($urandom);
@@ -179,6 +186,7 @@ module tb_job_perf;
     else if (windows_checked == 0) $error("no encoder window was checked");
     else if (0 inside {causes_seen}) $error("an encoder cause was never driven");
     else if (tiles_seen == 0) $error("no tile was written");
+    else if (early_seen == 0) $error("no bin closed early");
     else if (failures == 0) $display("PASS tb_job_perf after %0d frame starts", clears);
     else $error("FAIL tb_job_perf: %0d mismatches", failures);
     $finish;
