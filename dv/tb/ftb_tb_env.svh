@@ -7,7 +7,7 @@ endfunction
 function automatic string irq_names(bit [31:0] bits);
   string names[NUM_IRQ] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
                             "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY",
-                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY"};
+                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY", "ERR_SCALE"};
   string text = "";
   for (int i = 0; i < NUM_IRQ; i++)
     if (bits[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
@@ -339,6 +339,11 @@ class ftb_env;
       apb.read(REG_PERF_CYCLES + 12'(4 * i), value);
       perf[PERF_NAMES[i]] = value;
     end
+    begin
+      bit [31:0] value;
+      apb.read(REG_PERF_BINS_EARLY, value);
+      perf["bins_early"] = value;
+    end
   endtask
 
   // wait for FRAME_DONE and an idle engine, then check the counters and the interrupt
@@ -365,7 +370,7 @@ class ftb_env;
     // check_counts runs only on frames started with the engine idle, which makes segments exact
     string exact[4] = '{"rays", "composited", "terminated", "segments"};
     string needed[7] = '{"rays", "composited", "terminated", "segments", "occupied", "hits", "term_last"};
-    longint unsigned closed, emitted, lowest, highest;
+    longint unsigned closed, not_full, emitted, lowest, highest;
     foreach (needed[i])
       if (!c.counts.exists(needed[i])) begin
         tb_fail($sformatf("%s: counts.txt has no %s", what, needed[i]));
@@ -409,15 +414,18 @@ class ftb_env;
                         perf["slots_peak"], now() - frame_start_cycle));
 
     // every emitted sample passed through one closed bin
-    emitted = perf["emitted"];
-    closed  = longint'(perf["bins_full"]) + perf["bins_aged"];
-    lowest  = longint'(perf["bins_full"]) * BIN_DEPTH + perf["bins_aged"];
-    highest = longint'(perf["bins_full"]) * BIN_DEPTH + longint'(perf["bins_aged"]) * perf["bin_peak"];
-    if (perf["bin_peak"] > BIN_DEPTH || (perf["bins_aged"] > 0) != (perf["bin_peak"] > 0))
-      tb_fail($sformatf("%s: PERF bin_peak %0d with %0d bins closed by age", what, perf["bin_peak"], perf["bins_aged"]));
+    emitted  = perf["emitted"];
+    not_full = longint'(perf["bins_aged"]) + perf["bins_early"];
+    closed   = longint'(perf["bins_full"]) + not_full;
+    lowest   = longint'(perf["bins_full"]) * BIN_DEPTH + not_full;
+    highest  = longint'(perf["bins_full"]) * BIN_DEPTH + not_full * perf["bin_peak"];
+    if (perf["bin_peak"] > BIN_DEPTH || (not_full > 0) != (perf["bin_peak"] > 0))
+      tb_fail($sformatf("%s: PERF bin_peak %0d with %0d bins closed by age and %0d early", what, perf["bin_peak"],
+                        perf["bins_aged"], perf["bins_early"]));
     if (emitted < lowest || emitted > highest || (emitted > 0 && closed == 0))
-      tb_fail($sformatf("%s: PERF emitted %0d outside the %0d to %0d samples of %0d full and %0d aged bins (peak %0d)",
-                        what, emitted, lowest, highest, perf["bins_full"], perf["bins_aged"], perf["bin_peak"]));
+      tb_fail($sformatf("%s: PERF emitted %0d outside the %0d to %0d samples of %0d full, %0d aged and %0d early bins (peak %0d)",
+                        what, emitted, lowest, highest, perf["bins_full"], perf["bins_aged"], perf["bins_early"],
+                        perf["bin_peak"]));
   endfunction
 
   // every slot, marcher thread and MLP tag is released after frame done; a load
@@ -466,9 +474,9 @@ class ftb_env;
              perf["issued"], perf["composited"], perf["squashed"], perf["enc_issue"],
              perf["enc_window"], perf["mlp_stall"], mlp.max_outstanding, axi.max_reads_out,
              axi.max_writes_out);
-    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bin_peak %0d terminated %0d term_last %0d",
+    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bins_early %0d bin_peak %0d terminated %0d term_last %0d",
              what, perf["segments"], perf["slot_cycles"], perf["slots_peak"], perf["bins_full"],
-             perf["bins_aged"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
+             perf["bins_aged"], perf["bins_early"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
   endfunction
 
   // encoder cause and marcher lane counters, read once the engine is idle

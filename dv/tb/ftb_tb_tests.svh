@@ -86,7 +86,7 @@ class ftb_tests;
   // registers
 
   // ID from the register table, not from the package
-  localparam bit [31:0] BLOCK_ID = 32'h4654_4202;
+  localparam bit [31:0] BLOCK_ID = 32'h4654_4203;
 
   // read-write registers with their reset values and writable bits, without
   // DQ_CTRL to keep the queue disabled and without the ring indices, whose
@@ -94,7 +94,7 @@ class ftb_tests;
   function automatic void reg_table(ref reg_spec_t regs[$]);
     bit [11:0] level_reset[16] = '{16, 22, 30, 42, 58, 80, 111, 153, 212, 294, 406, 561, 776, 1072, 1482, 2048};
     regs.delete();
-    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_1FFF});
+    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_3FFF});
     regs.push_back('{REG_SCENE_BASE_LO, 32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_SCENE_BASE_HI, 32'h0,        32'h0000_00FF});
     regs.push_back('{REG_RGBA_BASE_LO,  32'h0,        32'hFFFF_F000});
@@ -122,7 +122,7 @@ class ftb_tests;
     regs.push_back('{REG_FOV_GAZE,      32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_FOV_RADII,     32'h0,        32'hFFFF_FFFF});
     for (int l = 0; l < 16; l++)
-      regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'd0, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'h0001_0FFF});
+      regs.push_back('{REG_LEVEL_BASE + 12'(4 * l), {15'h3C00, (l < 2) ? 1'b1 : 1'b0, 4'd0, level_reset[l]}, 32'hFFFF_8FFF});
     regs.push_back('{REG_DQ_BASE_LO,    32'h0,        32'hFFFF_FF00});
     regs.push_back('{REG_DQ_BASE_HI,    32'h0,        32'h0000_00FF});
   endfunction
@@ -130,7 +130,7 @@ class ftb_tests;
   // every counter register: the frame counters, the encoder causes and the marcher lane blocks
   function automatic void perf_addresses(ref bit [11:0] addrs[$]);
     addrs.delete();
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_TILES; a += 4) addrs.push_back(a);
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_BINS_EARLY; a += 4) addrs.push_back(a);
     for (int lane = 0; lane < NUM_LANES; lane++)
       foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
   endfunction
@@ -189,7 +189,7 @@ class ftb_tests;
 
     // PSLVERR cases, nothing may change
     bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0BC,
-                 12'h15C, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
+                 12'h160, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
                  12'h181, 12'h196, 12'h0B1, 12'h0B6, 12'h15A};
     read_only = '{REG_ID, REG_STATUS};
@@ -293,15 +293,15 @@ class ftb_tests;
     env.apb.write(REG_DQ_PROD, 32'h5);
 
     // FORMAT alone leaves the queue stopped, and byte 0 holds both fields
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFE);
-    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT alone");
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFC);
+    env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL.FORMAT alone");
     env.cycles(4);
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT alone");
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FF01, 4'hE);
-    env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without strobe 0");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL written without strobe 0");
     env.apb.write(REG_DQ_CTRL, 32'h0);
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL cleared");
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFF);
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFB);
     env.apb.read_expect(REG_DQ_CTRL, 32'h3, '1, "DQ_CTRL reserved bits");
     env.cycles(4);
     env.read_status(status);
@@ -369,16 +369,17 @@ class ftb_tests;
 
   // segment, slot and bin figures of the last frame
   task automatic pipeline_metrics(string prefix);
-    longint unsigned closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"];
+    longint unsigned not_full = longint'(env.perf["bins_aged"]) + env.perf["bins_early"];
+    longint unsigned closed = longint'(env.perf["bins_full"]) + not_full;
     env.metric({prefix, "_squash_fraction"}, env.ratio(env.perf["squashed"], env.perf["emitted"]));
     env.metric({prefix, "_slots_peak"}, real'(env.perf["slots_peak"]));
     env.metric({prefix, "_slots_mean"}, env.ratio(env.perf["slot_cycles"], env.perf["cycles"]));
     env.metric({prefix, "_segment_mean_length"}, env.ratio(env.perf["emitted"], env.perf["segments"]));
     env.metric({prefix, "_bins_full"}, real'(env.perf["bins_full"]));
-    env.metric({prefix, "_bins_aged"}, real'(env.perf["bins_aged"]));
+    env.metric({prefix, "_bins_aged"}, real'(not_full));
     env.metric({prefix, "_bin_peak_aged"}, real'(env.perf["bin_peak"]));
     env.metric({prefix, "_bin_mean_at_close"}, closed ? real'(env.perf["emitted"]) / real'(closed) : 0.0);
-    env.metric({prefix, "_bins_aged_share"}, closed ? real'(env.perf["bins_aged"]) / real'(closed) : 0.0);
+    env.metric({prefix, "_bins_aged_share"}, closed ? real'(not_full) / real'(closed) : 0.0);
   endtask
 
   // segment policy registers as the frame used them
@@ -452,8 +453,8 @@ class ftb_tests;
         else void'(env.sb.same_as(c, color, depth, what));
         if (env.perf["terminated"] == 0) tb_fail({what, ": no ray terminated, the runs do not exercise termination"});
         if (k == 1 && env.perf["squashed"] == 0) tb_fail({what, ": no sample squashed"});
-        $display("%s: %0d squashed, %0d bins full, %0d aged", what, env.perf["squashed"], env.perf["bins_full"],
-                 env.perf["bins_aged"]);
+        $display("%s: %0d squashed, %0d bins full, %0d aged, %0d early", what, env.perf["squashed"],
+                 env.perf["bins_full"], env.perf["bins_aged"], env.perf["bins_early"]);
       end
     end
     env.mlp.set_latency("random");
@@ -589,7 +590,7 @@ class ftb_tests;
     env.render(c, "one-brick frame");
     env.metric("onebrick_enc_issue_fraction", env.ratio(env.perf["enc_issue"], env.perf["enc_window"]));
     pipeline_metrics("onebrick");
-    closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"];
+    closed = longint'(env.perf["bins_full"]) + env.perf["bins_aged"] + env.perf["bins_early"];
     if (closed * BIN_DEPTH < env.perf["emitted"])
       tb_fail($sformatf("one-brick frame: %0d bins closed (%0d full) for %0d samples", closed,
                         env.perf["bins_full"], env.perf["emitted"]));
