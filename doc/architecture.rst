@@ -203,8 +203,12 @@ setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
 is also decided in the first access cycle, and so is the range check of
 DQ_PROD, DQ_CONS and DQ_SIZE, which compares byte 0 of ``pwdata`` with the
-other indices when its strobe is set. A CTRL request is evaluated in the
-cycle after its write. The shadow copies are presented as ``cfg`` from the
+other indices when its strobe is set, and so is the refusal of version 3 in
+DQ_CTRL.FORMAT. A CTRL request is evaluated in the cycle after its write.
+The origin check of POSE and the scale check of the LEVEL registers are
+computed in every cycle and registered, because the registers settle two
+cycles before a request is evaluated, so ERR_ORIGIN and ERR_SCALE add no
+logic ahead of the start decision beyond their two flags. The shadow copies are presented as ``cfg`` from the
 cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
@@ -218,7 +222,12 @@ DQ_CONS, or the entry after it while a frame from the queue runs. A flag
 set when the queue starts a frame and cleared at frame done marks that
 case, and only that frame's done advances DQ_CONS. The eight beats are placed field by field into a copy of the frame parameters as
 they arrive, and the check cycle after the last beat registers the malformed
-flag and the tile count. A read error or a malformed flag is kept in ready
+flag and the tile count. The scale check of the LEVEL words, which arrive in
+the last two beats, is registered there as a flag of its own, because it
+counts only at version 2 as FORMAT stands in the accept cycle. A third flag
+is loaded from the next values of both flags and of FORMAT, so that the
+start and halt decisions read one flop, as before the check, and still
+follow a FORMAT write that lands before the accept cycle. A read error or a malformed flag is kept in ready
 and halts the queue only once that flag is clear, so a faulty descriptor
 fetched during a frame waits for the frame's done and the advance of
 DQ_CONS. From ready the descriptor starts its scene load when the engine is
@@ -240,6 +249,7 @@ every other counter runs from one frame start to the next. The encoder cause
 counters are shadowed by running counts from the first issue of the frame,
 copied out at every issue, so that the cycles after the last issue never
 reach them. The lane counters add while FRAME_BUSY is set, as registered.
+PERF_BIN_PEAK follows the sample count of every bin closed by age or early.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -261,10 +271,12 @@ read set from w + 3, and a frame is accepted no earlier than w + 3.
 ``ftb_job`` asserts that no loader write is pending when it accepts a frame.
 
 The foveation registers are shadowed like the other S registers. A
-descriptor's foveation words are placed into the fetched copy with the
-other fields, and ``ftb_job_queue`` presents them to the shadow copies only
-while DQ_CTRL.FORMAT is set, with foveation off and a zero gaze and radii
-otherwise. With LATE_GAZE set it presents the live FOV_GAZE and FOV_RADII
+descriptor's foveation words and its LEVEL words whole are placed into the
+fetched copy with the other fields, and ``ftb_job_queue`` drops what the
+version in DQ_CTRL.FORMAT does not read as it presents the copy to the
+shadow copies. Below version 1 foveation is off with a zero gaze and radii,
+and below version 2 every level is FP16 with SCALE at its reset value. With
+LATE_GAZE set from version 1 it presents the live FOV_GAZE and FOV_RADII
 registers instead, so the accept cycle latches them as they stand before
 any write completing in it.
 
@@ -724,10 +736,11 @@ cycle x + 4. A bin that closes while another drains follows it without a
 gap. Every read carries its bin number and a last flag, which return the bin
 to the free list at the output handshake of its last sample.
 
-``perf_full_o`` and ``perf_aged_o`` are the registered close events and
-pulse one cycle after the close, with the sample count of an aged bin on
-``perf_aged_count_o``. An early close pulses ``perf_aged_o`` as an age close
-does. ``idle_o`` comes from a
+``perf_full_o``, ``perf_aged_o`` and ``perf_early_o`` are the registered
+close events and pulse one cycle after the close, with the sample count of
+a bin closed by age or early on ``perf_aged_count_o``. An age close and an
+early close never fall in one cycle, because only the oldest open bin can
+close either way. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table

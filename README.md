@@ -13,7 +13,7 @@ threshold. Away from a gaze point the image can be traced at one ray per
 one 256-bit AXI4 manager and software through APB4, with frames started from
 registers or from a descriptor queue.
 
-The ID register reads 0x46544202. The targets the block misses and the
+The ID register reads 0x46544203. The targets the block misses and the
 layouts that fail are listed under Known issues.
 
 ```
@@ -55,8 +55,9 @@ that cover them. Software uses `sw/ftb_regs.h`, generated from the package by
   image are neither traced, written nor counted. The gaze and radii are
   frame registers with shadow copies and descriptor words, with a
   descriptor flag that takes them from the live registers in the frame's
-  accept cycle and a ring format bit without which release-1.0 rings are
-  read as before.
+  accept cycle. The descriptor version in DQ_CTRL.FORMAT reads release-1.0
+  rings as before at 0, adds the foveation words at 1 and the LEVEL words'
+  INT8 and SCALE bits at 2.
 - A 1,024-slot ray table in four lanes with eight tile contexts, a queue of
   admitted rays per lane so that a hit ray is taken whenever its lane has a
   free slot, a segment length table indexed by transmittance band and
@@ -259,7 +260,13 @@ to about 100 ps from run to run.
 | compositor | +41.0 | met, +148 | 22,551 | 4,440 | 3,491 |
 | writeback | +108.2 | met, +154 | 24,414 | 6,725 | 12,546 |
 | AXI memory unit | +232.3 | met, +235 | 8,906 | 2,666 | 5,472 |
-| job unit | +149.0 | met, +17 | 20,459 | 5,351 | 3,319 |
+| job unit | +129.7 | met, +8 | 23,140 | 6,164 | 3,787 |
+
+The job unit row is of the present RTL, with the LEVEL registers' INT8 and
+SCALE fields, the descriptor versions and PERF_BINS_EARLY. Before them it
+read +149.0 ps, met by 17 ps, with 20,459 cells and 5,351 flops. Its worst
+path is the same in both, the ring address of the next fetch
+(`cons_q` to `ar_entry_q`), whose logic did not change.
 
 The ray generator and marcher rows are of the present RTL, with the Newton
 steps and the marcher's lane and skip products in shared modules, and gave
@@ -478,10 +485,8 @@ and the whole encoder were not laid out.
   seed back to 0.836. With the early close, most of the loss on the second
   seed is cycles with no sample in the binner, while the marcher's
   first-segment requests wait about 2,500 cycles on average.
-- Early closes are counted in PERF_BINS_AGED and PERF_BIN_PEAK with the age
-  closes, so software cannot tell the two apart. On the one-brick frame
-  every bin now closes early (`top-frame_onebrick` checks only that the
-  bins closed hold every sample at 32 a bin at most).
+- On the one-brick frame every bin closes early, and `top-frame_onebrick`
+  checks only that the bins closed hold every sample at 32 a bin at most.
 - PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are
   exact only for a frame started with the engine idle, and are checked only
   on such frames. An event in the cycle before an accepted frame start is
@@ -570,5 +575,7 @@ and the whole encoder were not laid out.
   assertion and the loader's unit test, which uses the real store, would.
 - The ray generator's camera, row, coordinate and rotation modules carry no
   assertions, because they have no reset port for the assertion macros.
-- With DQ_CTRL.FORMAT clear a queued frame runs with foveation off and its
-  gaze and radii at zero, which the specification leaves free.
+- At descriptor version 0 a queued frame runs with foveation off and its
+  gaze and radii at zero, and below version 2 its levels are FP16 with
+  SCALE at 0x3C00 in the shadow copies, which the specification leaves
+  free.
