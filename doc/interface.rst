@@ -1455,7 +1455,7 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        PERF_BIN_PEAK) and the sample opens a new bin of its brick, so a bin
        never closes full and by age in one cycle
    * - sample for a bin in the cycle that bin closes early
-     - the bin closes early with the samples it held (PERF_BINS_AGED,
+     - the bin closes early with the samples it held (PERF_BINS_EARLY,
        PERF_BIN_PEAK) and the sample opens a new bin of its brick
 
 
