@@ -423,10 +423,8 @@ both copies.
 Limits of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Early closes are counted in PERF_BINS_AGED and PERF_BIN_PEAK with the age
-closes, so software cannot tell the two apart. On the one-brick frame every
-bin now closes early (``top-frame_onebrick`` checks only that the bins
-closed hold every sample at 32 a bin at most).
+On the one-brick frame every bin closes early, and ``top-frame_onebrick``
+checks only that the bins closed hold every sample at 32 a bin at most.
 
 PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are exact
 only for a frame started with the engine idle, and are checked only on such
@@ -564,11 +562,17 @@ to about 100 ps from run to run.
      - 2,666
      - 5,472
    * - job unit
-     - +149.0
-     - met, +17
-     - 20,459
-     - 5,351
-     - 3,319
+     - +129.7
+     - met, +8
+     - 23,140
+     - 6,164
+     - 3,787
+
+The job unit row is of commit 9fbaf01, with the LEVEL registers' INT8 and
+SCALE fields, the descriptor versions and PERF_BINS_EARLY. Before them it
+read +149.0 ps, met by 17 ps, with 20,459 cells and 5,351 flops. Its worst
+path is the same in both, the ring address of the next fetch (``cons_q`` to
+``ar_entry_q``), whose logic did not change.
 
 The ray generator and marcher rows are of the present RTL, with the Newton
 steps and the marcher's lane and skip products in shared modules, and gave

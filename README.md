@@ -9,7 +9,7 @@ grid, samples are binned by brick before encoding, and a ray stops once its tran
 below a threshold. Away from a gaze point the image can be traced at one ray per 2x2 or 4x4 pixel
 block (foveated ray generation). Memory is reached through one 256-bit AXI4 manager and software
 through APB4, with frames started from registers or from a descriptor queue. The ID register reads
-0x46544202.
+0x46544203.
 
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
@@ -40,7 +40,8 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
 - Foveated ray generation: regions of 4x4 tiles at rate 1, 2 or 4 by the squared distance from the
   gaze to the region's nearest point against R1 and R2, one ray per r x r block, blocks outside the
   image neither traced, written nor counted, gaze and radii from shadowed registers or descriptor
-  words, or live in the accept cycle, and release-1.0 rings read as before.
+  words, or live in the accept cycle, and a descriptor version that reads release-1.0 rings as
+  before.
 - A 1,024-slot ray table in four lanes with eight tile contexts, a segment length table by
   transmittance band and segments since first contact, accumulator forwarding and finalize.
 - Occupancy marching in four lanes of two 16-thread walkers over 16^3 coarse and 64^3 fine grids,
@@ -125,8 +126,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   rounding at the entry face (Foulard-TBR results, Agreement with the float64 model).
 - The encoder issues on 0.836 of cycles after fill on the second seed and 0.659 on the sparse frame
   (Foulard-TBR results, Encoder issue on the second seed and the sparse frame).
-- Early closes are counted with the age closes, so software cannot tell them apart (Foulard-TBR
-  results, Limits of the top-level tests).
+- On the one-brick frame every bin closes early, and the test checks only that the bins closed hold
+  every sample (Foulard-TBR results, Limits of the top-level tests).
 - PERF_SEGMENTS and PERF_EMITTED are exact, and checked, only for frames started with the engine
   idle (Foulard-TBR results, Limits of the top-level tests).
 - Some outcomes of Foulard-TBR interface specification, Concurrent events, are not tested at the top
@@ -166,5 +167,5 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   stage would escape the job unit's assertion (Foulard-TBR results, End of a scene load).
 - The ray generator's camera, row, coordinate and rotation modules carry no assertions, having no
   reset port for the assertion macros.
-- With DQ_CTRL.FORMAT clear a queued frame runs with foveation off and its gaze and radii at zero,
-  which the specification leaves free.
+- At descriptor version 0 a queued frame runs with foveation off and its gaze and radii at zero, and
+  below version 2 its levels are FP16 with SCALE at 0x3C00, which the specification leaves free.
