@@ -173,8 +173,9 @@ def int8_words(q0, q1, dense):
     entry = (q0 & 0xFF) | ((q1 & 0xFF) << 8)
     low = entry[:2048]
     if dense:
-        negated = (np.clip(-q0[:2048], -128, 127) & 0xFF) | ((np.clip(-q1[:2048], -128, 127) & 0xFF) << 8)
-        return low | (negated << 16)
+        negated0 = np.clip(-q0[:2048], -128, 127) & 0xFF
+        negated1 = np.clip(-q1[:2048], -128, 127) & 0xFF
+        return low | ((negated0 | (negated1 << 8)) << 16)
     return low | (entry[2048:] << 16)
 
 
@@ -557,7 +558,8 @@ def scale_ends_shape(level, vertices, values):
         # feature 0 at -128 and feature 1 at 127 in every entry
         return np.full(len(vertices), -128.0 * step), np.full(len(vertices), 127.0 * step)
     if level in LARGEST_SCALES:
-        return np.clip(np.rint(4.0 * density), 0, 3) * step, np.clip(np.rint(4.0 * color), -2, 2) * step
+        return (np.clip(np.rint(4.0 * density), 0, 3) * step,
+                np.clip(np.rint(4.0 * color), -2, 2) * step)
     return values
 
 

@@ -1118,13 +1118,12 @@ def encoder_config(levels, hash_k=scene.HASH_RESET):
 def random_words(rng):
     """feature words with every byte value and FP16 specials among them"""
     words = rng.integers(0, 1 << 32, size=(16, 8, 2048), dtype=np.int64)
-    normal = rng.integers(0, 1 << 32, size=words.shape, dtype=np.int64)
     # most FP16 pairs of moderate size, so that the sums stay informative
     exponents = rng.integers(8, 20, size=words.shape + (2,), dtype=np.int64)
     pairs = (rng.integers(0, 2, size=exponents.shape) << 15) | (exponents << 10) \
         | rng.integers(0, 1024, size=exponents.shape)
     moderate = pairs[..., 0] | (pairs[..., 1] << 16)
-    return np.where(rng.random(words.shape) < 0.8, moderate, words ^ (normal & 0))
+    return np.where(rng.random(words.shape) < 0.8, moderate, words)
 
 
 def edge_positions(rng, count):
