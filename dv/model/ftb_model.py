@@ -301,7 +301,7 @@ class FrameConfig:
         self.depth_scale = v[0x08C]
         self.bg = [v[0x090] & 0xFFFF, v[0x090] >> 16, v[0x094] & 0xFFFF]
         self.hash_k = [v[0x0A0 + 4 * i] & 0xFFF for i in range(3)]
-        # levels hold (s, dense) as before INT8; int8 and scale are per level beside them
+        # levels hold (s, dense), with the format and scale of each level in int8 and scale
         self.levels = []
         self.int8 = []
         self.scale = []
