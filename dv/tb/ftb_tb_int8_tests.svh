@@ -226,6 +226,7 @@ class ftb_int8_tests extends ftb_fov_tests;
     setup_check(low && high, "no INT8 level at the smallest and at the largest normal scale exponent");
     setup_check(int8_level >= 0 && fp16_level >= 0, "the case lacks an INT8 or an FP16 level");
     if (int8_level < 0 || fp16_level < 0) return;
+    void'(reg_frame(c, "frames from the registers"));
     env.prepare(c);
     env.render(c, "INT8 scales at the ends of the normal range");
 
@@ -476,7 +477,8 @@ class ftb_int8_tests extends ftb_fov_tests;
     print_levels(int8);
     format_pair(int8, fp16);
     setup_check(!map_of(int8).enable, "the INT8 case is foveated");
-    for (int l = 0; l < NUM_LEVELS; l++) if (level_int8(level_word(int8, l))) level = l;
+    // the lowest INT8 level, whose change of resolution alters the image in both readings
+    for (int l = NUM_LEVELS - 1; l >= 0; l--) if (level_int8(level_word(int8, l))) level = l;
     if (level < 0) return;
     old_word = level_word(int8, level);
     raced_word = with_exponent(old_word, 5'd0);
