@@ -60,6 +60,16 @@ Performance
      - 1.2%
      - ``top-frame_content_b``
      - ``make regress`` at 6a8bb01
+   * - encoder issue fraction after fill, INT8 content frame
+     - at least 0.90
+     - 0.924
+     - ``top-frame_int8_content``
+     - ``make top-frame_int8_content`` at d34e9f1
+   * - squashed over emitted samples, INT8 content frame
+     - under 10%
+     - 3.1%
+     - ``top-frame_int8_content``
+     - ``make top-frame_int8_content`` at d34e9f1
    * - pixels whose color is within 2^-8 of the float64 model, content frame
      - at least 99%
      - 100.0%
@@ -225,6 +235,79 @@ bottom-right corner pixel only. The race tests (``top-queue_late_gaze``,
 offset measured on a frame through CTRL that is taken to be accepted in the
 cycle after its write, so a design off by one cycle in both would pass.
 
+INT8 levels
+-----------
+
+The INT8 content frame (``int8_content``) is the content frame with every
+level INT8, each at the scale that maps its largest magnitude to 127. The
+FP16 column is ``top-frame_content``, run by its make target on the tree of
+commit c5fe248, and the INT8 column ``top-frame_int8_content`` at commit
+d34e9f1, whose RTL, model and testbench are those of c5fe248.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - figure
+     - FP16
+     - INT8
+     - make target
+   * - rays (PERF_RAYS)
+     - 65,536
+     - 65,536
+     - ``top-frame_content``, ``top-frame_int8_content``
+   * - frame cycles (PERF_CYCLES)
+     - 180,517
+     - 180,583
+     - same
+   * - encoder issue fraction after fill
+     - 0.926
+     - 0.924
+     - same
+   * - squashed over emitted samples
+     - 3.1%
+     - 3.1%
+     - same
+   * - bins closed full, by age and early
+     - 3,190, 188 and 6,403
+     - 3,178, 201 and 6,373
+     - same
+
+On the one-brick frame every bin closed early (4,328 bins,
+``top-frame_onebrick`` on the tree of c5fe248), and the sparse frame
+(``top-frame_sparse``, same run) closed all 166 of its bins early.
+
+Limits of the INT8 tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bound on age closes takes 64 open bins on every frame except the
+one-brick frame, where one bin is open at a time. On the 16x16 tile frames
+the bound is about 22,600 closes, so it would still pass if the early
+closes were counted as aged. On the 2x2 tile frames and the one-brick frame
+it fails in that case, as it did on the RTL before PERF_BINS_EARLY was
+counted apart (``top-frame_int8_mixed`` at commit 5e92c9d: 527 aged closes
+in 3,754 cycles).
+
+``top-queue_int8_race`` places the accept cycle as ``top-queue_late_gaze``
+does, so it shares that test's limit (see Limits of the foveation tests).
+Its LEVEL writes change the resolution of the lowest INT8 level and give
+it a scale exponent field of 0. The change of resolution alters the image
+of ``int8_small`` in both readings, which was checked with the model
+outside the test. How the block would render a queued frame that took the
+exponent field of 0 is not defined.
+
+``top-int8_scale`` refuses scales on one INT8 level and accepts them on one
+FP16 level of ``int8_scale_ends``, from the registers and from version 2
+descriptors. Below version 2 the fields are ignored, which
+``top-queue_versions`` checks with random contents. A DQ_CTRL write of
+FORMAT 3 with the strobe of byte 0 off is not tested, because the
+specification does not say whether it is refused.
+
+The tests count a bin that closes early in PERF_BINS_EARLY, as the
+register table and the binning rules of the Foulard-TBR interface
+specification state. Its Concurrent events table names PERF_BINS_AGED for
+a sample that meets its bin's early close.
+
 Segment round trip
 ------------------
 
@@ -355,6 +438,39 @@ Run times
      - 3,829 s, passed
      - 6a8bb01
 
+The INT8 tests were timed one make target each (``make top-NAME``), two at
+a time on a machine shared with other runs, at commit d34e9f1. Alone,
+``top-frame_int8_mixed`` took 39 s and ``top-int8_scale`` 63 s, which are
+the two that the CI runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - wall time
+     - set
+   * - ``top-frame_int8_mixed``
+     - 34 s
+     - CI
+   * - ``top-int8_scale``
+     - 75 s
+     - CI
+   * - ``top-frame_int8_content``
+     - 180 s
+     - regression
+   * - ``top-queue_int8_race``
+     - 122 s
+     - regression
+   * - ``top-queue_int8_scenes``
+     - 62 s
+     - regression
+   * - ``top-reset_int8_frame``
+     - 62 s
+     - regression
+   * - ``top-queue_versions``
+     - 43 s
+     - regression
+
 Coverage
 ~~~~~~~~
 
@@ -423,8 +539,9 @@ both copies.
 Limits of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the one-brick frame every bin closes early, and ``top-frame_onebrick``
-checks only that the bins closed hold every sample at 32 a bin at most.
+On the one-brick frame every bin closes early. ``top-frame_onebrick``
+checks that the bins closed hold every sample at 32 a bin at most, that at
+least one closes early, and that the age closes fit one open bin at a time.
 
 PERF_SEGMENTS and PERF_EMITTED = PERF_COMPOSITED + PERF_SQUASHED are exact
 only for a frame started with the engine idle, and are checked only on such
