@@ -61,8 +61,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | encoder issue fraction after fill, content frame (Performance) | at least 0.90 | 0.924 | `make test` (`top-frame_content`) | 6a8bb01 |
 | the same, second content seed (Performance) | none (0.90 aimed at) | 0.836 | `make regress` (`top-frame_content_b`) | 6a8bb01 |
 | squashed over emitted samples, content frame (Performance) | under 10% | 3.1% | `make test` (`top-frame_content`) | 6a8bb01 |
-| encoder issue fraction after fill, INT8 content frame (Performance) | at least 0.90 | 0.924 | `make regress` (`top-frame_int8_content`) | d34e9f1 |
-| squashed over emitted samples, INT8 content frame (Performance) | under 10% | 3.1% | `make regress` (`top-frame_int8_content`) | d34e9f1 |
+| encoder issue fraction after fill, INT8 content frame (Performance) | at least 0.90 | 0.924 | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
+| squashed over emitted samples, INT8 content frame (Performance) | under 10% | 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | pixels within 2^-8 of the float64 model, content frame (Performance) | at least 99% | 100.0% | `make test` (`test-model`) | 6a8bb01 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
