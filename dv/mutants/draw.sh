@@ -3,6 +3,7 @@
 # usage: dv/mutants/draw.sh              the first draw
 #        dv/mutants/draw.sh add N CLASS [UNIT]  a later draw that appends N rows of one class,
 #                                               from one unit's files when UNIT is given
+#        dv/mutants/draw.sh add N CLASS FILE    the same from one file (rtl/ftb_NAME.sv or ftb_NAME)
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -162,12 +163,36 @@ PY
 if [ "${1:-}" = add ]; then
     count=$2
     class=$3
+    pick=${4:-}
+    part=unit
+    case $pick in
+        rtl/*.sv) part=file ;;
+        ftb_*) pick=rtl/$pick.sv part=file ;;
+    esac
+    if [ $part = file ] && ! grep -qxF -- "$pick" <<< "$files"; then
+        echo "$pick holds no candidate lines"
+        exit 1
+    fi
+
+    # a line whose text repeats in its file cannot be found again once it moves, so a file's draw passes it over
+    repeated=$(for file in $files; do
+        sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$file" | sort | uniq -d | sed "s|^|$file\t|"
+    done)
+
     next=$(awk -F '\t' 'NR > 2 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$out")
     added=$(awk -F '\t' 'NR > 2 { print $3 "\t" $6 }' "$out" |
         awk -F '\t' -v OFS='\t' 'NR == FNR { seen[$1 "\t" $2] = 1; next } !(($2 "\t" $5) in seen)' - \
             <(shuf --random-source=<(yes "foulard-tbr-mutants-$next") <<< "$candidates") |
-        awk -F '\t' -v n="$count" -v class="$class" -v unit="${4:-}" \
-            '$6 != "-" && $4 == class && (unit == "" || $1 == unit) && taken < n { taken++; print }')
+        awk -F '\t' -v n="$count" -v class="$class" -v pick="$pick" -v part="$part" '
+            NR == FNR { repeated[$1 "\t" $2] = 1; next }
+            $6 != "-" && $4 == class && taken < n && (pick == "" || part == "unit" && $1 == pick ||
+                part == "file" && $2 == pick && !(($2 "\t" $5) in repeated)) { taken++; print }' \
+            <(echo "$repeated") -)
+    taken=$(grep -c . <<< "$added" || true)
+    if [ "$taken" -lt "$count" ]; then
+        echo "only $taken $class lines left to draw from ${pick:-the design}, nothing appended"
+        exit 1
+    fi
     awk -F '\t' -v first="$next" '{ printf "m%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n", first + NR - 1, $1, $2, $3, $4, $5, $6, $7 }' \
         <<< "$added" >> "$out"
     echo "appended $count $class rows to $out"
