@@ -174,7 +174,9 @@ if [ "${1:-}" = add ]; then
         exit 1
     fi
 
-    # a line whose text repeats in its file cannot be found again once it moves, so a file's draw passes it over
+    # a file's draw passes over two kinds of line: one whose text repeats in its file, because
+    # run.sh cannot find it again once it moves, and a loop header whose fault turns its bound
+    # from < to <=, because the added pass only writes outside the array and the write is dropped
     repeated=$(for file in $files; do
         sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$file" | sort | uniq -d | sed "s|^|$file\t|"
     done)
@@ -186,7 +188,8 @@ if [ "${1:-}" = add ]; then
         awk -F '\t' -v n="$count" -v class="$class" -v pick="$pick" -v part="$part" '
             NR == FNR { repeated[$1 "\t" $2] = 1; next }
             $6 != "-" && $4 == class && taken < n && (pick == "" || part == "unit" && $1 == pick ||
-                part == "file" && $2 == pick && !(($2 "\t" $5) in repeated)) { taken++; print }' \
+                part == "file" && $2 == pick && !(($2 "\t" $5) in repeated) &&
+                !($5 ~ /^for *\(/ && index($6, "<=") && !index($5, "<="))) { taken++; print }' \
             <(echo "$repeated") -)
     taken=$(grep -c . <<< "$added" || true)
     if [ "$taken" -lt "$count" ]; then
