@@ -45,6 +45,7 @@ module tb_marcher;
   sample_t sample;
   logic idle;
   logic perf_emitted;
+  lane_perf_t [NUM_LANES-1:0] perf_lane;
   logic [NUM_SLOTS-1:0] slot_dead;
   logic [NUM_SLOTS-1:0] dead_model;
 
@@ -65,7 +66,8 @@ module tb_marcher;
       .sample_ready_i   (sample_ready),
       .sample_o         (sample),
       .idle_o           (idle),
-      .perf_emitted_o   (perf_emitted)
+      .perf_emitted_o   (perf_emitted),
+      .perf_lane_o      (perf_lane)
   );
 
   initial begin
@@ -143,6 +145,9 @@ module tb_marcher;
   longint both_shown;
   longint one_walker_full;
   longint len_one;
+  longint phase_points[NUM_LANES];
+  longint phase_samples[NUM_LANES];
+  longint total_points;
 
   function automatic logic [FIX_W-1:0] rand_fix();
     return FIX_W'($urandom());
@@ -536,6 +541,26 @@ module tb_marcher;
         error_msg("perf_emitted does not follow the sample handshake");
       end
       handshake_q = sample_valid && sample_ready;
+
+      // lane counters, one cycle behind the walkers
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if ((perf_lane[lane].cycle == LANE_CYCLE_ISSUE)
+            !== ((perf_lane[lane].points != '0) || (perf_lane[lane].skips != '0))) begin
+          error_msg($sformatf(
+                    "lane %0d in state %s with %0d points and %0d skips",
+                    lane,
+                    perf_lane[lane].cycle.name(),
+                    perf_lane[lane].points,
+                    perf_lane[lane].skips
+                    ));
+        end
+        phase_points[lane] += longint'(perf_lane[lane].points);
+        total_points += longint'(perf_lane[lane].points);
+      end
+      if (sample_valid && sample_ready) begin
+        phase_samples[sample.slot[LANE_W-1:0]]++;
+      end
+
       if (sample_valid && !sample_ready) stalls_seen++;
       if (rate_on && sample_valid && sample_ready) begin
         rate_count++;
@@ -692,6 +717,8 @@ module tb_marcher;
     end_ready_percent = end_p;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       rays_left[lane] = rays;
+      phase_points[lane] = 0;
+      phase_samples[lane] = 0;
     end
     traffic_on = 1'b1;
   endtask
@@ -704,6 +731,18 @@ module tb_marcher;
     repeat (4) @(negedge clk);
     if (!idle) begin
       error_msg($sformatf("%s: not idle after the drain", name));
+    end
+    // every sample is a grid point that its lane examined
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (phase_points[lane] < phase_samples[lane]) begin
+        error_msg($sformatf(
+                  "%s: lane %0d examined %0d grid points and sent %0d samples",
+                  name,
+                  lane,
+                  phase_points[lane],
+                  phase_samples[lane]
+                  ));
+      end
     end
     $display("phase %s done at cycle %0d: %0d samples, %0d segment ends checked", name, cycle,
              samples_checked, ends_checked);
@@ -938,6 +977,9 @@ module tb_marcher;
     both_shown = 0;
     one_walker_full = 0;
     len_one = 0;
+    phase_points = '{default: 0};
+    phase_samples = '{default: 0};
+    total_points = 0;
     kill_percent = 0;
     ray_mode = 0;
     fixed_len = 0;
@@ -1170,6 +1212,7 @@ module tb_marcher;
     corner_check("request taken while one walker is full", one_walker_full);
     $display("rays %0d, samples %0d, segment ends %0d (%0d ended, %0d empty, %0d clamped)",
              rays_started, samples_checked, ends_checked, ends_ended, ends_empty, ends_clamped);
+    $display("grid points examined by the lanes %0d", total_points);
     if (errors == 0) begin
       $display("marcher: 1 passed, 0 failed");
     end else begin
