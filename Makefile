@@ -310,7 +310,7 @@ coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_UNIT_DAT
 mutants:
 	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
 
-# equivalence proofs of the waived survivors
+# equivalence proofs of the waived and the replaced rows
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh
 

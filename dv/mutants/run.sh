@@ -91,8 +91,17 @@ while IFS=$'\t' read -r id unit file line class old new test; do
             [ "$(cat "$build/base-$test/result" 2>/dev/null)" = survived ] || result="$result, not judged: unmutated test fails" ;;
     esac
     waiver=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/waivers.tsv)
+    by=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/replaced.tsv)
     if [ "$result" = survived ] && [ -n "$waiver" ]; then
         result="survived, waived: $waiver"
+    elif [ -n "$by" ] && { [ "$result" = survived ] || [ "$result" = killed ]; }; then
+        # a replaced row stands only beside its replacement from the same file and with its proof
+        if [ "$(awk -F '\t' -v id="$by" '$1 == id { print $3 }' "$table")" = "$file" ] && [ -f "dv/mutants/$id.ys" ]; then
+            result="$result, equivalent, replaced by $by"
+        else
+            result="$result, replaced by $by without a proof or a row of the same file"
+            status=1
+        fi
     elif [ "$result" != killed ]; then
         status=1
     fi
