@@ -53,7 +53,7 @@ lint-header:
 test: test-unit test-model test-top
 	@$(PYTHON) dv/scripts/report.py $(BUILD)
 
-UNIT_TESTS := ram fifo fp16 encoder marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
+UNIT_TESTS := ram fifo fp16 encoder level_engine marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
 	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
 	job_perf job_queue-1 job_queue-2
 
@@ -81,6 +81,10 @@ unit-fp16:
 unit-encoder:
 	$(PYTHON) dv/unit/encoder/gen_encoder.py --seed 1 --out $(BUILD)/vectors/encoder
 	$(call sim_run,-f dv/unit/encoder/files.f +vectors=$(BUILD)/vectors/encoder,tb_encoder,1,$(call sim_random_start,ftb_encoder))
+
+unit-level_engine:
+	$(PYTHON) dv/unit/encoder/gen_level_engine.py --seed 1 --out $(BUILD)/vectors/level_engine
+	$(call sim_run,-f dv/unit/encoder/files_level_engine.f +vectors=$(BUILD)/vectors/level_engine,tb_level_engine,1,$(call sim_random_start,ftb_level_engine))
 
 unit-compositor-%:
 	$(call sim_run,-f dv/unit/compositor/files.f,tb_compositor,$*,$(call sim_random_start,ftb_compositor))
@@ -156,6 +160,8 @@ test-model:
 	cat $(BUILD)/model/float_check_content_b.log
 	$(PYTHON) dv/model/check_float.py --case term_first > $(BUILD)/model/float_check_term_first.log
 	cat $(BUILD)/model/float_check_term_first.log
+	$(PYTHON) dv/model/check_float.py --case int8_content > $(BUILD)/model/float_check_int8_content.log
+	cat $(BUILD)/model/float_check_int8_content.log
 
 # top-level tests, each a line of the test list: name, seed, case plusargs
 
@@ -166,7 +172,7 @@ CI_TESTS  := $(shell awk '!/^\#/ && NF { print $$1 }' $(CI_LIST))
 CI_STRAY  := $(filter-out $(TOP_TESTS),$(CI_TESTS))
 MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan \
 	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720 \
-	fov_gaze_b fov_radii_b
+	fov_gaze_b fov_radii_b int8_content int8_mixed int8_scale_ends int8_small int8_small_fp16
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
 	late_beats late_beats_stale fov_wide
 

@@ -203,8 +203,12 @@ setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
 is also decided in the first access cycle, and so is the range check of
 DQ_PROD, DQ_CONS and DQ_SIZE, which compares byte 0 of ``pwdata`` with the
-other indices when its strobe is set. A CTRL request is evaluated in the
-cycle after its write. The shadow copies are presented as ``cfg`` from the
+other indices when its strobe is set, and so is the refusal of version 3 in
+DQ_CTRL.FORMAT. A CTRL request is evaluated in the cycle after its write.
+The origin check of POSE and the scale check of the LEVEL registers are
+computed in every cycle and registered, because the registers settle two
+cycles before a request is evaluated, so ERR_ORIGIN and ERR_SCALE add no
+logic ahead of the start decision beyond their two flags. The shadow copies are presented as ``cfg`` from the
 cycle after a start is accepted, together with FRAME_BUSY and the one-cycle
 ``frame_start`` strobe.
 The frame ends one cycle after the last ``tile_done``. The reset values of
@@ -218,7 +222,12 @@ DQ_CONS, or the entry after it while a frame from the queue runs. A flag
 set when the queue starts a frame and cleared at frame done marks that
 case, and only that frame's done advances DQ_CONS. The eight beats are placed field by field into a copy of the frame parameters as
 they arrive, and the check cycle after the last beat registers the malformed
-flag and the tile count. A read error or a malformed flag is kept in ready
+flag and the tile count. The scale check of the LEVEL words, which arrive in
+the last two beats, is registered there as a flag of its own, because it
+counts only at version 2 as FORMAT stands in the accept cycle. A third flag
+is loaded from the next values of both flags and of FORMAT, so that the
+start and halt decisions read one flop, as before the check, and still
+follow a FORMAT write that lands before the accept cycle. A read error or a malformed flag is kept in ready
 and halts the queue only once that flag is clear, so a faulty descriptor
 fetched during a frame waits for the frame's done and the advance of
 DQ_CONS. From ready the descriptor starts its scene load when the engine is
@@ -240,6 +249,7 @@ every other counter runs from one frame start to the next. The encoder cause
 counters are shadowed by running counts from the first issue of the frame,
 copied out at every issue, so that the cycles after the last issue never
 reach them. The lane counters add while FRAME_BUSY is set, as registered.
+PERF_BIN_PEAK follows the sample count of every bin closed by age or early.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
 credit, 2,113 bursts for the whole image, and registers every beat before it
@@ -261,10 +271,12 @@ read set from w + 3, and a frame is accepted no earlier than w + 3.
 ``ftb_job`` asserts that no loader write is pending when it accepts a frame.
 
 The foveation registers are shadowed like the other S registers. A
-descriptor's foveation words are placed into the fetched copy with the
-other fields, and ``ftb_job_queue`` presents them to the shadow copies only
-while DQ_CTRL.FORMAT is set, with foveation off and a zero gaze and radii
-otherwise. With LATE_GAZE set it presents the live FOV_GAZE and FOV_RADII
+descriptor's foveation words and its LEVEL words whole are placed into the
+fetched copy with the other fields, and ``ftb_job_queue`` drops what the
+version in DQ_CTRL.FORMAT does not read as it presents the copy to the
+shadow copies. Below version 1 foveation is off with a zero gaze and radii,
+and below version 2 every level is FP16 with SCALE at its reset value. With
+LATE_GAZE set from version 1 it presents the live FOV_GAZE and FOV_RADII
 registers instead, so the accept cycle latches them as they stand before
 any write completing in it.
 
@@ -724,10 +736,11 @@ cycle x + 4. A bin that closes while another drains follows it without a
 gap. Every read carries its bin number and a last flag, which return the bin
 to the free list at the output handshake of its last sample.
 
-``perf_full_o`` and ``perf_aged_o`` are the registered close events and
-pulse one cycle after the close, with the sample count of an aged bin on
-``perf_aged_count_o``. An early close pulses ``perf_aged_o`` as an age close
-does. ``idle_o`` comes from a
+``perf_full_o``, ``perf_aged_o`` and ``perf_early_o`` are the registered
+close events and pulse one cycle after the close, with the sample count of
+a bin closed by age or early on ``perf_aged_count_o``. An age close and an
+early close never fall in one cycle, because only the oldest open bin can
+close either way. ``idle_o`` comes from a
 count of held samples, which rises in the cycle after an input handshake and
 falls in the cycle after an output handshake. It is not part of the engine
 idle condition, because every sample in the binner belongs to a ray table
@@ -750,10 +763,16 @@ the flag cannot be cleared and the slot cannot be freed until the sample has
 passed the tag manager. The tag manager asserts that a squash token always
 finds its slot dead and that no request waits in its output register while
 the accounting of its slot is pending. A live sample takes a
-credit of the 28-entry output buffer and enters the 16 ``ftb_level_engine``
-instances, which take 24 stages to the buffer. The buffer holds the pipeline
+credit of the 31-entry output buffer and enters the 16 ``ftb_level_engine``
+instances, which take 27 stages to the buffer, so a sample reaches the
+output 28 cycles after its input handshake. The buffer holds the pipeline
 depth plus four entries, so a stalled output does not throttle a full stream
-at once, and stays below the size at which synthesis asks for a macro.
+at once. One sample a cycle needs at least 29 entries. An entry is 573 bits,
+and one array of 29 or more entries would pass the 16,384 bits that
+synthesis builds from flops. The buffer is therefore held as two queues that
+push and pop together, one of the 512 feature bits (15,872 bits) and one of
+the tag, t and delta (1,891 bits), and the encoder asserts that their counts
+stay equal.
 Every FP16 multiply and add takes three stages. A multiply registers three
 partial products of the significands with the operand classes, then their
 sum, and then rounds and normalizes. An add registers the larger operand
@@ -781,29 +800,52 @@ which is loaded in every cycle and therefore kept apart by synthesis.
    * - 5
      - vertex halves and fractions
    * - 6
-     - index products and bank addresses, interpolation weights
+     - index products, bank addresses and half selects, interpolation weights
    * - 7 to 9
-     - pair weights (FP16 multiplies)
+     - pair weights (FP16 multiplies), feature read in stage 9 with the bank
+       addresses held until then
    * - 10 to 12
-     - corner weights (FP16 multiplies), feature read in stage 10 with the bank
-       addresses held until then, read data registered in stage 12
+     - corner weights (FP16 multiplies), read data registered in stage 11,
+       half select and INT8 conversion in stage 12
    * - 13 to 15
      - corner products (FP16 multiplies)
    * - 16 to 24
-     - FP16 sum tree, three stages a level, the last sum registered as the engine output
+     - FP16 sum tree, three stages a level
+   * - 25 to 27
+     - scale multiply of an INT8 level (FP16 multiply) or the FP16 sum held
+       beside it, the feature registered as the engine output
 
-Only the low 11 bits of each index product reach a bank address, so the
-products and the address exclusive-or share stage 6. The addresses wait four
-stages so that the read data and the corner weights meet in stage 12. The
-interpolation weights are stored in bank order
+Only the low 12 bits of each index product are kept, so the products and
+the exclusive-or share stage 6. The bank address is the low 11 bits of the
+index in both formats. Bit 11 of a hashed INT8 level's index is its half
+select, which is 0 for an FP16 level and a dense one. The half selects
+travel beside the addresses, which wait three stages, and on past the read,
+so that the read data meets them in stage 11 and its converted entries meet
+the corner weights in stage 12. The interpolation weights are stored in bank order
 (bank b takes the weight of corner b xor parity), so each bank's read data
 goes to its multipliers without a select. The sum tree then adds the same
 operands as in corner order with siblings swapped, which gives the same
 result because FP16 addition is commutative. ``ftb_feature_store`` holds 128 banks of 2,048 x
 32 bits, each a single-port RAM without an output register. Each level
-engine registers its eight entries in stage 12 itself, so the bank outputs
+engine registers its eight words in stage 11 itself, so the bank outputs
 drive no logic before a register and the store's read data needs no budget
 at the encoder's ports.
+
+The conversion stage takes the half of each word that its half select names
+and turns each byte into the FP16 value of its two's complement integer,
+which is exact. The word of an FP16 level passes unchanged, so the corner
+products and the sum tree are the same in both formats. The sum of an INT8
+level is then multiplied by its scale in an ``ftb_fp16_mul`` whose exponent
+offset of -8 takes the factor 2^-8 before the one rounding. For an FP16
+level that multiplier is not enabled, and the sum is delayed by three
+registers instead, so its features are those of the sum tree bit for bit.
+The format and the scale are level constants loaded from ``cfg_i`` a cycle
+after it changes, like the resolution, because they change only between
+frames. Checks tag each sample at the input handshake and keep its format,
+half selects and unscaled sum under the tag. They assert that the half
+selects used by the conversion and the format and scale used by the
+multiply are the sample's own, and that an FP16 level's output is its
+unscaled sum.
 
 Each level of the store registers its own copy of the ``feat_wr`` strobe,
 index and data, loaded only by a strobe for that level, and its eight banks
