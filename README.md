@@ -119,10 +119,10 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - The marcher is in no harness, so the rules the proofs assume of it are checked only in simulation
   (Foulard-TBR results, Formal proofs).
 - Two mutant rows are waived (m12, m24). Seven equivalent rows are kept as replaced by later rows
-  of their files and accepted by their proofs without a waiver. Counted as waivers, the five of
-  them that survive would make seven against the two allowed (Foulard-TBR results, Mutants).
+  of their files and accepted by their proofs without a waiver. Counted as waivers, the four of
+  them that survive would make six against the two allowed (Foulard-TBR results, Mutants).
 - The simulator's two-state run puts a write past the top of a packed array into element 0, so
-  m63 and m79 are killed only through it (Foulard-TBR results, Mutants).
+  m56, m63 and m79 are killed only through it (Foulard-TBR results, Mutants).
 - The mutant draws from the arithmetic hit no FP16 rounding step and no finalize constant
   (Foulard-TBR results, Mutants).
 - m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy, m24 only with the AXI read
@@ -162,7 +162,7 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
 - `.ci/run` on two cores takes 45 minutes against the 30 aimed at, and mutant rows m52 to m86
-  with their proofs, added since, took 446 s more when run alone (Foulard-TBR results, Run times).
+  with their proofs, added since, took 407 s more when run alone (Foulard-TBR results, Run times).
 - The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
   (Foulard-TBR results, Gate-level simulation).
 - The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
