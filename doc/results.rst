@@ -574,15 +574,62 @@ read +149.0 ps, met by 17 ps, with 20,459 cells and 5,351 flops. Its worst
 path is the same in both, the ring address of the next fetch (``cons_q`` to
 ``ar_entry_q``), whose logic did not change.
 
+The encoder and level engine rows are of commit 328f7b3, with INT8 levels,
+whose engines take 27 stages (``make synth SYNTH_TOP=ftb_encoder`` and
+``make synth SYNTH_TOP=ftb_level_engine``, two threads). The table below
+gives them beside the same runs at commit 538ee93, before INT8 levels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - worst slack (ps)
+     - layout estimate (ps)
+     - cells
+     - flops
+   * - encoder
+     - 538ee93
+     - -19.7 (port path from ``cfg_i`` to an engine's read address)
+     - met, +173
+     - 629,870
+     - 112,446
+   * - encoder
+     - 328f7b3
+     - +8.8
+     - met, +148
+     - 694,057
+     - 122,409
+   * - level engine
+     - 538ee93
+     - +23.7
+     - met, +156
+     - 36,548
+     - 5,930
+   * - level engine
+     - 328f7b3
+     - +74.2
+     - met, +191
+     - 39,647
+     - 6,433
+
+With INT8 levels the worst path of each is in the tree that sums the corner
+products (a pair sum's ``sum_q`` into ``sum_pair_q``), and the encoder's
+layout estimate ends at ``out_o``, from the read pointer of its feature
+buffer. Of the encoder's 9,963 added flops, 8,048 are in the 16 engines
+(503 each), 1,729 in the output buffer, which is now split in two, and 186
+in the encoder's own stages.
+
+The level engine at commit 538ee93 gave the figures of the table with two,
+three and four threads. The encoder was run there once. The figures
+recorded earlier for the same RTL (commit 174d0fd) were 629,805 cells,
+-8.6 ps (a resolution product of one engine) and met by 147 ps for the
+encoder, and 36,590 cells, +78.7 ps and met by 199 ps for the level engine.
+
 The ray generator and marcher rows are of the present RTL, with the Newton
 steps and the marcher's lane and skip products in shared modules, and gave
-the same figures as the RTL before that change. The encoder and level
-engine rows are of the RTL with INT8 levels, whose engines take 27 stages.
-At commit 174d0fd, before them, the same runs gave the encoder -8.6 ps (a
-resolution product of one engine), met by 147 ps, with 629,805 cells and
-112,446 flops, and the level engine +78.7 ps, met by 199 ps, with 36,590
-cells and 5,930 flops. The marcher's +7.4 ps of an earlier run was not
-reproduced on either. Its worst path, like the port
+the same figures as the RTL before that change. The marcher's +7.4 ps of
+an earlier run was not reproduced on either. Its worst path, like the port
 paths of the ray generator and ray table, runs through an unbuffered
 inverter that drives two dozen loads (the selected span into the landing
 product). The ray table row is of its last change, from the run just before
@@ -615,20 +662,67 @@ partial-product stages added for timing.
 Whole design
 ~~~~~~~~~~~~
 
-The whole design (``make synth`` at commit c2576a9, 16 minutes on four
-threads with the machine loaded by other jobs, 7 minutes of processor time,
-5.6 GB at peak) has 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533
-macros (128 feature banks, 32 occupancy memories and 373 register files).
-Its layout estimate meets the clock with 186 ps to spare. Before buffering
-the worst paths per unit read -28.9 ps in the ray generator (a slab test
-product), and are positive elsewhere: marcher +0.5, tag manager +9.8,
-compositor +32.0, encoder +84.1, ray table +103.2, job +122.2, writeback
-+150.8, binner +215.7, AXI +517.4, feature store +1,097.1. The run before
-on the same RTL gave the same figures, and so did a run at commit e2474ec,
-after the Newton steps and the marcher's lane and skip products were put in
-shared modules, to the cell. The run before the last ray generator and ray
-table changes read -111.1 ps in the marcher, -39.6 ps in the ray generator
-and -14.8 ps in the ray table, with the layout estimate met by 56 ps.
+The whole design (``make synth`` at commit 328f7b3, 5.5 minutes on four
+threads with the machine loaded by other jobs, 8.4 minutes of processor
+time, 5.8 GiB at peak) has 2,075,669 cells, 425,839 flops, 920,425 um^2 and
+534 macros (128 feature banks, 32 occupancy memories and 374 register
+files). Its layout estimate meets the clock with 152 ps to spare, its
+latest path in a slab test of the ray generator (``ta_high_q`` to
+``near_tb_q``). A second run on the same commit gave the same figures to
+the cell. The worst path ending in each unit before buffering is given
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps)
+     - path
+   * - ray generator
+     - -160.0
+     - ``extent_q`` to ``extent_piece_q`` in a lane's slab test
+   * - ray table
+     - -45.2
+     - a lane's continuation queue read pointer to its ``stage_q``
+   * - marcher
+     - -25.3
+     - ``reach_min_q`` to ``part_lo_q`` in a walker's skip steps
+   * - compositor
+     - -17.5
+     - ``x_q`` to the exp2 product ``prod_q``
+   * - encoder
+     - +35.2
+     - a pair sum of an engine's tree into ``sum_pair_q``
+   * - binner
+     - +110.5
+     - ``oldest_q`` to ``free_count_q``
+   * - job unit
+     - +130.7
+     - ``cons_q`` to ``ar_entry_q``
+   * - writeback
+     - +262.6
+     - ``aw_state_q`` to ``aw_q`` in the drain
+   * - tag manager
+     - +290.8
+     - ``handback_next_q`` to a slot's ``done_q``
+   * - AXI memory unit
+     - +521.0
+     - ``m_axi_awready_i`` to the write address slice
+   * - feature store
+     - +1,101.4
+     - ``write_q`` to a bank's ``row_q``
+
+The ray generator's path starts at a register that drives 23 loads and an
+inverter that drives 30, with 356 ps and 330 ps of slew before buffering,
+and continues through 16 full adders of a carry chain. At commit c2576a9
+the same target gave 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533
+macros, the estimate met by 186 ps, and before buffering -28.9 ps in the
+ray generator (a slab test product), marcher +0.5, tag manager +9.8,
+compositor +32.0, encoder +84.1 and ray table +103.2. A run at commit
+e2474ec gave the same figures to the cell. The ray generator, ray table,
+marcher and compositor have the same RTL at e2474ec and 328f7b3, apart from
+a comment. Their four negative paths were not changed, so the figure of
+0 ps or more before buffering is missed, as it was at commit c2576a9.
 
 Gate-level simulation
 ---------------------
@@ -684,6 +778,8 @@ times vary with its load more than the processor times do.
 Of the top-level tests only these four have run on the netlist. On the
 netlist of commit e2474ec, ``make gate GATE_TEST=mlp_fixed256`` and ``make
 gate-reset`` passed again.
+The netlist of commit 328f7b3, with INT8 levels, has not been run in the
+simulator.
 
 Layout
 ------
@@ -724,7 +820,7 @@ inserted, as the layout check counts them.
 Pieces laid out
 ~~~~~~~~~~~~~~~
 
-The whole design (2.0 million cells) is past what the flow lays out here,
+The whole design (2.1 million cells) is past what the flow lays out here,
 so the units are laid out at full size where they fit and otherwise as the
 piece that repeats. The encoder is 16 level engines with a small input and
 output stage, so one level engine stands for it (no parameter sets the
@@ -757,14 +853,14 @@ Layouts
      - hold buffers
      - equivalence
    * - job
-     - 30,913
+     - 35,265
      - 0
-     - 4,135
-     - 50.1%
-     - +214.3 / +1,032.2
-     - +99.7 / +56.7
-     - +130.4 / +219.9
-     - 6,810 (22.0%)
+     - 4,732
+     - 50.0%
+     - +238.2 / +948.1
+     - +98.6 / +55.9
+     - +142.5 / +217.9
+     - 7,702 (21.8%)
      - proved
    * - compositor
      - 28,734
@@ -913,15 +1009,60 @@ of raygen, raygen_lane, raygen_row, axi, marcher_walk_4 and writeback are
 from commit c0a290f, after the ray generator's Newton steps and the
 marcher's skip products and walker turns were restructured, and the other
 rows from commit ceb15df, whose RTL of those units is the same. The
-level_engine row is of the RTL with INT8 levels (commit 8b74ddf). At commit
-ceb15df that layout had 44,002 cells, 5,563 um^2, setup slacks of +385.9
-and +921.8 ps and 6,901 hold buffers. The
 writeback drain changed between the two only in its assertions, and its
 layout gave the same figures on both. The row raytable is the whole ray
 table at 1,024 slots, laid out outside the list (``make layouts
 LAYOUT_SET=raytable LAYOUT_UNIT=ftb_raytable``). Every layout in the table
 routes every net with no router DRC violation, meets setup, hold and the
 transition limit at both corners and is proved equal to its RTL.
+
+The job and level_engine rows are of the RTL with INT8 levels, each from
+``make pnr-NAME`` and ``make equiv-NAME`` on two cores while the machine
+was loaded by other jobs. Their earlier figures are from commit ceb15df.
+
+.. list-table::
+   :header-rows: 1
+
+   * - layout
+     - commit
+     - cells
+     - area (um^2)
+     - setup WC / BC (ps)
+     - hold buffers
+     - run time, layout / equivalence (min:s)
+   * - job
+     - ceb15df
+     - 30,913
+     - 4,135
+     - +214.3 / +1,032.2
+     - 6,810 (22.0%)
+     - not recorded
+   * - job
+     - 8d2f09a
+     - 35,265
+     - 4,732
+     - +238.2 / +948.1
+     - 7,702 (21.8%)
+     - 2:28 / 0:10
+   * - level_engine
+     - ceb15df
+     - 44,002
+     - 5,563
+     - +385.9 / +921.8
+     - 6,901 (15.7%)
+     - not recorded
+   * - level_engine
+     - 328f7b3
+     - 48,163
+     - 6,076
+     - +331.0 / +918.5
+     - 7,576 (15.7%)
+     - 4:21 / 0:42
+
+The job unit's RTL at commit 8d2f09a, with the LEVEL words' INT8 and SCALE
+fields, the descriptor versions, the scale refusal and PERF_BINS_EARLY, is
+the same as at commit 328f7b3. The level engine's is the same at commits
+8b74ddf and 328f7b3, and its layout gave the same figures on both.
 
 The feature store is laid out at 40% utilization with 10 um halos around
 its memories (``syn/layouts.txt``, ``syn/config.mk``), because at 50% with

@@ -70,9 +70,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | mutant rows killed (Mutants) | none | 44 of 47 | `make mutants` (in `make ci`) | 6a8bb01 |
 | CI time on two cores (Run times) | 30 minutes | 2,685 s, missed | `.ci/run` (`make -j8 ci`) | 6a8bb01 |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
-| whole design, worst slack before buffering (Whole design) | 0 ps or more | -28.9 ps | `make synth` | c2576a9 |
-| whole design, layout estimate (Whole design) | met | met by 186 ps | `make synth` | c2576a9 |
-| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts` | c0a290f, ceb15df |
+| whole design, worst slack before buffering (Whole design) | 0 ps or more | -160.0 ps, missed | `make synth` | 328f7b3 |
+| whole design, layout estimate (Whole design) | met | met by 152 ps | `make synth` | 328f7b3 |
+| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 8d2f09a, 328f7b3 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
 
 ## Running the checks
@@ -102,8 +102,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   at 3.2 pixels a cycle (Foulard-TBR results, Empty scene).
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
-- Before buffering the whole design reads -28.9 ps in the ray generator and three units alone read
-  negative; the layout estimate meets the clock (Foulard-TBR results, Synthesis).
+- Before buffering the whole design reads -160.0 ps in the ray generator and is also negative in the
+  ray table, marcher and compositor, and three units alone read negative; the layout estimate meets
+  the clock (Foulard-TBR results, Synthesis).
 - The feature store is laid out at 40% utilization with 10 um halos, as global routing stopped at
   50% with 2 um halos (Foulard-TBR results, Layouts).
 - The layouts' inputs have ideal edges and outputs drive one port buffer pin with no wire, so the
