@@ -86,7 +86,7 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   multiply driven nets.
 - `make formal`: the proofs and cover runs of `dv/formal`; `make formal-prove` the proofs alone.
 - `make mutants`: each test bug of `dv/mutants/mutants.tsv` on a copy of the tree with its test;
-  `make mutants-equiv` proves the three waived rows equivalent.
+  `make mutants-equiv` proves the waived and replaced rows equivalent.
 - `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests,
   the Verilator build with one test, the figures of the whole list and `make coverage`.
 - `make top-NAME`, `make unit-NAME`: one top-level test of the list, one unit testbench run.
@@ -119,8 +119,13 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   accumulator data (Foulard-TBR results, Formal proofs).
 - The marcher is in no harness, so the rules the proofs assume of it are checked only in simulation
   (Foulard-TBR results, Formal proofs).
-- Three mutant rows are waived as equivalent (m12, m24, m42), one more than the mutation rule
-  allows (Foulard-TBR results, Mutants).
+- Two mutant rows are waived (m12, m24). Seven equivalent rows are kept as replaced by later rows
+  of their files and accepted by their proofs without a waiver. Counted as waivers, the four of
+  them that survive would make six against the two allowed (Foulard-TBR results, Mutants).
+- The simulator's two-state run puts a write past the top of a packed array into element 0, so
+  m56, m63 and m79 are killed only through it (Foulard-TBR results, Mutants).
+- The mutant draws from the arithmetic hit no FP16 rounding step and no finalize constant
+  (Foulard-TBR results, Mutants).
 - m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy, m24 only with the AXI read
   buffers at 2 beats (Foulard-TBR results, Mutants).
 - The constant-sigma ball misses the float64 model by more than 2^-8 on 5 of 1,024 pixels, through
@@ -157,7 +162,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   closes early, so that cycle counts as OPEN.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` on two cores takes 45 minutes against the 30 aimed at (Foulard-TBR results, Run times).
+- `.ci/run` on two cores takes 45 minutes against the 30 aimed at, and mutant rows m52 to m86
+  with their proofs, added since, took 407 s more when run alone (Foulard-TBR results, Run times).
 - The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
   (Foulard-TBR results, Gate-level simulation).
 - The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
