@@ -693,8 +693,11 @@ time, 5.8 GiB at peak) has 2,075,669 cells, 425,839 flops, 920,425 um^2 and
 files). Its layout estimate meets the clock with 152 ps to spare, its
 latest path in a slab test of the ray generator (``ta_high_q`` to
 ``near_tb_q``). A second run on the same commit gave the same figures to
-the cell. The worst path ending in each unit before buffering is given
-below.
+the cell. Synthesis checks its own steps, and for the whole design it
+proved the hierarchy, arithmetic and cells but only simulated a few of its
+word, register and logic steps, where the encoder and level engine alone
+were proved in every step. No equivalence check of the whole netlist was
+run. The worst path ending in each unit before buffering is given below.
 
 .. list-table::
    :header-rows: 1
