@@ -715,7 +715,9 @@ an earlier version of the block may hold anything there.
    * - 2
      - adds bit 15 INT8 and bits 31:17 SCALE of the LEVEL words 48 to 63
 
-A write of 3 to FORMAT completes with ``pslverr_o`` high and has no effect.
+A write with byte strobe 0 set and 3 in FORMAT completes with
+``pslverr_o`` high and has no effect, and one with that strobe clear leaves
+DQ_CTRL as it was.
 Below version 1 the frame runs with foveation off. From version 1 the frame
 takes its FOV_CTRL from word 44, and its gaze and radii from words 45 and 46,
 or, when LATE_GAZE is set, from the FOV_GAZE and FOV_RADII registers as they
