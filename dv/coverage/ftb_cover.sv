@@ -60,6 +60,7 @@ module ftb_cover
     input logic               bin_no_free_i,
     input logic               bin_age_close_i,
     input logic               bin_fill_i,
+    input level_cfg_t [NUM_LEVELS-1:0] level_i,
 
     // tag manager
     input logic                                    mlp_rsp_valid_i,
@@ -203,6 +204,21 @@ module ftb_cover
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) irq_set_i[IRQ_ERR_DESC_BAD]);
   irq_err_queue_busy :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) irq_set_i[IRQ_ERR_QUEUE_BUSY]);
+  irq_err_scale :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) irq_set_i[IRQ_ERR_SCALE]);
+
+  // frames with INT8 levels
+  logic int8_any;
+
+  always_comb begin
+    int8_any = 1'b0;
+    for (int l = 0; l < NUM_LEVELS; l++) int8_any |= level_i[l].int8;
+  end
+
+  int8_register_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) frame_done_i && !queue_frame_i && int8_any);
+  int8_queued_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) frame_done_i && queue_frame_i && int8_any);
   irq_output_rise :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) $rose(irq_i));
 
@@ -394,6 +410,7 @@ bind ftb_top ftb_cover u_cover (
     .bin_no_free_i(u_binner.free_count_q == '0),
     .bin_age_close_i(u_binner.age_close),
     .bin_fill_i(u_binner.fill),
+    .level_i(cfg.level),
     .mlp_rsp_valid_i(mlp_rsp_valid_i),
     .quiet_i(u_tagmgr.quiet_q),
     .credit_wait_i(u_tagmgr.enc_held_valid && (32'(u_tagmgr.outstanding_q) == MLP_MAX_OUT)),
