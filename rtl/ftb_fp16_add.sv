@@ -179,4 +179,68 @@ module ftb_fp16_add
     end
   end
 
+  // checks of a result against the inputs it was taken from, two edges before with en_i[0] and
+  // then en_i[1] (FP16 arithmetic in the specification). A result is never a subnormal, it is NaN
+  // (0x7E00) exactly for a NaN input or infinities of opposite signs, an infinite input's
+  // infinity for another infinite input, and for two zero inputs a zero that is -0 only when both
+  // are. Otherwise, from the inputs that are not zero, it is +0 for an exact sum of zero, and else
+  // has the sign of the exact sum and a magnitude that is zero only below 2^-14, infinite only
+  // from 65520 (where rounding reaches 2^16) and else within half a unit in the last place of the
+  // exact sum, and even at exactly half. Values are held in units of 2^-80.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam logic signed [127:0] Unbounded = 128'sd1 <<< 126;
+
+  logic                in_known;
+  logic                in_invalid;
+  logic                in_special;
+  logic        [ 15:0] in_special_result;
+  logic signed [127:0] in_a;
+  logic signed [127:0] in_b;
+  logic signed [127:0] in_value;
+  logic                out_nan;
+  logic signed [127:0] out_value;
+  logic signed [127:0] out_half_ulp;
+  logic signed [127:0] out_low;
+  logic signed [127:0] out_high;
+  logic signed [127:0] out_min;
+  logic signed [127:0] out_max;
+
+  assign in_known = !$isunknown({a_i, b_i});
+  assign in_invalid = ((a_i[14:10] == 5'h1F) && (a_i[9:0] != '0))
+      || ((b_i[14:10] == 5'h1F) && (b_i[9:0] != '0))
+      || ((a_i[14:0] == 15'h7C00) && (b_i[14:0] == 15'h7C00) && (a_i[15] != b_i[15]));
+  assign in_special = (a_i[14:10] == 5'h1F) || (b_i[14:10] == 5'h1F)
+      || ((a_i[14:10] == '0) && (b_i[14:10] == '0));
+  assign in_special_result = (a_i[14:10] == 5'h1F) ? a_i : (b_i[14:10] == 5'h1F) ? b_i :
+      {a_i[15] & b_i[15], 15'h0000};
+  assign in_a = (a_i[14:10] == '0) ? 128'sd0 :
+      (128'({1'b1, a_i[9:0]}) << (a_i[14:10] + 55)) * (a_i[15] ? -1 : 1);
+  assign in_b = (b_i[14:10] == '0) ? 128'sd0 :
+      (128'({1'b1, b_i[9:0]}) << (b_i[14:10] + 55)) * (b_i[15] ? -1 : 1);
+  assign in_value = in_a + in_b;
+
+  // the exact values that round to the result, [out_min, out_max] in magnitude
+  assign out_nan = (y_o[14:10] == 5'h1F) && (y_o[9:0] != '0);
+  assign out_value = 128'({1'b1, y_o[9:0]}) << (y_o[14:10] + 55);
+  assign out_half_ulp = 128'd1 << (y_o[14:10] + 54);
+  assign out_low = (y_o[14:0] == '0) ? 128'sd0 : (y_o[14:0] == 15'h7C00) ? (128'shFFF0 <<< 80) :
+      out_value - out_half_ulp + 128'(y_o[0]);
+  assign out_high = (y_o[14:0] == '0) ? (128'sd1 <<< 66) - 1 : (y_o[14:0] == 15'h7C00) ? Unbounded :
+      out_value + out_half_ulp - 128'(y_o[0]);
+  assign out_min = y_o[15] ? -out_high : out_low;
+  assign out_max = y_o[15] ? -((out_low == 0) ? 128'sd1 : out_low) : out_high;
+
+  // a result loaded from stage one into stage two, present one edge after
+  sequence loaded; en_i[0] ##1 en_i[1]; endsequence
+`endif
+  `FTB_ASSERT_NORST(not_subnormal, loaded |=> (y_o[14:10] != '0) || (y_o[9:0] == '0))
+  `FTB_ASSERT_NORST(nan_only_invalid, loaded ##1 out_nan |-> $past(in_invalid, 2))
+  `FTB_ASSERT_NORST(invalid_nan, loaded ##1 $past(in_invalid, 2) |-> (y_o == 16'h7E00))
+  `FTB_ASSERT_NORST(special_of_inputs, loaded ##1 $past(in_special && !in_invalid, 2)
+                                       |-> (y_o == $past(in_special_result, 2)))
+  `FTB_ASSERT_NORST(value_of_sum, loaded ##1 $past(!in_special, 2) |-> $past(in_value, 2)
+                                  inside {[out_min : out_max]})
+  `FTB_ASSERT_NORST(output_known, loaded ##1 $past(in_known, 2) |-> !$isunknown(y_o))
+
 endmodule

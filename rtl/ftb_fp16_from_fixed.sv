@@ -63,4 +63,32 @@ module ftb_fp16_from_fixed
     end
   end
 
+  // checks (FP16 arithmetic in the specification): a result is never negative, NaN or a
+  // subnormal, zero for x = 0, and otherwise zero only below 2^-14, infinite only from 65520
+  // (where rounding reaches 2^16) and else within half a unit in the last place of x 2^-F, and
+  // even at exactly half. Values are held in units of 2^-(F + 25).
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic [127:0] in_value;
+  logic [127:0] out_value;
+  logic [127:0] out_half_ulp;
+  logic [127:0] out_min;
+  logic [127:0] out_max;
+
+  // the exact values that round to the result, [out_min, out_max]
+  assign in_value = 128'(x_i) << 25;
+  assign out_value = 128'({1'b1, y_o[9:0]}) << (32'(y_o[14:10]) + Frac);
+  assign out_half_ulp = 128'd1 << (32'(y_o[14:10]) + Frac - 1);
+  assign out_min = (y_o[14:0] == '0) ? '0 : (y_o[14:0] == 15'h7C00) ? (128'hFFF0 << (Frac + 25)) :
+      out_value - out_half_ulp + 128'(y_o[0]);
+  assign out_max = (y_o[14:0] == '0) ? (128'd1 << (Frac + 11)) - 1 : (y_o[14:0] == 15'h7C00) ? '1 :
+      out_value + out_half_ulp - 128'(y_o[0]);
+`endif
+  `FTB_ASSERT_COMB(positive, !y_o[15])
+  `FTB_ASSERT_COMB(not_nan, (y_o[14:10] != 5'h1F) || (y_o[9:0] == '0))
+  `FTB_ASSERT_COMB(not_subnormal, (y_o[14:10] != '0) || (y_o[9:0] == '0))
+  `FTB_ASSERT_COMB(zero_of_zero, (x_i != '0) || (y_o == '0))
+  `FTB_ASSERT_COMB(value_of_input, (in_value >= out_min) && (in_value <= out_max))
+  `FTB_ASSERT_COMB(output_known, $isunknown(x_i) || !$isunknown(y_o))
+
 endmodule
