@@ -72,4 +72,29 @@ module ftb_recip_seed (
     endcase
   end
 
+  // checks, from the specification's formula and not from the table above: RECIP_SEED[k] is
+  // floor(2^16 / (1 + (k + 0.5) / 64) + 0.5) = floor((2^24 + 129 + 2 k) / (258 + 4 k)). The seed
+  // of k serves m in [2^15 + 2^9 k, 2^15 + 2^9 k + 511], x = m 2^-15, and lies within 2^-7 of
+  // 1 / x there (0.00776 at most), |seed m - 2^31| <= 2^24, at both ends as seed m is linear in m
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint Exact = 64'sd1 <<< 31;
+  localparam longint Slack = 64'sd1 <<< 24;
+
+  longint index;
+  longint seed;
+  longint formula;
+  longint m_first;
+  longint m_last;
+
+  assign index   = longint'(index_i);
+  assign seed    = longint'(seed_o);
+  assign formula = ((64'sd1 <<< 24) + 129 + 2 * index) / (258 + 4 * index);
+  assign m_first = (64'sd1 <<< 15) + (index <<< 9);
+  assign m_last  = m_first + 511;
+`endif
+  `FTB_ASSERT_COMB(seed_of_formula, seed == formula)
+  `FTB_ASSERT_COMB(seed_error_first, seed * m_first inside {[Exact - Slack : Exact + Slack]})
+  `FTB_ASSERT_COMB(seed_error_last, seed * m_last inside {[Exact - Slack : Exact + Slack]})
+
 endmodule

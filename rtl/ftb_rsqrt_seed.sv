@@ -58,4 +58,34 @@ module ftb_rsqrt_seed (
     endcase
   end
 
+  // checks of entries 16 to 63, from the specification's formula and not from the table above:
+  // RSQRT_SEED[i] = s = floor(2^16 / sqrt((i + 0.5) / 16) + 0.5) exactly when
+  // (2 s - 1)^2 (2 i + 1) <= 2^39 < (2 s + 1)^2 (2 i + 1). The seed of i serves m in
+  // [2^10 i, 2^10 i + 1023], v = m 2^-14, and lies within 2^-6 of 1 / sqrt(v) there (0.0153 at
+  // most): s^2 m between 2^46 (1 - 2^-6)^2 and 2^46 (1 + 2^-6)^2, at both ends as it rises with m
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint Root = 64'sd1 <<< 39;
+  localparam longint High = (64'sd1 <<< 46) + (64'sd1 <<< 41) + (64'sd1 <<< 34);
+  localparam longint Low = (64'sd1 <<< 46) - (64'sd1 <<< 41) + (64'sd1 <<< 34);
+
+  logic   addressed;
+  longint index;
+  longint seed;
+  longint below;
+  longint above;
+  longint square_first;
+  longint square_last;
+
+  assign addressed    = index_i >= 6'd16;
+  assign index        = longint'(index_i);
+  assign seed         = longint'(seed_o);
+  assign below        = (2 * seed - 1) * (2 * seed - 1) * (2 * index + 1);
+  assign above        = (2 * seed + 1) * (2 * seed + 1) * (2 * index + 1);
+  assign square_first = seed * seed * (index <<< 10);
+  assign square_last  = seed * seed * ((index <<< 10) + 1023);
+`endif
+  `FTB_ASSERT_COMB(seed_of_formula, !addressed || ((below <= Root) && (above > Root)))
+  `FTB_ASSERT_COMB(seed_error, !addressed || ((square_first >= Low) && (square_last <= High)))
+
 endmodule
