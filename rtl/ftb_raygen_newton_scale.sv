@@ -75,4 +75,22 @@ module ftb_raygen_newton_scale
   assign m_o = d_m_q;
   assign y_o = d_y_q;
 
+  // checks against the inputs of two edges before: y is (y c) >> Shift in 16 bits with
+  // c = Base 2^16 - b, taken in 17 bits for Base 2 and, for Base 3, checked only at b > 0 (see
+  // above); m is carried. The callers check that the result fits (the error bound of the step).
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic                in_known;
+  logic                checked;
+  longint              c;
+  logic   [SEED_W-1:0] y_ref;
+
+  assign in_known = !$isunknown({m_i, y_i, b_i});
+  assign checked = in_known && ((Base == 2) || (b_i != '0));
+  assign c = (Base == 2) ? longint'(17'(18'h2_0000 - 18'(b_i))) : 64'sd196608 - longint'(b_i);
+  assign y_ref = SEED_W'((longint'(y_i) * c) >>> Shift);
+`endif
+  `FTB_ASSERT_NORST(y_of_step, ##2 $past(checked, 2) |-> y_o == $past(y_ref, 2))
+  `FTB_ASSERT_NORST(m_carried, ##2 $past(in_known, 2) |-> m_o == $past(m_i, 2))
+
 endmodule

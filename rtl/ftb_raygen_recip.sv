@@ -132,4 +132,55 @@ module ftb_raygen_recip
   assign inv_o      = inv_q;
   assign parallel_o = inv_parallel_q;
 
+  // checks. m = shift(a, 15 - e) of the direction of three edges before (Camera in the
+  // specification). Each step's y lies within a relative error e of 2^31 / m of its m,
+  // |y m - 2^31| <= 2^31 e: e = 2^-7 for the seed, 2^-13 after the first step and 2^-15 after the
+  // second. These were found over every m in [2^15, 2^16) by the specification's arithmetic
+  // (0.0078, 0.000073 and 0.000021 at most), against the analytic 2^-7 of the seed, e^2 of a step
+  // and the steps' truncation. m = 0 (a zero direction) has no bound. The output, of the direction
+  // of twelve edges before, is parallel exactly when |d| < 2^10, and then zero; otherwise inv d
+  // lies within 2^-14 of 2^38, 4.5e-5 at most over every |d| in [2^10, 2^23], which also gives
+  // inv the sign of d.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint Exact = 64'sd1 <<< 31;
+  localparam longint Slack[Steps+1] = '{64'sd1 <<< 24, 64'sd1 <<< 18, 64'sd1 <<< 16};
+  localparam longint InvExact = 64'sd1 <<< 38;
+  localparam longint InvSlack = 64'sd1 <<< 24;
+
+  logic                in_known;
+  longint              dir;
+  longint              dir_mag;
+  int                  e;
+  logic   [SEED_W-1:0] m_ref;
+  logic                parallel;
+  longint              inv;
+
+  assign in_known = !$isunknown(dir_i);
+  assign dir      = $signed(dir_i);
+  assign dir_mag  = (dir < 0) ? -dir : dir;
+  assign e        = $clog2(dir_mag + 1) - 1;
+  assign m_ref    = (dir_mag == 0) ? '0 : SEED_W'((dir_mag <<< 15) >>> e);
+  assign parallel = dir_mag < 1024;
+  assign inv      = $signed(inv_o);
+`endif
+  `FTB_ASSERT_NORST(m_of_dir, ##3 $past(in_known, 3) |-> step_m[0] == $past(m_ref, 3))
+  `FTB_ASSERT_NORST(parallel_of_dir, ##12 $past(in_known, 12) |-> parallel_o == $past(parallel, 12))
+  `FTB_ASSERT_NORST(parallel_zero, ##12 parallel_o |-> inv_o == '0)
+  `FTB_ASSERT_NORST(inv_error, ##12 $past(in_known, 12) && !parallel_o |-> inv * $past(dir, 12)
+                               inside {[InvExact - InvSlack : InvExact + InvSlack]})
+
+  // every step within its bound
+`ifndef FTB_NO_ASSERT
+  logic [Steps:0] step_close;
+
+  for (genvar n = 0; n <= Steps; n++) begin : g_step_check
+    longint product;
+
+    assign product = longint'(step_y[n]) * longint'(step_m[n]);
+    assign step_close[n] = (step_m[n] == '0) || ((product >= Exact - Slack[n]) && (product <= Exact + Slack[n]));
+  end
+`endif
+  `FTB_ASSERT_NORST(step_error, ##12 step_close == '1)
+
 endmodule

@@ -100,4 +100,56 @@ module ftb_raygen_rsqrt
 
   assign y_o = step_y[Steps];
 
+  // checks. j = (bitlen(n2) - 1) >> 1 and m = shift(n2, 14 - 2 j) (Camera in the specification),
+  // of the n2 of two edges before at the seed stage and of ten at the outputs. Each step's y lies
+  // within a relative error e of 2^23 / sqrt(m) of its m, y^2 m between 2^46 (1 - e)^2 and
+  // 2^46 (1 + e)^2: e = 2^-6 for the seed, 2^-11 after the first step and 2^-14 after the second.
+  // These were found over every m in [2^14, 2^16) by the specification's arithmetic (0.0153,
+  // 0.00036 and 0.000037 at most), against the analytic 2^-6 of the seed, 1.5 e^2 of a step and
+  // the steps' truncation. n2 = 0 gives m = 0 and no bound.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint Exact = 64'sd1 <<< 46;
+  localparam longint High[Steps+1] = '{
+      Exact + (64'sd1 <<< 41) + (64'sd1 <<< 34),
+      Exact + (64'sd1 <<< 36) + (64'sd1 <<< 24),
+      Exact + (64'sd1 <<< 33) + (64'sd1 <<< 18)
+  };
+  localparam longint Low[Steps+1] = '{
+      Exact - (64'sd1 <<< 41) + (64'sd1 <<< 34),
+      Exact - (64'sd1 <<< 36) + (64'sd1 <<< 24),
+      Exact - (64'sd1 <<< 33) + (64'sd1 <<< 18)
+  };
+
+  logic                  n2_known;
+  longint                n2;
+  int                    e;
+  int                    shift;
+  logic   [N2_EXP_W-2:0] j_ref;
+  logic   [  SEED_W-1:0] m_ref;
+
+  assign n2_known = !$isunknown(n2_i);
+  assign n2       = longint'(n2_i);
+  assign e        = $clog2(n2 + 1) - 1;
+  assign j_ref    = (n2 == 0) ? '0 : (N2_EXP_W - 1)'(e >> 1);
+  assign shift    = 14 - 2 * int'(j_ref);
+  assign m_ref    = (shift >= 0) ? SEED_W'(n2 <<< shift) : SEED_W'(n2 >>> -shift);
+`endif
+  `FTB_ASSERT_NORST(m_of_n2, ##2 $past(n2_known, 2) |-> step_m[0] == $past(m_ref, 2))
+  `FTB_ASSERT_NORST(j_of_n2, ##10 $past(n2_known, 10) |-> j_o == $past(j_ref, 10))
+  `FTB_ASSERT_NORST(m_carried, ##10 $past(n2_known, 10) |-> step_m[Steps] == $past(m_ref, 10))
+
+  // every step within its bound
+`ifndef FTB_NO_ASSERT
+  logic [Steps:0] step_close;
+
+  for (genvar n = 0; n <= Steps; n++) begin : g_step_check
+    longint square;
+
+    assign square = longint'(step_y[n]) * longint'(step_y[n]) * longint'(step_m[n]);
+    assign step_close[n] = (step_m[n] == '0) || ((square >= Low[n]) && (square <= High[n]));
+  end
+`endif
+  `FTB_ASSERT_NORST(step_error, ##10 step_close == '1)
+
 endmodule

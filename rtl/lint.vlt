@@ -10,6 +10,10 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/*.sv" -match "*'cfg_i'*"
 // assertion macros name rst_ni in disable iff, which lint counts as a synchronous use of the reset
 lint_off -rule SYNCASYNCNET -file "rtl/*.sv"
 
+// the checks of the ray generator's pipelines compare an output with the inputs of up to 47 edges
+// before, which is what $past keeps
+lint_off -rule TICKCOUNT -file "rtl/ftb_raygen_*.sv"
+
 // fill levels of queues that a unit does not need are left open on purpose
 lint_off -rule PINCONNECTEMPTY -file "rtl/*.sv"
 
