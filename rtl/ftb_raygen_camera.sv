@@ -53,4 +53,35 @@ module ftb_raygen_camera
     end
   end
 
+  // checks: dw[i] = (R[i][0] xc + row term) >> 22, of the coordinate stage's xc of five edges
+  // before, the rotation column of six and the row term of one. The axes are compared as one
+  // vector, since Verilator mixes up the past values of a generate loop's iterations.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic [2:0][FIX_W-1:0]       rot_prev;
+  logic [2:0][     63:0]       term;
+  logic [3:0][      2:0][63:0] term_line;
+  logic                        term_known;
+  logic                        row_known;
+  logic [2:0][     63:0]       dw_ref;
+  logic [2:0][     63:0]       dw;
+
+  // the rotation column as the coordinate stage takes it, and the terms of the four edges before
+  always_ff @(posedge clk_i) begin
+    rot_prev  <= rot_col_i;
+    term_line <= {term_line[2:0], term};
+  end
+
+  assign term_known = !$isunknown({xc, rot_prev});
+  assign row_known  = !$isunknown(row_term_i);
+
+  for (genvar i = 0; i < 3; i++) begin : g_axis
+    assign term[i]   = longint'($signed(rot_prev[i])) * longint'($signed(xc));
+    assign dw_ref[i] = (longint'(term_line[3][i]) + longint'($signed(row_term_i[i]))) >>> 22;
+    assign dw[i]     = longint'($signed(dw_o[i]));
+  end
+`endif
+  `FTB_ASSERT_NORST(dw_of_terms, ##6 $past(term_known, 5) && $past(row_known) |-> dw == $past
+                                 (dw_ref))
+
 endmodule

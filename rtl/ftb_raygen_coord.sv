@@ -67,4 +67,24 @@ module ftb_raygen_coord
 
   assign camera_o = camera_q;
 
+  // checks: the output is sat_s24((u INV_F) >> 12) with u = 8 coord - center (Camera in the
+  // specification), of the coordinate and focal inverse of four edges before and the center of
+  // five, the center being copied a stage earlier
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic   [     15:0] center_prev;
+  logic               in_known;
+  longint             offset;
+  logic   [FIX_W-1:0] camera_ref;
+
+  always @(posedge clk_i) begin
+    center_prev <= center_i;
+  end
+
+  assign in_known   = !$isunknown({coord_i, center_prev, inv_focal_i});
+  assign offset     = 8 * longint'(coord_i) - longint'(center_prev);
+  assign camera_ref = sat_s24((offset * longint'(inv_focal_i)) >>> 12);
+`endif
+  `FTB_ASSERT_NORST(camera_of_coord, ##5 $past(in_known, 4) |-> camera_o == $past(camera_ref, 4))
+
 endmodule

@@ -22,4 +22,15 @@ module ftb_raygen_delay #(
     assign out_o = stage_q[Depth-1];
   end
 
+  // checks: the output is the input of Depth edges before, once the chain has filled
+  `include "ftb_assert.svh"
+  if (Depth > 0) begin : g_check
+`ifndef FTB_NO_ASSERT
+    logic in_known;
+
+    assign in_known = !$isunknown(in_i);
+`endif
+    `FTB_ASSERT_NORST(out_of_in, ##Depth $past(in_known, Depth) |-> out_o == $past(in_i, Depth))
+  end
+
 endmodule

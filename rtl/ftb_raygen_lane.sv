@@ -94,4 +94,21 @@ module ftb_raygen_lane
 
   assign range_o = range_q;
 
+  // checks: a hit has t_near <= t_far and a miss carries zeros, the hit is the slab test's of the
+  // edge before, and a ray whose direction was zero never hits
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam int unsigned ZeroLatency = RECIP_LATENCY + SLAB_LATENCY + HIT_LATENCY;
+
+  logic slab_known;
+  logic slab_hit;
+
+  assign slab_known = !$isunknown({empty, t_near, t_far});
+  assign slab_hit   = !empty && (t_near <= T_RANGE_W'(t_far));
+`endif
+  `FTB_ASSERT_NORST(hit_ordered, ##1 range_o.hit |-> range_o.t_near <= range_o.t_far)
+  `FTB_ASSERT_NORST(miss_zero, ##1 !range_o.hit |-> (range_o.t_near == '0) && (range_o.t_far == '0))
+  `FTB_ASSERT_NORST(hit_of_slab, ##1 $past(slab_known) |-> range_o.hit == $past(slab_hit))
+  `FTB_ASSERT_NORST(zero_direction_misses, ##ZeroLatency $past(zero, ZeroLatency) |-> !range_o.hit)
+
 endmodule

@@ -168,4 +168,48 @@ module ftb_raygen_norm
 
   assign dir_o = dir_q;
 
+  // checks. n2 is the sum of the squares of the dw of four edges before, and each output d[i] is
+  // sat_s24(shift(dw[i] y, 6 - j)) (Camera in the specification) of the y and j of five edges
+  // before and the dw of 19, delayed in step with them. zero marks dw = 0, whose direction is
+  // zero. Otherwise |d| lies within 2^-13 of one, |d|^2 within 2^32 of 2^44: the square root's
+  // error against its m (2^-14.7), the truncation of m (2^-15) and of d (2^-22) give at most
+  // 2^-13.9, and 2^-13.5 was the most seen over 300,000 random dw by the specification's
+  // arithmetic. A dw beyond the camera's ranges, whose n2 would not fit its 52 bits, is not
+  // checked. The axes are compared as one vector, since Verilator mixes up the past values of a
+  // generate loop's iterations.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint Unit = 64'sd1 <<< 44;
+  localparam longint Slack = 64'sd1 <<< 32;
+
+  logic                    dw_known;
+  logic                    dw_zero;
+  logic                    dw_checked;
+  logic                    scale_known;
+  logic   [2:0][     63:0] dw;
+  logic   [2:0][     63:0] dir;
+  logic   [2:0][FIX_W-1:0] dir_ref;
+  longint                  n2_ref;
+  longint                  dir_square;
+
+  for (genvar i = 0; i < 3; i++) begin : g_axis
+    assign dw[i]      = longint'($signed(dw_i[i]));
+    assign dir[i]     = longint'($signed(dir_o[i]));
+    assign dir_ref[i] = sat_s24(((longint'($signed(dw_late[i])) * longint'(y)) <<< 6) >>> j);
+  end
+
+  assign dw_known    = !$isunknown(dw_i);
+  assign dw_zero     = dw_i == '0;
+  assign n2_ref      = longint'(dw[0]) ** 2 + longint'(dw[1]) ** 2 + longint'(dw[2]) ** 2;
+  assign dw_checked  = dw_known && !dw_zero && (n2_ref < (64'sd1 <<< N2_W));
+  assign dir_square  = longint'(dir[0]) ** 2 + longint'(dir[1]) ** 2 + longint'(dir[2]) ** 2;
+  assign scale_known = !$isunknown({dw_late, y, j});
+`endif
+  `FTB_ASSERT_NORST(n2_of_dw, ##4 $past(dw_known, 4) |-> n2_q == N2_W'($past(n2_ref, 4)))
+  `FTB_ASSERT_NORST(direction_of_scale, ##19 $past(scale_known, 5) |-> dir_o == $past(dir_ref, 5))
+  `FTB_ASSERT_NORST(zero_of_dw, ##19 $past(dw_known, 19) |-> zero_o == $past(dw_zero, 19))
+  `FTB_ASSERT_NORST(zero_direction, ##19 zero_o |-> dir_o == '0)
+  `FTB_ASSERT_NORST(unit_direction, ##19 $past(dw_checked, 19)
+                                    |-> dir_square inside {[Unit - Slack : Unit + Slack]})
+
 endmodule

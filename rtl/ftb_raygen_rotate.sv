@@ -70,4 +70,35 @@ module ftb_raygen_rotate
     end
   end
 
+  // checks: low is c R[i][11:0] and high is c R[i][23:12], signed, so that low + 2^12 high is
+  // c R[i], of the coordinate of three edges before and the rotation of four, the rotation being
+  // copied a stage earlier. The axes are compared as one vector each, since Verilator mixes up
+  // the past values of a generate loop's iterations.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic   [2:0][FIX_W-1:0] rot_prev;
+  logic                    in_known;
+  longint                  coord;
+  logic   [2:0][     63:0] low_ref;
+  logic   [2:0][     63:0] high_ref;
+  logic   [2:0][     63:0] low;
+  logic   [2:0][     63:0] high;
+
+  always_ff @(posedge clk_i) begin
+    rot_prev <= rot_i;
+  end
+
+  assign in_known = !$isunknown({coord_i, rot_prev});
+  assign coord    = $signed(coord_i);
+
+  for (genvar i = 0; i < 3; i++) begin : g_axis
+    assign low_ref[i]  = coord * longint'(rot_prev[i][HALF_W-1:0]);
+    assign high_ref[i] = coord * longint'($signed(rot_prev[i][FIX_W-1:HALF_W]));
+    assign low[i]      = longint'($signed(low_o[i]));
+    assign high[i]     = longint'($signed(high_o[i]));
+  end
+`endif
+  `FTB_ASSERT_NORST(low_product, ##4 $past(in_known, 3) |-> low == $past(low_ref, 3))
+  `FTB_ASSERT_NORST(high_product, ##4 $past(in_known, 3) |-> high == $past(high_ref, 3))
+
 endmodule

@@ -59,4 +59,37 @@ module ftb_raygen_row
     end
   end
 
+  // checks: the row term is R[i][1] yc + 2^20 R[i][2], of the coordinate stage's yc of four
+  // edges before, R[i][1] of five and R[i][2] of two. The axes are compared as one vector, since
+  // the past values of a generate loop's iterations are mixed up by Verilator.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic [2:0][FIX_W-1:0]       rot_y_prev;
+  logic [2:0][     63:0]       y_term;
+  logic [1:0][      2:0][63:0] y_line;
+  logic                        y_known;
+  logic                        z_known;
+  logic [2:0][     63:0]       row_ref;
+  logic [2:0][     63:0]       row;
+
+  // R[i][1] as the coordinate stage takes it, and the y terms of the two edges before
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 3; i++) begin
+      rot_y_prev[i] <= rot_yz_i[i][0];
+    end
+    y_line <= {y_line[0], y_term};
+  end
+
+  assign y_known = !$isunknown({yc, rot_y_prev});
+  assign z_known = !$isunknown(rot_yz_i);
+
+  for (genvar i = 0; i < 3; i++) begin : g_axis
+    assign y_term[i]  = longint'($signed(rot_y_prev[i])) * longint'($signed(yc));
+    assign row_ref[i] = longint'(y_line[1][i]) + (longint'($signed(rot_yz_i[i][1])) <<< 20);
+    assign row[i]     = longint'($signed(row_term_o[i]));
+  end
+`endif
+  `FTB_ASSERT_NORST(row_of_terms, ##5 $past(y_known, 4) && $past(z_known, 2) |-> row == $past
+                                  (row_ref, 2))
+
 endmodule

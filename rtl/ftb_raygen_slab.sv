@@ -194,4 +194,69 @@ module ftb_raygen_slab
   assign t_far_o  = t_far_q;
   assign empty_o  = empty_q;
 
+  // checks against the slab test of the specification, whose ta and tb are taken here as the
+  // products and ordered by min and max rather than by the sign of inv: of the reciprocals,
+  // parallel flags and miss of six edges before, the frame constants of seven and the inside flags
+  // of three. The ray hits (not empty and t_near <= t_far) exactly when the specification's ray
+  // does, and then t_near and t_far are the specification's. t_near never passes 2^24.
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam longint FarLimit = (64'sd1 <<< FIX_W) - 1;
+
+  logic   [2:0][   ORG_W-1:0] lo_org_prev;
+  logic   [2:0][EXTENT_W-1:0] extent_prev;
+  logic                       box_empty_prev;
+  logic   [2:0][         2:0] parallel_late;
+  logic                       in_known;
+  logic                       inner;
+  longint                     near_ref;
+  longint                     far_ref;
+  logic                       open;
+  logic                       outside;
+  logic                       hit;
+
+  // the frame constants as the first stage takes them, and the parallel flags of three edges
+  // before, which meet the inside flags
+  always @(posedge clk_i) begin
+    lo_org_prev    <= lo_org_i;
+    extent_prev    <= extent_i;
+    box_empty_prev <= box_empty_i;
+    parallel_late  <= {parallel_late[1:0], parallel_i};
+  end
+
+  // the range over the axes that are not parallel
+  always_comb begin
+    near_ref = 0;
+    far_ref  = FarLimit;
+    for (int i = 0; i < 3; i++) begin
+      longint inv;
+      longint ta;
+      longint tb;
+      longint lo;
+      longint hi;
+      inv = $signed(inv_i[i]);
+      ta = $signed(lo_org_prev[i]) * inv;
+      tb = ($signed(lo_org_prev[i]) + (longint'(extent_prev[i]) <<< 15)) * inv;
+      lo = -((-((ta < tb) ? ta : tb)) >>> 16);
+      hi = ((ta > tb) ? ta : tb) >>> 16;
+      near_ref = (!parallel_i[i] && (lo > near_ref)) ? lo : near_ref;
+      far_ref = (!parallel_i[i] && (hi < far_ref)) ? hi : far_ref;
+    end
+  end
+
+  assign in_known = !$isunknown(
+      {inv_i, parallel_i, miss_i, lo_org_prev, extent_prev, box_empty_prev}
+  );
+  assign open = !miss_i && !box_empty_prev && (near_ref <= far_ref);
+  assign outside = (parallel_late[2] & ~org_inside_i) != '0;
+  assign inner = !$isunknown({parallel_late[2], org_inside_i}) && !outside;
+  assign hit = !empty_o && (T_RANGE_W'(t_far_o) >= t_near_o);
+`endif
+  `FTB_ASSERT_NORST(hit_of_slab, ##7 $past(in_known, 6) && $past(inner, 3) |-> hit == $past(open, 6
+                                                                                               ))
+  `FTB_ASSERT_NORST(outside_misses, ##7 $past(outside, 3) |-> !hit)
+  `FTB_ASSERT_NORST(near_of_slab, ##7 $past(in_known, 6) && hit |-> t_near_o == $past(near_ref, 6))
+  `FTB_ASSERT_NORST(far_of_slab, ##7 $past(in_known, 6) && hit |-> t_far_o == $past(far_ref, 6))
+  `FTB_ASSERT_NORST(near_in_range, ##2 t_near_o <= T_RANGE_W'(1 << FIX_W))
+
 endmodule
