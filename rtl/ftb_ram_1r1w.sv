@@ -124,4 +124,32 @@ module ftb_ram_1r1w #(
   else $error("%m: address unknown");
 `endif
 
+  // read-during-write rule: a read returns the word as it stood before the edge of the read, a
+  // write to the same address in that cycle landing after it (read before write), one cycle later
+  // or two with OutputReg, and the read data holds until the next read. A model of the words
+  // written since time zero gives the word; a word never written is not checked.
+`ifndef FTB_NO_ASSERT
+  localparam int unsigned Latency = 1 + OutputReg;
+
+  logic [Depth-1:0] model_written;
+  logic [Width-1:0] model_word    [Depth];
+  logic             checked;
+  logic [Width-1:0] expected;
+
+  // a process apart from always_ff, so that the written flags start clear in any start state
+  initial model_written = '0;
+
+  always @(posedge clk_i) begin
+    if (we_i && (32'(waddr_i) < Depth)) begin
+      model_written[waddr_i] <= 1'b1;
+      model_word[waddr_i]    <= wdata_i;
+    end
+  end
+
+  assign checked  = re_i && (32'(raddr_i) < Depth) && model_written[raddr_i];
+  assign expected = model_word[raddr_i];
+`endif
+  `FTB_ASSERT_NORST(read_before_write, checked |-> ##Latency rdata_o == $past(expected, Latency))
+  `FTB_ASSERT_NORST(read_data_held, !re_i |-> ##Latency $stable(rdata_o))
+
 endmodule

@@ -132,4 +132,32 @@ module ftb_ram_sp #(
   else $error("%m: address or write enable unknown");
 `endif
 
+  // port rule: a cycle is a read or a write; a read returns the last word written to its address,
+  // one cycle later or two with OutputReg, and the read data holds through writes and idle cycles
+  // until the next read. A model of the words written since time zero gives the word; a word never
+  // written is not checked.
+`ifndef FTB_NO_ASSERT
+  localparam int unsigned Latency = 1 + OutputReg;
+
+  logic [Depth-1:0] model_written;
+  logic [Width-1:0] model_word    [Depth];
+  logic             checked;
+  logic [Width-1:0] expected;
+
+  // a process apart from always_ff, so that the written flags start clear in any start state
+  initial model_written = '0;
+
+  always @(posedge clk_i) begin
+    if (req_i && we_i && (32'(addr_i) < Depth)) begin
+      model_written[addr_i] <= 1'b1;
+      model_word[addr_i]    <= wdata_i;
+    end
+  end
+
+  assign checked  = req_i && !we_i && (32'(addr_i) < Depth) && model_written[addr_i];
+  assign expected = model_word[addr_i];
+`endif
+  `FTB_ASSERT_NORST(read_of_last_write, checked |-> ##Latency rdata_o == $past(expected, Latency))
+  `FTB_ASSERT_NORST(read_data_held, !(req_i && !we_i) |-> ##Latency $stable(rdata_o))
+
 endmodule
