@@ -52,4 +52,18 @@ module ftb_marcher_product #(
   assign hi_o = hi_q;
   assign lo_o = lo_q;
 
+  // checks: both parts are the whole products of the inputs of two edges before
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  logic              in_known;
+  logic [XW+HiW-1:0] hi_ref;
+  logic [XW+LoW-1:0] lo_ref;
+
+  assign in_known = !$isunknown({x_i, y_i});
+  assign hi_ref   = (XW + HiW)'(x_i) * (XW + HiW)'(y_i[YW-1:LoW]);
+  assign lo_ref   = (XW + LoW)'(x_i) * (XW + LoW)'(y_i[LoW-1:0]);
+`endif
+  `FTB_ASSERT_NORST(hi_product, ##2 $past(in_known, 2) |-> hi_o == $past(hi_ref, 2))
+  `FTB_ASSERT_NORST(lo_product, ##2 $past(in_known, 2) |-> lo_o == $past(lo_ref, 2))
+
 endmodule
