@@ -579,4 +579,146 @@ module ftb_top
     end
   end
 
+  // port rules of the specification (Ports, Clock and reset, Registers, AXI manager, MLP streams),
+  // counted at the ports from the port reset, which the AXI subordinate shares
+  `include "ftb_assert.svh"
+`ifndef FTB_NO_ASSERT
+  localparam int unsigned LenQueueDepth = 16;
+  localparam int unsigned LenIdxW = $clog2(LenQueueDepth);
+  // id, address, length, size, burst, lock, cache and prot
+  localparam int unsigned AwRequestW = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + 3 + 2 + 1 + 4 + 3;
+  localparam int unsigned WRequestW = AXI_DATA_W + AXI_STRB_W + 1;
+
+  logic [           1:0] rst_seen_q;
+  logic                  in_reset;
+  logic                  outputs_active;
+  logic                  apb_waiting;
+  logic [AwRequestW-1:0] aw_request;
+  logic [ WRequestW-1:0] w_request;
+  logic [AwRequestW-1:0] ar_request;
+  logic                  aw_form_ok;
+  logic                  ar_form_ok;
+  logic [          13:0] aw_end;
+  logic [          13:0] ar_end;
+  logic                  ar_handshake;
+  logic                  r_last_handshake;
+  logic                  aw_handshake;
+  logic                  w_handshake;
+  logic                  w_last_handshake;
+  logic                  b_handshake;
+  logic [           5:0] reads_open_q;
+  logic [           4:0] writes_open_q;
+  logic [ AXI_LEN_W-1:0] aw_len_q         [LenQueueDepth];
+  logic [   LenIdxW-1:0] aw_len_head_q;
+  logic [   LenIdxW-1:0] aw_len_tail_q;
+  logic [     LenIdxW:0] aw_len_count_q;
+  logic [ AXI_LEN_W-1:0] w_beat_q;
+  logic                  w_last_expected;
+
+  // rst_ni as seen on the two edges before, and low on this edge or one of those: the logic is in
+  // reset or in the release cycles of its synchronizer
+  always @(posedge clk_i) begin
+    rst_seen_q <= {rst_seen_q[0], rst_ni};
+  end
+
+  assign in_reset = !rst_ni || (rst_seen_q != 2'b11);
+  assign outputs_active = pready_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_bready_o
+      || m_axi_arvalid_o || m_axi_rready_o || mlp_req_valid_o;
+  assign apb_waiting = psel_i && penable_i && !pready_o;
+  assign aw_request = {
+    m_axi_awid_o,
+    m_axi_awaddr_o,
+    m_axi_awlen_o,
+    m_axi_awsize_o,
+    m_axi_awburst_o,
+    m_axi_awlock_o,
+    m_axi_awcache_o,
+    m_axi_awprot_o
+  };
+  assign w_request = {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o};
+  assign ar_request = {
+    m_axi_arid_o,
+    m_axi_araddr_o,
+    m_axi_arlen_o,
+    m_axi_arsize_o,
+    m_axi_arburst_o,
+    m_axi_arlock_o,
+    m_axi_arcache_o,
+    m_axi_arprot_o
+  };
+
+  // bursts of 32-byte beats, INCR, lock, cache and prot 0, ending inside the 4 KiB page
+  assign aw_form_ok = (m_axi_awsize_o == 3'd5) && (m_axi_awburst_o == 2'd1) && !m_axi_awlock_o
+      && (m_axi_awcache_o == '0) && (m_axi_awprot_o == '0);
+  assign ar_form_ok = (m_axi_arsize_o == 3'd5) && (m_axi_arburst_o == 2'd1) && !m_axi_arlock_o
+      && (m_axi_arcache_o == '0) && (m_axi_arprot_o == '0);
+  assign aw_end = 14'(m_axi_awaddr_o[11:0]) + ((14'(m_axi_awlen_o) + 14'd1) << 5);
+  assign ar_end = 14'(m_axi_araddr_o[11:0]) + ((14'(m_axi_arlen_o) + 14'd1) << 5);
+
+  assign ar_handshake = m_axi_arvalid_o && m_axi_arready_i;
+  assign r_last_handshake = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
+  assign aw_handshake = m_axi_awvalid_o && m_axi_awready_i;
+  assign w_handshake = m_axi_wvalid_o && m_axi_wready_i;
+  assign w_last_handshake = w_handshake && m_axi_wlast_o;
+  assign b_handshake = m_axi_bvalid_i && m_axi_bready_o;
+  assign w_last_expected = w_beat_q == aw_len_q[aw_len_head_q];
+
+  // bursts outstanding, the lengths of the write bursts whose data has not all been sent, and
+  // the beat of the burst being sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_open_q   <= '0;
+      writes_open_q  <= '0;
+      aw_len_head_q  <= '0;
+      aw_len_tail_q  <= '0;
+      aw_len_count_q <= '0;
+      w_beat_q       <= '0;
+    end else begin
+      reads_open_q <= reads_open_q + 6'(ar_handshake) - 6'(r_last_handshake);
+      writes_open_q <= writes_open_q + 5'(aw_handshake) - 5'(b_handshake);
+      aw_len_head_q <= aw_len_head_q + LenIdxW'(w_last_handshake);
+      aw_len_tail_q <= aw_len_tail_q + LenIdxW'(aw_handshake);
+      aw_len_count_q <= aw_len_count_q + (LenIdxW + 1)'(aw_handshake)
+          - (LenIdxW + 1)'(w_last_handshake);
+      w_beat_q <= w_last_handshake ? '0 : w_beat_q + AXI_LEN_W'(w_handshake);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_handshake) begin
+      aw_len_q[aw_len_tail_q] <= m_axi_awlen_o;
+    end
+  end
+`endif
+  // no valid or ready output high in reset or in the release cycles, so that no port takes a
+  // transfer there; checked from the third edge after time zero, as the simulator starts the
+  // registers at random and the internal reset may start low without an edge
+  `FTB_ASSERT_NORST(quiet_in_reset, ##2 in_reset |-> !outputs_active)
+
+  // once out of reset, an APB transfer completes with at most one wait state
+  `FTB_ASSERT(apb_one_wait, ##2 !in_reset && apb_waiting ##1 psel_i && penable_i |-> pready_o)
+
+  // requests held with their payloads until taken
+  `FTB_ASSERT_HS(aw_held, m_axi_awvalid_o, m_axi_awready_i, aw_request)
+  `FTB_ASSERT_HS(w_held, m_axi_wvalid_o, m_axi_wready_i, w_request)
+  `FTB_ASSERT_HS(ar_held, m_axi_arvalid_o, m_axi_arready_i, ar_request)
+  `FTB_ASSERT_HS(mlp_req_held, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
+
+  // burst size, type and attributes, full strobes, and no burst across a 4 KiB boundary
+  `FTB_ASSERT(aw_form, m_axi_awvalid_o |-> aw_form_ok)
+  `FTB_ASSERT(ar_form, m_axi_arvalid_o |-> ar_form_ok)
+  `FTB_ASSERT(w_strobes_full, m_axi_wvalid_o |-> (m_axi_wstrb_o == '1))
+  `FTB_ASSERT(aw_in_page, m_axi_awvalid_o |-> (aw_end <= 14'h1000))
+  `FTB_ASSERT(ar_in_page, m_axi_arvalid_o |-> (ar_end <= 14'h1000))
+
+  // W beats after their AW handshake, in AW order, wlast on beat awlen and on no other
+  `FTB_ASSERT(w_after_aw, w_handshake |-> (aw_len_count_q != '0))
+  `FTB_ASSERT(w_last_of_len, w_handshake |-> (m_axi_wlast_o == w_last_expected))
+
+  // outstanding bursts, with the response readies high while any is outstanding
+  `FTB_ASSERT(reads_outstanding, 32'(reads_open_q) <= AXI_MAX_READS)
+  `FTB_ASSERT(writes_outstanding, 32'(writes_open_q) <= AXI_MAX_WRITES)
+  `FTB_ASSERT(rready_while_reading, (reads_open_q != '0) |-> m_axi_rready_o)
+  `FTB_ASSERT(bready_while_writing, (writes_open_q != '0) |-> m_axi_bready_o)
+
 endmodule
