@@ -11,27 +11,20 @@ jobs=${JOBS:-4}
 table=dv/mutants/mutants.tsv
 export root build limit log_limit
 
+. dv/mutants/apply.sh
+export -f copy_tree apply_fault
+
 # one row of the table; a row whose new text is "-" runs its test on an unmutated copy
 run_one() {
     local id unit file line class old new test result
     IFS=$'\t' read -r id unit file line class old new test <<< "$1"
     local dir=$build/$id
-    rm -rf "$dir" && mkdir -p "$dir"
-    git -C "$root" ls-files -co --exclude-standard | rsync -a --files-from=- "$root/" "$dir/"
+    copy_tree "$root" "$dir"
 
-    if [ "$new" != - ]; then
-        # a line moved by later edits is found again by its text, if that text is unique
-        if [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')" != "$old" ]; then
-            local found
-            found=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$dir/$file" | grep -nxF -- "$old" | cut -d: -f1)
-            if [ "$(wc -w <<< "$found")" -ne 1 ]; then
-                echo "line gone" > "$dir/result"
-                return
-            fi
-            line=$found
-        fi
-        NEW=$new awk -v n="$line" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"] } 1' \
-            "$dir/$file" > "$dir/mutated" && mv "$dir/mutated" "$dir/$file"
+    # a line moved by later edits is found again by its text, if that text is unique
+    if [ "$new" != - ] && ! apply_fault "$dir" "$file" "$line" "$old" "$new"; then
+        echo "line gone" > "$dir/result"
+        return
     fi
 
     # the open front end tells a build failure apart from a kill before the test runs
