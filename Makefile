@@ -5,7 +5,7 @@ PYTHON  ?= python3
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
-.PHONY: formal formal-runs formal-prove mutants mutants-equiv top-regs top-small ci regress test-top-all lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
+.PHONY: formal formal-runs formal-prove mutants mutants-equiv assert-probes top-regs top-small ci regress test-top-all lint lint-verilator lint-slang lint-proof lint-header lint-format test test-unit test-model \
 	test-top test-verilator coverage elab synth pnr equiv layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
@@ -22,6 +22,7 @@ regress:
 	$(MAKE) test-unit test-model test-top-all test-verilator
 	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
 	$(MAKE) coverage
+	$(MAKE) assert-probes
 
 # lint
 
@@ -313,6 +314,11 @@ mutants:
 # equivalence proofs of the waived survivors
 mutants-equiv:
 	BUILD=$(BUILD) dv/mutants/equiv.sh
+
+# one-line faults of dv/tests/cases/ftb_assert_probes.tsv, each applied to a copy of the tree,
+# whose test must fail with the row's assertion message
+assert-probes:
+	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/probes.sh
 
 # proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
