@@ -189,6 +189,24 @@ Shared pieces
    * - ``ftb_exp2``
      - piecewise 2^-x, two stages
 
+Every module states its checks at the end of its body with the macros of
+``ftb_assert.svh``, which ``FTB_NO_ASSERT`` compiles out for synthesis, the
+layouts and the proofs. ``FTB_ASSERT``, ``FTB_ASSERT_HS`` (valid held and
+payload stable until ready), ``FTB_ASSERT_KNOWN`` and ``FTB_COVER`` are
+concurrent on ``clk_i`` and disabled while ``rst_ni`` is low, and
+``FTB_ASSERT_CLK`` names its clock and reset. A module with a clock and no
+reset uses ``FTB_ASSERT_NORST``, on ``clk_i`` and never disabled, whose
+property must hold from any register state or wait with ``##n`` until the
+stages it reads have been loaded. A combinational module uses
+``FTB_ASSERT_COMB``, a deferred immediate assertion (``assert final``) placed
+as a module item, which the simulator, Verilator and slang all take. These
+modules include the header just before their checks. ``ftb_top`` checks the
+port rules of the specification (reset, APB wait states, AXI bursts and
+outstanding counts, held requests). ``make assert-probes`` applies a
+one-line fault for each port rule and for at least one check of every other
+module to a copy of the tree, and passes when each fails its test with that
+check's message (``dv/tests/cases/ftb_assert_probes.tsv``).
+
 Units as built
 --------------
 

@@ -114,7 +114,10 @@ runs what the CI leaves out: the unit and model tests again, every top-level
 test of `dv/tests/ftb_tests.txt`, the Verilator build of the testbench with
 one test, the figures of the whole list, and `coverage`, which runs
 top-level and unit tests on the Verilator build and measures line, branch
-and cover-point coverage (Top-level testbench, Coverage). Every top-level
+and cover-point coverage (Top-level testbench, Coverage), and
+`assert-probes`, which applies each one-line fault of
+`dv/tests/cases/ftb_assert_probes.tsv` to a copy of the tree and passes only
+when the row's test fails with the row's assertion message. Every top-level
 test is in the list, so every test runs in one of the two. From a clean
 clone on two cores (`taskset -c 0,1 make -j2 regress`) it passed in 6,675 s
 (111 minutes) at commit c2576a9, and on four cores (`make -j4 regress`) in
