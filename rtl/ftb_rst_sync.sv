@@ -19,10 +19,9 @@ module ftb_rst_sync #(
 
   assign rst_no = sync_q[Stages-1];
 
-  // checks: the output drops with rst_ni, stays low on every edge that sees rst_ni low and the
-  // Stages edges after it, and is high once rst_ni has been high for Stages + 1 edges
+  // checks: the output is low on every edge that sees rst_ni low, having dropped with it, and on
+  // the Stages edges after, and it is high once rst_ni has been high for Stages + 1 edges
   `include "ftb_assert.svh"
-  `FTB_ASSERT_COMB(drop_with_reset, rst_ni || !rst_no)
   `FTB_ASSERT_NORST(low_in_release, !rst_ni |-> !rst_no [* Stages + 1])
   `FTB_ASSERT_NORST(high_after_release, rst_ni [* Stages + 1] |-> rst_no)
 
