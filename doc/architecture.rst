@@ -198,14 +198,17 @@ concurrent on ``clk_i`` and disabled while ``rst_ni`` is low, and
 reset uses ``FTB_ASSERT_NORST``, on ``clk_i`` and never disabled, whose
 property must hold from any register state or wait with ``##n`` until the
 stages it reads have been loaded. A combinational module uses
-``FTB_ASSERT_COMB``, a deferred immediate assertion (``assert final``) placed
-as a module item, which the simulator, Verilator and slang all take. These
-modules include the header just before their checks. ``ftb_top`` checks the
-port rules of the specification (reset, APB wait states, AXI bursts and
-outstanding counts, held requests). ``make assert-probes`` applies a
-one-line fault for each port rule and for at least one check of every other
-module to a copy of the tree, and passes when each fails its test with that
-check's message (``dv/tests/cases/ftb_assert_probes.tsv``).
+``FTB_ASSERT_COMB``, a deferred immediate assertion (``assert final``)
+placed as a module item, which the simulator, Verilator and slang all take.
+Verilator judges it before the nonblocking updates of the same time step, so
+it is kept to logic without registers, and the reset synchronizer checks its
+asynchronous drop on the clock edge instead. These modules include the
+header just before their checks. ``ftb_top`` checks the port rules of the
+specification (reset, APB wait states, AXI bursts and outstanding counts,
+held requests). ``make assert-probes`` applies a one-line fault for each
+port rule and for at least one check of every other module to a copy of the
+tree, and passes when each fails its test with that check's message
+(``dv/tests/cases/ftb_assert_probes.tsv``).
 
 Units as built
 --------------
