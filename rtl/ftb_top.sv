@@ -588,14 +588,20 @@ module ftb_top
   // id, address, length, size, burst, lock, cache and prot
   localparam int unsigned AwRequestW = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + 3 + 2 + 1 + 4 + 3;
   localparam int unsigned WRequestW = AXI_DATA_W + AXI_STRB_W + 1;
+  localparam int unsigned MlpReqW = TAG_W + MLP_FEAT_W;
 
   logic [           1:0] rst_seen_q;
   logic                  in_reset;
   logic                  outputs_active;
   logic                  apb_waiting;
+  logic                  aw_stall;
+  logic                  w_stall;
+  logic                  ar_stall;
+  logic                  mlp_stall;
   logic [AwRequestW-1:0] aw_request;
   logic [ WRequestW-1:0] w_request;
   logic [AwRequestW-1:0] ar_request;
+  logic [   MlpReqW-1:0] mlp_req;
   logic                  aw_form_ok;
   logic                  ar_form_ok;
   logic [          13:0] aw_end;
@@ -625,6 +631,11 @@ module ftb_top
   assign outputs_active = pready_o || m_axi_awvalid_o || m_axi_wvalid_o || m_axi_bready_o
       || m_axi_arvalid_o || m_axi_rready_o || mlp_req_valid_o;
   assign apb_waiting = psel_i && penable_i && !pready_o;
+  assign aw_stall = m_axi_awvalid_o && !m_axi_awready_i;
+  assign w_stall = m_axi_wvalid_o && !m_axi_wready_i;
+  assign ar_stall = m_axi_arvalid_o && !m_axi_arready_i;
+  assign mlp_stall = mlp_req_valid_o && !mlp_req_ready_i;
+  assign mlp_req = {mlp_req_tag_o, mlp_req_feat_o};
   assign aw_request = {
     m_axi_awid_o,
     m_axi_awaddr_o,
@@ -695,30 +706,35 @@ module ftb_top
   // registers at random and the internal reset may start low without an edge
   `FTB_ASSERT_NORST(quiet_in_reset, ##2 in_reset |-> !outputs_active)
 
+  // the rules below hold while the logic is out of reset, which also keeps them off the random
+  // start of the registers before the first reset edge
+
   // once out of reset, an APB transfer completes with at most one wait state
-  `FTB_ASSERT(apb_one_wait, ##2 !in_reset && apb_waiting ##1 psel_i && penable_i |-> pready_o)
+  `FTB_ASSERT_CLK(apb_one_wait, clk_i, rst_sync_n,
+                  ##2 !in_reset && apb_waiting ##1 psel_i && penable_i |-> pready_o)
 
   // requests held with their payloads until taken
-  `FTB_ASSERT_HS(aw_held, m_axi_awvalid_o, m_axi_awready_i, aw_request)
-  `FTB_ASSERT_HS(w_held, m_axi_wvalid_o, m_axi_wready_i, w_request)
-  `FTB_ASSERT_HS(ar_held, m_axi_arvalid_o, m_axi_arready_i, ar_request)
-  `FTB_ASSERT_HS(mlp_req_held, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
+  `FTB_ASSERT_CLK(aw_held, clk_i, rst_sync_n, aw_stall |=> m_axi_awvalid_o && $stable(aw_request))
+  `FTB_ASSERT_CLK(w_held, clk_i, rst_sync_n, w_stall |=> m_axi_wvalid_o && $stable(w_request))
+  `FTB_ASSERT_CLK(ar_held, clk_i, rst_sync_n, ar_stall |=> m_axi_arvalid_o && $stable(ar_request))
+  `FTB_ASSERT_CLK(mlp_held, clk_i, rst_sync_n, mlp_stall |=> mlp_req_valid_o && $stable(mlp_req))
 
   // burst size, type and attributes, full strobes, and no burst across a 4 KiB boundary
-  `FTB_ASSERT(aw_form, m_axi_awvalid_o |-> aw_form_ok)
-  `FTB_ASSERT(ar_form, m_axi_arvalid_o |-> ar_form_ok)
-  `FTB_ASSERT(w_strobes_full, m_axi_wvalid_o |-> (m_axi_wstrb_o == '1))
-  `FTB_ASSERT(aw_in_page, m_axi_awvalid_o |-> (aw_end <= 14'h1000))
-  `FTB_ASSERT(ar_in_page, m_axi_arvalid_o |-> (ar_end <= 14'h1000))
+  `FTB_ASSERT_CLK(aw_form, clk_i, rst_sync_n, m_axi_awvalid_o |-> aw_form_ok)
+  `FTB_ASSERT_CLK(ar_form, clk_i, rst_sync_n, m_axi_arvalid_o |-> ar_form_ok)
+  `FTB_ASSERT_CLK(w_strobes_full, clk_i, rst_sync_n, m_axi_wvalid_o |-> (m_axi_wstrb_o == '1))
+  `FTB_ASSERT_CLK(aw_in_page, clk_i, rst_sync_n, m_axi_awvalid_o |-> (aw_end <= 14'h1000))
+  `FTB_ASSERT_CLK(ar_in_page, clk_i, rst_sync_n, m_axi_arvalid_o |-> (ar_end <= 14'h1000))
 
   // W beats after their AW handshake, in AW order, wlast on beat awlen and on no other
-  `FTB_ASSERT(w_after_aw, w_handshake |-> (aw_len_count_q != '0))
-  `FTB_ASSERT(w_last_of_len, w_handshake |-> (m_axi_wlast_o == w_last_expected))
+  `FTB_ASSERT_CLK(w_after_aw, clk_i, rst_sync_n, w_handshake |-> (aw_len_count_q != '0))
+  `FTB_ASSERT_CLK(w_last_of_len, clk_i, rst_sync_n,
+                  w_handshake |-> (m_axi_wlast_o == w_last_expected))
 
   // outstanding bursts, with the response readies high while any is outstanding
-  `FTB_ASSERT(reads_outstanding, 32'(reads_open_q) <= AXI_MAX_READS)
-  `FTB_ASSERT(writes_outstanding, 32'(writes_open_q) <= AXI_MAX_WRITES)
-  `FTB_ASSERT(rready_while_reading, (reads_open_q != '0) |-> m_axi_rready_o)
-  `FTB_ASSERT(bready_while_writing, (writes_open_q != '0) |-> m_axi_bready_o)
+  `FTB_ASSERT_CLK(reads_outstanding, clk_i, rst_sync_n, 32'(reads_open_q) <= AXI_MAX_READS)
+  `FTB_ASSERT_CLK(writes_outstanding, clk_i, rst_sync_n, 32'(writes_open_q) <= AXI_MAX_WRITES)
+  `FTB_ASSERT_CLK(rready_while_reading, clk_i, rst_sync_n, (reads_open_q != '0) |-> m_axi_rready_o)
+  `FTB_ASSERT_CLK(bready_while_writing, clk_i, rst_sync_n, (writes_open_q != '0) |-> m_axi_bready_o)
 
 endmodule
