@@ -90,7 +90,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - `make mutants`: each test bug of `dv/mutants/mutants.tsv` on a copy of the tree with its test;
   `make mutants-equiv` proves the waived and replaced rows equivalent.
 - `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests,
-  the Verilator build with one test, the figures of the whole list and `make coverage`.
+  the Verilator build with one test, the figures of the whole list, `make coverage` and
+  `make assert-probes`, which applies each one-line fault of `dv/tests/cases/ftb_assert_probes.tsv`
+  to a copy of the tree and passes only when the row's test fails with the row's assertion.
 - `make top-NAME`, `make unit-NAME`: one top-level test of the list, one unit testbench run.
 - Outside CI: `make synth` (whole design at the slow corner, or `SYNTH_TOP=<unit>`).
 - Outside CI: `make pnr` (every layout of `syn/layouts.txt` and its equivalence), `make pnr-NAME`,
@@ -174,7 +176,5 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   frame (Foulard-TBR results, End of a scene load).
 - The loader models the feature store's copy stage to see its last write land, so a change of that
   stage would escape the job unit's assertion (Foulard-TBR results, End of a scene load).
-- The ray generator's camera, row, coordinate and rotation modules carry no assertions, having no
-  reset port for the assertion macros.
 - At descriptor version 0 a queued frame runs with foveation off and its gaze and radii at zero, and
   below version 2 its levels are FP16 with SCALE at 0x3C00, which the specification leaves free.
