@@ -213,14 +213,18 @@ module ftb_fp16_mul
   assign in_value = ((128'({1'b1, a_i[9:0]}) * 128'({1'b1, b_i[9:0]}))
       << (a_i[14:10] + b_i[14:10] + 30)) * (in_sign ? -1 : 1);
 
-  // the exact values that round to the result, [out_min, out_max] in magnitude
+  // the exact values that round to the result, [out_min, out_max] in magnitude, in units of the
+  // product before its 2^ExpOffset
+  localparam int unsigned OutShift = 55 - ExpOffset;
+
   assign out_nan = (y_o[14:10] == 5'h1F) && (y_o[9:0] != '0);
-  assign out_value = 128'({1'b1, y_o[9:0]}) << (y_o[14:10] + 55);
-  assign out_half_ulp = 128'd1 << (y_o[14:10] + 54);
-  assign out_low = (y_o[14:0] == '0) ? 128'sd0 : (y_o[14:0] == 15'h7C00) ? (128'shFFF0 <<< 80) :
+  assign out_value = 128'({1'b1, y_o[9:0]}) << (y_o[14:10] + OutShift);
+  assign out_half_ulp = 128'd1 << (y_o[14:10] + OutShift - 1);
+  assign out_low = (y_o[14:0] == '0) ? 128'sd0 :
+      (y_o[14:0] == 15'h7C00) ? (128'shFFF0 <<< (OutShift + 25)) :
       out_value - out_half_ulp + 128'(y_o[0]);
-  assign out_high = (y_o[14:0] == '0) ? (128'sd1 <<< 66) - 1 : (y_o[14:0] == 15'h7C00) ? Unbounded :
-      out_value + out_half_ulp - 128'(y_o[0]);
+  assign out_high = (y_o[14:0] == '0) ? (128'sd1 <<< (OutShift + 11)) - 1 :
+      (y_o[14:0] == 15'h7C00) ? Unbounded : out_value + out_half_ulp - 128'(y_o[0]);
   assign out_min = y_o[15] ? -out_high : out_low;
   assign out_max = y_o[15] ? -((out_low == 0) ? 128'sd1 : out_low) : out_high;
 
