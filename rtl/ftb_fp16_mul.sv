@@ -218,8 +218,8 @@ module ftb_fp16_mul
   localparam int unsigned OutShift = 55 - ExpOffset;
 
   assign out_nan = (y_o[14:10] == 5'h1F) && (y_o[9:0] != '0);
-  assign out_value = 128'({1'b1, y_o[9:0]}) << (y_o[14:10] + OutShift);
-  assign out_half_ulp = 128'd1 << (y_o[14:10] + OutShift - 1);
+  assign out_value = 128'({1'b1, y_o[9:0]}) << (32'(y_o[14:10]) + OutShift);
+  assign out_half_ulp = 128'd1 << (32'(y_o[14:10]) + OutShift - 1);
   assign out_low = (y_o[14:0] == '0) ? 128'sd0 :
       (y_o[14:0] == 15'h7C00) ? (128'shFFF0 <<< (OutShift + 25)) :
       out_value - out_half_ulp + 128'(y_o[0]);

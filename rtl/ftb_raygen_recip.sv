@@ -157,12 +157,12 @@ module ftb_raygen_recip
   longint              inv;
 
   assign in_known = !$isunknown(dir_i);
-  assign dir      = $signed(dir_i);
+  assign dir      = longint'($signed(dir_i));
   assign dir_mag  = (dir < 0) ? -dir : dir;
   assign e        = $clog2(dir_mag + 1) - 1;
   assign m_ref    = (dir_mag == 0) ? '0 : SEED_W'((dir_mag <<< 15) >>> e);
   assign parallel = dir_mag < 1024;
-  assign inv      = $signed(inv_o);
+  assign inv      = longint'($signed(inv_o));
 `endif
   `FTB_ASSERT_NORST(m_of_dir, ##3 $past(in_known, 3) |-> step_m[0] == $past(m_ref, 3))
   `FTB_ASSERT_NORST(parallel_of_dir, ##12 $past(in_known, 12) |-> parallel_o == $past(parallel, 12))

@@ -89,7 +89,7 @@ module ftb_raygen_rotate
   end
 
   assign in_known = !$isunknown({coord_i, rot_prev});
-  assign coord    = $signed(coord_i);
+  assign coord    = longint'($signed(coord_i));
 
   for (genvar i = 0; i < 3; i++) begin : g_axis
     assign low_ref[i]  = coord * longint'(rot_prev[i][HALF_W-1:0]);

@@ -234,9 +234,9 @@ module ftb_raygen_slab
       longint tb;
       longint lo;
       longint hi;
-      inv = $signed(inv_i[i]);
+      inv = longint'($signed(inv_i[i]));
       ta = $signed(lo_org_prev[i]) * inv;
-      tb = ($signed(lo_org_prev[i]) + (longint'(extent_prev[i]) <<< 15)) * inv;
+      tb = (longint'($signed(lo_org_prev[i])) + (longint'(extent_prev[i]) <<< 15)) * inv;
       lo = -((-((ta < tb) ? ta : tb)) >>> 16);
       hi = ((ta > tb) ? ta : tb) >>> 16;
       near_ref = (!parallel_i[i] && (lo > near_ref)) ? lo : near_ref;
@@ -255,8 +255,10 @@ module ftb_raygen_slab
   `FTB_ASSERT_NORST(hit_of_slab, ##7 $past(in_known, 6) && $past(inner, 3) |-> hit == $past(open, 6
                                                                                                ))
   `FTB_ASSERT_NORST(outside_misses, ##7 $past(outside, 3) |-> !hit)
-  `FTB_ASSERT_NORST(near_of_slab, ##7 $past(in_known, 6) && hit |-> t_near_o == $past(near_ref, 6))
-  `FTB_ASSERT_NORST(far_of_slab, ##7 $past(in_known, 6) && hit |-> t_far_o == $past(far_ref, 6))
+  `FTB_ASSERT_NORST(near_of_slab, ##7 $past(in_known, 6) && hit |-> longint'(t_near_o) == $past
+                                  (near_ref, 6))
+  `FTB_ASSERT_NORST(far_of_slab, ##7 $past(in_known, 6) && hit |-> longint'(t_far_o) == $past
+                                 (far_ref, 6))
   `FTB_ASSERT_NORST(near_in_range, ##2 t_near_o <= T_RANGE_W'(1 << FIX_W))
 
 endmodule
