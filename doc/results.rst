@@ -300,13 +300,14 @@ exponent field of 0 is not defined.
 FP16 level of ``int8_scale_ends``, from the registers and from version 2
 descriptors. Below version 2 the fields are ignored, which
 ``top-queue_versions`` checks with random contents. A DQ_CTRL write of
-FORMAT 3 with the strobe of byte 0 off is not tested, because the
-specification does not say whether it is refused.
+FORMAT 3 with the strobe of byte 0 off, which leaves DQ_CTRL as it was, is
+not tested at the top level.
 
-The tests count a bin that closes early in PERF_BINS_EARLY, as the
-register table and the binning rules of the Foulard-TBR interface
-specification state. Its Concurrent events table names PERF_BINS_AGED for
-a sample that meets its bin's early close.
+At a scale exponent field of 1 an INT8 level's features are below 2^-14 and
+flush to zero unless the unscaled sum exceeds 128 in magnitude, so the
+smallest scale of ``int8_scale_ends`` checks the flush more than the
+product. The scale multiply meets NaN, infinity and overflow only in the
+model's own tests, because an INT8 sum stays finite and near 128 at most.
 
 Segment round trip
 ------------------
@@ -922,8 +923,9 @@ times vary with its load more than the processor times do.
 Of the top-level tests only these four have run on the netlist. On the
 netlist of commit e2474ec, ``make gate GATE_TEST=mlp_fixed256`` and ``make
 gate-reset`` passed again.
-The netlist of commit 328f7b3, with INT8 levels, has not been run in the
-simulator.
+On the netlist of commit 328f7b3, with INT8 levels, ``make gate`` with
+its default ``reg_access`` and ``make gate-reset`` passed. No INT8 frame
+has run on a netlist.
 
 Layout
 ------
