@@ -7,7 +7,9 @@ tables, sends the features to an external MLP over a tagged stream and composite
 density and color front to back in per-ray order. Empty space is skipped with a two-level occupancy
 grid, samples are binned by brick before encoding, and a ray stops once its transmittance falls
 below a threshold. Away from a gaze point the image can be traced at one ray per 2x2 or 4x4 pixel
-block (foveated ray generation). Memory is reached through one 256-bit AXI4 manager and software
+block (foveated ray generation), and each hash-grid level holds its features in FP16 or as signed
+8-bit integers with a scale of its own (INT8 feature tables). Memory is reached through one 256-bit
+AXI4 manager and software
 through APB4, with frames started from registers or from a descriptor queue. The ID register reads
 0x46544203.
 
@@ -48,6 +50,11 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
   skipping empty coarse cells and empty blocks of 4^3 coarse cells in one step.
 - A spatial binner of 64 bins of 32 samples keyed by brick, with age close, early close and drain.
 - A 16-level hash-grid encoder (dense and hashed indexing, FP16 trilinear interpolation).
+- INT8 feature tables: each level FP16 (2^14 entries) or INT8 (2^15 entries, a 12-bit hash and a
+  half select of the word) in the same 1 MiB store, converted exactly, interpolated as FP16 and
+  multiplied once by the level's scale times 2^-8. Frames with an illegal scale are refused
+  (ERR_SCALE, or a malformed descriptor), and DQ_CTRL.FORMAT gives the descriptor version (0 release
+  1.0, 1 foveation, 2 INT8 levels).
 - An MLP tag manager: 256 credits, per-segment reorder, state-based wake-up with a stated bound.
 - An ordered compositor: piecewise exp2, 24-bit transmittance, color, depth, threshold termination.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat burst per output tile.
@@ -64,6 +71,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | encoder issue fraction after fill, INT8 content frame (Performance) | at least 0.90 | 0.924 | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | squashed over emitted samples, INT8 content frame (Performance) | under 10% | 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | pixels within 2^-8 of the float64 model, content frame (Performance) | at least 99% | 100.0% | `make test` (`test-model`) | 6a8bb01 |
+| pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
+| rays and frame cycles, INT8 content frame beside FP16 (INT8 levels) | none | 65,536 and 180,583, FP16 65,536 and 180,517 | `make top-frame_int8_content`, `make top-frame_content` | d34e9f1, c5fe248 |
+| encoder cells and flops, before and with INT8 levels (Units alone) | none | 629,805 and 112,446, then 694,057 and 122,409 | `make synth SYNTH_TOP=ftb_encoder` | 174d0fd, 328f7b3 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
@@ -76,6 +86,7 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | whole design, layout estimate (Whole design) | met | met by 152 ps | `make synth` | 328f7b3 |
 | unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 8d2f09a, 328f7b3 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
+| netlist with INT8 levels: `reg_access` and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | 328f7b3 |
 
 ## Running the checks
 
@@ -136,8 +147,20 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   rounding at the entry face (Foulard-TBR results, Agreement with the float64 model).
 - The encoder issues on 0.836 of cycles after fill on the second seed and 0.659 on the sparse frame
   (Foulard-TBR results, Encoder issue on the second seed and the sparse frame).
-- On the one-brick frame every bin closes early, and the test checks only that the bins closed hold
-  every sample (Foulard-TBR results, Limits of the top-level tests).
+- The encoder's output buffer is held as two flop queues (15,872 and 1,891 bits) that push and pop
+  together, because one array of its 31 entries would pass the 16,384 bits that synthesis builds from
+  flops; together they hold more than that limit (Foulard-TBR architecture, encoder).
+- The age-close bound of the bin counter checks is loose on the 16x16 tile frames, where counting
+  early closes as aged would still pass; the 2x2 tile and one-brick frames catch it (Foulard-TBR
+  results, Limits of the INT8 tests).
+- `top-queue_int8_race` catches a queued frame taking a LEVEL register only through the resolution
+  of one level, and places the accept cycle as `top-queue_late_gaze` does (Foulard-TBR results,
+  Limits of the INT8 tests).
+- At a scale exponent field of 1 an INT8 level flushes almost every feature to zero, so the
+  smallest scale tests the flush more than the product, and the scale multiply meets NaN and
+  infinity only in the model's tests (Foulard-TBR results, Limits of the INT8 tests).
+- No INT8 frame has run on a synthesized netlist; the netlist with INT8 levels passed `make gate`
+  (`reg_access`) and `make gate-reset` only (Foulard-TBR results, Gate-level simulation).
 - PERF_SEGMENTS and PERF_EMITTED are exact, and checked, only for frames started with the engine
   idle (Foulard-TBR results, Limits of the top-level tests).
 - Some outcomes of Foulard-TBR interface specification, Concurrent events, are not tested at the top
