@@ -106,7 +106,9 @@ last three.
        the write channel when write responses are late.
      - medium
      - Tile-major surfaces with one 64-beat and one 16-beat burst per tile.
-     - ``top-late_bresp`` (write responses 100 cycles or more late)
+     - ``top-late_bresp`` (write responses 100 cycles or more late), and
+       the port assertions of ``ftb_top`` in every top-level test (at most
+       8 writes and 16 reads outstanding, no burst across a 4 KiB page)
    * - Four rays a cycle exceed the AXI port for an empty scene, because
        every pixel writes 80 bits.
      - medium
@@ -140,7 +142,9 @@ last three.
        rising edge while the MLP keeps running. The constraints time
        ``rst_ni`` as data in the synthesis of the whole design
        (``make synth``) and in each unit layout from the floorplan on
-       (``make pnr``).
+       (``make pnr``). ``ftb_top`` asserts that no valid or ready output is
+       high while the logic is in reset or its release cycles
+       (``quiet_in_reset``, shown to fire by ``make assert-probes``).
    * - A terminated ray's marcher thread is still reading the occupancy RAM
        when the frame is done, and a queued scene load starts writing it.
      - high
@@ -190,7 +194,10 @@ last three.
        four bins an insert waits for the oldest bin to close.
      - the encoder issue fraction of ``top-frame_content``,
        ``top-frame_content_b`` and ``top-frame_sparse``, ``unit-binner``
-       (every bin open and partly full at four bins, and the early close)
+       (every bin open and partly full at four bins, and the early close),
+       and the bins closed full, by age and early (PERF_BINS_FULL,
+       PERF_BINS_AGED, PERF_BINS_EARLY) counted against the samples in the
+       frame tests, with early closes required on ``top-frame_onebrick``
    * - DQ_PROD is written beyond DQ_SIZE, so the fetch position never meets
        it and stale entries run without end.
      - low
