@@ -554,6 +554,13 @@ against two. Row m68 survived its first run and is now killed by the lane
 counter checks added to ``unit-marcher-1``. The draws hit no rounding step
 of the FP16 units and no constant of the ray table's finalize.
 
+Rows m87 to m92 were chosen for INT8 feature tables (the half select, the
+sign of the conversion, the 12-bit hash, the 2^-8 of the scale, the FP16
+bypass of the scale multiply and the descriptor's scale refusal). Run on
+their own at commit f7c1716 (``dv/mutants/run.sh m87 m88 m89 m90 m91
+m92``), all six were killed by ``unit-level_engine`` and
+``unit-job_queue-1``, with both tests passing unmutated.
+
 m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy: eqy
 cuts both designs at the matched valid register that guards the mutated one
 and fails the partition (``dv/mutants/README.rst``); mcy was not tried. m24
