@@ -428,6 +428,11 @@ Run times
      - two (``taskset -c 0,1``)
      - 2,685 s (45 minutes), passed
      - 6a8bb01
+   * - CI, the same, with INT8 levels and rows m52 to m86, other runs on the other cores
+     - ``.ci/run``
+     - two (``taskset -c 0,1``)
+     - 2,572 s (43 minutes), passed
+     - a0ae49c
    * - regression, from a clean clone
      - ``taskset -c 0,1 make -j2 regress``
      - two
@@ -448,6 +453,15 @@ Run times
      - two
      - 128 s, passed
      - a911ce9
+
+A second run of ``.ci/run`` at commit a8e6676, which adds the assertions of
+every module, the port checks of ``ftb_top`` and rows m87 to m92, shared its
+two cores with other runs for its first 24 minutes. In it the simulator
+twice restarted a test at a slower level after an internal fault
+(``top-frame_int8_mixed`` and ``top-queue_late_gaze``), which no other run
+showed, and it had not ended when the session did. On the same tree every
+unit test and every top-level test of the list passed (``make
+test-unit test-top-all``), as did ``make lint``.
 
 The INT8 tests were timed one make target each (``make top-NAME``), two at
 a time on a machine shared with other runs, at commit d34e9f1. Alone,

@@ -80,7 +80,7 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make test` (`top-frame_fov_content`) | 6a8bb01 |
 | line and branch coverage, cover points (Coverage) | none | 100.0%, 100.0%, 57 of 59 | `make coverage` (in `make regress`) | 6a8bb01 |
 | mutant rows killed (Mutants) | none | 44 of 47 | `make mutants` (in `make ci`) | 6a8bb01 |
-| CI time on two cores (Run times) | 30 minutes | 2,685 s, missed | `.ci/run` (`make -j8 ci`) | 6a8bb01 |
+| CI time on two cores (Run times) | 30 minutes, at most 60 | 2,572 s, 30 missed, 60 met | `.ci/run` (`make -j8 ci`) | a0ae49c |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
 | whole design, worst slack before buffering (Whole design) | 0 ps or more | -160.0 ps, missed | `make synth` | 328f7b3 |
 | whole design, layout estimate (Whole design) | met | met by 152 ps | `make synth` | 328f7b3 |
@@ -187,10 +187,14 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   their end; their pointers wrap at 30 and never do.
 - The encoder cause counters count a bin as closed only from the cycle after it fills, ages or
   closes early, so that cycle counts as OPEN.
+- Coverage was not measured on the tree with INT8 levels: the INT8 tests joined the coverage set and
+  three cover points were added (ERR_SCALE, INT8 frames from the registers and the queue), but the
+  run was stopped before its end, so the figures are those of 6a8bb01.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` on two cores takes 45 minutes against the 30 aimed at, and mutant rows m52 to m86
-  with their proofs, added since, took 407 s more when run alone (Foulard-TBR results, Run times).
+- `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. Its run on the final
+  tree, with the assertions of every module and rows m87 to m92, did not end before the session
+  did (Foulard-TBR results, Run times).
 - The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
   (Foulard-TBR results, Gate-level simulation).
 - The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
