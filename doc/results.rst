@@ -461,7 +461,9 @@ twice restarted a test at a slower level after an internal fault
 (``top-frame_int8_mixed`` and ``top-queue_late_gaze``), which no other run
 showed, and it had not ended when the session did. On the same tree every
 unit test and every top-level test of the list passed (``make
-test-unit test-top-all``), as did ``make lint``.
+test-unit test-top-all``), as did ``make lint``, ``make elab``, ``make
+formal``, ``make mutants-equiv`` and ``make mutants`` (87 rows, 81 killed,
+m12 and m24 waived, m42, m61, m73 and m84 surviving as replaced rows).
 
 The INT8 tests were timed one make target each (``make top-NAME``), two at
 a time on a machine shared with other runs, at commit d34e9f1. Alone,
