@@ -46,6 +46,19 @@ package ftb_pkg;
   parameter int unsigned RADIUS_W = 16;
   parameter int unsigned RATE_MAX = 4;
 
+  // hints from the previous frame: a front t per pixel, a 32-byte beat of 4x4 block hints per tile
+  parameter int unsigned HINT_W = 14;
+  parameter int unsigned HINT_T_LSB = 10;
+  parameter int unsigned HINT_BLOCK_DIM = 4;
+  parameter int unsigned HINT_TILE_BLOCKS = TILE_DIM / HINT_BLOCK_DIM;
+  parameter int unsigned HINT_TILE_BYTES = 32;
+  parameter int unsigned DILATE_W = 3;
+  parameter int unsigned DILATE_MAX = 4;
+  parameter int unsigned REFRESH_W = 3;
+  parameter int unsigned PHASE_W = 7;
+  parameter int unsigned FLOOR_W = 22;
+  parameter int unsigned SKIP_W = FIX_W + LANE_W + 1;
+
   // buses
   parameter int unsigned APB_ADDR_W = 12;
   parameter int unsigned APB_DATA_W = 32;
@@ -63,6 +76,7 @@ package ftb_pkg;
   parameter logic [AXI_ID_W-1:0] AXI_ID_DESC = 4'd0;
   parameter logic [AXI_ID_W-1:0] AXI_ID_SCENE = 4'd1;
   parameter logic [AXI_ID_W-1:0] AXI_ID_PIXEL = 4'd2;
+  parameter logic [AXI_ID_W-1:0] AXI_ID_HINT = 4'd3;
 
   // scene image, byte offsets from the scene base
   parameter logic [AXI_ADDR_W-1:0] SCENE_COARSE_OFFSET = 40'h0_0000;
@@ -103,12 +117,17 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
   parameter logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h00C;
   parameter logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h010;
+  parameter logic [APB_ADDR_W-1:0] REG_HINT_CTRL = 12'h014;
+  parameter logic [APB_ADDR_W-1:0] REG_MARGIN = 12'h018;
+  parameter logic [APB_ADDR_W-1:0] REG_ALPHA_FLOOR = 12'h01C;
   parameter logic [APB_ADDR_W-1:0] REG_SCENE_BASE_LO = 12'h020;
   parameter logic [APB_ADDR_W-1:0] REG_SCENE_BASE_HI = 12'h024;
   parameter logic [APB_ADDR_W-1:0] REG_RGBA_BASE_LO = 12'h028;
   parameter logic [APB_ADDR_W-1:0] REG_RGBA_BASE_HI = 12'h02C;
   parameter logic [APB_ADDR_W-1:0] REG_DEPTH_BASE_LO = 12'h030;
   parameter logic [APB_ADDR_W-1:0] REG_DEPTH_BASE_HI = 12'h034;
+  parameter logic [APB_ADDR_W-1:0] REG_HINT_BASE_LO = 12'h038;
+  parameter logic [APB_ADDR_W-1:0] REG_HINT_BASE_HI = 12'h03C;
   parameter logic [APB_ADDR_W-1:0] REG_IMG_TILES = 12'h040;
   parameter logic [APB_ADDR_W-1:0] REG_PRINCIPAL = 12'h044;
   parameter logic [APB_ADDR_W-1:0] REG_INV_FX = 12'h048;
@@ -125,9 +144,11 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K0 = 12'h0A0;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K1 = 12'h0A4;
   parameter logic [APB_ADDR_W-1:0] REG_HASH_K2 = 12'h0A8;
+  parameter logic [APB_ADDR_W-1:0] REG_PREV_HINT_BASE_LO = 12'h0AC;
   parameter logic [APB_ADDR_W-1:0] REG_FOV_CTRL = 12'h0B0;
   parameter logic [APB_ADDR_W-1:0] REG_FOV_GAZE = 12'h0B4;
   parameter logic [APB_ADDR_W-1:0] REG_FOV_RADII = 12'h0B8;
+  parameter logic [APB_ADDR_W-1:0] REG_PREV_HINT_BASE_HI = 12'h0BC;
   parameter logic [APB_ADDR_W-1:0] REG_LEVEL_BASE = 12'h0C0;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_CYCLES = 12'h100;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_RAYS = 12'h104;
@@ -153,7 +174,9 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_ENC_EMPTY = 12'h154;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_TILES = 12'h158;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_BINS_EARLY = 12'h15C;
-  parameter int unsigned NUM_PERF = 24;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_HINTED = 12'h160;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_HINT_SKIPPED = 12'h164;
+  parameter int unsigned NUM_PERF = 26;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
   parameter int unsigned PERF_LANE_STRIDE = 32;
   parameter int unsigned PERF_LANE_ISSUE = 0;
@@ -169,8 +192,9 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_SIZE = 12'h18C;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_PROD = 12'h190;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CONS = 12'h194;
+  parameter logic [APB_ADDR_W-1:0] REG_HINT_STATUS = 12'h198;
 
-  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4203;
+  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4204;
 
   // control and status bits
   typedef enum int unsigned {
@@ -202,10 +226,12 @@ package ftb_pkg;
     IRQ_ERR_DESC_READ  = 10,
     IRQ_ERR_DESC_BAD   = 11,
     IRQ_ERR_QUEUE_BUSY = 12,
-    IRQ_ERR_SCALE      = 13
+    IRQ_ERR_SCALE        = 13,
+    IRQ_ERR_HINT_OVERLAP = 14,
+    IRQ_ERR_HINT_READ    = 15
   } irq_bit_e;
 
-  parameter int unsigned NUM_IRQ = 14;
+  parameter int unsigned NUM_IRQ = 16;
 
   typedef enum int unsigned {
     DQ_CTRL_ENABLE = 0,
@@ -217,10 +243,22 @@ package ftb_pkg;
   typedef enum logic [DQ_FORMAT_W-1:0] {
     DESC_VERSION_BASE = 2'd0,
     DESC_VERSION_FOV  = 2'd1,
-    DESC_VERSION_INT8 = 2'd2
+    DESC_VERSION_INT8 = 2'd2,
+    DESC_VERSION_HINT = 2'd3
   } desc_version_e;
 
   typedef enum int unsigned {FOV_CTRL_ENABLE = 0} fov_ctrl_bit_e;
+
+  // HINT_CTRL fields and the reset values of the hint registers
+  parameter int unsigned HINT_CTRL_READ_BIT = 0;
+  parameter int unsigned HINT_CTRL_WRITE_BIT = 1;
+  parameter int unsigned HINT_CTRL_DILATE_LSB = 4;
+  parameter int unsigned HINT_CTRL_REFRESH_LSB = 8;
+  parameter int unsigned HINT_CTRL_PHASE_LSB = 16;
+  parameter logic [DILATE_W-1:0] DILATE_RESET = 3'd1;
+  parameter logic [FIX_W-1:0] MARGIN_RESET = 24'h00_8000;
+
+  typedef enum int unsigned {HINT_STATUS_STALE = 0} hint_status_bit_e;
 
   // a work tile's rate as its log2: one ray per 1x1, 2x2 or 4x4 pixel block
   typedef enum logic [1:0] {
@@ -270,6 +308,15 @@ package ftb_pkg;
     logic [GAZE_W-1:0]                 gaze_y;
     logic [RADIUS_W-1:0]               radius1;
     logic [RADIUS_W-1:0]               radius2;
+    logic                              hint_read;
+    logic                              hint_write;
+    logic [DILATE_W-1:0]               dilate;
+    logic [REFRESH_W-1:0]              refresh;
+    logic [PHASE_W-1:0]                phase;
+    logic [FIX_W-1:0]                  margin;
+    logic [FLOOR_W-1:0]                alpha_floor;
+    logic [AXI_ADDR_W-1:0]             hint_base;
+    logic [AXI_ADDR_W-1:0]             prev_hint_base;
   } frame_cfg_t;
 
   // box of occupied coarse cells, inclusive bounds per axis, from the scene loader
@@ -289,7 +336,8 @@ package ftb_pkg;
   } geom_t;
 
   // pix is the ray's block in its work tile, 16 by + bx; an outside ray's block lies
-  // outside the image and only completes its context's count
+  // outside the image and only completes its context's count; t_near is the ray's start, grid
+  // point k0 of its hint, so the marcher takes it as grid point 0
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
     logic [PIX_W-1:0] pix;
@@ -400,11 +448,13 @@ package ftb_pkg;
     logic              terminate;
   } handback_t;
 
-  // per-ray accumulators
+  // per-ray accumulators, with bits 23:10 of the t of the first sample of nonzero alpha
   typedef struct packed {
     logic [FIX_W-1:0]      trans;
     logic [2:0][FIX_W-1:0] color;
     logic [FIX_W-1:0]      depth;
+    logic                  front_found;
+    logic [HINT_W-1:0]     front;
   } acc_t;
 
   typedef struct packed {
@@ -424,6 +474,7 @@ package ftb_pkg;
     logic                   outside;
     logic [3:0][FP16_W-1:0] rgba;
     logic [DEPTH_W-1:0]     depth;
+    logic [HINT_W-1:0]      hint;
   } pixel_t;
 
   // axi client channels, 32-byte incrementing bursts
@@ -496,6 +547,8 @@ package ftb_pkg;
     enc_cycle_e                     enc_cycle;
     lane_perf_t [NUM_LANES-1:0]     lane;
     logic                           tile_written;
+    logic [LANE_W:0]                hinted;
+    logic [SKIP_W-1:0]              hint_skipped;
   } perf_event_t;
 
 endpackage
