@@ -31,11 +31,13 @@ module ftb_raygen_slab
 
   logic        [            2:0][   ORG_W-1:0] lo_org_q;
   logic        [            2:0][EXTENT_W-1:0] extent_q;
+  logic        [            2:0][EXTENT_W-1:0] extent_flip_q;
   logic        [            2:0]               org_inside_q;
   logic                                        box_empty_q;
   logic signed [     PieceW-1:0]               ta_low_piece_q   [3] [2] [Pieces];
   logic signed [     PieceW-1:0]               ta_high_piece_q  [3] [2] [Pieces];
-  logic signed [      PartW-1:0]               extent_piece_q   [3] [2];
+  logic signed [     PieceW-1:0]               extent_low_q     [3] [2];
+  logic signed [     InvSplit:0]               extent_top_q     [3] [2];
   logic        [            2:0]               piece_neg_q;
   logic        [            2:0]               piece_parallel_q;
   logic                                        piece_miss_q;
@@ -67,19 +69,24 @@ module ftb_raygen_slab
 
   // local copy of the frame constants
   always_ff @(posedge clk_i) begin
-    lo_org_q     <= lo_org_i;
-    extent_q     <= extent_i;
-    org_inside_q <= org_inside_i;
-    box_empty_q  <= box_empty_i;
+    lo_org_q      <= lo_org_i;
+    extent_q      <= extent_i;
+    extent_flip_q <= ~extent_i;
+    org_inside_q  <= org_inside_i;
+    box_empty_q   <= box_empty_i;
   end
 
   // ta = (box_lo - o) inv from the halves of inv and the nibbles of box_lo - o, the top one with the
   // sign and a bit more, and the box extent times each half of inv. Each lo_org_q bit drives both
-  // halves, so the nibbles keep the product trees short under that fan-out.
+  // halves, so the nibbles keep the product trees short under that fan-out. The extent is held
+  // twice, the copy for the high half complemented so that synthesis keeps both, and its top bit
+  // selects inv_half instead of widening the product, which missed the clock by 160 ps with one
+  // copy driving both halves.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 3; i++) begin
       for (int half = 0; half < 2; half++) begin
         logic signed [InvSplit:0] inv_half;
+        logic [EXTENT_W-1:0] extent;
         inv_half = (half == 0) ? $signed({1'b0, inv_i[i][InvSplit-1:0]}) :
             (InvSplit + 1)'($signed(inv_i[i][INV_W-1:InvSplit]));
         for (int piece = 0; piece < Pieces; piece++) begin
@@ -91,7 +98,9 @@ module ftb_raygen_slab
           ta_low_piece_q[i][half][piece]  <= inv_half * low_nibble;
           ta_high_piece_q[i][half][piece] <= inv_half * high_nibble;
         end
-        extent_piece_q[i][half] <= inv_half * $signed({1'b0, extent_q[i]});
+        extent = (half == 0) ? extent_q[i] : ~extent_flip_q[i];
+        extent_low_q[i][half] <= inv_half * $signed({1'b0, extent[PieceSplit-1:0]});
+        extent_top_q[i][half] <= extent[PieceSplit] ? inv_half : '0;
       end
       piece_neg_q[i] <= inv_i[i][INV_W-1];
     end
@@ -108,7 +117,8 @@ module ftb_raygen_slab
         ta_high_part_q[i][half] <= PartW'(ta_high_piece_q[i][half][0])
             + (PartW'(ta_high_piece_q[i][half][1]) <<< PieceSplit)
             + (PartW'(ta_high_piece_q[i][half][2]) <<< (2 * PieceSplit));
-        extent_part_q[i][half] <= extent_piece_q[i][half];
+        extent_part_q[i][half] <= PartW'(extent_low_q[i][half])
+            + (PartW'(extent_top_q[i][half]) <<< PieceSplit);
       end
     end
     part_neg_q      <= piece_neg_q;
