@@ -10,7 +10,9 @@ inside the unit box, encodes every sample through 16 hash-grid levels held on
 chip, sends the 32 features to an external MLP and composites the returned
 density and color front to back. Empty space is skipped with a two-level
 occupancy grid, and a ray stops once its transmittance falls below a
-threshold. Frames are started from registers or from a queue of descriptors
+threshold. A frame can write a hint surface with the front depth of each 4x4
+pixel block, from which the next frame of the same view starts its rays a few
+steps in front of the content. Frames are started from registers or from a queue of descriptors
 in memory. This document specifies everything that is visible at the ports,
 to the bit, so that a model written from it matches the RTL exactly.
 
@@ -174,7 +176,7 @@ starts.
    * - 0x000
      - ID
      - RO
-     - 0x46544203
+     - 0x46544204
      - block identifier
    * - 0x004
      - CTRL
@@ -197,6 +199,21 @@ starts.
      - RW
      - 0
      - same bit layout as IRQ_STATUS
+   * - 0x014
+     - HINT_CTRL
+     - RW S
+     - 0x10
+     - bit 0 READ, bit 1 WRITE, bits 6:4 DILATE, bits 10:8 REFRESH, bits 22:16 PHASE, see Hints
+   * - 0x018
+     - MARGIN
+     - RW S
+     - 0x008000
+     - bits 23:0, distance kept in front of a hint, unsigned Q5.19
+   * - 0x01C
+     - ALPHA_FLOOR
+     - RW S
+     - 0
+     - bits 21:0, unsigned Q6.16, see Compositing
    * - 0x020
      - SCENE_BASE_LO
      - RW
@@ -224,6 +241,16 @@ starts.
      - bits 31:12 of the depth surface address
    * - 0x034
      - DEPTH_BASE_HI
+     - RW S
+     - 0
+     - bits 7:0 hold address bits 39:32
+   * - 0x038
+     - HINT_BASE_LO
+     - RW S
+     - 0
+     - bits 31:12 of the address of the hint surface the frame writes
+   * - 0x03C
+     - HINT_BASE_HI
      - RW S
      - 0
      - bits 7:0 hold address bits 39:32
@@ -307,6 +334,11 @@ starts.
      - RW S
      - 0x30025795
      - hash constant of z, bits 11:0 are used (bit 11 by INT8 levels only)
+   * - 0x0AC
+     - PREV_HINT_BASE_LO
+     - RW S
+     - 0
+     - bits 31:12 of the address of the hint surface the frame reads
    * - 0x0B0
      - FOV_CTRL
      - RW S
@@ -322,6 +354,11 @@ starts.
      - RW S
      - 0
      - bits 15:0 R1, bits 31:16 R2, unsigned pixels
+   * - 0x0BC
+     - PREV_HINT_BASE_HI
+     - RW S
+     - 0
+     - bits 7:0 hold address bits 39:32
    * - 0x0C0 to 0x0FC
      - LEVEL[16]
      - RW S
@@ -448,6 +485,16 @@ starts.
      - RO
      - 0
      - bins closed early, see below
+   * - 0x160
+     - PERF_HINTED
+     - RO
+     - 0
+     - hit rays started after grid point 0 (k0 above zero, see Hints)
+   * - 0x164
+     - PERF_HINT_SKIPPED
+     - RO
+     - 0
+     - grid points skipped by hints, the sum of k0 over the hit rays
    * - 0x200 + 0x20 k
      - PERF_LANE_ISSUE[k]
      - RO
@@ -509,6 +556,11 @@ starts.
      - RW
      - 0
      - bits 7:0, consumer index, the ring entry whose frame completes next
+   * - 0x198
+     - HINT_STATUS
+     - W1C
+     - 0
+     - bit 0 STALE, set when a hint write received a response other than OKAY, see Hints
 
 The reset resolutions of LEVEL[0] to LEVEL[15] are 16, 22, 30, 42, 58, 80,
 111, 153, 212, 294, 406, 561, 776, 1072, 1482 and 2048, with DENSE set for
@@ -619,6 +671,12 @@ IRQ_STATUS AND IRQ_ENABLE is set.
    * - 13
      - ERR_SCALE
      - a frame start was refused because an INT8 level has a scale exponent field of 0 or 31
+   * - 14
+     - ERR_HINT_OVERLAP
+     - a frame start was refused because the hint surfaces it reads and writes overlap
+   * - 15
+     - ERR_HINT_READ
+     - a hint read received a response other than OKAY, see Hints
 
 
 Frames and scene loads
@@ -630,14 +688,19 @@ SCENE_VALID is clear (this includes a load in progress or pending), and with
 ERR_ORIGIN when any translation entry of POSE lies outside [-8, 9), that is
 when its signed value is below -0x400000 or at least 0x480000, and with
 ERR_SCALE when a LEVEL register with INT8 set has a SCALE exponent field
-(LEVEL bits 31:27) of 0 or 31. The SCALE of a level with INT8 clear is not
-checked. The checks are made in that order and only the first failing one
+(LEVEL bits 31:27) of 0 or 31, and with ERR_HINT_OVERLAP when
+HINT_CTRL.READ and HINT_CTRL.WRITE are both set and the two hint surfaces
+overlap, that is when ``|HINT_BASE - PREV_HINT_BASE| < 32 W H`` on the 40-bit
+addresses (a frame of zero tiles never overlaps). The SCALE of a level with
+INT8 clear is not checked, and HINT_STATUS.STALE plays no part in the
+overlap check. The checks are made in that order and only the first failing one
 is flagged. A refused frame
 changes nothing else. A frame with a width or height of zero tiles writes
 nothing and is done in the cycle after it starts. An accepted frame latches the shadow registers, clears
 the performance counters, sets FRAME_BUSY and starts ray generation. The
-frame ends when all W H output tiles have been written and every write
-response has returned, which clears FRAME_BUSY and sets FRAME_DONE. This
+frame ends when all W H output tiles have been written, every write
+response has returned and every hint read of the frame has returned, which
+clears FRAME_BUSY and sets FRAME_DONE. This
 count is the same with foveation on or off.
 
 A write of 1 to CTRL.SCENE_LOAD requests a scene load. It is refused with
@@ -714,10 +777,12 @@ an earlier version of the block may hold anything there.
      - adds the foveation words 44 to 46 and flag bit 2 LATE_GAZE
    * - 2
      - adds bit 15 INT8 and bits 31:17 SCALE of the LEVEL words 48 to 63
+   * - 3
+     - adds the hint words 5, 6, 7, 14, 15, 43 and 47
 
-A write with byte strobe 0 set and 3 in FORMAT completes with
-``pslverr_o`` high and has no effect, and one with that strobe clear leaves
-DQ_CTRL as it was.
+Below version 3 the frame runs with HINT_CTRL, MARGIN, ALPHA_FLOOR,
+HINT_BASE and PREV_HINT_BASE at their reset values, so it neither reads nor
+writes hints and composites as release 1.0 did.
 Below version 1 the frame runs with foveation off. From version 1 the frame
 takes its FOV_CTRL from word 44, and its gaze and radii from words 45 and 46,
 or, when LATE_GAZE is set, from the FOV_GAZE and FOV_RADII registers as they
@@ -734,18 +799,27 @@ move the fovea of a queued frame up to the cycle before it starts.
    * - 0x004
      - 1
      - flags, bit 1 SCENE_LOAD, bit 2 LATE_GAZE (from version 1)
+   * - 0x014 to 0x01C
+     - 5 to 7
+     - HINT_CTRL, MARGIN and ALPHA_FLOOR (from version 3)
    * - 0x020, 0x024
      - 8, 9
      - scene image address, bits 31:0 and bits 39:32 in bits 7:0
    * - 0x028 to 0x034
      - 10 to 13
      - color and depth surface addresses, low word with all 32 address bits, high word bits 7:0
+   * - 0x038, 0x03C
+     - 14, 15
+     - hint surface written, as the color address (from version 3)
    * - 0x040 to 0x09C
      - 16 to 39
      - IMG_TILES to CONTACT, as the registers
    * - 0x0A0 to 0x0A8
      - 40 to 42
      - HASH_K0 to HASH_K2
+   * - 0x0AC, 0x0BC
+     - 43, 47
+     - hint surface read, low word with all 32 address bits, high word bits 7:0 (from version 3)
    * - 0x0B0 to 0x0B8
      - 44 to 46
      - FOV_CTRL, FOV_GAZE and FOV_RADII (from version 1)
@@ -757,8 +831,10 @@ A descriptor is malformed when its width or height in tiles is zero, when a
 translation entry of its POSE lies outside [-8, 9) as for ERR_ORIGIN, when
 bits 11:0 of its color or depth surface address are not zero, or when it
 asks for a scene load and bits 11:0 of its scene address are not zero, or,
-at version 2, when a LEVEL word with INT8 set has a SCALE exponent field
-(bits 31:27) of 0 or 31.
+from version 2, when a LEVEL word with INT8 set has a SCALE exponent field
+(bits 31:27) of 0 or 31, or, at version 3, when bits 11:0 of either hint
+surface address are not zero, or when its HINT_CTRL has READ and WRITE set
+and its surfaces overlap as for ERR_HINT_OVERLAP.
 
 The queue runs while DQ_CTRL.ENABLE is set and QUEUE_HALTED is clear, which
 STATUS.QUEUE_RUNNING shows. A running queue fetches the descriptor at the
@@ -879,12 +955,13 @@ depth surface holds 512 bytes per tile at ``DEPTH_BASE + 512 n`` and pixel (x,
 y) takes the little-endian 16-bit value at ``2 (16 y + x)``.
 
 Each output tile inside the image is written exactly once per frame, as one
-64-beat burst of color followed by one 16-beat burst of depth, and nothing
+64-beat burst of color followed by one 16-beat burst of depth and, when
+HINT_CTRL.WRITE is set, one 1-beat burst of hints (see Hints), and nothing
 is written outside the image surfaces. A work tile's output tiles (see Work
 tiles and foveation) are written in raster order within the work tile, and
 work tiles in the order their rays complete, which need not be the walk
 order. An output tile is counted in PERF_TILES, and towards the frame's end,
-when both of its write responses have returned.
+when all of its write responses have returned.
 
 
 Work tiles and foveation
@@ -941,6 +1018,107 @@ R2 at rate 2 or better. R2 below R1 leaves no region at rate 2, and R1 = R2 = 0
 gives rate 1 only to the region that holds the gaze. The gaze may lie
 outside the image.
 
+Hints
+-----
+
+A frame can write a hint surface and the next frame of the same view can
+read it, so that each ray starts a few steps in front of where the content
+of its pixels began in the previous frame. Software keeps two hint surfaces
+per view and alternates them, pointing HINT_BASE at the surface to write and
+PREV_HINT_BASE at the one the previous frame of the view wrote.
+
+The hint surface holds one 32-byte beat per output tile, at
+``HINT_BASE + 32 n`` for the tile of raster number n. The beat holds 16
+little-endian 16-bit block hints. Block (bx, by) of the tile, with bx and by
+from 0 to 3, covers pixels ``4 bx`` to ``4 bx + 3`` and ``4 by`` to
+``4 by + 3`` of the tile and takes bits ``16 (4 by + bx) + 15`` to
+``16 (4 by + bx)``:
+
+.. code-block:: text
+
+   block = (min over the 16 pixels of the block of their hint) << 2 | code
+   code  = 0, 1 or 2 for the output tile's rate 1, 2 or 4
+
+A pixel's hint is bits 23:10 of the t of its ray's front, the first
+composited sample whose alpha is not zero (see Compositing), and 0 when the
+ray missed or composited no such sample. At rate 2 or 4 every pixel of a
+ray's block carries the ray's hint. The front rather than the termination is
+kept because every grid point in front of it had alpha exactly zero, so with
+an unchanged pose and scene a ray started there composites exactly the
+samples it composited before, and the hinted frame equals the frame without
+hints bit for bit, frame after frame.
+
+While HINT_CTRL.WRITE is set, the hint beat of each output tile is written
+as a burst of one beat after the tile's depth burst. A write response other
+than OKAY on a hint burst sets ERR_AXI_WRITE, as any pixel write does, and
+also HINT_STATUS.STALE, because the surface now holds a beat that later
+frames of the view would read. STALE is cleared by writing 1 to it, and an
+event in the same cycle as the clearing write wins.
+
+A frame reads hints when HINT_CTRL.READ is set and HINT_STATUS.STALE is
+clear in its accept cycle. For every work tile, in walk order and ahead of
+its rays, it reads the beats of the work tile's output tiles and of the ring
+of output tiles around them that lie inside the image: with (tx, ty) the
+work tile's top-left output tile and r its rate, the tiles ``tx'`` from
+``max(tx - 1, 0)`` to ``min(tx + r, W - 1)`` and ``ty'`` from
+``max(ty - 1, 0)`` to ``min(ty + r, H - 1)``. Each row ``ty'`` is read as one
+burst from ``PREV_HINT_BASE + 32 (W ty' + tx')``, split into two bursts where
+it would cross a 4 KiB boundary, and the rows of a work tile are read in
+increasing ``ty'``. A read response other than OKAY on any beat of a work
+tile's bursts gives every ray of that work tile a hint of 0, sets
+ERR_HINT_READ, and the frame runs on.
+
+The image is divided into blocks of 4x4 pixels, block (BX, BY) lying in
+halfword ``4 (BY mod 4) + (BX mod 4)`` of the beat of output tile
+``(BX >> 2, BY >> 2)``. A ray whose pixel block has its top-left pixel at
+(X0, Y0) (see Work tiles and foveation) has its home block at
+``(X0 >> 2, Y0 >> 2)`` and its own code ``log2(r)``. With
+``D = min(DILATE, 4)``, its window is the blocks ``(BX + i, BY + j)``, for i
+and j from -D to D, that lie inside the image. Its hint h is:
+
+.. code-block:: text
+
+   h = 0   when the frame does not read hints
+   h = 0   when REFRESH != 0 and (BX + BY) mod 2^REFRESH == PHASE mod 2^REFRESH
+   h = 0   when a read of its work tile had a response other than OKAY
+   h = 0   when a block of the window has a code above the ray's own (code 3 is above all)
+   h = min over the window of (block >> 2)   otherwise
+
+The dilation lets an edge that moves up to ``4 D`` pixels between the frames
+still start its rays in front of the nearer surface. A coarser block of the
+window means that detail between its rays was never traced, so the ray
+starts at t_near. The blocks of the refresh stripe are traced from t_near,
+so that content that appears in front of a hint is found within
+``2^REFRESH`` frames while reading stays on. Rays outside the image need no
+hint, and rays that miss the box never wait for one.
+
+A hit ray with hint h starts at grid point k0 of its own grid (see Marching):
+
+.. code-block:: text
+
+   dt'  = max(DT, 1)
+   R    = floor(2^24 / dt')                      # once per frame
+   d    = (h << 10) - MARGIN - t_near
+   k0   = 0                   when h = 0 or d <= 0
+   k0   = (d R) >> 24         otherwise
+   k0   = 0                   when t_near + k0 dt' > t_far
+   t_start = t_near + k0 dt'
+
+Because R rounds down, ``k0 dt'`` never exceeds d, so the ray starts at
+least MARGIN in front of the hinted depth, and with MARGIN at 0xFFFFFF every
+k0 is 0. The ray keeps the grid points of the ray without a hint, and grid
+point k0 counts as a contact sample. PERF_HINTED counts the hit rays with k0
+above zero and PERF_HINT_SKIPPED adds their k0.
+
+Software must turn reading off for the first frame of a view, after a scene
+load, after lowering ALPHA_FLOOR, and when the screen motion between the two
+frames' poses exceeds ``4 D`` pixels or their depth change exceeds MARGIN,
+because hints of another scene or a distant camera start rays in the wrong
+place. Such a frame can still write fresh hints. The two surfaces must not
+overlap while a frame reads and writes hints, because neighbor beats are read
+after other tiles of the frame may have been written. A frame start that
+would do so is refused (see Frames and scene loads, Descriptor queue).
+
 
 AXI manager
 -----------
@@ -959,7 +1137,10 @@ AXI manager
      - 16-beat reads, 512-byte aligned
    * - tile writeback
      - 2
-     - 64-beat color and 16-beat depth writes, aligned to their size
+     - 64-beat color, 16-beat depth and 1-beat hint writes, aligned to their size
+   * - hint reader
+     - 3
+     - reads of 1 to 6 beats of a hint surface, see Hints
 
 At most 16 read bursts and 8 write bursts are outstanding. A read burst is
 outstanding from its AR handshake to its last R beat, a write burst from its
@@ -1146,7 +1327,9 @@ with ``t = t_k`` and ``delta = dt``, in increasing k, and no other point is.
 How the marcher skips empty cells is not visible: the samples of a ray
 depend only on the ray, DT and the scene image. An emitted sample is a
 contact sample when it is grid point 0 or when grid point k - 1 was not
-occupied.
+occupied. A ray started by a hint at grid point k0 (see Hints) has the same
+grid points from k0 on, and grid point k0 counts as a contact sample in place
+of grid point 0.
 
 Because ``inv[i]`` only approximates ``1 / d[i]`` and t_near is rounded up,
 the positions of grid points differ from exact ones by a few units, and a
@@ -1261,7 +1444,9 @@ segment:
      r  = x & 0x3FF
      g  = EXP2[k] - (((EXP2[k] - EXP2[k + 1]) * r) >> 10)
      a  = g >> (x >> 16)                        # 2^-x, Q1.23
+     if x < ALPHA_FLOOR: a = 2^23
    alpha = 2^23 - a
+   if alpha != 0 and the ray has no front: front = t >> 10
    w     = (T * alpha) >> 23
    T     = (T * a) >> 23
    for each channel: col = 0 if NaN or if the exponent field is zero,
@@ -1269,6 +1454,10 @@ segment:
                      C[ch] = C[ch] + ((w * floor(col 2^23)) >> 23)
    D     = D + ((w * t) >> 23)
    if T < T_THRESH: the ray terminates
+
+ALPHA_FLOOR makes samples of low density fully transparent, and its reset
+value of zero leaves every sample as it is. The front is kept with the
+accumulators and gives the pixel's hint (see Hints).
 
 A terminated ray composites no further sample. Its pixel is finalized from
 the accumulators after the terminating sample, and its samples still in
@@ -1289,6 +1478,7 @@ When a ray has ended, its pixel is:
                       out[ch] = fp16(min(C[ch] + ((T * bgq) >> 23), 2^23), 23)
    A     = fp16(2^23 - T, 23)
    depth = min(0xFFFF, (D * DEPTH_SCALE) >> 19)
+   hint  = front if the ray has a front, else 0
 
 A ray that misses gets the same pixel with T = 0x800000 and C and D zero,
 which is the background color with A = 0 and depth 0.
@@ -1315,6 +1505,13 @@ Errors
      - load ends with SCENE_VALID clear, ERR_AXI_READ, SCENE_DONE
    * - write response other than OKAY
      - the frame runs to completion, ERR_AXI_WRITE, then FRAME_DONE
+   * - write response other than OKAY on a hint burst
+     - as any write response other than OKAY, and HINT_STATUS.STALE, under which
+       frames read no hints
+   * - read response other than OKAY on a hint read
+     - the rays of the work tile start at t_near, ERR_HINT_READ, the frame runs on
+   * - frame start with hint reading and writing on and overlapping surfaces
+     - refused, ERR_HINT_OVERLAP
    * - MLP response with a tag that is not outstanding
      - dropped, ERR_MLP_TAG
    * - MLP response in the quiet window after reset
@@ -1396,6 +1593,19 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the frame takes its levels from its descriptor only, at every
        FORMAT, and the register keeps the written value for frames started
        from the registers
+   * - HINT_CTRL, MARGIN, ALPHA_FLOOR, HINT_BASE or PREV_HINT_BASE written
+       by a transfer that completes in or around a frame's accept cycle
+     - as for every shadowed register, a write that completes before the
+       accept cycle is taken and one that completes in it is not. A queued
+       frame takes these values from its descriptor at version 3 and their
+       reset values below it, never from the registers
+   * - HINT_STATUS.STALE set by a hint write error, or cleared by software,
+       in a frame's accept cycle
+     - the frame takes STALE as it stood before that cycle's update, so a
+       STALE set in the accept cycle first keeps the next frame from reading
+   * - a hint read still outstanding when the frame's last tile is done
+     - the frame ends only once it has returned, so no hint read of a frame
+       is outstanding after FRAME_DONE
    * - DQ_PROD written in the cycle DQ_CONS advances
      - QUEUE_EMPTY is set when the new DQ_CONS equals DQ_PROD as it stood
        before the write
