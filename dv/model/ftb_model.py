@@ -57,17 +57,22 @@ LEVEL_FP16_MASK = 0x10FFF
 
 # offset: name, access, reset, mask, shadowed
 REGISTERS = {
-    0x000: ("ID", RO, 0x46544203, 0xFFFFFFFF, False),
+    0x000: ("ID", RO, 0x46544204, 0xFFFFFFFF, False),
     0x004: ("CTRL", WO, 0, 0x3, False),
     0x008: ("STATUS", RO, 0x8, 0x7F, False),
-    0x00C: ("IRQ_STATUS", W1C, 0, 0x3FFF, False),
-    0x010: ("IRQ_ENABLE", RW, 0, 0x3FFF, False),
+    0x00C: ("IRQ_STATUS", W1C, 0, 0xFFFF, False),
+    0x010: ("IRQ_ENABLE", RW, 0, 0xFFFF, False),
+    0x014: ("HINT_CTRL", RW, 0x10, 0x7F0773, True),
+    0x018: ("MARGIN", RW, 0x008000, 0xFFFFFF, True),
+    0x01C: ("ALPHA_FLOOR", RW, 0, 0x3FFFFF, True),
     0x020: ("SCENE_BASE_LO", RW, 0, 0xFFFFF000, False),
     0x024: ("SCENE_BASE_HI", RW, 0, 0xFF, False),
     0x028: ("RGBA_BASE_LO", RW, 0, 0xFFFFF000, True),
     0x02C: ("RGBA_BASE_HI", RW, 0, 0xFF, True),
     0x030: ("DEPTH_BASE_LO", RW, 0, 0xFFFFF000, True),
     0x034: ("DEPTH_BASE_HI", RW, 0, 0xFF, True),
+    0x038: ("HINT_BASE_LO", RW, 0, 0xFFFFF000, True),
+    0x03C: ("HINT_BASE_HI", RW, 0, 0xFF, True),
     0x040: ("IMG_TILES", RW, 0x0101, 0xFFFF, True),
     0x044: ("PRINCIPAL", RW, 0, 0xFFFFFFFF, True),
     0x048: ("INV_FX", RW, 0, 0xFFFFFF, True),
@@ -83,20 +88,24 @@ REGISTERS = {
     0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
     0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
     0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
+    0x0AC: ("PREV_HINT_BASE_LO", RW, 0, 0xFFFFF000, True),
     0x0B0: ("FOV_CTRL", RW, 0, 0x1, True),
     0x0B4: ("FOV_GAZE", RW, 0, 0xFFFFFFFF, True),
     0x0B8: ("FOV_RADII", RW, 0, 0xFFFFFFFF, True),
+    0x0BC: ("PREV_HINT_BASE_HI", RW, 0, 0xFF, True),
     0x180: ("DQ_CTRL", RW, 0, 0x7, False),
     0x184: ("DQ_BASE_LO", RW, 0, 0xFFFFFF00, False),
     0x188: ("DQ_BASE_HI", RW, 0, 0xFF, False),
     0x18C: ("DQ_SIZE", RW, 0, 0xFF, False),
     0x190: ("DQ_PROD", RW, 0, 0xFF, False),
     0x194: ("DQ_CONS", RW, 0, 0xFF, False),
+    0x198: ("HINT_STATUS", W1C, 0, 0x1, False),
 }
 PERF_NAMES = ["CYCLES", "RAYS", "EMITTED", "ISSUED", "COMPOSITED", "SQUASHED", "ENC_ISSUE",
               "ENC_WINDOW", "MLP_STALL", "SEGMENTS", "SLOT_CYCLES", "SLOTS_PEAK", "BINS_FULL",
               "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST", "ENC_KILL", "ENC_HELD",
-              "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES", "BINS_EARLY"]
+              "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES", "BINS_EARLY", "HINTED",
+              "HINT_SKIPPED"]
 LANE_NAMES = ["ISSUE", "CREDIT", "NO_ELIGIBLE", "NO_THREAD", "POINTS", "SKIPS"]
 LANES = 4
 for _i, _name in enumerate(PERF_NAMES):
@@ -121,6 +130,16 @@ IRQ_ERR_NO_SCENE = 1 << 5
 IRQ_ERR_ORIGIN = 1 << 6
 IRQ_ERR_QUEUE_BUSY = 1 << 12
 IRQ_ERR_SCALE = 1 << 13
+
+IRQ_ERR_HINT_OVERLAP = 1 << 14
+IRQ_ERR_HINT_READ = 1 << 15
+
+# HINT_CTRL and HINT_STATUS fields
+HINT_READ = 1 << 0
+HINT_WRITE = 1 << 1
+HINT_CTRL_RESET = 0x10
+HINT_STALE = 1 << 0
+MARGIN_RESET = 0x008000
 
 # DQ_CTRL.FORMAT, the descriptor version of the ring
 DQ_FORMAT_SHIFT = 1
@@ -316,6 +335,18 @@ class FrameConfig:
         self.radii = (v[0x0B8] & 0xFFFF, v[0x0B8] >> 16)
         self.rgba_base = (v[0x02C] << 32) | v[0x028]
         self.depth_base = (v[0x034] << 32) | v[0x030]
+
+        # hints, with the read flag as the frame takes it: READ and not STALE
+        hint_ctrl = v.get(0x014, HINT_CTRL_RESET)
+        self.hint_write = bool(hint_ctrl & HINT_WRITE)
+        self.hint_read = bool(hint_ctrl & HINT_READ) and not v.get(0x198, 0) & HINT_STALE
+        self.dilate = (hint_ctrl >> 4) & 7
+        self.refresh = (hint_ctrl >> 8) & 7
+        self.phase = (hint_ctrl >> 16) & 0x7F
+        self.margin = v.get(0x018, MARGIN_RESET)
+        self.alpha_floor = v.get(0x01C, 0)
+        self.hint_base = (v.get(0x03C, 0) << 32) | v.get(0x038, 0)
+        self.prev_hint_base = (v.get(0x0BC, 0) << 32) | v.get(0x0AC, 0)
 
     def segment_length(self, entry):
         value = self.seg_table[entry]
@@ -563,6 +594,120 @@ def walk_counts(config):
         written += len(output_tiles(config, tx, ty, r))
     return {"work_tiles": len(tiles), "inside": inside, "outside": 256 * len(tiles) - inside,
             "tiles": written}
+
+
+# hints from the previous frame
+
+HINT_TILE_BYTES = 32
+HINT_T_LSB = 10
+HINT_NONE = 1 << 14
+DILATE_MAX = 4
+RATE_CODE = {1: 0, 2: 1, 4: 2}
+
+
+def hint_blocks(config, surface):
+    """halfwords of a hint surface of the frame's size as an image of blocks, [BY][BX]"""
+    size = HINT_TILE_BYTES * config.width * config.height
+    data = bytes(surface)
+    if len(data) < size:
+        raise ValueError(f"hint surface of {len(data)} bytes, the frame reads {size}")
+    words = np.frombuffer(data, dtype="<u2", count=size // 2).astype(np.int64)
+    tiles = words.reshape(config.height, config.width, 4, 4)
+    return np.ascontiguousarray(tiles.transpose(0, 2, 1, 3)).reshape(4 * config.height,
+                                                                      4 * config.width)
+
+
+def window_hints(config, blocks):
+    """least hint and coarsest code over the window of every block, each [BY][BX]
+
+    Blocks outside the image are left out of the window.
+    """
+    d = min(config.dilate, DILATE_MAX)
+    rows, cols = blocks.shape
+    value = np.full((rows + 2 * d, cols + 2 * d), HINT_NONE, dtype=np.int64)
+    code = np.full((rows + 2 * d, cols + 2 * d), -1, dtype=np.int64)
+    value[d:d + rows, d:d + cols] = blocks >> 2
+    code[d:d + rows, d:d + cols] = blocks & 3
+    least = np.full((rows, cols), HINT_NONE, dtype=np.int64)
+    coarsest = np.full((rows, cols), -1, dtype=np.int64)
+    for j in range(2 * d + 1):
+        for i in range(2 * d + 1):
+            least = np.minimum(least, value[j:j + rows, i:i + cols])
+            coarsest = np.maximum(coarsest, code[j:j + rows, i:i + cols])
+    return least, coarsest
+
+
+def ray_hints(config, surface, x0, y0, rate, failed=None):
+    """hint h of inside rays given by the top-left pixel and rate of their block
+
+    failed, when given, marks the rays whose work tile had a failing hint read.
+    """
+    x0 = np.asarray(x0, dtype=np.int64)
+    y0 = np.asarray(y0, dtype=np.int64)
+    rate = np.broadcast_to(np.asarray(rate, dtype=np.int64), x0.shape)
+    if not config.hint_read or not len(x0):
+        return np.zeros(x0.shape, dtype=np.int64)
+    least, coarsest = window_hints(config, hint_blocks(config, surface))
+    bx, by = x0 >> 2, y0 >> 2
+    own = np.where(rate == 1, 0, np.where(rate == 2, 1, 2))
+    hint = np.where(coarsest[by, bx] > own, 0, least[by, bx])
+    if config.refresh:
+        period = 1 << config.refresh
+        hint = np.where((bx + by) % period == config.phase % period, 0, hint)
+    if failed is not None:
+        hint = np.where(failed, 0, hint)
+    return hint
+
+
+def work_tile_hints(config, prev_surface, tile_x, tile_y, rate, *, read_error=False):
+    """hints of the 256 rays of a work tile, index 16 by + bx
+
+    The work tile has top-left output tile (tile_x, tile_y) and rate 1, 2 or
+    4; its ray (bx, by) has the pixel block with top-left pixel
+    (16 tile_x + rate bx, 16 tile_y + rate by). prev_surface holds the hint
+    surface the frame reads, 32 bytes per output tile in raster order, at
+    least 32 W H bytes. A ray's hint is the least hint over the window of
+    DILATE blocks around its home block, or 0 when the frame's read flag
+    (READ and not STALE, config.hint_read) is clear, when the home block lies
+    in the refresh stripe, when read_error says a hint read of the work tile
+    failed, or when a block of the window has a coarser code than the ray's
+    rate. Outside rays give 0.
+    """
+    index = np.arange(256, dtype=np.int64)
+    x0 = 16 * tile_x + rate * (index % 16)
+    y0 = 16 * tile_y + rate * (index // 16)
+    inside = (x0 < 16 * config.width) & (y0 < 16 * config.height)
+    hints = np.zeros(256, dtype=np.int64)
+    if config.hint_read and not read_error:
+        hints[inside] = ray_hints(config, prev_surface, x0[inside], y0[inside], rate)
+    return [int(h) for h in hints]
+
+
+def start_points(config, hint, t_near, t_far):
+    """k0 and the start t of hit rays, as arrays"""
+    hint = np.asarray(hint, dtype=np.int64)
+    t_near = np.asarray(t_near, dtype=np.int64)
+    t_far = np.asarray(t_far, dtype=np.int64)
+    step = max(config.dt, 1)
+    reciprocal = (1 << 24) // step
+    d = (hint << HINT_T_LSB) - config.margin - t_near
+    k0 = np.where((hint == 0) | (d <= 0), 0, (np.maximum(d, 0) * reciprocal) >> 24)
+    start = t_near + k0 * step
+    past = start > t_far
+    return np.where(past, 0, k0), np.where(past, t_near, start)
+
+
+def start_point(config, h, t_near, t_far):
+    """(k0, t_start) of a hit ray with hint h, slab interval t_near to t_far
+
+    With DT' = max(DT, 1), R = floor(2^24 / DT') and
+    d = (h << 10) - MARGIN - t_near, k0 is 0 when h is 0 or d <= 0 and
+    (d R) >> 24 otherwise, and t_start = t_near + k0 DT'. A t_start beyond
+    t_far gives k0 = 0 and t_start = t_near. The ray keeps its grid points
+    t_near + k DT' and starts at grid point k0.
+    """
+    k0, start = start_points(config, [h], [t_near], [t_far])
+    return int(k0[0]), int(start[0])
 
 
 def pixel_blocks(config):

@@ -810,19 +810,20 @@ def frame_rays(config, scene_image):
 class RegisterTest(unittest.TestCase):
     def test_reset_and_access(self):
         registers = ftb_model.Registers()
-        self.assertEqual(registers.read(0x000), (0x46544203, False))
+        self.assertEqual(registers.read(0x000), (0x46544204, False))
         self.assertEqual(registers.read(0x0C4), (22 | (1 << 16) | (0x3C00 << 17), False))
         self.assertEqual(registers.read(0x0C8), (30 | (0x3C00 << 17), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
         self.assertEqual(registers.read(0x084), (0x13578882, False))
         self.assertEqual(registers.read(0x098), (0x86428318, False))
         self.assertEqual(registers.read(0x09C), (0x7, False))
-        for offset in list(range(0x100, 0x160, 4)) + [0x200 + 0x20 * k + 4 * i
+        for offset in list(range(0x100, 0x168, 4)) + [0x200 + 0x20 * k + 4 * i
                                                          for k in range(4) for i in range(6)]:
             self.assertEqual(registers.read(offset), (0, False))
             self.assertTrue(registers.write(offset, 1))
         self.assertEqual(ftb_model.OFFSETS["PERF_BINS_EARLY"], 0x15C)
-        for offset in (0x160, 0x218, 0x21C, 0x280, 0x0AC, 0x0BC):
+        self.assertEqual(ftb_model.OFFSETS["PERF_HINT_SKIPPED"], 0x164)
+        for offset in (0x168, 0x218, 0x21C, 0x280, 0x19C, 0x0FC):
             self.assertEqual(registers.read(offset), (0, True), hex(offset))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
@@ -834,7 +835,7 @@ class RegisterTest(unittest.TestCase):
         self.assertEqual(registers.read(0x0C0)[0], 0xFFFF8FFF)
         self.assertFalse(registers.write(0x00C, 0xFFFFFFFF))
         self.assertFalse(registers.write(0x010, 0xFFFFFFFF))
-        self.assertEqual(registers.read(0x010)[0], 0x3FFF)
+        self.assertEqual(registers.read(0x010)[0], 0xFFFF)
         self.assertFalse(registers.write(0x09C, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x09C)[0], 0xF)
         self.assertFalse(registers.write(0x004, 1))
