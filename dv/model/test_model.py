@@ -823,7 +823,7 @@ class RegisterTest(unittest.TestCase):
             self.assertTrue(registers.write(offset, 1))
         self.assertEqual(ftb_model.OFFSETS["PERF_BINS_EARLY"], 0x15C)
         self.assertEqual(ftb_model.OFFSETS["PERF_HINT_SKIPPED"], 0x164)
-        for offset in (0x168, 0x218, 0x21C, 0x280, 0x19C, 0x0FC):
+        for offset in (0x168, 0x218, 0x21C, 0x280, 0x19C, 0x1A0):
             self.assertEqual(registers.read(offset), (0, True), hex(offset))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
