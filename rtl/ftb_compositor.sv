@@ -107,6 +107,8 @@ module ftb_compositor
   logic      [     NumContexts-1:0][   FIX_W-1:0]            trans_q;
   logic      [     NumContexts-1:0][Channels-1:0][FIX_W-1:0] color_q;
   logic      [     NumContexts-1:0][   FIX_W-1:0]            depth_q;
+  logic      [     NumContexts-1:0]                          front_found_q;
+  logic      [     NumContexts-1:0][  HINT_W-1:0]            front_q;
 
   logic                                                      alloc;
   logic      [            CtxW-1:0]                          alloc_ctx;
@@ -146,10 +148,17 @@ module ftb_compositor
   logic                                                      a3_zero_q;
   logic      [              XW-1:0]                          x_q;
   logic      [           FIX_W-1:0]                          attenuation;
+  logic                                                      floor_x_q;
+  logic                                                      floor_a_q;
+  logic      [           FIX_W-1:0]                          atten_floored;
   side_t     [       SideDepth-1:0]                          side_q;
 
   logic      [           FIX_W-1:0]                          l1_trans_q;
   logic      [           FIX_W-1:0]                          l1_atten_q;
+  logic                                                      l1_visible_q;
+  logic                                                      l2_visible_q;
+  logic                                                      l3_visible_q;
+  logic                                                      l3_front;
   logic      [           PartW-1:0]                          l2_high_q;
   logic      [           PartW-1:0]                          l2_low_q;
   logic      [           FIX_W-1:0]                          l2_trans_q;
@@ -422,6 +431,16 @@ module ftb_compositor
       .a_o   (attenuation)
   );
 
+  // the floor compare runs on the registered x beside the table lookup, and its result replaces
+  // the attenuation where it enters the loop, so neither adds to a critical path. An opaque
+  // sample saturates x at XMax, which no floor exceeds.
+  always_ff @(posedge clk_i) begin
+    floor_x_q <= x_q < cfg_i.alpha_floor;
+    floor_a_q <= floor_x_q;
+  end
+
+  assign atten_floored = floor_a_q ? ONE_Q1_23 : attenuation;
+
   // side line to the weight stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,15 +459,17 @@ module ftb_compositor
 
   // transmittance loop, select
   always_ff @(posedge clk_i) begin
-    l1_trans_q <= trans_q[side_q[SideAtL0].token.ctx];
-    l1_atten_q <= attenuation;
+    l1_trans_q   <= trans_q[side_q[SideAtL0].token.ctx];
+    l1_atten_q   <= atten_floored;
+    l1_visible_q <= atten_floored != ONE_Q1_23;
   end
 
   // transmittance loop, partial products
   always_ff @(posedge clk_i) begin
-    l2_high_q  <= l1_trans_q * l1_atten_q[FIX_W-1:HalfW];
-    l2_low_q   <= l1_trans_q * l1_atten_q[HalfW-1:0];
+    l2_high_q <= l1_trans_q * l1_atten_q[FIX_W-1:HalfW];
+    l2_low_q <= l1_trans_q * l1_atten_q[HalfW-1:0];
     l2_trans_q <= l1_trans_q;
+    l2_visible_q <= l1_visible_q;
   end
 
   // transmittance loop, sum
@@ -458,12 +479,14 @@ module ftb_compositor
     l3_trans_old_q  <= l2_trans_q;
     l3_trans_next_q <= l2_product[FracBits+:FIX_W];
     l3_sticky_q     <= l2_product[FracBits-1:0] != '0;
+    l3_visible_q    <= l2_visible_q;
   end
 
   // transmittance loop, write back and threshold
   assign l3_ctx = side_q[SideAtL3].token.ctx;
   assign l3_composite = side_q[SideAtL3].token.valid && side_q[SideAtL3].token.sample && !term_q[l3_ctx];
   assign l3_terminate = l3_composite && (l3_trans_next_q < cfg_i.t_thresh);
+  assign l3_front = l3_composite && l3_visible_q && !front_found_q[l3_ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -532,12 +555,18 @@ module ftb_compositor
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumContexts; c++) begin
       if (acc_load.valid && acc_load.ctx == CtxW'(c)) begin
-        trans_q[c] <= acc_rd_data_i.trans;
-        color_q[c] <= acc_rd_data_i.color;
-        depth_q[c] <= acc_rd_data_i.depth;
+        trans_q[c]       <= acc_rd_data_i.trans;
+        color_q[c]       <= acc_rd_data_i.color;
+        depth_q[c]       <= acc_rd_data_i.depth;
+        front_found_q[c] <= acc_rd_data_i.front_found;
+        front_q[c]       <= acc_rd_data_i.front;
       end
       if (l3_composite && l3_ctx == CtxW'(c)) begin
         trans_q[c] <= l3_trans_next_q;
+      end
+      if (l3_front && l3_ctx == CtxW'(c)) begin
+        front_found_q[c] <= 1'b1;
+        front_q[c]       <= side_q[SideAtL3].t[HINT_T_LSB+:HINT_W];
       end
       if (acc_composite_q && acc_token_q.ctx == CtxW'(c)) begin
         for (int ch = 0; ch < Channels; ch++) begin
@@ -568,15 +597,17 @@ module ftb_compositor
       handback_valid_q  <= acc_token_q.valid && acc_token_q.handback;
       perf_composited_q <= l3_composite;
       if (acc_token_q.valid && acc_token_q.handback) begin
-        acc_wr_q.slot         <= slot_q[acc_token_q.ctx];
-        acc_wr_q.terminate    <= term_q[acc_token_q.ctx];
-        acc_wr_q.acc.trans    <= trans_q[acc_token_q.ctx];
-        acc_wr_q.acc.color    <= color_final;
-        acc_wr_q.acc.depth    <= depth_final;
-        handback_q.slot       <= slot_q[acc_token_q.ctx];
-        handback_q.next_idx   <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
-        handback_q.composited <= count_q[acc_token_q.ctx];
-        handback_q.terminate  <= term_q[acc_token_q.ctx];
+        acc_wr_q.slot            <= slot_q[acc_token_q.ctx];
+        acc_wr_q.terminate       <= term_q[acc_token_q.ctx];
+        acc_wr_q.acc.trans       <= trans_q[acc_token_q.ctx];
+        acc_wr_q.acc.color       <= color_final;
+        acc_wr_q.acc.depth       <= depth_final;
+        acc_wr_q.acc.front_found <= front_found_q[acc_token_q.ctx];
+        acc_wr_q.acc.front       <= front_q[acc_token_q.ctx];
+        handback_q.slot          <= slot_q[acc_token_q.ctx];
+        handback_q.next_idx      <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
+        handback_q.composited    <= count_q[acc_token_q.ctx];
+        handback_q.terminate     <= term_q[acc_token_q.ctx];
       end
     end
   end
@@ -611,6 +642,14 @@ module ftb_compositor
   `FTB_ASSERT(terminate_with_write, handback_valid_o |-> handback_o.terminate == acc_wr_o.terminate)
   `FTB_ASSERT(terminate_below_thresh,
               acc_wr_valid_o && acc_wr_o.terminate |-> acc_wr_o.acc.trans < cfg_i.t_thresh)
+  `FTB_ASSERT(floor_transparent, floor_a_q |=> l1_atten_q == ONE_Q1_23 && !l1_visible_q)
+`ifndef FTB_NO_ASSERT
+  for (genvar c = 0; c < NumContexts; c++) begin : g_front_checks
+    logic front_kept;
+    assign front_kept = front_found_q[c] && !(acc_load.valid && acc_load.ctx == CtxW'(c));
+    `FTB_ASSERT(front_once, front_kept |=> front_found_q[c] && $stable(front_q[c]))
+  end
+`endif
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
   `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
   `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)

@@ -100,8 +100,18 @@ module tb_compositor;
 
   bit seg_seen  [64];
   bit shift_seen[64];
+  int floored = 0;
+  int floor_below = 0;
+  int floor_at = 0;
+  int fronts_opaque = 0;
+  int fronts_later_segment = 0;
+  int fronts_later_sample = 0;
 
-  task automatic ref_step(inout longint tr, inout longint col[3], inout longint dep, input smp_t s);
+  // one composited sample; x below the frame's alpha floor gives alpha zero, and the first
+  // sample of nonzero alpha records the front, bits 23:10 of its t
+  task automatic ref_step(inout longint tr, inout longint col[3], inout longint dep,
+                          inout bit found, inout int front, input smp_t s, input int segment,
+                          input int index);
     longint a, alpha, w, x;
     if (opaque_ref(s.sigma)) a = 0;
     else if (zero_ref(s.sigma)) a = 1 << 23;
@@ -110,8 +120,21 @@ module tb_compositor;
       seg_seen[(x>>10)&63] = 1'b1;
       shift_seen[x>>16] = 1'b1;
       a = atten_ref(x);
+      if (x < longint'(cfg.alpha_floor)) begin
+        a = 1 << 23;
+        floored++;
+      end
+      if (cfg.alpha_floor != 0 && x == longint'(cfg.alpha_floor) - 1) floor_below++;
+      if (cfg.alpha_floor != 0 && x == longint'(cfg.alpha_floor)) floor_at++;
     end
     alpha = (1 << 23) - a;
+    if (alpha != 0 && !found) begin
+      found = 1'b1;
+      front = int'(s.t >> 10);
+      if (opaque_ref(s.sigma)) fronts_opaque++;
+      if (segment > 0) fronts_later_segment++;
+      if (segment == 0 && index > 0) fronts_later_sample++;
+    end
     w = (tr * alpha) >>> 23;
     tr = (tr * a) >>> 23;
     for (int ch = 0; ch < 3; ch++) col[ch] = col[ch] + ((w * color_ref(s.rgb[ch])) >>> 23);
@@ -135,6 +158,10 @@ module tb_compositor;
   longint    ref_tr               [TbSlots];
   longint    ref_col              [TbSlots] [3];
   longint    ref_dep              [TbSlots];
+  bit        ref_found            [TbSlots];
+  int        ref_front            [TbSlots];
+  int        rays_front = 0;
+  int        rays_no_front = 0;
   acc_t      acc_mem              [TbSlots];
   int        ready_q              [      $];
 
@@ -239,6 +266,40 @@ module tb_compositor;
     return s;
   endfunction
 
+  // a sample whose x is exactly x0: at exponent 16 one step of delta moves x by less than one
+  function automatic smp_t floor_sample(longint x0);
+    smp_t   s;
+    longint m;
+    longint d;
+    if (x0 < 0) x0 = 0;
+    s.sigma = {1'b0, 5'd16, 10'($urandom)};
+    m = 1024 + s.sigma[9:0];
+    d = ((x0 << 28) + m * 94548 - 1) / (m * 94548);
+    s.delta = (d > 'hFFFFFF) ? 24'hFFFFFF : 24'(d);
+    for (int ch = 0; ch < 3; ch++) s.rgb[ch] = rand_color();
+    s.t = 24'($urandom);
+    return s;
+  endfunction
+
+  // samples at the floor, below it, above it and at random
+  function automatic smp_t floor_mix();
+    smp_t   s;
+    longint f;
+    f = longint'(cfg.alpha_floor);
+    case ($urandom % 4)
+      0: s = floor_sample(f - 1 + $urandom % 3);
+      1: s = floor_sample(longint'($urandom) % (f + 1));
+      2: s = floor_sample(f + $urandom % 'h10000);
+      default: begin
+        s.sigma = rand_sigma();
+        for (int ch = 0; ch < 3; ch++) s.rgb[ch] = rand_color();
+        s.t = 24'($urandom);
+        s.delta = rand_delta();
+      end
+    endcase
+    return s;
+  endfunction
+
   task automatic new_segment(int slot);
     int n;
     n = (phase == 0) ? 1 : (phase == 2 || phase == 4) ? 8 : 1 + $urandom % 8;
@@ -252,6 +313,8 @@ module tb_compositor;
       if (phase == 0) begin
         smp[slot][i] = sweep_sample(sweep_x[sweep_pos]);
         sweep_pos++;
+      end else if (phase == 5) begin
+        smp[slot][i] = floor_mix();
       end else begin
         smp[slot][i].sigma = rand_sigma();
         for (int ch = 0; ch < 3; ch++) smp[slot][i].rgb[ch] = rand_color();
@@ -270,10 +333,14 @@ module tb_compositor;
     if (phase == 4) segs_left[slot] = 2;
     ref_tr[slot] = 1 << 23;
     ref_dep[slot] = 0;
+    ref_found[slot] = 1'b0;
+    ref_front[slot] = 0;
     for (int ch = 0; ch < 3; ch++) ref_col[slot][ch] = 0;
     acc_mem[slot].trans = ONE_Q1_23;
     acc_mem[slot].color = '0;
     acc_mem[slot].depth = '0;
+    acc_mem[slot].front_found = 1'b0;
+    acc_mem[slot].front = '0;
     segs_done[slot] = 0;
     new_segment(slot);
     // first sample of the ray from a chosen sigma
@@ -284,6 +351,8 @@ module tb_compositor;
 
   task automatic end_ray(int slot);
     active[slot] = 1'b0;
+    if (ref_found[slot]) rays_front++;
+    else rays_no_front++;
     rays_left--;
     if (rays_to_start > 0 && !(phase == 0 && sweep_pos >= sweep_len)) begin
       new_ray(slot);
@@ -327,7 +396,8 @@ module tb_compositor;
           exp_comp = 0;
           exp_term = 1'b0;
           for (int i = seg_next[slot]; i < pick_idx[slot] + read_good[slot] && i < seg_n[slot]; i++) begin
-            ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], smp[slot][i]);
+            ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], ref_found[slot], ref_front[slot],
+                     smp[slot][i], segs_done[slot], i);
             exp_comp++;
             if (ref_tr[slot] < longint'(cfg.t_thresh)) begin
               exp_term = 1'b1;
@@ -368,6 +438,12 @@ module tb_compositor;
                    slot, acc_wr.acc.trans, acc_wr.acc.color[0], acc_wr.acc.color[1],
                    acc_wr.acc.color[2], acc_wr.acc.depth, ref_tr[slot], ref_col[slot][0],
                    ref_col[slot][1], ref_col[slot][2], ref_dep[slot]);
+            errors++;
+          end
+          if (acc_wr.acc.front_found !== ref_found[slot]
+              || (ref_found[slot] && int'(acc_wr.acc.front) != ref_front[slot])) begin
+            $error("slot %0d front found %b at %h, reference found %b at %h", slot,
+                   acc_wr.acc.front_found, acc_wr.acc.front, ref_found[slot], ref_front[slot]);
             errors++;
           end
           held[slot] = 1'b0;
@@ -497,6 +573,7 @@ module tb_compositor;
     int rays_seed;
     longint start;
     real rate;
+    logic [FLOOR_W-1:0] floor_values[5];
     for (int k = 0; k <= 64; k++)
     exp2_table[k] = longint'($floor((2.0 ** 23) * (2.0 ** (-k / 64.0)) + 0.5));
     if (exp2_table[1] != 8298246 || exp2_table[63] != 4239977 || exp2_table[64] != 4194304) begin
@@ -593,6 +670,31 @@ module tb_compositor;
     $display("nan sigma first: %0d of %0d samples composited", composited_total - seed,
              samples_total - samples_seed);
     first_sigma = 0;
+
+    // alpha floors from one step to the largest x, fronts across hand-backs
+    if (floored != 0) begin
+      $error("%0d samples floored at a floor of zero", floored);
+      errors++;
+    end
+    floor_values = '{22'h000001, 22'h000400, 22'($urandom), 22'h3FFFFE, 22'h3FFFFF};
+    foreach (floor_values[f]) begin
+      cfg.alpha_floor = floor_values[f];
+      run_phase(5, 400, 1'b0);
+    end
+    cfg.alpha_floor = '0;
+    $display("floor: %0d samples cleared, %0d one below, %0d at the floor", floored, floor_below,
+             floor_at);
+    $display("fronts: %0d rays with, %0d without, %0d opaque, %0d after a hand-back of a segment, %0d later in the first",
+             rays_front, rays_no_front, fronts_opaque, fronts_later_segment, fronts_later_sample);
+    if (floored == 0 || floor_below == 0 || floor_at == 0) begin
+      $error("samples below and at the floor not all reached");
+      errors++;
+    end
+    if (rays_front == 0 || rays_no_front == 0 || fronts_opaque == 0 || fronts_later_segment == 0
+        || fronts_later_sample == 0) begin
+      $error("front cases not all reached");
+      errors++;
+    end
 
     if (busy()) begin
       $error("rays left unfinished");
