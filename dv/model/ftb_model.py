@@ -126,6 +126,7 @@ OFFSETS = {name: offset for offset, (name, *_rest) in REGISTERS.items()}
 
 IRQ_FRAME_DONE = 1 << 0
 IRQ_SCENE_DONE = 1 << 1
+IRQ_ERR_AXI_WRITE = 1 << 4
 IRQ_ERR_NO_SCENE = 1 << 5
 IRQ_ERR_ORIGIN = 1 << 6
 IRQ_ERR_QUEUE_BUSY = 1 << 12
@@ -140,12 +141,14 @@ HINT_WRITE = 1 << 1
 HINT_CTRL_RESET = 0x10
 HINT_STALE = 1 << 0
 MARGIN_RESET = 0x008000
+HINT_SURFACE_TILE_BYTES = 32
 
 # DQ_CTRL.FORMAT, the descriptor version of the ring
 DQ_FORMAT_SHIFT = 1
 DESC_VERSION_BASE = 0
 DESC_VERSION_FOV = 1
 DESC_VERSION_INT8 = 2
+DESC_VERSION_HINT = 3
 DESC_FLAG_SCENE_LOAD = 1 << 1
 DESC_FLAG_LATE_GAZE = 1 << 2
 
@@ -172,6 +175,17 @@ def origin_out_of_range(values):
         if t < -0x400000 or t >= 0x480000:
             return True
     return False
+
+
+def hint_overlap(values):
+    """reading and writing on and the two hint surfaces closer than 32 W H bytes"""
+    ctrl = values[0x014]
+    if not (ctrl & HINT_READ and ctrl & HINT_WRITE):
+        return False
+    size = HINT_SURFACE_TILE_BYTES * (values[0x040] & 0xFF) * ((values[0x040] >> 8) & 0xFF)
+    write_base = (values[0x03C] << 32) | values[0x038]
+    read_base = (values[0x0BC] << 32) | values[0x0AC]
+    return abs(write_base - read_base) < size
 
 
 def scale_refused(word):
@@ -206,8 +220,6 @@ class Registers:
         after = (self.values[offset] & ~(byte_mask & mask)) | data
         size, prod, cons = self.values[0x18C], self.values[0x190], self.values[0x194]
         if offset in (0x190, 0x194) and after > size or offset == 0x18C and after < max(prod, cons):
-            return True
-        if offset == 0x180 and (after >> DQ_FORMAT_SHIFT) & 3 == 3:
             return True
         if access == W1C:
             self.values[offset] &= ~data
@@ -248,7 +260,19 @@ class Registers:
         if any(scale_refused(self.values[0x0C0 + 4 * level]) for level in range(16)):
             self.values[0x00C] |= IRQ_ERR_SCALE
             return None
+        if hint_overlap(self.values):
+            self.values[0x00C] |= IRQ_ERR_HINT_OVERLAP
+            return None
         return FrameConfig(dict(self.values))
+
+    def hint_write_error(self):
+        """a hint burst's write response other than OKAY"""
+        self.values[0x00C] |= IRQ_ERR_AXI_WRITE
+        self.values[0x198] |= HINT_STALE
+
+    def hint_read_error(self):
+        """a hint read burst's response other than OKAY"""
+        self.values[0x00C] |= IRQ_ERR_HINT_READ
 
     def descriptor_frame(self, words):
         """the frame of a 64-word descriptor at the ring's version, or None when malformed
@@ -266,15 +290,20 @@ DESC_ADDRESS_HIGH_WORDS = (11, 13)
 DESC_REGISTER_WORDS = tuple(range(16, 40)) + (40, 41, 42)
 DESC_FOV_WORDS = (44, 45, 46)
 DESC_LEVEL_WORDS = tuple(range(48, 64))
+DESC_HINT_WORDS = (5, 6, 7, 15, 47)
+DESC_HINT_ADDRESS_WORDS = (14, 43)
 
 
 def descriptor_config(words, version, live):
     """FrameConfig of a descriptor read at a version, None when malformed
 
     live holds the register values of the accept cycle, used for LATE_GAZE
-    only. Words and bits that the version does not read are ignored.
+    and, at version 3, for HINT_STATUS.STALE. Words and bits that the version
+    does not read are ignored, so below version 3 the hint registers keep
+    their reset values.
     """
-    if version not in (DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8):
+    if version not in (DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8,
+                       DESC_VERSION_HINT):
         raise ValueError(f"descriptor version {version}")
     values = {offset: spec[2] for offset, spec in REGISTERS.items()}
     for word in DESC_ADDRESS_WORDS:
@@ -290,12 +319,20 @@ def descriptor_config(words, version, live):
     level_mask = LEVEL_MASK if version >= DESC_VERSION_INT8 else LEVEL_FP16_MASK
     for word in DESC_LEVEL_WORDS:
         values[4 * word] = words[word] & level_mask
+    if version >= DESC_VERSION_HINT:
+        for word in DESC_HINT_WORDS:
+            values[4 * word] = words[word] & REGISTERS[4 * word][3]
+        for word in DESC_HINT_ADDRESS_WORDS:
+            values[4 * word] = words[word]
+        values[0x198] = live.get(0x198, 0) if live is not None else 0
 
     malformed = (values[0x040] & 0xFF == 0 or values[0x040] >> 8 & 0xFF == 0
                  or origin_out_of_range(values)
                  or words[10] & 0xFFF or words[12] & 0xFFF
                  or words[1] & DESC_FLAG_SCENE_LOAD and words[8] & 0xFFF
-                 or any(scale_refused(values[4 * word]) for word in DESC_LEVEL_WORDS))
+                 or any(scale_refused(values[4 * word]) for word in DESC_LEVEL_WORDS)
+                 or version >= DESC_VERSION_HINT and (words[14] & 0xFFF or words[43] & 0xFFF
+                                                      or hint_overlap(values)))
     return None if malformed else FrameConfig(values)
 
 
@@ -381,8 +418,8 @@ def recip(d):
     return -inv if d < 0 else inv
 
 
-def transmittance_factor(sigma, delta):
-    """a = 2^-(sigma delta log2 e) in Q1.23 for an FP16 sigma"""
+def transmittance_factor(sigma, delta, floor=0):
+    """a = 2^-(sigma delta log2 e) in Q1.23 for an FP16 sigma, 2^23 where x lies below floor"""
     exponent = (sigma >> 10) & 0x1F
     if sigma == fp16.POS_INF:
         return 0
@@ -392,6 +429,8 @@ def transmittance_factor(sigma, delta):
     e = exponent - 25
     q = m * delta * LOG2E_Q16
     x = min(fp16.shift(q, e - 19), (1 << 22) - 1)
+    if x < floor:
+        return ONE
     k = (x >> 10) & 63
     r = x & 0x3FF
     g = EXP2[k] - (((EXP2[k] - EXP2[k + 1]) * r) >> 10)
@@ -440,8 +479,8 @@ def vrecip(d):
     return np.where(d < 0, -inv, inv)
 
 
-def _transmittance_table(delta):
-    """a for every FP16 sigma at one delta"""
+def _transmittance_table(delta, floor=0):
+    """a for every FP16 sigma at one delta and ALPHA_FLOOR"""
     h = np.arange(65536, dtype=np.int64)
     exponent = (h >> 10) & 0x1F
     m = 1024 + (h & 0x3FF)
@@ -450,7 +489,7 @@ def _transmittance_table(delta):
     k = (x >> 10) & 63
     r = x & 0x3FF
     g = EXP2_NP[k] - (((EXP2_NP[k] - EXP2_NP[k + 1]) * r) >> 10)
-    a = g >> (x >> 16)
+    a = np.where(x < floor, ONE, g >> (x >> 16))
     zero = ((h & 0x8000) != 0) | (exponent == 0) | (exponent == 31)
     a = np.where(zero, ONE, a)
     a[fp16.POS_INF] = 0
@@ -532,6 +571,11 @@ class Frame:
         h, w = self.config.height, self.config.width
         tiles = self.depth.reshape(h, 16, w, 16).transpose(0, 2, 1, 3)
         return np.ascontiguousarray(tiles).astype("<u2").tobytes()
+
+    def hint_surface(self):
+        """the 32-byte beats of the frame's hint surface, whether or not WRITE is set"""
+        return hint_surface(self.config, self.hint.reshape(16 * self.config.height,
+                                                           16 * self.config.width))
 
 
 # foveation
@@ -778,29 +822,36 @@ def positions(config, direction, t):
     return np.clip((origin << 5) + ((t[None, :] * direction) >> 17), 0, (1 << 24) - 1)
 
 
-def march(config, scene, rays, chunk=1 << 22):
-    """occupied grid points of every hit ray, in ray and index order"""
+def march(config, scene, rays, first_point=None, chunk=1 << 22):
+    """occupied grid points of every hit ray, in ray and index order
+
+    first_point, when given, holds the grid point k0 each hit ray starts at;
+    k counts from the ray's unhinted t_near either way.
+    """
     hit_index = np.nonzero(rays["hit"])[0]
     t_near = rays["t_near"][hit_index]
     t_far = rays["t_far"][hit_index]
     points = (t_far - t_near) // config.dt + 1
+    if first_point is None:
+        first_point = np.zeros(len(hit_index), dtype=np.int64)
+    walked = points - first_point
     pieces = []
     start = 0
     while start < len(hit_index):
         stop = start + 1
-        total = int(points[start])
-        while stop < len(hit_index) and total + int(points[stop]) <= chunk:
-            total += int(points[stop])
+        total = int(walked[start])
+        while stop < len(hit_index) and total + int(walked[stop]) <= chunk:
+            total += int(walked[stop])
             stop += 1
-        count = points[start:stop]
+        count = walked[start:stop]
         first = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
         owner = np.repeat(np.arange(start, stop), count)
-        k = np.arange(total, dtype=np.int64) - first[owner - start]
+        k = np.arange(total, dtype=np.int64) - first[owner - start] + first_point[owner]
         t = t_near[owner] + k * config.dt
         pos = positions(config, rays["dir"][:, hit_index[owner]], t)
         occupied = scene.occupied_at(pos)
         before = np.concatenate([[False], occupied[:-1]])
-        contact = (k == 0) | ~before
+        contact = (k == first_point[owner]) | ~before
         keep = np.nonzero(occupied)[0]
         pieces.append((owner[keep], k[keep], t[keep], pos[:, keep], contact[keep],
                        k[keep] == points[owner[keep]] - 1))
@@ -814,7 +865,8 @@ def march(config, scene, rays, chunk=1 << 22):
         contact = last = np.zeros(0, dtype=bool)
     count = np.bincount(owner, minlength=len(hit_index)).astype(np.int64)
     offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
-    return {"hit_index": hit_index, "points": points, "count": count, "offset": offset,
+    return {"hit_index": hit_index, "points": points, "first_point": first_point,
+            "walked": walked, "count": count, "offset": offset,
             "owner": owner, "k": k, "t": t, "pos": pos, "contact": contact, "last": last}
 
 
@@ -899,9 +951,11 @@ def composite(config, scene, samples, window=16, shader=None):
     count, offset = samples["count"], samples["offset"]
     rays = len(count)
     total = len(samples["t"])
-    a_table = _transmittance_table(config.dt)
+    a_table = _transmittance_table(config.dt, config.alpha_floor)
     t = samples["t"]
     trans = np.full(rays, ONE, dtype=np.int64)
+    front = np.zeros(rays, dtype=np.int64)
+    found = np.zeros(rays, dtype=bool)
     color = np.zeros((rays, 3), dtype=np.int64)
     depth = np.zeros(rays, dtype=np.int64)
     trans_after = np.full(total, -1, dtype=np.int64)
@@ -924,6 +978,9 @@ def composite(config, scene, samples, window=16, shader=None):
                 break
             index = offset[live] + k
             a = a_table[result[index, 0]]
+            opening = (a < ONE) & ~found[live]
+            front[live[opening]] = t[index[opening]] >> HINT_T_LSB
+            found[live[opening]] = True
             w = (trans[live] * (ONE - a)) >> 23
             trans[live] = (trans[live] * a) >> 23
             color[live] += (w[:, None] * COLOR_Q23[result[index, 1:4]]) >> 23
@@ -934,7 +991,8 @@ def composite(config, scene, samples, window=16, shader=None):
         base += window
         live = live[(count[live] > base) & ~terminated[live]]
     return {"trans": trans, "color": color, "depth": depth, "trans_after": trans_after,
-            "used": used, "terminated": terminated, "features": features, "result": result}
+            "used": used, "terminated": terminated, "features": features, "result": result,
+            "front": front, "found": found}
 
 
 def segments(config, samples, acc):
@@ -999,10 +1057,44 @@ def finalize(config, trans, color, depth):
     return rgba, out_depth
 
 
-def render(config, scene, keep=False):
+def block_hints(config, blocks, prev_surface=None, read_errors=()):
+    """hint h of every inside block's ray
+
+    read_errors lists the work tiles, by top-left output tile (tx, ty),
+    whose hint reads had a response other than OKAY.
+    """
+    x0, y0, rate = blocks["x0"], blocks["y0"], blocks["rate"]
+    if not config.hint_read:
+        return np.zeros(len(x0), dtype=np.int64)
+    if prev_surface is None:
+        raise ValueError("the frame reads hints and no previous surface was given")
+    failed = np.zeros(len(x0), dtype=bool)
+    for tx, ty in read_errors:
+        failed |= ((x0 >> 4) - (x0 >> 4) % rate == tx) & ((y0 >> 4) - (y0 >> 4) % rate == ty)
+    return ray_hints(config, prev_surface, x0, y0, rate, failed)
+
+
+def hint_surface(config, pixel_hint):
+    """the hint surface of a frame from the hint of every pixel, raster order"""
+    h, w = config.height, config.width
+    blocks = pixel_hint.reshape(4 * h, 4, 4 * w, 4).min(axis=(1, 3))
+    rates = np.array(region_rates(config), dtype=np.int64)
+    tile_rate = np.repeat(np.repeat(rates, REGION_TILES, axis=0), REGION_TILES, axis=1)[:h, :w]
+    code = np.vectorize(RATE_CODE.get)(tile_rate)
+    words = (blocks << 2) | np.repeat(np.repeat(code, 4, axis=0), 4, axis=1)
+    tiles = words.reshape(h, 4, w, 4).transpose(0, 2, 1, 3)
+    return np.ascontiguousarray(tiles).astype("<u2").tobytes()
+
+
+def render(config, scene, keep=False, prev_surface=None, read_errors=()):
+    """the frame of a configuration; prev_surface is the hint surface the frame reads"""
     blocks = pixel_blocks(config)
     rays = generate_rays(config, scene.box, blocks)
-    samples = march(config, scene, rays)
+    hints = block_hints(config, blocks, prev_surface, read_errors)
+    hit_index = np.nonzero(rays["hit"])[0]
+    first_point, _start = start_points(config, hints[hit_index], rays["t_near"][hit_index],
+                                       rays["t_far"][hit_index])
+    samples = march(config, scene, rays, first_point)
     acc = composite(config, scene, samples)
     histogram, where = segments(config, samples, acc)
 
@@ -1011,13 +1103,15 @@ def render(config, scene, keep=False):
     block_trans = np.full(count, ONE, dtype=np.int64)
     block_color = np.zeros((count, 3), dtype=np.int64)
     block_depth = np.zeros(count, dtype=np.int64)
-    hit_index = samples["hit_index"]
+    block_front = np.zeros(count, dtype=np.int64)
     block_trans[hit_index] = acc["trans"]
     block_color[hit_index] = acc["color"]
     block_depth[hit_index] = acc["depth"]
+    block_front[hit_index] = np.where(acc["found"], acc["front"], 0)
     block_rgba, block_out_depth = finalize(config, block_trans, block_color, block_depth)
     source = blocks["source"]
     rgba, out_depth = block_rgba[source], block_out_depth[source]
+    pixel_hint = block_front[source]
 
     walk = walk_counts(config)
     composited = int(acc["used"].sum())
@@ -1031,14 +1125,18 @@ def render(config, scene, keep=False):
         "composited": composited,
         "terminated": int(acc["terminated"].sum()),
         "occupied": int(samples["count"].sum()),
-        "grid_points": int(samples["points"].sum()),
+        "grid_points": int(samples["walked"].sum()),
         "emitted": composited,
         "squashed": 0,
         "segments": int(histogram.sum()),
         "segment_samples": {str(n): int(histogram[n]) for n in range(9) if histogram[n]},
         **where,
+        "hinted": int(np.count_nonzero(first_point)),
+        "hint_skipped": int(first_point.sum()),
     }
     frame = Frame(config, rgba, out_depth, counts)
+    frame.hint = pixel_hint
+    frame.ray_hints = hints
     if keep:
         frame.blocks, frame.walk = blocks, walk
         frame.rays, frame.samples = rays, samples

@@ -62,6 +62,11 @@ def occupancy(field):
         for dy in range(2):
             for dz in range(2):
                 fine |= corner[dx:dx + 64, dy:dy + 64, dz:dz + 64]
+    return grid_bytes(fine)
+
+
+def grid_bytes(fine):
+    """coarse and fine grid bytes of fine cells indexed [x, y, z]"""
     # fine[x, y, z] to the word of coarse cell c, bit fx + 4 fy + 16 fz
     cells = fine.reshape(16, 4, 16, 4, 16, 4).transpose(4, 2, 0, 5, 3, 1)
     cells = cells.reshape(4096, 64)
@@ -180,8 +185,10 @@ def int8_words(q0, q1, dense):
 
 
 def scene_image(field, levels, hash_k, rng, control=None, empty=False, occupied=None,
-                scales=None, top=127, shape=None, **features):
+                scales=None, top=127, shape=None, cells=None, **features):
     """occupied, when given, is the field whose support is marked in the grids
+
+    cells, when given, are the occupied fine cells themselves, indexed [x, y, z].
 
     scales, when given, lists per level None for FP16, a 15-bit SCALE
     pattern, or "auto" for the scale that maps the level's largest
@@ -190,7 +197,7 @@ def scene_image(field, levels, hash_k, rng, control=None, empty=False, occupied=
     image = bytearray(SCENE_BYTES)
     if empty:
         return bytes(image)
-    coarse, fine = occupancy(occupied or field)
+    coarse, fine = grid_bytes(cells) if cells is not None else occupancy(occupied or field)
     image[0:len(coarse)] = coarse
     image[0x1000:0x1000 + len(fine)] = fine
     wide = [] if scales is None else [level for level, scale in enumerate(scales)
@@ -639,3 +646,315 @@ def build(name, seed=SEED):
         writes = [w for w in writes if w[0] != offset]
         writes.append((offset, value))
     return image, writes
+
+
+# hints from the previous frame
+
+HINT_BASES = (0x01_E000_0000, 0x01_E010_0000)
+HINT_MARGIN_RESET = 0x008000
+
+
+def hint_ctrl(read=True, write=True, dilate=1, refresh=0, phase=0):
+    return int(read) | (int(write) << 1) | (dilate << 4) | (refresh << 8) | (phase << 16)
+
+
+def hint_surfaces(k):
+    """HINT_BASE and PREV_HINT_BASE registers of frame k, the two surfaces alternating"""
+    write, read = HINT_BASES[k % 2], HINT_BASES[(k + 1) % 2]
+    return [("HINT_BASE_LO", write & 0xFFFFFFFF), ("HINT_BASE_HI", write >> 32),
+            ("PREV_HINT_BASE_LO", read & 0xFFFFFFFF), ("PREV_HINT_BASE_HI", read >> 32)]
+
+
+class Sequence:
+    """frames of one view: the scene, the registers of every frame and a preloaded surface
+
+    frames[0] holds every register write before the scene load, frames[k]
+    the registers that frame k sets on top of those of frame k - 1.
+    """
+
+    def __init__(self, image, frames, preload=None):
+        self.image = image
+        self.frames = frames
+        self.preload = preload
+
+
+def sequence(first, count, read_first=False, each=None, **ctrl):
+    """frames 0 to count - 1 with reading on after frame 0 and writing on throughout
+
+    each, when given, maps a frame number to further registers of that frame.
+    """
+    frames = []
+    for k in range(count):
+        regs = list(first) if k == 0 else []
+        fields = dict(ctrl)
+        if callable(fields.get("phase")):
+            fields["phase"] = fields["phase"](k)
+        regs += [("HINT_CTRL", hint_ctrl(read=k > 0 or read_first, **fields))]
+        regs += hint_surfaces(k)
+        if each is not None:
+            regs += each(k)
+        frames.append(regs)
+    return frames
+
+
+# a soft medium in front of an opaque wall, seen along +z; at DT 0x400 a grid point
+# is 1/512 of the box, so the medium's plateau spans grid points 96 to 192 and the wall
+# starts at grid point 288 on the axis ray
+SOFT_DT = 0x400
+SOFT_SIGMA = 0.5 * (1 << 19) / SOFT_DT / np.log2(np.e)
+WALL_SIGMA = 60000.0
+
+
+def soft_medium_shape(level, vertices, values):
+    z = vertices[:, 2] / float(level_resolution(level))
+    if level == 0:
+        index = vertices[:, 2]
+        sigma = np.where((index >= 3) & (index <= 6), SOFT_SIGMA,
+                         np.where(index >= 9, WALL_SIGMA, 0.0))
+        return (sigma + 2.0) / 16.0, np.where(z < 0.5, 0.6, -0.6)
+    return np.zeros(len(vertices)), np.where(z < 0.5, -0.3, 0.5) if level == 1 else values[1]
+
+
+def level_resolution(level):
+    return LEVEL_RESET[level]
+
+
+def soft_medium_cells():
+    cells = np.zeros((64, 64, 64), dtype=bool)
+    cells[:, :, 8:28] = True
+    cells[:, :, 36:44] = True
+    # one empty cell at the origin takes the box, and so grid point 0, to z = 0
+    cells[0, 0, 0] = True
+    return cells
+
+
+def soft_medium_registers(width=2, height=2):
+    regs = base_registers()
+    regs += camera_registers(width, height, (0.5, 0.5, -0.05), (0.5, 0.5, 1.0), 0.2)
+    regs += [("DT", SOFT_DT), ("DEPTH_SCALE", 0x1000)]
+    regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
+    return regs + level_registers(reset_levels())
+
+
+def soft_medium_image(rng):
+    levels = effective_levels(reset_levels())
+    return scene_image(Field([]), levels, HASH_RESET, rng, sigma=0.0, shape=soft_medium_shape,
+                       cells=soft_medium_cells())
+
+
+# a pole one fine cell (1/64) across in front of a wall, about 2 pixels wide in a
+# 64 x 64 image and centered on pixel column 32, between the centers of the rate-4
+# rays at columns 30 and 34
+POLE_X = 32.5 / 64
+POLE_Z = 20.5 / 64
+POLE_HALF_ANGLE = 0.25
+POLE_EYE_Z = POLE_Z - 1.0 / (4.0 * np.tan(POLE_HALF_ANGLE))
+
+
+def pole_cells():
+    cells = np.zeros((64, 64, 64), dtype=bool)
+    cells[32, :, 20] = True
+    cells[:, :, 40:42] = True
+    return cells
+
+
+def pole_image(rng):
+    levels = effective_levels(reset_levels())
+    field = Field([((POLE_X, 0.5, POLE_Z), 0.2, 0.8, -0.5), ((0.5, 0.5, 0.64), 0.6, -0.6, 0.7)])
+    return scene_image(field, levels, HASH_RESET, rng, sigma=2000.0, cells=pole_cells())
+
+
+def pole_registers():
+    regs = base_registers()
+    regs += camera_registers(4, 4, (POLE_X, 0.5, POLE_Z - 1.0 / (4.0 * np.tan(POLE_HALF_ANGLE))),
+                             (POLE_X, 0.5, 1.0), POLE_HALF_ANGLE)
+    regs += [("DT", 0x800), ("DEPTH_SCALE", 0x1000)]
+    regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
+    return regs + level_registers(reset_levels())
+
+
+# the content scene framed closely, so that most blocks and their windows hold a front
+HINT_HALF_ANGLE = 0.15
+
+
+def hint_content(rng, width=2, height=2, dt=0x1000):
+    image, regs = case_content(rng, width, height)
+    regs = regs + camera_registers(width, height, FRONT_EYE, CENTER, HINT_HALF_ANGLE)
+    return image, regs + [("DT", dt)]
+
+
+# pose sequences: the eye turns about the scene's vertical axis through its center
+TURN_RATES = {"turn10": 10.0, "turn30": 30.0, "turn100": 100.0}
+FRAME_RATE = 30.0
+TURN_FRAMES = 6
+TURN_DT = 0x1000
+
+
+def orbit_eye(degrees):
+    angle = np.radians(degrees)
+    x, y, z = (np.array(FRONT_EYE) - np.array(CENTER))
+    turned = (x * np.cos(angle) + z * np.sin(angle), y, -x * np.sin(angle) + z * np.cos(angle))
+    return tuple(np.array(CENTER) + np.array(turned))
+
+
+def orbit_pose(degrees):
+    return [(f"POSE{i}", word) for i, word in enumerate(look_at(orbit_eye(degrees), CENTER))]
+
+
+def turn_sequence(rate, width=4, height=4, **ctrl):
+    def build_sequence(rng):
+        image, regs = hint_content(rng, width, height, TURN_DT)
+        step = rate / FRAME_RATE
+        return Sequence(image, sequence(regs, TURN_FRAMES,
+                                        each=lambda k: orbit_pose(k * step), **ctrl))
+    return build_sequence
+
+
+def static_sequence(count=10, width=2, height=2, floor=0, **ctrl):
+    def build_sequence(rng):
+        image, regs = hint_content(rng, width, height)
+        return Sequence(image, sequence(regs + [("ALPHA_FLOOR", floor)], count,
+                                        **ctrl))
+    return build_sequence
+
+
+def seq_soft(rng):
+    return Sequence(soft_medium_image(rng), sequence(soft_medium_registers(), 10))
+
+
+def gaze_near():
+    return fov_registers((32, 32), (40, 100))
+
+
+def gaze_far():
+    return fov_registers((-3000, -3000), (0, 0))
+
+
+def seq_pole_gaze(rng):
+    # rate 1, rate 4 reading rate-1 hints, rate 1 reading rate-4 hints (all refused),
+    # rate 1 reading rate-1 hints
+    gazes = [gaze_near(), gaze_far(), gaze_near(), gaze_near()]
+    return Sequence(pole_image(rng), sequence(pole_registers(), 4, each=lambda k: gazes[k]))
+
+
+def seq_pole_static(rng):
+    return Sequence(pole_image(rng), sequence(pole_registers(), 3))
+
+
+def fov_switch(first_fov):
+    def build_sequence(rng):
+        image, regs = hint_content(rng, 8, 8, 0x2000)
+        on, off = fov_registers((40, 40), (30, 70)), fov_registers((40, 40), (30, 70), 0)
+        states = [on, off] if first_fov else [off, on]
+        return Sequence(image, sequence(regs, 2, each=lambda k: states[k]))
+    return build_sequence
+
+
+def seq_empty(rng):
+    image, regs = case_empty(rng)
+    regs = regs + [("IMG_TILES", 0x0202)]
+    return Sequence(image, sequence(regs, 2))
+
+
+def seq_miss(rng):
+    image, regs = case_miss(rng)
+    return Sequence(image, sequence(regs, 2))
+
+
+def seq_margin_max(rng):
+    image, regs = hint_content(rng)
+    return Sequence(image, sequence(regs, 2,
+                                    each=lambda k: [("MARGIN", 0xFFFFFF if k else
+                                                     HINT_MARGIN_RESET)]))
+
+
+def content_pair(width, height, **ctrl):
+    def build_sequence(rng):
+        image, regs = hint_content(rng, width, height)
+        return Sequence(image, sequence(regs, 2, **ctrl))
+    return build_sequence
+
+
+def border_sequence(dilate):
+    def build_sequence(rng):
+        # the view turns by 3 degrees, so rays at the image border read moved fronts
+        image, regs = hint_content(rng)
+        return Sequence(image, sequence(regs, 2, dilate=dilate,
+                                        each=lambda k: orbit_pose(3.0 * k)))
+    return build_sequence
+
+
+def far_hints(width, height):
+    """a surface of rate-1 blocks whose hint is the largest, 0x3FFF"""
+    word = (0x3FFF << 2).to_bytes(2, "little")
+    return word * (16 * width * height)
+
+
+def seq_past_far(rng):
+    # every ray reads the largest hint, so with MARGIN 0 its start falls past t_far
+    image, regs = hint_content(rng)
+    frames = sequence(regs + [("MARGIN", 0)], 1, read_first=True)
+    return Sequence(image, frames, preload=far_hints(2, 2))
+
+
+def brick_sequence(dt):
+    def build_sequence(rng):
+        image, regs = case_onebrick(rng)
+        regs = regs + [("IMG_TILES", 0x0101), ("PRINCIPAL", (8 * 16) | ((8 * 16) << 16)),
+                       ("DT", dt), ("MARGIN", 0)]
+        return Sequence(image, sequence(regs, 2))
+    return build_sequence
+
+
+def seq_first_sample(rng):
+    # opaque samples and MARGIN 0: a hinted ray starts on or just before its front and
+    # terminates on the first sample it takes
+    image, regs = case_term_inf(rng)
+    return Sequence(image, sequence(regs + [("MARGIN", 0), ("DT", 0x400)], 2))
+
+
+SEQUENCES = {
+    "hint_static": static_sequence(),
+    "hint_static_floor": static_sequence(floor=0x1000),
+    "hint_static_d0": static_sequence(count=3, dilate=0),
+    "hint_static_refresh": static_sequence(count=4, refresh=2, phase=lambda k: k),
+    "hint_soft": seq_soft,
+    "hint_pole_gaze": seq_pole_gaze,
+    "hint_pole_static": seq_pole_static,
+    "hint_fov_to_full": fov_switch(True),
+    "hint_full_to_fov": fov_switch(False),
+    "hint_empty": seq_empty,
+    "hint_miss": seq_miss,
+    "hint_margin_max": seq_margin_max,
+    "hint_edge_1x1": content_pair(1, 1),
+    "hint_edge_wide": content_pair(4, 1),
+    "hint_edge_tall": content_pair(1, 4),
+    "hint_border_d0": border_sequence(0),
+    "hint_border_d4": border_sequence(4),
+    "hint_past_far": seq_past_far,
+    "hint_dt0": brick_sequence(0),
+    "hint_dt_max": brick_sequence(0xFFFFFF),
+    "hint_first_sample": seq_first_sample,
+}
+for _name, _rate in TURN_RATES.items():
+    SEQUENCES[f"hint_{_name}"] = turn_sequence(_rate)
+    SEQUENCES[f"hint_{_name}_d4"] = turn_sequence(_rate, dilate=4)
+    SEQUENCES[f"hint_{_name}_refresh"] = turn_sequence(_rate, refresh=2, phase=lambda k: k)
+
+
+def register_writes(regs):
+    """(offset, value) of named registers, the last write of each kept"""
+    writes = []
+    for reg, value in regs:
+        offset = OFFSETS[reg]
+        writes = [w for w in writes if w[0] != offset]
+        writes.append((offset, value))
+    return writes
+
+
+def build_sequence(name, seed=SEED):
+    """the Sequence of a hint case, with its frames as (offset, value) writes"""
+    rng = np.random.default_rng(case_seed(name, seed))
+    found = SEQUENCES[name](rng)
+    found.frames = [register_writes(regs) for regs in found.frames]
+    return found

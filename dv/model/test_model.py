@@ -919,12 +919,11 @@ class RegisterTest(unittest.TestCase):
         self.assertFalse(registers.queue_running())
         self.assertFalse(registers.write(0x180, 0x4))
         self.assertEqual(registers.read(0x180)[0], 4)
-        # FORMAT 3 is refused, also when the byte strobes leave it at 3
-        self.assertTrue(registers.write(0x180, 0x6))
-        self.assertTrue(registers.write(0x180, 0xFFFFFFFE))
-        self.assertEqual(registers.read(0x180)[0], 4)
-        self.assertFalse(registers.write(0x180, 0x6, strobe=0x2))
-        self.assertEqual(registers.read(0x180)[0], 4)
+        # FORMAT 3 is version 3, no value is refused
+        self.assertFalse(registers.write(0x180, 0x6))
+        self.assertEqual(registers.read(0x180)[0], 6)
+        self.assertFalse(registers.write(0x180, 0xFFFFFFFE))
+        self.assertEqual(registers.read(0x180)[0], 6)
 
     def test_shadow_copy(self):
         registers = program([("DT", 0x1234), ("SEG_TABLE1", 0x9ABCDEF0), ("CONTACT", 5)])
@@ -1375,8 +1374,9 @@ class Int8RegisterTest(unittest.TestCase):
         self.assertEqual(configs[2].values[0x0CC], int8_word & ftb_model.LEVEL_MASK)
         without_late = self.descriptor(w44=1, w45=0x00030004, w46=0x00090008)
         self.assertEqual(ftb_model.descriptor_config(without_late, 1, live).gaze, (4, 3))
+        self.assertIsNotNone(ftb_model.descriptor_config(words, 3, live))
         with self.assertRaises(ValueError):
-            ftb_model.descriptor_config(words, 3, live)
+            ftb_model.descriptor_config(words, 4, live)
 
     def test_descriptor_malformed(self):
         live = ftb_model.Registers().values
