@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/ftb_pkg.sv
 rtl/ftb_raygen_pkg.sv
+rtl/ftb_hint_pkg.sv
 rtl/ftb_axi_slice.sv
 rtl/ftb_axi.sv
 rtl/ftb_axi_rbuf.sv
@@ -13,6 +14,9 @@ rtl/ftb_fifo.sv
 rtl/ftb_fp16_add.sv
 rtl/ftb_fp16_from_fixed.sv
 rtl/ftb_fp16_mul.sv
+rtl/ftb_hint_reader.sv
+rtl/ftb_hint_reader_fetch.sv
+rtl/ftb_hint_reader_filter.sv
 rtl/ftb_job.sv
 rtl/ftb_job_loader.sv
 rtl/ftb_job_perf.sv
@@ -42,6 +46,8 @@ rtl/ftb_raygen_rotate.sv
 rtl/ftb_raygen_row.sv
 rtl/ftb_raygen_rsqrt.sv
 rtl/ftb_raygen_slab.sv
+rtl/ftb_raygen_start.sv
+rtl/ftb_raygen_recip_step.sv
 rtl/ftb_raytable.sv
 rtl/ftb_raytable_finalize.sv
 rtl/ftb_raytable_lane.sv
