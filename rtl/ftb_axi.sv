@@ -25,6 +25,14 @@ module ftb_axi
     input  logic       scene_r_ready_i,
     output axi_rdata_t scene_r_o,
 
+    // hint reader
+    input  logic       hint_ar_valid_i,
+    output logic       hint_ar_ready_o,
+    input  axi_addr_t  hint_ar_i,
+    output logic       hint_r_valid_o,
+    input  logic       hint_r_ready_i,
+    output axi_rdata_t hint_r_o,
+
     // tile writeback
     input  logic             pixel_aw_valid_i,
     output logic             pixel_aw_ready_o,
@@ -84,6 +92,12 @@ module ftb_axi
     axi_addr_t           ar;
   } ar_entry_t;
 
+  typedef enum logic [1:0] {
+    READER_DESC  = 2'd0,
+    READER_SCENE = 2'd1,
+    READER_HINT  = 2'd2
+  } reader_e;
+
   logic active_q;
 
   // read address
@@ -91,11 +105,13 @@ module ftb_axi
   logic scene_fit;
   logic desc_eligible;
   logic scene_eligible;
+  logic hint_eligible;
   logic ar_slot_free;
   logic grant_desc;
   logic grant_scene;
+  logic grant_hint;
   logic ar_load;
-  logic last_grant_scene_q;
+  reader_e last_grant_q;
   logic [READ_CNT_W-1:0] read_credits_q;
   logic ar_slice_ready;
   ar_entry_t ar_in;
@@ -137,28 +153,66 @@ module ftb_axi
     end
   end
 
-  // read arbitration, round robin
-  assign desc_eligible = desc_ar_valid_i && desc_fit;
+  // read arbitration, round robin from the client after the last one granted. The hint
+  // reader has no buffer here: it reserves room for a burst in its own beat buffer before it
+  // asks, and takes every beat in the cycle it arrives.
+  assign desc_eligible  = desc_ar_valid_i && desc_fit;
   assign scene_eligible = scene_ar_valid_i && scene_fit;
-  assign ar_slot_free = active_q && ar_slice_ready && (32'(read_credits_q) < AXI_MAX_READS);
-  assign grant_desc = ar_slot_free && desc_eligible && (!scene_eligible || last_grant_scene_q);
-  assign grant_scene = ar_slot_free && scene_eligible && (!desc_eligible || !last_grant_scene_q);
-  assign ar_load = grant_desc || grant_scene;
+  assign hint_eligible  = hint_ar_valid_i;
+  assign ar_slot_free   = active_q && ar_slice_ready && (32'(read_credits_q) < AXI_MAX_READS);
+
+  always_comb begin
+    grant_desc  = 1'b0;
+    grant_scene = 1'b0;
+    grant_hint  = 1'b0;
+    if (ar_slot_free) begin
+      unique case (last_grant_q)
+        READER_DESC: begin
+          grant_scene = scene_eligible;
+          grant_hint  = hint_eligible && !scene_eligible;
+          grant_desc  = desc_eligible && !scene_eligible && !hint_eligible;
+        end
+        READER_SCENE: begin
+          grant_hint  = hint_eligible;
+          grant_desc  = desc_eligible && !hint_eligible;
+          grant_scene = scene_eligible && !hint_eligible && !desc_eligible;
+        end
+        default: begin
+          grant_desc  = desc_eligible;
+          grant_scene = scene_eligible && !desc_eligible;
+          grant_hint  = hint_eligible && !desc_eligible && !scene_eligible;
+        end
+      endcase
+    end
+  end
+
+  assign ar_load = grant_desc || grant_scene || grant_hint;
 
   assign desc_ar_ready_o = grant_desc;
   assign scene_ar_ready_o = grant_scene;
+  assign hint_ar_ready_o = grant_hint;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_grant_scene_q <= 1'b0;
+      last_grant_q <= READER_DESC;
     end else if (ar_load) begin
-      last_grant_scene_q <= grant_scene;
+      last_grant_q <= grant_hint ? READER_HINT : (grant_scene ? READER_SCENE : READER_DESC);
     end
   end
 
   // read address slice
-  assign ar_in.id = grant_scene ? AXI_ID_SCENE : AXI_ID_DESC;
-  assign ar_in.ar = grant_scene ? scene_ar_i : desc_ar_i;
+  always_comb begin
+    if (grant_hint) begin
+      ar_in.id = AXI_ID_HINT;
+      ar_in.ar = hint_ar_i;
+    end else if (grant_scene) begin
+      ar_in.id = AXI_ID_SCENE;
+      ar_in.ar = scene_ar_i;
+    end else begin
+      ar_in.id = AXI_ID_DESC;
+      ar_in.ar = desc_ar_i;
+    end
+  end
 
   ftb_axi_slice #(
       .Width($bits(ar_entry_t))
@@ -247,6 +301,9 @@ module ftb_axi
       .out_ready_i(scene_r_ready_i),
       .out_o      (scene_r_o)
   );
+
+  assign hint_r_valid_o = r_valid_q && (r_id_q == AXI_ID_HINT);
+  assign hint_r_o = r_q;
 
   // write address
   assign pixel_aw_ready_o = active_q && aw_slice_ready && (32'(write_credits_q) < AXI_MAX_WRITES);
@@ -404,7 +461,9 @@ module ftb_axi
   `FTB_ASSERT(read_credits_bound, 32'(read_credits_q) <= AXI_MAX_READS)
   `FTB_ASSERT(write_credits_bound, 32'(write_credits_q) <= AXI_MAX_WRITES)
   `FTB_ASSERT(w_open_bound, 32'(w_open_q) <= AXI_MAX_WRITES)
-  `FTB_ASSERT(one_read_grant, !(grant_desc && grant_scene))
+  `FTB_ASSERT(one_read_grant, $onehot0({grant_desc, grant_scene, grant_hint}))
+  `FTB_ASSERT(last_grant_legal, last_grant_q inside {READER_DESC, READER_SCENE, READER_HINT})
+  `FTB_ASSERT(hint_beat_taken, hint_r_valid_o |-> hint_r_ready_i)
   `FTB_ASSERT(reads_outstanding_bound, 32'(reads_outstanding_q) <= AXI_MAX_READS)
   `FTB_ASSERT(writes_outstanding_bound, 32'(writes_outstanding_q) <= AXI_MAX_WRITES)
   `FTB_ASSERT(r_beat_expected, m_axi_rvalid_i && m_axi_rready_o |-> reads_outstanding_q != '0)
@@ -424,11 +483,13 @@ module ftb_axi
   `FTB_ASSERT_HS(w_stable, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wlast_o})
   `FTB_ASSERT_HS(desc_r_stable, desc_r_valid_o, desc_r_ready_i, desc_r_o)
   `FTB_ASSERT_HS(scene_r_stable, scene_r_valid_o, scene_r_ready_i, scene_r_o)
+  `FTB_ASSERT_HS(hint_ar_stable, hint_ar_valid_i, hint_ar_ready_o, hint_ar_i)
   `FTB_ASSERT_HS(pixel_b_stable, pixel_b_valid_o, pixel_b_ready_i, pixel_b_resp_o)
   `FTB_ASSERT_KNOWN(arvalid_known, m_axi_arvalid_o)
   `FTB_ASSERT_KNOWN(awvalid_known, m_axi_awvalid_o)
   `FTB_ASSERT_KNOWN(wvalid_known, m_axi_wvalid_o)
   `FTB_COVER(both_readers_wait, desc_eligible && scene_eligible && ar_slot_free)
+  `FTB_COVER(three_readers_wait, desc_eligible && scene_eligible && hint_eligible && ar_slot_free)
   `FTB_COVER(read_credits_full, 32'(read_credits_q) == AXI_MAX_READS)
   `FTB_COVER(write_credits_full, 32'(write_credits_q) == AXI_MAX_WRITES)
   `FTB_COVER(ar_slice_full, active_q && !ar_slice_ready)
