@@ -56,7 +56,7 @@ test: test-unit test-model test-top
 
 UNIT_TESTS := ram fifo fp16 encoder level_engine marcher-1 marcher-2 raytable-1 raytable-2 raytable-small \
 	writeback compositor-1 compositor-2 tagmgr-1 tagmgr-2 tagmgr-drain raygen-1 raygen-2 binner job_loader \
-	job_perf job_queue-1 job_queue-2
+	job_perf job_queue-1 job_queue-2 hint
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
@@ -99,6 +99,17 @@ unit-tagmgr-%:
 unit-raygen-%:
 	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
 	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +tiles=$(BUILD)/vectors/raygen-$*/tiles.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
+
+# hint reader: two random sets, and one frame at each rate whose cycles per work tile the log gives
+unit-hint: unit-hint-1 unit-hint-2 unit-hint-rates
+
+unit-hint-rates:
+	$(PYTHON) dv/unit/hint/hint_cases.py --seed 1 --rates --out $(BUILD)/vectors/hint-rates
+	$(call sim_run,-f dv/unit/hint/files.f +cases=$(BUILD)/vectors/hint-rates/cases.txt,tb_hint,1,$(call sim_random_start,ftb_hint_reader))
+
+unit-hint-%:
+	$(PYTHON) dv/unit/hint/hint_cases.py --seed $* --out $(BUILD)/vectors/hint-$*
+	$(call sim_run,-f dv/unit/hint/files.f +cases=$(BUILD)/vectors/hint-$*/cases.txt,tb_hint,$*,$(call sim_random_start,ftb_hint_reader))
 
 # binner tests at the full size and at four bins of four, each on its own, failing once all have run
 BINNER_TESTS := one_brick many_bricks every_bin_full age_exact backpressure full_at_age closing_brick reset \
