@@ -72,6 +72,7 @@ module ftb_raytable_finalize
   logic [FIX_W-1:0] p1_alpha_q;
   logic [CTX_W-1:0] p1_ctx_q;
   logic [PIX_W-1:0] p1_pix_q;
+  logic [HINT_W-1:0] p1_hint_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,6 +97,7 @@ module ftb_raytable_finalize
       p1_alpha_q <= (in_acc_i.trans >= ONE_Q1_23) ? '0 : ONE_Q1_23 - in_acc_i.trans;
       p1_ctx_q   <= in_ctx_i;
       p1_pix_q   <= in_pix_i;
+      p1_hint_q  <= in_acc_i.front_found ? in_acc_i.front : '0;
     end
   end
 
@@ -107,6 +109,7 @@ module ftb_raytable_finalize
   logic [FIX_W-1:0] p2_alpha_q;
   logic [CTX_W-1:0] p2_ctx_q;
   logic [PIX_W-1:0] p2_pix_q;
+  logic [HINT_W-1:0] p2_hint_q;
   logic [2:0][ProdW-1:0] color_product;
   logic [ProdW-1:0] depth_product;
 
@@ -141,6 +144,7 @@ module ftb_raytable_finalize
       p2_alpha_q <= p1_alpha_q;
       p2_ctx_q   <= p1_ctx_q;
       p2_pix_q   <= p1_pix_q;
+      p2_hint_q  <= p1_hint_q;
     end
   end
 
@@ -163,6 +167,7 @@ module ftb_raytable_finalize
   logic [FP16_W-1:0] p3_alpha_q;
   logic [CTX_W-1:0] p3_ctx_q;
   logic [PIX_W-1:0] p3_pix_q;
+  logic [HINT_W-1:0] p3_hint_q;
 
   always_comb begin
     for (int ch = 0; ch < 3; ch++) begin
@@ -188,6 +193,7 @@ module ftb_raytable_finalize
       p3_alpha_q <= alpha_fp16;
       p3_ctx_q <= p2_ctx_q;
       p3_pix_q <= p2_pix_q;
+      p3_hint_q <= p2_hint_q;
     end
   end
 
@@ -210,6 +216,7 @@ module ftb_raytable_finalize
   assign pixel.pix = p3_pix_q;
   assign pixel.outside = 1'b0;
   assign pixel.depth = p3_depth_q;
+  assign pixel.hint = p3_hint_q;
 
   // converted pixel, registered ahead of the output queue
   logic   p4_valid_q;

@@ -488,6 +488,7 @@ module ftb_raytable_lane
     const_in.outside = ray_i.outside;
     const_in.rgba = bg_rgba_i;
     const_in.depth = '0;
+    const_in.hint = '0;
   end
 
   ftb_fifo #(

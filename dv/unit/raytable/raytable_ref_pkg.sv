@@ -70,6 +70,11 @@ package raytable_ref_pkg;
     return 16'(min_u(64'hFFFF, (longint'(acc.depth) * longint'(scale)) >> 19));
   endfunction
 
+  // the front of the first sample of nonzero alpha, zero when the ray had none
+  function automatic logic [HINT_W-1:0] ref_hint(acc_t acc);
+    return acc.front_found ? acc.front : '0;
+  endfunction
+
   function automatic int seg_length(logic [3:0] entry);
     return (entry >= 1 && entry <= 8) ? int'(entry) : 8;
   endfunction

@@ -106,6 +106,8 @@ module tb_raytable;
   int perf_sum = 0;
   int pixels_fin = 0;
   int pixels_const = 0;
+  int pixels_hint = 0;
+  int pixels_no_hint = 0;
   int forward_same = 0;
   int forward_next = 0;
   int fresh_reads = 0;
@@ -149,6 +151,7 @@ module tb_raytable;
   geom_t key_geom[Keys];
   logic [3:0][15:0] key_expect[Keys];
   logic [15:0] key_expect_depth[Keys];
+  logic [HINT_W-1:0] key_expect_hint[Keys];
   bit key_finished[Keys];
   int bundle_count;
   bit bundle_valid;
@@ -334,6 +337,7 @@ module tb_raytable;
         end
         key_expect[key] = ref_rgba(w.data, cfg.bg);
         key_expect_depth[key] = ref_depth(w.data, cfg.depth_scale);
+        key_expect_hint[key] = ref_hint(w.data);
         key_finished[key] = 1;
         slot_term[w.slot] = 1;
         slot_ops_left[w.slot] = 0;
@@ -380,6 +384,8 @@ module tb_raytable;
             next.color[ch] = ($urandom % 8 == 0) ? rand_fix(24'hFFFFFF) : rand_fix(24'h800000);
           end
           next.depth  = rand_fix(24'hFFFFFF);
+          next.front_found = ($urandom % 4) != 0;
+          next.front = HINT_W'($urandom);
           write_at[w] = '{slot: s, data: next};
           break;
         end
@@ -406,6 +412,7 @@ module tb_raytable;
         end else if (slot_stop[s]) begin
           key_expect[key] = ref_rgba(slot_acc[s], cfg.bg);
           key_expect_depth[key] = ref_depth(slot_acc[s], cfg.depth_scale);
+          key_expect_hint[key] = ref_hint(slot_acc[s]);
           key_finished[key] = 1;
           slot_busy[s] = 0;
         end else begin
@@ -543,6 +550,8 @@ module tb_raytable;
           fail("constant pixel on the wrong lane");
         end else if (const_px[k].rgba !== bg_rgba || const_px[k].depth !== 16'd0) begin
           fail($sformatf("constant pixel %h expected %h", const_px[k].rgba, bg_rgba));
+        end else if (const_px[k].hint !== '0) begin
+          fail($sformatf("constant pixel %0d hint %h", key, const_px[k].hint));
         end
         key_live[key] = 0;
         rays_finished++;
@@ -565,6 +574,12 @@ module tb_raytable;
              key_expect[key],
              key_expect_depth[key]
              ));
+      end else if (fin_px.hint !== key_expect_hint[key]) begin
+        fail($sformatf("pixel %0d hint %h expected %h", key, fin_px.hint, key_expect_hint[key]));
+      end else if (fin_px.hint != '0) begin
+        pixels_hint++;
+      end else begin
+        pixels_no_hint++;
       end
       key_live[key] = 0;
       rays_finished++;
@@ -810,6 +825,9 @@ module tb_raytable;
                      term_before_end, term_after_end, term_last, term_reused, since_zero,
                      band_high, fin_held_by_read));
     end
+    if (pixels_hint == 0 || pixels_no_hint == 0) begin
+      fail($sformatf("finalized pixels with a hint %0d, without %0d", pixels_hint, pixels_no_hint));
+    end
     if (perf_slots_used != 0) fail($sformatf("%0d slots in use after the drain", perf_slots_used));
     $display("tb_raytable: slots %0d, rays %0d, outside %0d, finished %0d, fin %0d, const %0d", Slots,
              rays_admitted, rays_outside, rays_finished, pixels_fin, pixels_const);
@@ -818,6 +836,8 @@ module tb_raytable;
     $display("tb_raytable: terminations before the end %0d, after it %0d, on the last sample %0d",
              term_before_end, term_after_end, term_last);
     $display("tb_raytable: slots in use at most %0d", slots_peak);
+    $display("tb_raytable: finalized pixels with a hint %0d, with hint zero %0d", pixels_hint,
+             pixels_no_hint);
     $display("tb_raytable: finalize reads held by a compositor read %0d cycles, held lane took %0d rays",
              fin_held_by_read, held_lane_admits);
     if (errors != 0) begin
