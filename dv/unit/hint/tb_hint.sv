@@ -45,32 +45,32 @@ module tb_hint;
   );
 
   // the AXI unit with the other clients quiet
-  logic [  AXI_ID_W-1:0] arid;
-  logic [AXI_ADDR_W-1:0] araddr;
-  logic [ AXI_LEN_W-1:0] arlen;
-  logic [           2:0] arsize;
-  logic [           1:0] arburst;
-  logic                  arvalid;
-  logic                  arready;
-  logic [  AXI_ID_W-1:0] rid;
-  logic [AXI_DATA_W-1:0] rdata;
-  logic [           1:0] rresp;
-  logic                  rlast;
-  logic                  rvalid;
-  logic                  rready;
-  logic                  desc_ar_ready;
-  logic                  desc_r_valid;
-  axi_rdata_t            desc_r;
-  logic                  scene_ar_ready;
-  logic                  scene_r_valid;
-  axi_rdata_t            scene_r;
-  logic                  pixel_aw_ready;
-  logic                  pixel_w_ready;
-  logic                  pixel_b_valid;
-  logic [           1:0] pixel_b_resp;
-  logic                  awvalid;
-  logic                  wvalid;
-  logic                  bready;
+  logic       [  AXI_ID_W-1:0] arid;
+  logic       [AXI_ADDR_W-1:0] araddr;
+  logic       [ AXI_LEN_W-1:0] arlen;
+  logic       [           2:0] arsize;
+  logic       [           1:0] arburst;
+  logic                        arvalid;
+  logic                        arready;
+  logic       [  AXI_ID_W-1:0] rid;
+  logic       [AXI_DATA_W-1:0] rdata;
+  logic       [           1:0] rresp;
+  logic                        rlast;
+  logic                        rvalid;
+  logic                        rready;
+  logic                        desc_ar_ready;
+  logic                        desc_r_valid;
+  axi_rdata_t                  desc_r;
+  logic                        scene_ar_ready;
+  logic                        scene_r_valid;
+  axi_rdata_t                  scene_r;
+  logic                        pixel_aw_ready;
+  logic                        pixel_w_ready;
+  logic                        pixel_b_valid;
+  logic       [           1:0] pixel_b_resp;
+  logic                        awvalid;
+  logic                        wvalid;
+  logic                        bready;
 
   ftb_axi u_axi (
       .clk_i           (clk_i),
@@ -191,15 +191,20 @@ module tb_hint;
           fail($sformatf("unexpected read at %h length %0d", araddr, arlen + 1));
         end else begin
           if (araddr != expected_addr[0] || 32'(arlen) + 1 != expected_len[0]) begin
-            fail($sformatf("read at %h length %0d, expected %h length %0d", araddr, arlen + 1,
-                           expected_addr[0], expected_len[0]));
+            fail($sformatf(
+                 "read at %h length %0d, expected %h length %0d",
+                 araddr,
+                 arlen + 1,
+                 expected_addr[0],
+                 expected_len[0]
+                 ));
           end
           void'(expected_addr.pop_front());
           void'(expected_len.pop_front());
         end
-        burst.addr = araddr;
+        burst.addr  = araddr;
         burst.beats = 32'(arlen) + 1;
-        burst.due = cycle + $urandom_range(latency_high, latency_low);
+        burst.due   = cycle + $urandom_range(latency_high, latency_low);
         if (burst.due < last_due) begin
           burst.due = last_due;
         end
@@ -210,8 +215,9 @@ module tb_hint;
 
       if (!rvalid || rready) begin
         rvalid <= 1'b0;
-        if (pending.size() != 0 && pending[0].due <= cycle
-            && $urandom_range(99, 0) < RValidPercent) begin
+        if (pending.size() != 0 && pending[0].due <= cycle && $urandom_range(
+                99, 0
+            ) < RValidPercent) begin
           longint unsigned index;
           index = longint'((pending[0].addr - surface_base) >> 5) + beat_index;
           rvalid <= 1'b1;
@@ -247,8 +253,13 @@ module tb_hint;
             fail($sformatf("lane %0d: hint %h beyond the frame's rays", k, hint[k]));
           end else begin
             if (hint[k] != expected_hint[k][0]) begin
-              fail($sformatf("lane %0d: hint %h, expected %h (%0d left)", k, hint[k],
-                             expected_hint[k][0], expected_hint[k].size()));
+              fail($sformatf(
+                   "lane %0d: hint %h, expected %h (%0d left)",
+                   k,
+                   hint[k],
+                   expected_hint[k][0],
+                   expected_hint[k].size()
+                   ));
             end
             void'(expected_hint[k].pop_front());
           end
@@ -272,17 +283,49 @@ module tb_hint;
   int frames = 0;
 
   task automatic run_frame();
-    int unsigned width, height, fov, gaze_x, gaze_y, radius1, radius2, read, dilate, refresh,
-        phase, tiles, bursts, errors;
+    int unsigned
+        width,
+        height,
+        fov,
+        gaze_x,
+        gaze_y,
+        radius1,
+        radius2,
+        read,
+        dilate,
+        refresh,
+        phase,
+        tiles,
+        bursts,
+        errors;
     logic [AXI_ADDR_W-1:0] base;
     logic [AXI_DATA_W-1:0] words;
     logic [AXI_ADDR_W-1:0] addr;
     int unsigned poison, length, cycles;
     logic [HINT_W-1:0] lane_hint[NUM_LANES];
 
-    if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d", width, height, fov,
-                gaze_x, gaze_y, radius1, radius2, read, dilate, refresh, phase, base, tiles,
-                bursts, errors, ready_percent, latency_low, latency_high) != 18) begin
+    if ($fscanf(
+            fd,
+            "%d %d %d %d %d %d %d %d %d %d %d %h %d %d %d %d %d %d",
+            width,
+            height,
+            fov,
+            gaze_x,
+            gaze_y,
+            radius1,
+            radius2,
+            read,
+            dilate,
+            refresh,
+            phase,
+            base,
+            tiles,
+            bursts,
+            errors,
+            ready_percent,
+            latency_low,
+            latency_high
+        ) != 18) begin
       $fatal(1, "frame %0d: unreadable frame line", frames);
     end
     surface.delete();
@@ -339,12 +382,13 @@ module tb_hint;
       if (hint_valid != '0 || hint_ar_valid) fail("hint or read after the frame's last");
     end
     if (error_strobes != errors) begin
-      fail($sformatf("frame %0d: %0d read error strobes, expected %0d", frames, error_strobes,
-                     errors));
+      fail($sformatf(
+           "frame %0d: %0d read error strobes, expected %0d", frames, error_strobes, errors));
     end
-    $display("frame %0d: %0dx%0d tiles, read %0d, %0d work tiles, %0d bursts, %0d failing, %0d cycles%s",
-             frames, width, height, read, tiles, bursts, errors, cycles,
-             tiles == 0 ? "" : $sformatf(", %0d per work tile", cycles / tiles));
+    $display(
+        "frame %0d: %0dx%0d tiles, read %0d, %0d work tiles, %0d bursts, %0d failing, %0d cycles%s",
+        frames, width, height, read, tiles, bursts, errors, cycles, tiles == 0 ? "" : $sformatf
+        (", %0d per work tile", cycles / tiles));
   endtask
 
   string cases;
