@@ -26,6 +26,7 @@ module ftb_writeback
     output logic [CTX_W-1:0] ctx_free_o,
     output logic             tile_done_o,
     output logic             write_error_o,
+    output logic             hint_write_error_o,
 
     // axi write client
     output logic             aw_valid_o,
@@ -43,7 +44,7 @@ module ftb_writeback
   localparam int unsigned EntryW = PIX_W - LaneW;
   localparam int unsigned BankDepth = NUM_CTX * (TILE_PIXELS / NUM_LANES);
   localparam int unsigned BankAddrW = CTX_W + EntryW;
-  localparam int unsigned BankW = 4 * FP16_W + DEPTH_W;
+  localparam int unsigned BankW = 4 * FP16_W + DEPTH_W + HINT_W;
   localparam int unsigned PixCountW = PIX_W + 1;
 
   // tile of each context
@@ -114,7 +115,7 @@ module ftb_writeback
         .rdata_o(bank_rdata[k]),
         .we_i   (stage_valid_q[k] && !stage_q[k].outside),
         .waddr_i({stage_q[k].ctx, stage_q[k].pix[PIX_W-1:LaneW]}),
-        .wdata_i({stage_q[k].depth, stage_q[k].rgba})
+        .wdata_i({stage_q[k].hint, stage_q[k].depth, stage_q[k].rgba})
     );
   end
 
@@ -202,32 +203,35 @@ module ftb_writeback
   end
 
   ftb_writeback_drain u_drain (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .frame_start_i   (frame_start_i),
-      .width_tiles_i   (cfg_i.width_tiles),
-      .height_tiles_i  (cfg_i.height_tiles),
-      .rgba_base_i     (cfg_i.rgba_base),
-      .depth_base_i    (cfg_i.depth_base),
-      .ready_valid_i   (ready_valid),
-      .ready_pop_o     (ready_pop),
-      .ready_tile_i    (ready_tile),
-      .bank_read_o     (drain_read),
-      .bank_addr_o     (drain_addr),
-      .bank_rdata_i    (bank_rdata),
-      .ctx_free_valid_o(ctx_free_valid_o),
-      .ctx_free_o      (ctx_free_o),
-      .tile_done_o     (tile_done_o),
-      .write_error_o   (write_error_o),
-      .aw_valid_o      (aw_valid_o),
-      .aw_ready_i      (aw_ready_i),
-      .aw_o            (aw_o),
-      .w_valid_o       (w_valid_o),
-      .w_ready_i       (w_ready_i),
-      .w_o             (w_o),
-      .b_valid_i       (b_valid_i),
-      .b_ready_o       (b_ready_o),
-      .b_resp_i        (b_resp_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .frame_start_i     (frame_start_i),
+      .width_tiles_i     (cfg_i.width_tiles),
+      .height_tiles_i    (cfg_i.height_tiles),
+      .rgba_base_i       (cfg_i.rgba_base),
+      .depth_base_i      (cfg_i.depth_base),
+      .hint_write_i      (cfg_i.hint_write),
+      .hint_base_i       (cfg_i.hint_base),
+      .ready_valid_i     (ready_valid),
+      .ready_pop_o       (ready_pop),
+      .ready_tile_i      (ready_tile),
+      .bank_read_o       (drain_read),
+      .bank_addr_o       (drain_addr),
+      .bank_rdata_i      (bank_rdata),
+      .ctx_free_valid_o  (ctx_free_valid_o),
+      .ctx_free_o        (ctx_free_o),
+      .tile_done_o       (tile_done_o),
+      .write_error_o     (write_error_o),
+      .hint_write_error_o(hint_write_error_o),
+      .aw_valid_o        (aw_valid_o),
+      .aw_ready_i        (aw_ready_i),
+      .aw_o              (aw_o),
+      .w_valid_o         (w_valid_o),
+      .w_ready_i         (w_ready_i),
+      .w_o               (w_o),
+      .b_valid_i         (b_valid_i),
+      .b_ready_o         (b_ready_o),
+      .b_resp_i          (b_resp_i)
   );
 
   // checks

@@ -5,7 +5,7 @@ module ftb_writeback_drain
 #(
     localparam int unsigned LaneW = $clog2(NUM_LANES),
     localparam int unsigned BankAddrW = CTX_W + PIX_W - LaneW,
-    localparam int unsigned BankW = 4 * FP16_W + DEPTH_W
+    localparam int unsigned BankW = 4 * FP16_W + DEPTH_W + HINT_W
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -16,6 +16,8 @@ module ftb_writeback_drain
     input logic [   TILES_W-1:0] height_tiles_i,
     input logic [AXI_ADDR_W-1:0] rgba_base_i,
     input logic [AXI_ADDR_W-1:0] depth_base_i,
+    input logic                  hint_write_i,
+    input logic [AXI_ADDR_W-1:0] hint_base_i,
 
     // full work tiles
     input  logic       ready_valid_i,
@@ -31,6 +33,7 @@ module ftb_writeback_drain
     output logic [CTX_W-1:0] ctx_free_o,
     output logic             tile_done_o,
     output logic             write_error_o,
+    output logic             hint_write_error_o,
 
     output logic             aw_valid_o,
     input  logic             aw_ready_i,
@@ -45,12 +48,18 @@ module ftb_writeback_drain
 
   localparam int unsigned TileNumW = 2 * TILES_W;
   localparam int unsigned TileBeats = RGBA_TILE_BEATS + DEPTH_TILE_BEATS;
-  localparam int unsigned BeatW = $clog2(TileBeats);
+  localparam int unsigned HintBeat = TileBeats;
+  localparam int unsigned BeatW = $clog2(TileBeats + 1);
   localparam int unsigned RgbaBeatW = $clog2(RGBA_TILE_BEATS);
   localparam int unsigned DepthBeatW = $clog2(DEPTH_TILE_BEATS);
   localparam int unsigned RgbaShift = $clog2(RGBA_TILE_BYTES);
   localparam int unsigned DepthShift = $clog2(DEPTH_TILE_BYTES);
+  localparam int unsigned HintShift = $clog2(HINT_TILE_BYTES);
+  localparam int unsigned HalfW = HINT_W + 2;
+  localparam int unsigned BlockRowW = $clog2(HINT_BLOCK_DIM);
+  localparam int unsigned BlocksW = $clog2(HINT_TILE_BLOCKS);
   localparam int unsigned PixelW = 4 * FP16_W;
+  localparam int unsigned HintOffset = PixelW + DEPTH_W;
   localparam int unsigned WDepth = 4;
   localparam int unsigned WCountW = $clog2(WDepth + 1);
   localparam int unsigned CtxDepth = 2;
@@ -59,11 +68,13 @@ module ftb_writeback_drain
   localparam int unsigned DimW = $clog2(TILE_DIM);
   localparam int unsigned BlockW = PIX_W / 2;
   localparam int unsigned QuadW = DimW - LaneW;
+  localparam int unsigned RespW = 2;
 
   typedef enum logic [1:0] {
     AwIdle,
     AwRgba,
-    AwDepth
+    AwDepth,
+    AwHint
   } aw_state_e;
 
   typedef struct packed {
@@ -77,13 +88,21 @@ module ftb_writeback_drain
   logic [TILES_W-1:0] height_tiles_q;
   logic [AXI_ADDR_W-1:0] rgba_base_q;
   logic [AXI_ADDR_W-1:0] depth_base_q;
+  logic hint_write_q;
+  logic [AXI_ADDR_W-1:0] hint_base_q;
+  logic [BeatW-1:0] last_beat;
 
   always_ff @(posedge clk_i) begin
     width_tiles_q  <= width_tiles_i;
     height_tiles_q <= height_tiles_i;
     rgba_base_q    <= rgba_base_i;
     depth_base_q   <= depth_base_i;
+    hint_write_q   <= hint_write_i;
+    hint_base_q    <= hint_base_i;
   end
+
+  // the hint beat follows the depth beats when the frame writes hints
+  assign last_beat = hint_write_q ? BeatW'(HintBeat) : BeatW'(TileBeats - 1);
 
   // output tiles of the work tile, in raster order, those past the image edge left out
   logic walk_valid_q;
@@ -225,6 +244,13 @@ module ftb_writeback_drain
         end
         AwDepth: begin
           if (aw_take) begin
+            aw_state_q <= hint_write_q ? AwHint : AwIdle;
+            aw_q.addr  <= hint_base_q + (AXI_ADDR_W'(tile_num_q) << HintShift);
+            aw_q.len   <= '0;
+          end
+        end
+        AwHint: begin
+          if (aw_take) begin
             aw_state_q <= AwIdle;
           end
         end
@@ -265,7 +291,7 @@ module ftb_writeback_drain
     assign beat_lane[m] = LaneW'({tile_i_q, beat_quad, LaneW'(m)} >> rate_q);
   end
 
-  assign last_issue = issue && (32'(beat_q) == TileBeats - 1);
+  assign last_issue = issue && (beat_q == last_beat);
   assign issue = active_q && ((32'(w_count) + 32'(pipe_valid_q)) < WDepth);
   assign bank_read_o = issue && (32'(beat_q) < RGBA_TILE_BEATS);
   assign bank_addr_o = {ctx_q, block_y, block_quad};
@@ -295,7 +321,7 @@ module ftb_writeback_drain
         rate_q   <= prep_rate_q;
         beat_q   <= '0;
       end else if (issue) begin
-        if (32'(beat_q) == TileBeats - 1) begin
+        if (beat_q == last_beat) begin
           active_q <= 1'b0;
         end
         beat_q <= beat_q + 1'b1;
@@ -306,11 +332,14 @@ module ftb_writeback_drain
   // beat data; depths are gathered while the color beats go out
   logic [DEPTH_TILE_BEATS-1:0][TILE_DIM-1:0][DEPTH_W-1:0] depth_q;
   logic pipe_rgba;
+  logic pipe_hint;
   logic [DepthBeatW-1:0] depth_row;
   logic [NUM_LANES-1:0][BankW-1:0] pipe_pixel;
+  logic [HINT_TILE_BLOCKS*HINT_TILE_BLOCKS-1:0][HalfW-1:0] hint_beat_q;
   axi_wdata_t beat;
 
   assign pipe_rgba = 32'(pipe_beat_q) < RGBA_TILE_BEATS;
+  assign pipe_hint = 32'(pipe_beat_q) == HintBeat;
   assign depth_row = DepthBeatW'(pipe_beat_q - BeatW'(RGBA_TILE_BEATS));
 
   for (genvar m = 0; m < NUM_LANES; m++) begin : g_pipe_pixel
@@ -334,9 +363,75 @@ module ftb_writeback_drain
         beat.data[m*PixelW+:PixelW] = pipe_pixel[m][PixelW-1:0];
       end
       beat.last = 32'(pipe_beat_q) == RGBA_TILE_BEATS - 1;
+    end else if (pipe_hint) begin
+      beat.data = hint_beat_q;
+      beat.last = 1'b1;
     end else begin
       beat.data = depth_q[depth_row];
       beat.last = 32'(pipe_beat_q) == TileBeats - 1;
+    end
+  end
+
+  // block minima of the pixel hints. A color beat is one row of one 4x4 block, so a block's
+  // minimum is final at its fourth row, long before the tile's hint beat. The hints are
+  // registered out of the banks first, and no later stage holds more than two compares.
+  logic ha_valid_q;
+  logic [NUM_LANES-1:0][HINT_W-1:0] ha_hint_q;
+  logic [BlockRowW-1:0] ha_row_q;
+  logic [BlocksW-1:0] ha_block_y_q;
+  logic [BlocksW-1:0] ha_block_x_q;
+  rate_e ha_rate_q;
+  logic [1:0][HINT_W-1:0] ha_pair;
+  logic hb_valid_q;
+  logic [1:0][HINT_W-1:0] hb_pair_q;
+  logic [BlockRowW-1:0] hb_row_q;
+  logic [BlocksW-1:0] hb_block_y_q;
+  logic [BlocksW-1:0] hb_block_x_q;
+  rate_e hb_rate_q;
+  logic [HINT_TILE_BLOCKS-1:0][HINT_W-1:0] run_q;
+  logic [HINT_W-1:0] row_min;
+  logic [HINT_W-1:0] block_min;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ha_valid_q <= 1'b0;
+      hb_valid_q <= 1'b0;
+    end else begin
+      ha_valid_q <= pipe_valid_q && pipe_rgba && hint_write_q;
+      hb_valid_q <= ha_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_valid_q && pipe_rgba && hint_write_q) begin
+      for (int m = 0; m < NUM_LANES; m++) begin
+        ha_hint_q[m] <= pipe_pixel[m][HintOffset+:HINT_W];
+      end
+      ha_row_q     <= BlockRowW'(pipe_beat_q >> QuadW);
+      ha_block_y_q <= BlocksW'(pipe_beat_q >> (QuadW + BlockRowW));
+      ha_block_x_q <= BlocksW'(pipe_beat_q);
+      ha_rate_q    <= rate_q;
+    end
+    if (ha_valid_q) begin
+      hb_pair_q    <= ha_pair;
+      hb_row_q     <= ha_row_q;
+      hb_block_y_q <= ha_block_y_q;
+      hb_block_x_q <= ha_block_x_q;
+      hb_rate_q    <= ha_rate_q;
+    end
+  end
+
+  assign ha_pair[0] = (ha_hint_q[1] < ha_hint_q[0]) ? ha_hint_q[1] : ha_hint_q[0];
+  assign ha_pair[1] = (ha_hint_q[3] < ha_hint_q[2]) ? ha_hint_q[3] : ha_hint_q[2];
+  assign row_min = (hb_pair_q[1] < hb_pair_q[0]) ? hb_pair_q[1] : hb_pair_q[0];
+  assign block_min = (hb_row_q != '0 && run_q[hb_block_x_q] < row_min) ? run_q[hb_block_x_q] : row_min;
+
+  always_ff @(posedge clk_i) begin
+    if (hb_valid_q) begin
+      run_q[hb_block_x_q] <= block_min;
+      if (hb_row_q == '1) begin
+        hint_beat_q[{hb_block_y_q, hb_block_x_q}] <= {block_min, hb_rate_q};
+      end
     end
   end
 
@@ -385,7 +480,7 @@ module ftb_writeback_drain
 
   assign ctx_in.ctx  = prep_ctx_q;
   assign ctx_in.last = prep_last_q;
-  assign tile_sent   = w_take && (32'(w_beat_q) == TileBeats - 1);
+  assign tile_sent   = w_take && (w_beat_q == last_beat);
 
   ftb_fifo #(
       .Width($bits(ctx_entry_t)),
@@ -421,29 +516,37 @@ module ftb_writeback_drain
   assign ctx_free_valid_o = ctx_free_valid_q;
   assign ctx_free_o = ctx_free_q;
 
-  // responses, two per tile in issue order
-  logic b_second_q;
+  // responses in issue order, two per tile or three with the hint burst
+  logic [RespW-1:0] b_index_q;
+  logic [RespW-1:0] b_last;
+  logic b_error;
   logic tile_done_q;
   logic write_error_q;
+  logic hint_write_error_q;
 
   assign b_ready_o = 1'b1;
+  assign b_last = hint_write_q ? RespW'(2) : RespW'(1);
+  assign b_error = b_valid_i && (b_resp_i != AXI_RESP_OKAY);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      b_second_q    <= 1'b0;
-      tile_done_q   <= 1'b0;
-      write_error_q <= 1'b0;
+      b_index_q          <= '0;
+      tile_done_q        <= 1'b0;
+      write_error_q      <= 1'b0;
+      hint_write_error_q <= 1'b0;
     end else begin
       if (b_valid_i) begin
-        b_second_q <= !b_second_q;
+        b_index_q <= (b_index_q == b_last) ? '0 : b_index_q + 1'b1;
       end
-      tile_done_q   <= b_valid_i && b_second_q;
-      write_error_q <= b_valid_i && (b_resp_i != AXI_RESP_OKAY);
+      tile_done_q        <= b_valid_i && (b_index_q == b_last);
+      write_error_q      <= b_error;
+      hint_write_error_q <= b_error && (b_index_q == RespW'(2));
     end
   end
 
-  assign tile_done_o   = tile_done_q;
-  assign write_error_o = write_error_q;
+  assign tile_done_o        = tile_done_q;
+  assign write_error_o      = write_error_q;
+  assign hint_write_error_o = hint_write_error_q;
 
   // checks
   `FTB_ASSERT_HS(aw_hs, aw_valid_o, aw_ready_i, aw_o)
@@ -451,7 +554,19 @@ module ftb_writeback_drain
   `FTB_ASSERT(w_room, pipe_valid_q |-> w_in_ready)
   `FTB_ASSERT(
       w_last_place,
-      w_take |-> (w_o.last == ((32'(w_beat_q) == RGBA_TILE_BEATS - 1) || (32'(w_beat_q) == TileBeats - 1))))
+      w_take |-> (w_o.last == ((32'(w_beat_q) == RGBA_TILE_BEATS - 1) || (32'(w_beat_q) >= TileBeats - 1))))
+  `FTB_ASSERT(hint_beat_when_on, w_take && 32'(w_beat_q) == HintBeat |-> hint_write_q)
+  `FTB_ASSERT(hint_address_when_on, aw_valid_o && aw_state_q == AwHint |-> hint_write_q)
+  `FTB_ASSERT(hint_minima_settled, pipe_valid_q && pipe_hint |-> !ha_valid_q && !hb_valid_q)
+  for (genvar pair = 0; pair < 2; pair++) begin : g_pair_checks
+    `FTB_ASSERT(
+        pair_min_bound,
+        ha_valid_q |-> ha_pair[pair] <= ha_hint_q[2*pair] && ha_pair[pair] <= ha_hint_q[2*pair+1])
+  end
+  `FTB_ASSERT(
+      block_min_bound,
+      hb_valid_q |-> block_min <= row_min && (hb_row_q == '0 || block_min <= run_q[hb_block_x_q]))
+  `FTB_ASSERT(response_index, b_index_q <= b_last)
   `FTB_ASSERT(tile_sent_ctx, tile_sent |-> ctx_out_valid)
   `FTB_ASSERT(aw_ahead_bound, !(aw_take && aw_ahead_q == '1))
   `FTB_ASSERT(w_after_aw, w_take |-> aw_ahead_q != '0)

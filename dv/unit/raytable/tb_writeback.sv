@@ -24,6 +24,7 @@ module tb_writeback;
   logic [CTX_W-1:0] ctx_free;
   logic tile_done;
   logic write_error;
+  logic hint_write_error;
   logic aw_valid;
   logic aw_ready;
   axi_addr_t aw;
@@ -51,6 +52,7 @@ module tb_writeback;
       .ctx_free_o       (ctx_free),
       .tile_done_o      (tile_done),
       .write_error_o    (write_error),
+      .hint_write_error_o(hint_write_error),
       .aw_valid_o       (aw_valid),
       .aw_ready_i       (aw_ready),
       .aw_o             (aw),
@@ -88,6 +90,7 @@ module tb_writeback;
   int wt_rate[$];
   logic [63:0] blk_rgba[$][TILE_PIXELS];
   logic [15:0] blk_depth[$][TILE_PIXELS];
+  logic [HINT_W-1:0] blk_hint[$][TILE_PIXELS];
   bit blk_outside[$][TILE_PIXELS];
 
   // output tiles: the work tile holding each, its place in it, and what was written
@@ -108,6 +111,20 @@ module tb_writeback;
   int outside_sent;
   int multi_error_tile;
   bit multi_error_sent;
+  int hint_bursts;
+  int hint_errors_sent;
+  int hint_errors_seen;
+  bit hint_error_now;
+
+  // the next write address expected of the drain: 0 any color burst, 1 the depth burst and 2
+  // the hint burst of aw_next_tile
+  int aw_next_kind;
+  int aw_next_tile;
+
+  // events due from the responses driven in the previous cycle
+  bit due_done;
+  bit due_error;
+  bit due_hint_error;
 
   // output tiles of the work tile being drained, in the order expected
   int drain_order[$];
@@ -116,12 +133,15 @@ module tb_writeback;
   typedef struct {
     int tile;
     bit depth;
+    bit hint;
     int beats;
   } burst_t;
   burst_t aw_queue[$];
   int w_beat;
   longint b_due[$];
   bit b_error[$];
+  bit b_hint[$];
+  bit b_tile_last[$];
 
   bit const_hold[NUM_LANES];
   bit fin_hold;
@@ -143,6 +163,7 @@ module tb_writeback;
     wt_rate.delete();
     blk_rgba.delete();
     blk_depth.delete();
+    blk_hint.delete();
     blk_outside.delete();
     wt_tiles_left.delete();
     wt_count = 0;
@@ -157,13 +178,21 @@ module tb_writeback;
             int left = 0;
             logic [63:0] rgba[TILE_PIXELS];
             logic [15:0] depth[TILE_PIXELS];
+            logic [HINT_W-1:0] hint[TILE_PIXELS];
             bit outside[TILE_PIXELS];
+            int hint_base = $urandom % (1 << HINT_W);
             if (tx >= width || ty >= height) continue;
             for (int p = 0; p < TILE_PIXELS; p++) begin
               int x0 = TILE_DIM * tx + r * (p % TILE_DIM);
               int y0 = TILE_DIM * ty + r * (p / TILE_DIM);
               rgba[p] = {$urandom, $urandom};
               depth[p] = 16'($urandom);
+              case ($urandom % 40)
+                0: hint[p] = '0;
+                1: hint[p] = '1;
+                2, 3, 4, 5: hint[p] = HINT_W'($urandom);
+                default: hint[p] = HINT_W'(hint_base + $urandom % 512);
+              endcase
               outside[p] = x0 >= TILE_DIM * width || y0 >= TILE_DIM * height;
             end
             for (int oj = 0; oj < r; oj++) begin
@@ -179,6 +208,7 @@ module tb_writeback;
             wt_rate.push_back(s);
             blk_rgba.push_back(rgba);
             blk_depth.push_back(depth);
+            blk_hint.push_back(hint);
             blk_outside.push_back(outside);
             wt_tiles_left.push_back(left);
             wt_count++;
@@ -216,6 +246,26 @@ module tb_writeback;
     return blk_depth[tile_wt[n]][block_of(n, pixel)];
   endfunction
 
+  // hint beat of output tile n from the specification: halfword 4 by + bx holds the minimum
+  // of the block's 16 pixel hints shifted left by two, with the rate code below
+  function automatic logic [255:0] expect_hint_beat(int n);
+    logic [255:0] beat = '0;
+    for (int by = 0; by < 4; by++) begin
+      for (int bx = 0; bx < 4; bx++) begin
+        int least = 1 << HINT_W;
+        for (int j = 0; j < 4; j++) begin
+          for (int i = 0; i < 4; i++) begin
+            int pixel = TILE_DIM * (4 * by + j) + 4 * bx + i;
+            int h = int'(blk_hint[tile_wt[n]][block_of(n, pixel)]);
+            if (h < least) least = h;
+          end
+        end
+        beat[16*(4*by+bx)+:16] = 16'((least << 2) | wt_rate[tile_wt[n]]);
+      end
+    end
+    return beat;
+  endfunction
+
   function automatic pixel_t make_pixel(int c, int pix);
     pixel_t p;
     p.ctx = CTX_W'(c);
@@ -223,6 +273,7 @@ module tb_writeback;
     p.outside = blk_outside[ctx_wt[c]][pix];
     p.rgba = blk_rgba[ctx_wt[c]][pix];
     p.depth = blk_depth[ctx_wt[c]][pix];
+    p.hint = blk_hint[ctx_wt[c]][pix];
     return p;
   endfunction
 
@@ -291,6 +342,14 @@ module tb_writeback;
     end
     if (tile_done) tiles_done++;
     if (write_error) errors_seen++;
+    if (hint_write_error) hint_errors_seen++;
+    if (tile_done !== due_done || write_error !== due_error || hint_write_error !== due_hint_error) begin
+      fail($sformatf("tile done %b, write error %b, hint write error %b, expected %b %b %b", tile_done,
+                     write_error, hint_write_error, due_done, due_error, due_hint_error));
+    end
+    due_done = 0;
+    due_error = 0;
+    due_hint_error = 0;
 
     // work tile open
     tile_open_valid = 0;
@@ -339,18 +398,33 @@ module tb_writeback;
     if (aw_valid && aw_ready) begin
       burst_t b;
       longint offset;
+      int size;
       b.depth = aw.len == 8'd15;
-      offset  = b.depth ? aw.addr - cfg.depth_base : aw.addr - cfg.rgba_base;
-      b.tile  = int'(offset / (b.depth ? 512 : 2048));
-      b.beats = b.depth ? 16 : 64;
-      if (offset % (b.depth ? 512 : 2048) != 0 || b.tile >= tiles || !(aw.len == 8'd15 || aw.len == 8'd63)) begin
+      b.hint = aw.len == 8'd0;
+      size = b.hint ? 32 : b.depth ? 512 : 2048;
+      offset = b.hint ? aw.addr - cfg.hint_base : b.depth ? aw.addr - cfg.depth_base : aw.addr - cfg.rgba_base;
+      b.tile = int'(offset / size);
+      b.beats = int'(aw.len) + 1;
+      if (offset % size != 0 || b.tile >= tiles || !(aw.len == 8'd0 || aw.len == 8'd15 || aw.len == 8'd63)) begin
         fail($sformatf("bad write address %h len %0d", aw.addr, aw.len));
+      end else if (b.hint && !cfg.hint_write) begin
+        fail($sformatf("hint burst of tile %0d with hint writing off", b.tile));
+      end else if (b.hint && !(aw_next_kind == 2 && aw_next_tile == b.tile)) begin
+        fail($sformatf("hint burst of tile %0d out of place", b.tile));
+      end else if (b.hint) begin
+        hint_bursts++;
+        aw_next_kind = 0;
       end else if (!b.depth) begin
+        if (aw_next_kind != 0) fail($sformatf("color burst of tile %0d before the bursts of tile %0d", b.tile, aw_next_tile));
         if (tile_started[b.tile]) fail($sformatf("tile %0d written twice", b.tile));
         tile_started[b.tile] = 1;
         check_order(b.tile);
-      end else if (!tile_started[b.tile] || tile_sent[b.tile]) begin
+        aw_next_kind = 1;
+        aw_next_tile = b.tile;
+      end else if (!tile_started[b.tile] || tile_sent[b.tile] || !(aw_next_kind == 1 && aw_next_tile == b.tile)) begin
         fail($sformatf("depth burst of tile %0d out of place", b.tile));
+      end else begin
+        aw_next_kind = cfg.hint_write ? 2 : 0;
       end
       aw_queue.push_back(b);
     end
@@ -362,27 +436,39 @@ module tb_writeback;
         burst_t b = aw_queue[0];
         logic [255:0] expected = '0;
         if (b.tile < tiles) begin
-          if (b.depth) begin
+          if (b.hint) begin
+            expected = expect_hint_beat(b.tile);
+          end else if (b.depth) begin
             for (int x = 0; x < 16; x++) expected[16*x+:16] = expect_depth(b.tile, 16 * w_beat + x);
           end else begin
             for (int j = 0; j < 4; j++) expected[64*j+:64] = expect_rgba(b.tile, 4 * w_beat + j);
           end
         end
-        if (w.data !== expected) fail($sformatf("tile %0d %s beat %0d data", b.tile, b.depth ? "depth" : "color", w_beat));
+        if (w.data !== expected) begin
+          fail($sformatf("tile %0d %s beat %0d data %h expected %h", b.tile, b.hint ? "hint" : b.depth ? "depth" : "color",
+                         w_beat, w.data, expected));
+        end
         if (w.last !== (w_beat == b.beats - 1)) fail("wlast misplaced");
         w_beat++;
         if (w_beat == b.beats) begin
           bit e = error_now || ($urandom % 10) == 0;
-          if (b.tile == multi_error_tile && !b.depth) begin
+          bit last = b.hint || (b.depth && !cfg.hint_write);
+          if (b.tile == multi_error_tile && !b.depth && !b.hint) begin
             e = 1;
             multi_error_sent = 1;
+          end
+          if (b.hint && hint_error_now) begin
+            e = 1;
+            hint_error_now = 0;
           end
           w_beat = 0;
           void'(aw_queue.pop_front());
           b_due.push_back(cyc + 1 + $urandom_range(30));
           b_error.push_back(e);
+          b_hint.push_back(b.hint);
+          b_tile_last.push_back(last);
           error_now = 0;
-          if (b.depth && b.tile < tiles) begin
+          if (last && b.tile < tiles) begin
             tile_sent[b.tile] = 1;
             wt_tiles_left[tile_wt[b.tile]]--;
           end
@@ -392,10 +478,15 @@ module tb_writeback;
     b_valid = 0;
     if (b_due.size() != 0 && b_due[0] <= cyc && ($urandom % 2) == 0) begin
       bit e = b_error.pop_front();
+      bit h = b_hint.pop_front();
+      due_done = b_tile_last.pop_front();
       void'(b_due.pop_front());
       b_valid = 1;
       b_resp  = e ? 2'($urandom_range(2, 3)) : 2'b00;
       errors_sent += e;
+      hint_errors_sent += e && h;
+      due_error = e;
+      due_hint_error = e && h;
     end
     if (b_ready !== 1'b1 && b_valid) fail("B response not taken");
 
@@ -424,7 +515,18 @@ module tb_writeback;
     aw_queue.delete();
     b_due.delete();
     b_error.delete();
+    b_hint.delete();
+    b_tile_last.delete();
     drain_order.delete();
+    hint_bursts = 0;
+    hint_errors_sent = 0;
+    hint_errors_seen = 0;
+    hint_error_now = 0;
+    aw_next_kind = 0;
+    aw_next_tile = -1;
+    due_done = 0;
+    due_error = 0;
+    due_hint_error = 0;
     tile_open_valid = 0;
     const_valid = '0;
     fin_valid = 0;
@@ -434,12 +536,14 @@ module tb_writeback;
     b_resp = '0;
   endtask
 
-  task automatic set_frame(int w_tiles, int h_tiles, int mode);
+  task automatic set_frame(int w_tiles, int h_tiles, int mode, bit hints);
     build_frame(w_tiles, h_tiles, mode);
     cfg.width_tiles = TILES_W'(w_tiles);
     cfg.height_tiles = TILES_W'(h_tiles);
     cfg.rgba_base = {8'($urandom), $urandom} & ~40'hFFF;
     cfg.depth_base = {8'($urandom), $urandom} & ~40'hFFF;
+    cfg.hint_write = hints;
+    cfg.hint_base = {8'($urandom), $urandom} & ~40'hFFF;
   endtask
 
   // reset asserted away from the clock edge; no output may show a transfer or an event in reset
@@ -452,17 +556,17 @@ module tb_writeback;
       @(negedge clk);
       cyc++;
       if (aw_valid || w_valid) fail("AXI valid in reset");
-      if (ctx_free_valid || tile_done || write_error) fail("tile event in reset");
+      if (ctx_free_valid || tile_done || write_error || hint_write_error) fail("tile event in reset");
     end
   endtask
 
   // the frame start of the next frame, with its size and rates
-  task automatic next_frame(int w_tiles, int h_tiles, int mode);
+  task automatic next_frame(int w_tiles, int h_tiles, int mode, bit hints);
     @(negedge clk);
     cyc++;
     frame_start = 1;
     clear_model();
-    set_frame(w_tiles, h_tiles, mode);
+    set_frame(w_tiles, h_tiles, mode, hints);
     @(negedge clk);
     cyc++;
     frame_start = 0;
@@ -474,6 +578,7 @@ module tb_writeback;
     release_pending = after_reset;
     open_now = 1;
     error_now = 1;
+    hint_error_now = cfg.hint_write;
     while (tiles_done < tiles) begin
       step();
       if (cyc > CycleLimit - 1000) break;
@@ -491,9 +596,18 @@ module tb_writeback;
     if (errors_seen != errors_sent) begin
       fail($sformatf("%s: write errors %0d of %0d", name, errors_seen, errors_sent));
     end
+    if (hint_bursts != (cfg.hint_write ? tiles : 0)) begin
+      fail($sformatf("%s: %0d hint bursts for %0d tiles, hint writing %b", name, hint_bursts, tiles,
+                     cfg.hint_write));
+    end
+    if (cfg.hint_write && hint_errors_sent == 0) fail($sformatf("%s: no error response on a hint burst", name));
+    if (hint_errors_seen != hint_errors_sent) begin
+      fail($sformatf("%s: hint write errors %0d of %0d", name, hint_errors_seen, hint_errors_sent));
+    end
     for (int k = 0; k < wt_count; k++) rate_tiles[wt_rate[k]]++;
-    $display("tb_writeback: %s: %0d x %0d tiles, work tiles at rate 1/2/4 %0d/%0d/%0d, outside pixels %0d, error responses %0d, cycle %0d",
-             name, width, height, rate_tiles[0], rate_tiles[1], rate_tiles[2], outside_sent, errors_sent, cyc);
+    $display("tb_writeback: %s: %0d x %0d tiles, work tiles at rate 1/2/4 %0d/%0d/%0d, outside pixels %0d, error responses %0d, hint bursts %0d with %0d errors, cycle %0d",
+             name, width, height, rate_tiles[0], rate_tiles[1], rate_tiles[2], outside_sent, errors_sent,
+             hint_bursts, hint_errors_sent, cyc);
   endtask
 
   initial begin
@@ -507,21 +621,35 @@ module tb_writeback;
     frame_start = 0;
     rst_n = 0;
     clear_model();
-    set_frame(5, 4, 0);
+    set_frame(5, 4, 0, 0);
     repeat (3) @(negedge clk);
     run_frame("full rate", 1);
 
-    next_frame(MaxWidth, MaxHeight, 3);
+    next_frame(MaxWidth, MaxHeight, 3, 0);
     run_frame("mixed rates", 0);
-    next_frame(6, 5, 1);
+    next_frame(6, 5, 1, 0);
     run_frame("rate 2", 0);
-    next_frame(MaxWidth, MaxHeight, 2);
+    next_frame(MaxWidth, MaxHeight, 2, 0);
     run_frame("rate 4", 0);
-    next_frame(3, 2, 2);
+    next_frame(3, 2, 2, 0);
     run_frame("rate 4, one work tile", 0);
 
+    // frames writing hints, and one without after them
+    next_frame(5, 4, 0, 1);
+    run_frame("full rate with hints", 0);
+    next_frame(MaxWidth, MaxHeight, 3, 1);
+    run_frame("mixed rates with hints", 0);
+    next_frame(6, 5, 1, 1);
+    run_frame("rate 2 with hints", 0);
+    next_frame(MaxWidth, MaxHeight, 2, 1);
+    run_frame("rate 4 with hints", 0);
+    next_frame(3, 2, 2, 1);
+    run_frame("rate 4, one work tile, with hints", 0);
+    next_frame(6, 5, 3, 0);
+    run_frame("mixed rates after hints", 0);
+
     // reset with tiles open, bursts issued and responses due
-    next_frame(MaxWidth, MaxHeight, 3);
+    next_frame(MaxWidth, MaxHeight, 3, 1);
     busy_tiles = 2 + $urandom % 20;
     open_now = 1;
     while (!(tiles_done >= busy_tiles && aw_queue.size() != 0 && b_due.size() != 0)) begin
@@ -534,9 +662,11 @@ module tb_writeback;
     $display("tb_writeback: reset at cycle %0d, %0d tiles done, %0d bursts open, %0d responses due", cyc,
              tiles_done, aw_queue.size(), b_due.size());
     reset_block(3 + $urandom % 4);
-    set_frame(MaxWidth, MaxHeight, 3);
+    set_frame(MaxWidth, MaxHeight, 3, 0);
     run_frame("mixed rates after reset", 1);
-    next_frame(1, 1, 0);
+    next_frame(MaxWidth, MaxHeight, 3, 1);
+    run_frame("mixed rates with hints after reset", 0);
+    next_frame(1, 1, 0, 0);
 
     if (errors != 0) $error("tb_writeback: %0d errors", errors);
     else $display("tb_writeback: PASS");
