@@ -76,6 +76,11 @@ def case_small_policy(rng):
                             ("CONTACT", 7)])
 
 
+def case_small_floor(rng):
+    # samples whose optical depth x lies below 1/16 become transparent, which must change the image
+    return small_with(rng, [("ALPHA_FLOOR", 0x1000)])
+
+
 def case_thresh_zero(rng):
     return small_with(rng, [("T_THRESH", 0)])
 
@@ -163,12 +168,110 @@ case_small_fov_half = scene.foveated(scene.case_small, (-100, 10), (0, 200))
 case_fov_wide = scene.foveated(scene.case_fov_small, (-32768, -32768), (46341, 65535))
 
 
+# Two views of one content scene for the hint error tests, three frames each with an unchanged
+# pose: frame 0 writes hints, frames 1 and 2 read the previous frame's surface and write their own.
+# Both take the scene of view A's seed, so one scene load serves both.
+VIEW_TURN_DEGREES = 25.0
+
+
+def view_scene(seed):
+    rng = np.random.default_rng(scene.case_seed("hint_view_a", seed))
+    return scene.hint_content(rng)
+
+
+def view_a(seed):
+    image, regs = view_scene(seed)
+    return scene.Sequence(image, scene.sequence(regs, 3))
+
+
+def view_b(seed):
+    image, regs = view_scene(seed)
+    return scene.Sequence(image, scene.sequence(regs + scene.orbit_pose(VIEW_TURN_DEGREES), 3))
+
+
+def view_a_floor(seed):
+    image, regs = view_scene(seed)
+    return scene.Sequence(image, scene.sequence(regs + [("ALPHA_FLOOR", 0x1000)], 1))
+
+
+# One hinted frame of 4x4 tiles whose made-up surface puts every front 200 units (50 grid
+# points) deeper than the frame's own fronts, so hinted rays skip content. The hint reads of one
+# work tile fail, and its rays start at t_near.
+READ_FAIL_TILE = (1, 2)
+READ_FAIL_SHIFT = 200
+
+
+def read_fail_frames(seed):
+    rng = np.random.default_rng(scene.case_seed("hint_read_fail", seed))
+    image, regs = scene.hint_content(rng, 4, 4)
+    write_only = [("HINT_CTRL", scene.hint_ctrl(read=False, write=True))]
+    first = scene.register_writes(regs + write_only + scene.hint_surfaces(1))
+    hinted = scene.register_writes(regs + [("HINT_CTRL", scene.hint_ctrl())] +
+                                   scene.hint_surfaces(0))
+    model_scene = ftb_model.Scene(image)
+
+    def config_of(writes):
+        registers = ftb_model.Registers()
+        for offset, value in writes:
+            if registers.write(offset, value):
+                raise ValueError(f"register write refused at {offset:03x}")
+        base = registers.load_scene()
+        return base, registers.start_frame()
+
+    _base, config = config_of(first)
+    own = ftb_model.render(config, model_scene).hint_surface()
+    own = np.frombuffer(own, dtype="<u2").astype(np.int64)
+    front = np.minimum((own >> 2) + np.where(own >> 2 > 0, READ_FAIL_SHIFT, 0), 0x3FFF)
+    preload = ((front << 2) | (own & 3)).astype("<u2").tobytes()
+
+    base, config = config_of(hinted)
+    clean = ftb_model.render(config, model_scene, prev_surface=preload)
+    failed = ftb_model.render(config, model_scene, prev_surface=preload,
+                              read_errors=[READ_FAIL_TILE])
+    plain = ftb_model.render(config_of(first)[1], model_scene)
+    if clean.rgba_surface() == plain.rgba_surface():
+        raise ValueError("the made-up hints leave the image unchanged")
+    if (failed.rgba_surface() == clean.rgba_surface() or
+            failed.counts["hinted"] >= clean.counts["hinted"]):
+        raise ValueError("the failing work tile changes nothing")
+    return image, base, hinted, failed, preload
+
+
+def write_read_fail(out, seed):
+    image, base, writes, frame, preload = read_fail_frames(seed)
+    config = frame.config
+    rgba_beats = len(frame.rgba_surface()) // 32
+    layout = [
+        ("scene_base", base), ("scene_beats", len(image) // 32),
+        ("rgba_base", config.rgba_base), ("rgba_beats", rgba_beats),
+        ("depth_base", config.depth_base), ("depth_beats", rgba_beats // 4),
+        ("tiles_x", config.width), ("tiles_y", config.height),
+    ]
+    run_case.write_frame(out, writes, frame, layout, image)
+    run_case.write_pairs(os.path.join(out, "hint.txt"), run_case.hint_pairs(frame, 1, True))
+    with open(os.path.join(out, "prev_hint.hex"), "w") as handle:
+        handle.write(run_case.beats(preload))
+    # kept out of hint.txt, whose keys the case reader checks
+    run_case.write_pairs(os.path.join(out, "read_errors.txt"),
+                         [("tx", READ_FAIL_TILE[0]), ("ty", READ_FAIL_TILE[1])])
+    return dict(case="hint_read_fail", hinted=frame.counts["hinted"],
+                hint_skipped=frame.counts["hint_skipped"])
+
+
+SEQUENCES = {
+    "hint_view_a": view_a,
+    "hint_view_b": view_b,
+    "hint_view_a_floor": view_a_floor,
+}
+
+
 EXTRA = {
     "origin_lo": case_origin_lo,
     "origin_hi": case_origin_hi,
     "axis": case_axis,
     "axis_edge": case_axis_edge,
     "small_policy": case_small_policy,
+    "small_floor": case_small_floor,
     "thresh_zero": case_thresh_zero,
     "thresh_max": case_thresh_max,
     "lane_walk": case_lane_walk,
@@ -183,12 +286,20 @@ EXTRA = {
 
 def main():
     parser = argparse.ArgumentParser(description="write an extra testbench case")
-    parser.add_argument("--case", required=True, choices=sorted(EXTRA))
+    names = list(EXTRA) + list(SEQUENCES) + ["hint_read_fail"]
+    parser.add_argument("--case", required=True, choices=sorted(names))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=scene.SEED)
     args = parser.parse_args()
     scene.CASES.update(EXTRA)
-    summary = run_case.write_case(args.case, args.out, args.seed)
+    if args.case == "hint_read_fail":
+        summary = write_read_fail(args.out, args.seed)
+    elif args.case in SEQUENCES:
+        # the views share one scene, so their builders take the seed, not a case's generator
+        scene.SEQUENCES[args.case] = lambda _rng, build=SEQUENCES[args.case]: build(args.seed)
+        summary = run_case.write_case(args.case, args.out, args.seed)
+    else:
+        summary = run_case.write_case(args.case, args.out, args.seed)
     print(json.dumps(summary))
     return 0
 
