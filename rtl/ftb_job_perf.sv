@@ -16,30 +16,32 @@ module ftb_job_perf
 );
 
   typedef enum int unsigned {
-    PerfCycles     = 0,
-    PerfRays       = 1,
-    PerfEmitted    = 2,
-    PerfIssued     = 3,
-    PerfComposited = 4,
-    PerfSquashed   = 5,
-    PerfEncIssue   = 6,
-    PerfEncWindow  = 7,
-    PerfMlpStall   = 8,
-    PerfSegments   = 9,
-    PerfSlotCycles = 10,
-    PerfSlotsPeak  = 11,
-    PerfBinsFull   = 12,
-    PerfBinsAged   = 13,
-    PerfBinPeak    = 14,
-    PerfTerminated = 15,
-    PerfTermLast   = 16,
-    PerfEncKill    = 17,
-    PerfEncHeld    = 18,
-    PerfEncGap     = 19,
-    PerfEncOpen    = 20,
-    PerfEncEmpty   = 21,
-    PerfTiles      = 22,
-    PerfBinsEarly  = 23
+    PerfCycles      = 0,
+    PerfRays        = 1,
+    PerfEmitted     = 2,
+    PerfIssued      = 3,
+    PerfComposited  = 4,
+    PerfSquashed    = 5,
+    PerfEncIssue    = 6,
+    PerfEncWindow   = 7,
+    PerfMlpStall    = 8,
+    PerfSegments    = 9,
+    PerfSlotCycles  = 10,
+    PerfSlotsPeak   = 11,
+    PerfBinsFull    = 12,
+    PerfBinsAged    = 13,
+    PerfBinPeak     = 14,
+    PerfTerminated  = 15,
+    PerfTermLast    = 16,
+    PerfEncKill     = 17,
+    PerfEncHeld     = 18,
+    PerfEncGap      = 19,
+    PerfEncOpen     = 20,
+    PerfEncEmpty    = 21,
+    PerfTiles       = 22,
+    PerfBinsEarly   = 23,
+    PerfHinted      = 24,
+    PerfHintSkipped = 25
   } perf_index_e;
 
   typedef enum int unsigned {
@@ -82,23 +84,25 @@ module ftb_job_perf
   end
 
   always_comb begin
-    increment                 = '0;
-    increment[PerfCycles]     = APB_DATA_W'(busy_q);
-    increment[PerfRays]       = APB_DATA_W'(event_q.rays);
-    increment[PerfEmitted]    = APB_DATA_W'(event_q.emitted);
-    increment[PerfIssued]     = APB_DATA_W'(event_q.mlp_issue);
-    increment[PerfComposited] = APB_DATA_W'(event_q.composited);
-    increment[PerfSquashed]   = APB_DATA_W'(event_q.squashed);
-    increment[PerfEncIssue]   = APB_DATA_W'(event_q.enc_issue);
-    increment[PerfMlpStall]   = APB_DATA_W'(event_q.mlp_stall);
-    increment[PerfSegments]   = APB_DATA_W'(event_q.segment);
-    increment[PerfSlotCycles] = APB_DATA_W'(event_q.slots_in_use);
-    increment[PerfBinsFull]   = APB_DATA_W'(event_q.bin_full);
-    increment[PerfBinsAged]   = APB_DATA_W'(event_q.bin_aged);
-    increment[PerfBinsEarly]  = APB_DATA_W'(event_q.bin_early);
-    increment[PerfTerminated] = APB_DATA_W'(event_q.terminated);
-    increment[PerfTermLast]   = APB_DATA_W'(event_q.term_last);
-    increment[PerfTiles]      = APB_DATA_W'(event_q.tile_written);
+    increment                  = '0;
+    increment[PerfCycles]      = APB_DATA_W'(busy_q);
+    increment[PerfRays]        = APB_DATA_W'(event_q.rays);
+    increment[PerfEmitted]     = APB_DATA_W'(event_q.emitted);
+    increment[PerfIssued]      = APB_DATA_W'(event_q.mlp_issue);
+    increment[PerfComposited]  = APB_DATA_W'(event_q.composited);
+    increment[PerfSquashed]    = APB_DATA_W'(event_q.squashed);
+    increment[PerfEncIssue]    = APB_DATA_W'(event_q.enc_issue);
+    increment[PerfMlpStall]    = APB_DATA_W'(event_q.mlp_stall);
+    increment[PerfSegments]    = APB_DATA_W'(event_q.segment);
+    increment[PerfSlotCycles]  = APB_DATA_W'(event_q.slots_in_use);
+    increment[PerfBinsFull]    = APB_DATA_W'(event_q.bin_full);
+    increment[PerfBinsAged]    = APB_DATA_W'(event_q.bin_aged);
+    increment[PerfBinsEarly]   = APB_DATA_W'(event_q.bin_early);
+    increment[PerfTerminated]  = APB_DATA_W'(event_q.terminated);
+    increment[PerfTermLast]    = APB_DATA_W'(event_q.term_last);
+    increment[PerfTiles]       = APB_DATA_W'(event_q.tile_written);
+    increment[PerfHinted]      = APB_DATA_W'(event_q.hinted);
+    increment[PerfHintSkipped] = APB_DATA_W'(event_q.hint_skipped);
   end
 
   always_comb begin
@@ -220,6 +224,13 @@ module ftb_job_perf
       count_q[PerfEncWindow] >= count_q[PerfEncIssue] || (count_q[PerfEncIssue] > 32'hFFFF_0000))
   `FTB_ASSERT(issue_is_took, event_i.enc_issue == (event_i.enc_cycle == ENC_CYCLE_TOOK))
   `FTB_ASSERT(cause_known, event_i.enc_cycle <= ENC_CYCLE_EMPTY)
+  `FTB_ASSERT(hinted_range, 32'(event_i.hinted) <= NUM_LANES)
+  `FTB_ASSERT(skipped_needs_hinted, event_i.hinted == '0 |-> event_i.hint_skipped == '0)
+  `FTB_ASSERT(
+      skipped_per_ray,
+      (event_i.hint_skipped >= SKIP_W'(event_i.hinted)) && (event_i.hint_skipped <= SKIP_W'(event_i.hinted) * SKIP_W'((1 << FIX_W) - 1)))
+  `FTB_ASSERT(hint_counts_clear,
+              clear_i |=> (count_q[PerfHinted] == '0) && (count_q[PerfHintSkipped] == '0))
   `FTB_ASSERT_KNOWN(event_known, event_i)
 
 endmodule

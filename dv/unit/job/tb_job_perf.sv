@@ -7,7 +7,7 @@ module tb_job_perf;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  localparam int unsigned NumCounters = 24;
+  localparam int unsigned NumCounters = 26;
   localparam int unsigned NumLaneCounters = 6;
   localparam int unsigned FirstCause = 17;
   localparam int unsigned Cycles = 40000;
@@ -39,6 +39,8 @@ module tb_job_perf;
   longint unsigned causes_seen[6] = '{default: 0};
   longint unsigned tiles_seen = 0;
   longint unsigned early_seen = 0;
+  longint unsigned hinted_seen = 0;
+  longint unsigned wraps_seen = 0;
   longint cycle = 0;
   longint first_issue = -1;
   int unsigned failures = 0;
@@ -73,6 +75,12 @@ module tb_job_perf;
         expected[15] += event_seen.terminated;
         expected[16] += event_seen.term_last;
         expected[22] += event_seen.tile_written;
+        expected[24] += event_seen.hinted;
+        expected[25] += event_seen.hint_skipped;
+        if (expected[25] >= 64'h1_0000_0000) begin
+          expected[25] -= 64'h1_0000_0000;
+          wraps_seen++;
+        end
         if (event_seen.enc_issue) begin
           if (first_issue < 0) first_issue = cycle;
           expected[7] = cycle - first_issue + 1;
@@ -164,6 +172,12 @@ module tb_job_perf;
     event_in.enc_issue      = event_in.enc_cycle == ENC_CYCLE_TOOK;
     causes_seen[int'(event_in.enc_cycle)]++;
     tiles_seen += event_in.tile_written;
+    // hit rays started past grid point 0, each with a k0 of 1 to 2^24 - 1, some near the top
+    event_in.hinted = (LANE_W + 1)'($urandom % (NUM_LANES + 1));
+    for (int k = 0; k < int'(event_in.hinted); k++)
+      event_in.hint_skipped += ($urandom % 4 == 0) ? SKIP_W'((1 << FIX_W) - 1 - ($urandom % 16))
+                                                   : SKIP_W'(1 + $urandom % 300);
+    hinted_seen += event_in.hinted;
     early_seen += event_in.bin_early;
     for (int k = 0; k < NUM_LANES; k++) begin
       event_in.lane[k].cycle  = lane_cycle_e'($urandom % 4);
@@ -187,6 +201,8 @@ module tb_job_perf;
     else if (0 inside {causes_seen}) $error("an encoder cause was never driven");
     else if (tiles_seen == 0) $error("no tile was written");
     else if (early_seen == 0) $error("no bin closed early");
+    else if (hinted_seen == 0) $error("no hinted ray was counted");
+    else if (wraps_seen == 0) $error("PERF_HINT_SKIPPED never wrapped");
     else if (failures == 0) $display("PASS tb_job_perf after %0d frame starts", clears);
     else $error("FAIL tb_job_perf: %0d mismatches", failures);
     $finish;
