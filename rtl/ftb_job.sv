@@ -29,6 +29,11 @@ module ftb_job
     input  logic        tagmgr_idle_i,
     input  perf_event_t perf_event_i,
 
+    // hint surfaces
+    input logic hint_read_error_i,
+    input logic hint_write_error_i,
+    input logic hint_idle_i,
+
     // descriptor reader
     output logic       desc_ar_valid_o,
     input  logic       desc_ar_ready_i,
@@ -73,6 +78,8 @@ module ftb_job
   logic [APB_DATA_W-1:0] fov_radii;
   logic origin_bad;
   logic scale_bad;
+  logic hint_overlap;
+  logic hint_stale_clear;
   logic [AXI_ADDR_W-1:0] scene_base;
 
   // control
@@ -86,6 +93,9 @@ module ftb_job
   logic refuse_no_scene;
   logic refuse_origin;
   logic refuse_scale;
+  logic refuse_hint_overlap;
+  logic start_refused;
+  logic hint_stale_q;
   logic frame_accept;
   logic frame_done;
   logic load_refuse;
@@ -153,6 +163,7 @@ module ftb_job
       .irq_status_i         (irq_status_q),
       .perf_count_i         (perf_count),
       .lane_count_i         (lane_count),
+      .hint_stale_i         (hint_stale_q),
       .start_req_o          (start_req),
       .load_req_o           (load_req),
       .irq_enable_o         (irq_enable),
@@ -166,8 +177,10 @@ module ftb_job
       .write_data_o         (write_data),
       .fov_gaze_o           (fov_gaze),
       .fov_radii_o          (fov_radii),
+      .hint_stale_clear_o   (hint_stale_clear),
       .origin_bad_o         (origin_bad),
       .scale_bad_o          (scale_bad),
+      .hint_overlap_o       (hint_overlap),
       .tiles_total_o        (tiles_total),
       .scene_base_o         (scene_base),
       .frame_accept_i       (frame_accept),
@@ -185,10 +198,15 @@ module ftb_job
       && !loading && !load_pending_q && origin_bad;
   assign refuse_scale    = start_req && !queue_enable && !frame_busy_q && scene_valid_q
       && !loading && !load_pending_q && !origin_bad && scale_bad;
-  assign register_accept = start_req && !queue_enable && !refuse_busy && !refuse_no_scene
-      && !refuse_origin && !refuse_scale;
+  assign refuse_hint_overlap = start_req && !queue_enable && !frame_busy_q && scene_valid_q
+      && !loading && !load_pending_q && !origin_bad && !scale_bad && hint_overlap;
+  assign start_refused = refuse_busy || refuse_no_scene || refuse_origin || refuse_scale
+      || refuse_hint_overlap;
+  assign register_accept = start_req && !queue_enable && !start_refused;
   assign frame_accept = register_accept || queue_frame_start;
-  assign frame_done = frame_busy_q && (tiles_left_q == '0);
+
+  // the frame also waits for its last hint read to return
+  assign frame_done = frame_busy_q && (tiles_left_q == '0) && hint_idle_i;
 
   // scene load, taken after a frame start of the same write
   assign engine_idle = !frame_busy_q && !loading && slots_idle_i && marcher_idle_i && tagmgr_idle_i;
@@ -233,21 +251,23 @@ module ftb_job
 
   // interrupts, an event wins over a clearing write
   always_comb begin
-    irq_set                     = '0;
-    irq_set[IRQ_FRAME_DONE]     = frame_done;
-    irq_set[IRQ_SCENE_DONE]     = loader_done;
-    irq_set[IRQ_ERR_MLP_TAG]    = mlp_tag_error_i;
-    irq_set[IRQ_ERR_AXI_READ]   = loader_done && loader_error;
-    irq_set[IRQ_ERR_AXI_WRITE]  = pixel_write_error_i;
-    irq_set[IRQ_ERR_NO_SCENE]   = refuse_no_scene || queue_no_scene;
-    irq_set[IRQ_ERR_ORIGIN]     = refuse_origin;
-    irq_set[IRQ_ERR_LOAD_BUSY]  = load_refuse;
-    irq_set[IRQ_ERR_START_BUSY] = refuse_busy;
-    irq_set[IRQ_QUEUE_EMPTY]    = queue_empty;
-    irq_set[IRQ_ERR_DESC_READ]  = queue_read_error;
-    irq_set[IRQ_ERR_DESC_BAD]   = queue_bad;
-    irq_set[IRQ_ERR_QUEUE_BUSY] = refuse_queue;
-    irq_set[IRQ_ERR_SCALE]      = refuse_scale;
+    irq_set                       = '0;
+    irq_set[IRQ_FRAME_DONE]       = frame_done;
+    irq_set[IRQ_SCENE_DONE]       = loader_done;
+    irq_set[IRQ_ERR_MLP_TAG]      = mlp_tag_error_i;
+    irq_set[IRQ_ERR_AXI_READ]     = loader_done && loader_error;
+    irq_set[IRQ_ERR_AXI_WRITE]    = pixel_write_error_i;
+    irq_set[IRQ_ERR_NO_SCENE]     = refuse_no_scene || queue_no_scene;
+    irq_set[IRQ_ERR_ORIGIN]       = refuse_origin;
+    irq_set[IRQ_ERR_LOAD_BUSY]    = load_refuse;
+    irq_set[IRQ_ERR_START_BUSY]   = refuse_busy;
+    irq_set[IRQ_QUEUE_EMPTY]      = queue_empty;
+    irq_set[IRQ_ERR_DESC_READ]    = queue_read_error;
+    irq_set[IRQ_ERR_DESC_BAD]     = queue_bad;
+    irq_set[IRQ_ERR_QUEUE_BUSY]   = refuse_queue;
+    irq_set[IRQ_ERR_SCALE]        = refuse_scale;
+    irq_set[IRQ_ERR_HINT_OVERLAP] = refuse_hint_overlap;
+    irq_set[IRQ_ERR_HINT_READ]    = hint_read_error_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -259,6 +279,17 @@ module ftb_job
   end
 
   assign irq_o = |(irq_status_q & irq_enable);
+
+  // HINT_STATUS.STALE, an error wins over a clearing write as in IRQ_STATUS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_stale_q <= 1'b0;
+    end else if (hint_write_error_i) begin
+      hint_stale_q <= 1'b1;
+    end else if (hint_stale_clear) begin
+      hint_stale_q <= 1'b0;
+    end
+  end
 
   ftb_job_perf u_perf (
       .clk_i       (clk_i),
@@ -347,7 +378,17 @@ module ftb_job
   `FTB_ASSERT(frame_after_load_writes, frame_accept |-> !load_writes_pending)
   `FTB_ASSERT(pending_not_loading, !(loading && load_pending_q))
   `FTB_ASSERT(one_refusal, $onehot0({refuse_queue && start_req, refuse_busy, refuse_no_scene,
-                                     refuse_origin, refuse_scale, register_accept}))
+                                     refuse_origin, refuse_scale, refuse_hint_overlap,
+                                     register_accept}))
+  `FTB_ASSERT(start_decided, start_req |-> refuse_queue || start_refused || register_accept)
+  `FTB_ASSERT(refusal_changes_nothing, start_refused |=> !frame_start_o && $stable(cfg_o))
+  `FTB_ASSERT(stale_rises_on_error, !hint_stale_q && !hint_write_error_i |=> !hint_stale_q)
+  `FTB_ASSERT(stale_set_by_error, hint_write_error_i |=> hint_stale_q)
+  `FTB_ASSERT(stale_falls_on_clear, hint_stale_q && !hint_stale_clear |=> hint_stale_q)
+  `FTB_ASSERT(done_after_hint_reads, frame_done |-> hint_idle_i)
+  `FTB_ASSERT(read_error_flagged, hint_read_error_i |=> irq_status_q[IRQ_ERR_HINT_READ])
+  `FTB_COVER(stale_error_beats_clear, hint_write_error_i && hint_stale_clear)
+  `FTB_COVER(frame_end_held_by_hints, frame_busy_q && (tiles_left_q == '0) && !hint_idle_i)
   `FTB_ASSERT(one_load_source, !(load_start && queue_load_start))
   `FTB_ASSERT_KNOWN(irq_known, irq_o)
   `FTB_COVER(frame_refused_busy, refuse_busy)

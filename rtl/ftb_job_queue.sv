@@ -69,6 +69,9 @@ module ftb_job_queue
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - APB_DATA_W;
   localparam logic signed [FIX_W:0] ORIGIN_MIN = -25'sh40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_LIMIT = 25'sh48_0000;
+  localparam int unsigned SURFACE_W = AXI_ADDR_W - 12;
+  localparam int unsigned PAGE_SHIFT = 12 - $clog2(HINT_TILE_BYTES);
+  localparam int unsigned NEAR_W = TILE_COUNT_W - PAGE_SHIFT;
 
   typedef enum logic [2:0] {
     QueueIdle,
@@ -86,6 +89,15 @@ module ftb_job_queue
 
   function automatic int unsigned lane_of(logic [APB_ADDR_W-1:0] offset);
     return (int'(offset) / 4) % WORDS_PER_BEAT;
+  endfunction
+
+  // the overlap rule at full width, for the checks only
+  function automatic logic overlap_of(logic [1:0] read_write, logic [AXI_ADDR_W-1:0] base,
+                                      logic [AXI_ADDR_W-1:0] prev_base, logic [TILES_W-1:0] width,
+                                      logic [TILES_W-1:0] height);
+    logic [AXI_ADDR_W:0] distance;
+    distance = (base > prev_base) ? base - prev_base : prev_base - base;
+    return (&read_write) && (distance < (AXI_ADDR_W + 1)'(HINT_TILE_BYTES) * width * height);
   endfunction
 
   // registers
@@ -136,6 +148,16 @@ module ftb_job_queue
   logic scale_bad_q;
   logic scale_bad_next;
   logic malformed_q;
+  logic hint_address_bad_q;
+  logic [SURFACE_W:0] hint_distance;
+  logic [SURFACE_W-1:0] hint_distance_neg;
+  logic hint_near_q;
+  logic [NEAR_W-1:0] hint_distance_q;
+  logic [TILE_COUNT_W-1:0] tiles_product_q;
+  logic hint_overlap;
+  logic hint_bad;
+  logic hint_bad_q;
+  logic hint_bad_next;
   logic [TILE_COUNT_W-1:0] tiles_q;
   logic ready;
   logic fault;
@@ -258,6 +280,27 @@ module ftb_job_queue
 
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
+      if (beat_q == beat_of(REG_HINT_CTRL)) begin
+        desc_q.hint_read <= beat_words[lane_of(REG_HINT_CTRL)][HINT_CTRL_READ_BIT];
+        desc_q.hint_write <= beat_words[lane_of(REG_HINT_CTRL)][HINT_CTRL_WRITE_BIT];
+        desc_q.dilate <= beat_words[lane_of(REG_HINT_CTRL)][HINT_CTRL_DILATE_LSB+:DILATE_W];
+        desc_q.refresh <= beat_words[lane_of(REG_HINT_CTRL)][HINT_CTRL_REFRESH_LSB+:REFRESH_W];
+        desc_q.phase <= beat_words[lane_of(REG_HINT_CTRL)][HINT_CTRL_PHASE_LSB+:PHASE_W];
+        desc_q.margin <= beat_words[lane_of(REG_MARGIN)][FIX_W-1:0];
+        desc_q.alpha_floor <= beat_words[lane_of(REG_ALPHA_FLOOR)][FLOOR_W-1:0];
+      end
+      if (beat_q == beat_of(REG_HINT_BASE_LO)) begin
+        desc_q.hint_base <= {
+          beat_words[lane_of(REG_HINT_BASE_HI)][BASE_HI_W-1:0],
+          beat_words[lane_of(REG_HINT_BASE_LO)]
+        };
+      end
+      if (beat_q == beat_of(REG_PREV_HINT_BASE_LO)) begin
+        desc_q.prev_hint_base <= {
+          beat_words[lane_of(REG_PREV_HINT_BASE_HI)][BASE_HI_W-1:0],
+          beat_words[lane_of(REG_PREV_HINT_BASE_LO)]
+        };
+      end
       if (beat_q == beat_of(REG_SCENE_BASE_LO)) begin
         scene_base_q <= {
           beat_words[lane_of(REG_SCENE_BASE_HI)][BASE_HI_W-1:0],
@@ -359,21 +402,56 @@ module ftb_job_queue
   assign bad_next = (state_q == QueueCheck) ? bad : bad_q;
   assign scale_bad_next = (state_q == QueueCheck) ? scale_bad : scale_bad_q;
 
-  // The scale check counts only at version 2 as FORMAT stands in the cycle the frame would be
-  // accepted. It is combined with the version from the next values of both, so that the start
-  // decision reads one flop as it did before the check.
+  // Hint surfaces, checked from stages that follow the descriptor fields every cycle. The
+  // previous hint base comes with beat 5 and the tile counts with beat 2, so both stages have
+  // settled by the check cycle, which is at least two cycles after beat 5.
+  assign hint_distance = {1'b0, desc_q.hint_base[AXI_ADDR_W-1:12]}
+      - {1'b0, desc_q.prev_hint_base[AXI_ADDR_W-1:12]};
+  assign hint_distance_neg = desc_q.prev_hint_base[AXI_ADDR_W-1:12]
+      - desc_q.hint_base[AXI_ADDR_W-1:12];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_near_q        <= 1'b0;
+      hint_distance_q    <= '0;
+      tiles_product_q    <= '0;
+      hint_address_bad_q <= 1'b0;
+    end else begin
+      if (hint_distance[SURFACE_W]) begin
+        hint_near_q     <= hint_distance_neg[SURFACE_W-1:NEAR_W] == '0;
+        hint_distance_q <= hint_distance_neg[NEAR_W-1:0];
+      end else begin
+        hint_near_q     <= hint_distance[SURFACE_W-1:NEAR_W] == '0;
+        hint_distance_q <= hint_distance[NEAR_W-1:0];
+      end
+      tiles_product_q <= TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles);
+      hint_address_bad_q <= |{desc_q.hint_base[11:0], desc_q.prev_hint_base[11:0]};
+    end
+  end
+
+  assign hint_overlap = desc_q.hint_read && desc_q.hint_write && hint_near_q
+      && ({hint_distance_q, PAGE_SHIFT'(0)} < tiles_product_q);
+  assign hint_bad = hint_address_bad_q || hint_overlap;
+  assign hint_bad_next = (state_q == QueueCheck) ? hint_bad : hint_bad_q;
+
+  // The scale check counts from version 2 and the hint checks at version 3, as FORMAT stands in
+  // the cycle the frame would be accepted. They are combined with the version from the next
+  // values of each, so that the start decision reads one flop as it did before the checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bad_q       <= 1'b0;
       scale_bad_q <= 1'b0;
+      hint_bad_q  <= 1'b0;
       malformed_q <= 1'b0;
       tiles_q     <= '0;
     end else begin
-      bad_q       <= bad_next;
+      bad_q <= bad_next;
       scale_bad_q <= scale_bad_next;
-      malformed_q <= bad_next || (scale_bad_next && (format_next == DESC_VERSION_INT8));
+      hint_bad_q <= hint_bad_next;
+      malformed_q <= bad_next || (scale_bad_next && (format_next >= DESC_VERSION_INT8))
+          || (hint_bad_next && (format_next == DESC_VERSION_HINT));
       if (state_q == QueueCheck) begin
-        tiles_q <= TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles);
+        tiles_q <= tiles_product_q;
       end
     end
   end
@@ -463,10 +541,21 @@ module ftb_job_queue
   end
 
   // words and bits beyond the ring's version are dropped as FORMAT stands in the accept cycle,
-  // so stale ring contents written for an older block cannot turn foveation or INT8 on
+  // so stale ring contents written for an older block cannot turn foveation, INT8 or hints on
   always_comb begin
     cfg_o = desc_q;
-    if (format_q != DESC_VERSION_INT8) begin
+    if (format_q != DESC_VERSION_HINT) begin
+      cfg_o.hint_read      = 1'b0;
+      cfg_o.hint_write     = 1'b0;
+      cfg_o.dilate         = DILATE_RESET;
+      cfg_o.refresh        = '0;
+      cfg_o.phase          = '0;
+      cfg_o.margin         = MARGIN_RESET;
+      cfg_o.alpha_floor    = '0;
+      cfg_o.hint_base      = '0;
+      cfg_o.prev_hint_base = '0;
+    end
+    if (format_q < DESC_VERSION_INT8) begin
       for (int l = 0; l < NUM_LEVELS; l++) begin
         cfg_o.level[l].int8  = 1'b0;
         cfg_o.level[l].scale = LEVEL_SCALE_RESET;
@@ -504,10 +593,18 @@ module ftb_job_queue
       no_ring_write_while_running,
       (base_lo_write_i || base_hi_write_i || size_write_i || cons_write_i) |-> !running && !frame_busy_i)
   `FTB_ASSERT(halt_implies_enable, halted_q |-> enable_q)
-  `FTB_ASSERT(malformed_at_version,
-              malformed_q == (bad_q || (scale_bad_q && (format_q == DESC_VERSION_INT8))))
-  `FTB_ASSERT(format_listed,
-              format_q inside {DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8})
+  `FTB_ASSERT(
+      malformed_at_version,
+      malformed_q == (bad_q || (scale_bad_q && (format_q >= DESC_VERSION_INT8)) || (hint_bad_q && (format_q == DESC_VERSION_HINT))))
+  `FTB_ASSERT(
+      hint_check_settled,
+      state_q == QueueCheck |-> hint_overlap == overlap_of(
+      {desc_q.hint_read, desc_q.hint_write}, {desc_q.hint_base[AXI_ADDR_W-1:12], 12'h000},
+      {desc_q.prev_hint_base[AXI_ADDR_W-1:12], 12'h000}, desc_q.width_tiles, desc_q.height_tiles
+      ) && (tiles_product_q == TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles)) && hint_address_bad_q == |{desc_q.hint_base[11:0], desc_q.prev_hint_base[11:0]})
+  `FTB_ASSERT(
+      no_hints_below_version_3,
+      frame_start_o && (format_q != DESC_VERSION_HINT) |-> !cfg_o.hint_read && !cfg_o.hint_write)
   `FTB_ASSERT(indices_in_ring, (prod_q <= size_q) && (cons_q <= size_q))
   `FTB_ASSERT(halt_between_frames, halt |-> !queue_frame_q)
   `FTB_ASSERT(cons_only_on_queue_done,

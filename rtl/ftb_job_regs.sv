@@ -36,6 +36,7 @@ module ftb_job_regs
     input logic          [   NUM_IRQ-1:0]                                    irq_status_i,
     input logic          [  NUM_PERF-1:0][   APB_DATA_W-1:0]                 perf_count_i,
     input logic          [ NUM_LANES-1:0][NUM_LANE_PERF-1:0][APB_DATA_W-1:0] lane_count_i,
+    input logic                                                              hint_stale_i,
 
     // register writes
     output logic                  start_req_o,
@@ -51,10 +52,12 @@ module ftb_job_regs
     output logic [APB_DATA_W-1:0] write_data_o,
     output logic [APB_DATA_W-1:0] fov_gaze_o,
     output logic [APB_DATA_W-1:0] fov_radii_o,
+    output logic                  hint_stale_clear_o,
 
     // frame setup
     output logic                        origin_bad_o,
     output logic                        scale_bad_o,
+    output logic                        hint_overlap_o,
     output logic       [ 2*TILES_W-1:0] tiles_total_o,
     output logic       [AXI_ADDR_W-1:0] scene_base_o,
     input  logic                        frame_accept_i,
@@ -68,6 +71,9 @@ module ftb_job_regs
   localparam int unsigned BASE_LO_W = 20;
   localparam int unsigned BASE_HI_W = AXI_ADDR_W - 32;
   localparam int unsigned TILE_COUNT_W = 2 * TILES_W;
+  localparam int unsigned SURFACE_W = AXI_ADDR_W - 12;
+  localparam int unsigned PAGE_SHIFT = 12 - $clog2(HINT_TILE_BYTES);
+  localparam int unsigned NEAR_W = TILE_COUNT_W - PAGE_SHIFT;
 
   localparam int unsigned LEVEL_RES_RESET[NUM_LEVELS] = '{
       16,
@@ -102,12 +108,17 @@ module ftb_job_regs
   localparam logic [WORD_W-1:0] W_STATUS = REG_STATUS[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_IRQ_STATUS = REG_IRQ_STATUS[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_IRQ_ENABLE = REG_IRQ_ENABLE[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_HINT_CTRL = REG_HINT_CTRL[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_MARGIN = REG_MARGIN[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_ALPHA_FLOOR = REG_ALPHA_FLOOR[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_SCENE_BASE_LO = REG_SCENE_BASE_LO[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_SCENE_BASE_HI = REG_SCENE_BASE_HI[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_RGBA_BASE_LO = REG_RGBA_BASE_LO[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_RGBA_BASE_HI = REG_RGBA_BASE_HI[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DEPTH_BASE_LO = REG_DEPTH_BASE_LO[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DEPTH_BASE_HI = REG_DEPTH_BASE_HI[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_HINT_BASE_LO = REG_HINT_BASE_LO[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_HINT_BASE_HI = REG_HINT_BASE_HI[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_IMG_TILES = REG_IMG_TILES[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_PRINCIPAL = REG_PRINCIPAL[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_INV_FX = REG_INV_FX[APB_ADDR_W-1:2];
@@ -122,6 +133,8 @@ module ftb_job_regs
   localparam logic [WORD_W-1:0] W_BG_RG = REG_BG_RG[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_BG_B = REG_BG_B[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_HASH_K0 = REG_HASH_K0[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_PREV_HINT_BASE_LO = REG_PREV_HINT_BASE_LO[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_PREV_HINT_BASE_HI = REG_PREV_HINT_BASE_HI[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_FOV_CTRL = REG_FOV_CTRL[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_FOV_GAZE = REG_FOV_GAZE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_FOV_RADII = REG_FOV_RADII[APB_ADDR_W-1:2];
@@ -136,6 +149,16 @@ module ftb_job_regs
   localparam logic [WORD_W-1:0] W_DQ_SIZE = REG_DQ_SIZE[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DQ_PROD = REG_DQ_PROD[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_DQ_CONS = REG_DQ_CONS[APB_ADDR_W-1:2];
+  localparam logic [WORD_W-1:0] W_HINT_STATUS = REG_HINT_STATUS[APB_ADDR_W-1:2];
+
+  // the overlap rule at full width, for the checks only
+  function automatic logic overlap_of(logic [1:0] read_write, logic [AXI_ADDR_W-1:0] base,
+                                      logic [AXI_ADDR_W-1:0] prev_base, logic [TILES_W-1:0] width,
+                                      logic [TILES_W-1:0] height);
+    logic [AXI_ADDR_W:0] distance;
+    distance = (base > prev_base) ? base - prev_base : prev_base - base;
+    return (&read_write) && (distance < (AXI_ADDR_W + 1)'(HINT_TILE_BYTES) * width * height);
+  endfunction
 
   // apb
   logic access;
@@ -151,7 +174,6 @@ module ftb_job_regs
   logic addr_read_only;
   logic addr_ring;
   logic index_error;
-  logic format_error;
   logic access_error;
   logic [APB_DATA_W-1:0] read_word;
   logic [APB_DATA_W-1:0] strobe_mask;
@@ -186,6 +208,17 @@ module ftb_job_regs
   logic [GAZE_W-1:0] gaze_y_q;
   logic [RADIUS_W-1:0] radius1_q;
   logic [RADIUS_W-1:0] radius2_q;
+  logic hint_read_q;
+  logic hint_write_q;
+  logic [DILATE_W-1:0] dilate_q;
+  logic [REFRESH_W-1:0] refresh_q;
+  logic [PHASE_W-1:0] phase_q;
+  logic [FIX_W-1:0] margin_q;
+  logic [FLOOR_W-1:0] alpha_floor_q;
+  logic [BASE_LO_W-1:0] hint_lo_q;
+  logic [BASE_HI_W-1:0] hint_hi_q;
+  logic [BASE_LO_W-1:0] prev_hint_lo_q;
+  logic [BASE_HI_W-1:0] prev_hint_hi_q;
   logic [NUM_IRQ-1:0] irq_enable_q;
   logic start_req_q;
   logic load_req_q;
@@ -194,7 +227,13 @@ module ftb_job_regs
   logic scale_bad;
   logic scale_bad_q;
   logic [TILE_COUNT_W-1:0] tiles_total_q;
+  logic [SURFACE_W:0] hint_distance;
+  logic [SURFACE_W-1:0] hint_distance_neg;
+  logic hint_near_q;
+  logic [NEAR_W-1:0] hint_distance_q;
+  logic hint_overlap_q;
   frame_cfg_t cfg_d;
+  frame_cfg_t cfg_src;
   frame_cfg_t cfg_q;
   logic [WORD_W-1:0] lane_word;
   logic [LANE_FIELD_W-1:0] lane_field;
@@ -259,7 +298,7 @@ module ftb_job_regs
           addr_read_only = 1'b1;
           read_word      = FTB_ID_VALUE;
         end
-        W_CTRL:          read_word = '0;
+        W_CTRL:              read_word = '0;
         W_STATUS: begin
           addr_read_only                  = 1'b1;
           read_word[STATUS_FRAME_BUSY]    = frame_busy_i;
@@ -270,29 +309,43 @@ module ftb_job_regs
           read_word[STATUS_QUEUE_RUNNING] = queue_running_i;
           read_word[STATUS_QUEUE_HALTED]  = queue_halted_i;
         end
-        W_IRQ_STATUS:    read_word = APB_DATA_W'(irq_status_i);
-        W_IRQ_ENABLE:    read_word = APB_DATA_W'(irq_enable_q);
-        W_SCENE_BASE_LO: read_word = {scene_lo_q, 12'h000};
-        W_SCENE_BASE_HI: read_word = APB_DATA_W'(scene_hi_q);
-        W_RGBA_BASE_LO:  read_word = {rgba_lo_q, 12'h000};
-        W_RGBA_BASE_HI:  read_word = APB_DATA_W'(rgba_hi_q);
-        W_DEPTH_BASE_LO: read_word = {depth_lo_q, 12'h000};
-        W_DEPTH_BASE_HI: read_word = APB_DATA_W'(depth_hi_q);
-        W_IMG_TILES:     read_word = APB_DATA_W'({height_tiles_q, width_tiles_q});
-        W_PRINCIPAL:     read_word = principal_q;
-        W_INV_FX:        read_word = APB_DATA_W'(inv_fx_q);
-        W_INV_FY:        read_word = APB_DATA_W'(inv_fy_q);
-        W_DT:            read_word = APB_DATA_W'(dt_q);
-        W_SEG_TABLE0:    read_word = seg_table_q[0];
-        W_SEG_TABLE1:    read_word = seg_table_q[1];
-        W_CONTACT:       read_word = APB_DATA_W'(contact_q);
-        W_T_THRESH:      read_word = APB_DATA_W'(t_thresh_q);
-        W_DEPTH_SCALE:   read_word = APB_DATA_W'(depth_scale_q);
-        W_BG_RG:         read_word = bg_rg_q;
-        W_BG_B:          read_word = APB_DATA_W'(bg_b_q);
-        W_FOV_CTRL:      read_word[FOV_CTRL_ENABLE] = fov_enable_q;
-        W_FOV_GAZE:      read_word = {gaze_y_q, gaze_x_q};
-        W_FOV_RADII:     read_word = {radius2_q, radius1_q};
+        W_IRQ_STATUS:        read_word = APB_DATA_W'(irq_status_i);
+        W_IRQ_ENABLE:        read_word = APB_DATA_W'(irq_enable_q);
+        W_HINT_CTRL: begin
+          read_word[HINT_CTRL_READ_BIT]               = hint_read_q;
+          read_word[HINT_CTRL_WRITE_BIT]              = hint_write_q;
+          read_word[HINT_CTRL_DILATE_LSB+:DILATE_W]   = dilate_q;
+          read_word[HINT_CTRL_REFRESH_LSB+:REFRESH_W] = refresh_q;
+          read_word[HINT_CTRL_PHASE_LSB+:PHASE_W]     = phase_q;
+        end
+        W_MARGIN:            read_word = APB_DATA_W'(margin_q);
+        W_ALPHA_FLOOR:       read_word = APB_DATA_W'(alpha_floor_q);
+        W_HINT_BASE_LO:      read_word = {hint_lo_q, 12'h000};
+        W_HINT_BASE_HI:      read_word = APB_DATA_W'(hint_hi_q);
+        W_PREV_HINT_BASE_LO: read_word = {prev_hint_lo_q, 12'h000};
+        W_PREV_HINT_BASE_HI: read_word = APB_DATA_W'(prev_hint_hi_q);
+        W_HINT_STATUS:       read_word[HINT_STATUS_STALE] = hint_stale_i;
+        W_SCENE_BASE_LO:     read_word = {scene_lo_q, 12'h000};
+        W_SCENE_BASE_HI:     read_word = APB_DATA_W'(scene_hi_q);
+        W_RGBA_BASE_LO:      read_word = {rgba_lo_q, 12'h000};
+        W_RGBA_BASE_HI:      read_word = APB_DATA_W'(rgba_hi_q);
+        W_DEPTH_BASE_LO:     read_word = {depth_lo_q, 12'h000};
+        W_DEPTH_BASE_HI:     read_word = APB_DATA_W'(depth_hi_q);
+        W_IMG_TILES:         read_word = APB_DATA_W'({height_tiles_q, width_tiles_q});
+        W_PRINCIPAL:         read_word = principal_q;
+        W_INV_FX:            read_word = APB_DATA_W'(inv_fx_q);
+        W_INV_FY:            read_word = APB_DATA_W'(inv_fy_q);
+        W_DT:                read_word = APB_DATA_W'(dt_q);
+        W_SEG_TABLE0:        read_word = seg_table_q[0];
+        W_SEG_TABLE1:        read_word = seg_table_q[1];
+        W_CONTACT:           read_word = APB_DATA_W'(contact_q);
+        W_T_THRESH:          read_word = APB_DATA_W'(t_thresh_q);
+        W_DEPTH_SCALE:       read_word = APB_DATA_W'(depth_scale_q);
+        W_BG_RG:             read_word = bg_rg_q;
+        W_BG_B:              read_word = APB_DATA_W'(bg_b_q);
+        W_FOV_CTRL:          read_word[FOV_CTRL_ENABLE] = fov_enable_q;
+        W_FOV_GAZE:          read_word = {gaze_y_q, gaze_x_q};
+        W_FOV_RADII:         read_word = {radius2_q, radius1_q};
         W_DQ_CTRL: begin
           read_word[DQ_CTRL_ENABLE] = queue_enable_i;
           read_word[DQ_CTRL_FORMAT+:DQ_FORMAT_W] = queue_format_i;
@@ -309,12 +362,12 @@ module ftb_job_regs
           addr_ring = 1'b1;
           read_word = APB_DATA_W'(queue_size_i);
         end
-        W_DQ_PROD:       read_word = APB_DATA_W'(queue_prod_i);
+        W_DQ_PROD:           read_word = APB_DATA_W'(queue_prod_i);
         W_DQ_CONS: begin
           addr_ring = 1'b1;
           read_word = APB_DATA_W'(queue_cons_i);
         end
-        default:         addr_listed = 1'b0;
+        default:             addr_listed = 1'b0;
       endcase
     end
   end
@@ -324,14 +377,9 @@ module ftb_job_regs
       && (pwdata_i[DQ_INDEX_W-1:0] > queue_size_i)) || ((word == W_DQ_SIZE)
       && ((pwdata_i[DQ_INDEX_W-1:0] < queue_prod_i) || (pwdata_i[DQ_INDEX_W-1:0] < queue_cons_i))));
 
-  // FORMAT has no version 3
-  assign format_error = pstrb_i[0] && (word == W_DQ_CTRL)
-      && (pwdata_i[DQ_CTRL_FORMAT+:DQ_FORMAT_W] == DQ_FORMAT_W'(3));
-
   // the ring registers are locked while the queue runs or a frame is busy
   assign access_error = !addr_listed || (paddr_q[1:0] != 2'b00) || (pwrite_q && addr_read_only)
-      || (pwrite_q && addr_ring && (queue_running_i || frame_busy_i)) || (pwrite_q && index_error)
-      || (pwrite_q && format_error);
+      || (pwrite_q && addr_ring && (queue_running_i || frame_busy_i)) || (pwrite_q && index_error);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,12 +440,23 @@ module ftb_job_regs
         level_q[l].int8  <= 1'b0;
         level_q[l].scale <= LEVEL_SCALE_RESET;
       end
-      irq_enable_q <= '0;
-      fov_enable_q <= 1'b0;
-      gaze_x_q     <= '0;
-      gaze_y_q     <= '0;
-      radius1_q    <= '0;
-      radius2_q    <= '0;
+      irq_enable_q   <= '0;
+      fov_enable_q   <= 1'b0;
+      gaze_x_q       <= '0;
+      gaze_y_q       <= '0;
+      radius1_q      <= '0;
+      radius2_q      <= '0;
+      hint_read_q    <= 1'b0;
+      hint_write_q   <= 1'b0;
+      dilate_q       <= DILATE_RESET;
+      refresh_q      <= '0;
+      phase_q        <= '0;
+      margin_q       <= MARGIN_RESET;
+      alpha_floor_q  <= '0;
+      hint_lo_q      <= '0;
+      hint_hi_q      <= '0;
+      prev_hint_lo_q <= '0;
+      prev_hint_hi_q <= '0;
     end else if (write_en) begin
       if ((word >= W_POSE_BASE) && (word < W_POSE_BASE + WORD_W'(NUM_POSE))) begin
         pose_q[4'(word-W_POSE_BASE)] <= merged[FIX_W-1:0];
@@ -412,29 +471,29 @@ module ftb_job_regs
         hash_k_q[2'(word-W_HASH_K0)] <= merged;
       end
       case (word)
-        W_IRQ_ENABLE: irq_enable_q <= merged[NUM_IRQ-1:0];
-        W_SCENE_BASE_LO: scene_lo_q <= merged[31:12];
-        W_SCENE_BASE_HI: scene_hi_q <= merged[BASE_HI_W-1:0];
-        W_RGBA_BASE_LO: rgba_lo_q <= merged[31:12];
-        W_RGBA_BASE_HI: rgba_hi_q <= merged[BASE_HI_W-1:0];
-        W_DEPTH_BASE_LO: depth_lo_q <= merged[31:12];
-        W_DEPTH_BASE_HI: depth_hi_q <= merged[BASE_HI_W-1:0];
+        W_IRQ_ENABLE:        irq_enable_q <= merged[NUM_IRQ-1:0];
+        W_SCENE_BASE_LO:     scene_lo_q <= merged[31:12];
+        W_SCENE_BASE_HI:     scene_hi_q <= merged[BASE_HI_W-1:0];
+        W_RGBA_BASE_LO:      rgba_lo_q <= merged[31:12];
+        W_RGBA_BASE_HI:      rgba_hi_q <= merged[BASE_HI_W-1:0];
+        W_DEPTH_BASE_LO:     depth_lo_q <= merged[31:12];
+        W_DEPTH_BASE_HI:     depth_hi_q <= merged[BASE_HI_W-1:0];
         W_IMG_TILES: begin
           width_tiles_q  <= merged[TILES_W-1:0];
           height_tiles_q <= merged[2*TILES_W-1:TILES_W];
         end
-        W_PRINCIPAL: principal_q <= merged;
-        W_INV_FX: inv_fx_q <= merged[FIX_W-1:0];
-        W_INV_FY: inv_fy_q <= merged[FIX_W-1:0];
-        W_DT: dt_q <= merged[FIX_W-1:0];
-        W_SEG_TABLE0: seg_table_q[0] <= merged;
-        W_SEG_TABLE1: seg_table_q[1] <= merged;
-        W_CONTACT: contact_q <= merged[3:0];
-        W_T_THRESH: t_thresh_q <= merged[FIX_W-1:0];
-        W_DEPTH_SCALE: depth_scale_q <= merged[DEPTH_W-1:0];
-        W_BG_RG: bg_rg_q <= merged;
-        W_BG_B: bg_b_q <= merged[15:0];
-        W_FOV_CTRL: fov_enable_q <= merged[FOV_CTRL_ENABLE];
+        W_PRINCIPAL:         principal_q <= merged;
+        W_INV_FX:            inv_fx_q <= merged[FIX_W-1:0];
+        W_INV_FY:            inv_fy_q <= merged[FIX_W-1:0];
+        W_DT:                dt_q <= merged[FIX_W-1:0];
+        W_SEG_TABLE0:        seg_table_q[0] <= merged;
+        W_SEG_TABLE1:        seg_table_q[1] <= merged;
+        W_CONTACT:           contact_q <= merged[3:0];
+        W_T_THRESH:          t_thresh_q <= merged[FIX_W-1:0];
+        W_DEPTH_SCALE:       depth_scale_q <= merged[DEPTH_W-1:0];
+        W_BG_RG:             bg_rg_q <= merged;
+        W_BG_B:              bg_b_q <= merged[15:0];
+        W_FOV_CTRL:          fov_enable_q <= merged[FOV_CTRL_ENABLE];
         W_FOV_GAZE: begin
           gaze_x_q <= merged[GAZE_W-1:0];
           gaze_y_q <= merged[2*GAZE_W-1:GAZE_W];
@@ -443,7 +502,20 @@ module ftb_job_regs
           radius1_q <= merged[RADIUS_W-1:0];
           radius2_q <= merged[2*RADIUS_W-1:RADIUS_W];
         end
-        default: ;
+        W_HINT_CTRL: begin
+          hint_read_q  <= merged[HINT_CTRL_READ_BIT];
+          hint_write_q <= merged[HINT_CTRL_WRITE_BIT];
+          dilate_q     <= merged[HINT_CTRL_DILATE_LSB+:DILATE_W];
+          refresh_q    <= merged[HINT_CTRL_REFRESH_LSB+:REFRESH_W];
+          phase_q      <= merged[HINT_CTRL_PHASE_LSB+:PHASE_W];
+        end
+        W_MARGIN:            margin_q <= merged[FIX_W-1:0];
+        W_ALPHA_FLOOR:       alpha_floor_q <= merged[FLOOR_W-1:0];
+        W_HINT_BASE_LO:      hint_lo_q <= merged[31:12];
+        W_HINT_BASE_HI:      hint_hi_q <= merged[BASE_HI_W-1:0];
+        W_PREV_HINT_BASE_LO: prev_hint_lo_q <= merged[31:12];
+        W_PREV_HINT_BASE_HI: prev_hint_hi_q <= merged[BASE_HI_W-1:0];
+        default:             ;
       endcase
     end
   end
@@ -483,15 +555,35 @@ module ftb_job_regs
     end
   end
 
+  // hint surfaces overlap when their 4 KiB page distance times 128 is below W H, which needs a
+  // distance under 512 pages
+  assign hint_distance = {1'b0, hint_hi_q, hint_lo_q} - {1'b0, prev_hint_hi_q, prev_hint_lo_q};
+  assign hint_distance_neg = {prev_hint_hi_q, prev_hint_lo_q} - {hint_hi_q, hint_lo_q};
+
+  // The overlap check takes two stages after the registers, the distance and then the compare
+  // against the registered tile count. A register write lands at least three cycles before the
+  // decision cycle of any start, since the CTRL write is a transfer of its own behind it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      origin_bad_q  <= 1'b0;
-      scale_bad_q   <= 1'b0;
-      tiles_total_q <= TILE_COUNT_W'(1);
+      origin_bad_q    <= 1'b0;
+      scale_bad_q     <= 1'b0;
+      tiles_total_q   <= TILE_COUNT_W'(1);
+      hint_near_q     <= 1'b0;
+      hint_distance_q <= '0;
+      hint_overlap_q  <= 1'b0;
     end else begin
       origin_bad_q  <= origin_bad;
       scale_bad_q   <= scale_bad;
       tiles_total_q <= width_tiles_q * height_tiles_q;
+      if (hint_distance[SURFACE_W]) begin
+        hint_near_q     <= hint_distance_neg[SURFACE_W-1:NEAR_W] == '0;
+        hint_distance_q <= hint_distance_neg[NEAR_W-1:0];
+      end else begin
+        hint_near_q     <= hint_distance[SURFACE_W-1:NEAR_W] == '0;
+        hint_distance_q <= hint_distance[NEAR_W-1:0];
+      end
+      hint_overlap_q <= hint_read_q && hint_write_q && hint_near_q
+          && ({hint_distance_q, PAGE_SHIFT'(0)} < tiles_total_q);
     end
   end
 
@@ -510,29 +602,44 @@ module ftb_job_regs
       cfg_d.trans[i]  = pose_q[4*i+3];
       cfg_d.hash_k[i] = hash_k_q[i][HASH_W-1:0];
     end
-    cfg_d.dt          = dt_q;
-    cfg_d.seg_table   = seg_table_q;
-    cfg_d.contact     = contact_q;
-    cfg_d.t_thresh    = t_thresh_q;
-    cfg_d.depth_scale = depth_scale_q;
-    cfg_d.bg[0]       = bg_rg_q[15:0];
-    cfg_d.bg[1]       = bg_rg_q[31:16];
-    cfg_d.bg[2]       = bg_b_q;
-    cfg_d.level       = level_q;
-    cfg_d.rgba_base   = {rgba_hi_q, rgba_lo_q, 12'h000};
-    cfg_d.depth_base  = {depth_hi_q, depth_lo_q, 12'h000};
-    cfg_d.fov_enable  = fov_enable_q;
-    cfg_d.gaze_x      = gaze_x_q;
-    cfg_d.gaze_y      = gaze_y_q;
-    cfg_d.radius1     = radius1_q;
-    cfg_d.radius2     = radius2_q;
+    cfg_d.dt             = dt_q;
+    cfg_d.seg_table      = seg_table_q;
+    cfg_d.contact        = contact_q;
+    cfg_d.t_thresh       = t_thresh_q;
+    cfg_d.depth_scale    = depth_scale_q;
+    cfg_d.bg[0]          = bg_rg_q[15:0];
+    cfg_d.bg[1]          = bg_rg_q[31:16];
+    cfg_d.bg[2]          = bg_b_q;
+    cfg_d.level          = level_q;
+    cfg_d.rgba_base      = {rgba_hi_q, rgba_lo_q, 12'h000};
+    cfg_d.depth_base     = {depth_hi_q, depth_lo_q, 12'h000};
+    cfg_d.fov_enable     = fov_enable_q;
+    cfg_d.gaze_x         = gaze_x_q;
+    cfg_d.gaze_y         = gaze_y_q;
+    cfg_d.radius1        = radius1_q;
+    cfg_d.radius2        = radius2_q;
+    cfg_d.hint_read      = hint_read_q;
+    cfg_d.hint_write     = hint_write_q;
+    cfg_d.dilate         = dilate_q;
+    cfg_d.refresh        = refresh_q;
+    cfg_d.phase          = phase_q;
+    cfg_d.margin         = margin_q;
+    cfg_d.alpha_floor    = alpha_floor_q;
+    cfg_d.hint_base      = {hint_hi_q, hint_lo_q, 12'h000};
+    cfg_d.prev_hint_base = {prev_hint_hi_q, prev_hint_lo_q, 12'h000};
+  end
+
+  // a frame reads no hints under STALE, for register and queue frames alike
+  always_comb begin
+    cfg_src = queue_frame_start_i ? queue_cfg_i : cfg_d;
+    cfg_src.hint_read = cfg_src.hint_read && !hint_stale_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
     end else if (frame_accept_i) begin
-      cfg_q <= queue_frame_start_i ? queue_cfg_i : cfg_d;
+      cfg_q <= cfg_src;
     end
   end
 
@@ -541,6 +648,7 @@ module ftb_job_regs
   assign load_req_o = load_req_q;
   assign origin_bad_o = origin_bad_q;
   assign scale_bad_o = scale_bad_q;
+  assign hint_overlap_o = hint_overlap_q;
   assign tiles_total_o = tiles_total_q;
   assign scene_base_o = {scene_hi_q, scene_lo_q, 12'h000};
 
@@ -556,6 +664,7 @@ module ftb_job_regs
   assign write_data_o = merged;
   assign fov_gaze_o = {gaze_y_q, gaze_x_q};
   assign fov_radii_o = {radius2_q, radius1_q};
+  assign hint_stale_clear_o = write_en && (word == W_HINT_STATUS) && write_bits[HINT_STATUS_STALE];
 
   logic unused_inputs;
   assign unused_inputs = ^pprot_i;
@@ -564,6 +673,10 @@ module ftb_job_regs
                                  ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
   `FTB_ASSERT(apb_setup_captured, first_access |-> (paddr_q == paddr_i) && (pwrite_q == pwrite_i))
   `FTB_ASSERT(cfg_held_between_starts, !frame_accept_i |=> $stable(cfg_o))
+  `FTB_ASSERT(hint_read_not_stale, frame_accept_i && hint_stale_i |=> !cfg_o.hint_read)
+  `FTB_ASSERT(hint_overlap_settled, start_req_q |-> hint_overlap_q == overlap_of(
+                                    {hint_read_q, hint_write_q}, cfg_d.hint_base,
+                                    cfg_d.prev_hint_base, width_tiles_q, height_tiles_q))
   `FTB_ASSERT_KNOWN(pready_known, pready_o)
 
 endmodule

@@ -46,12 +46,21 @@ module tb_job_queue;
   occ_box_t occ_box;
   logic irq;
 
-  // no events; an encoder cycle of '0 would read as an issue
-  perf_event_t perf_idle;
+  // no events but the hint counts a test drives; an encoder cycle of '0 would read as an issue
+  perf_event_t perf_in;
+  logic [LANE_W:0] hinted_in = '0;
+  logic [SKIP_W-1:0] skipped_in = '0;
   always_comb begin
-    perf_idle = '0;
-    perf_idle.enc_cycle = ENC_CYCLE_EMPTY;
+    perf_in = '0;
+    perf_in.enc_cycle = ENC_CYCLE_EMPTY;
+    perf_in.hinted = hinted_in;
+    perf_in.hint_skipped = skipped_in;
   end
+
+  // hint reader and writeback stand-ins
+  logic hint_read_error = 1'b0;
+  logic hint_write_error = 1'b0;
+  logic hint_idle = 1'b1;
 
   ftb_job u_dut (
       .clk_i              (clk),
@@ -74,7 +83,10 @@ module tb_job_queue;
       .slots_idle_i       (slots_idle),
       .marcher_idle_i     (1'b1),
       .tagmgr_idle_i      (1'b1),
-      .perf_event_i       (perf_idle),
+      .perf_event_i       (perf_in),
+      .hint_read_error_i  (hint_read_error),
+      .hint_write_error_i (hint_write_error),
+      .hint_idle_i        (hint_idle),
       .desc_ar_valid_o    (desc_ar_valid),
       .desc_ar_ready_i    (desc_ar_ready),
       .desc_ar_o          (desc_ar),
@@ -452,7 +464,7 @@ module tb_job_queue;
     hold_on_start = 1'b0;
   endtask
 
-  localparam logic [31:0] IdValue = 32'h4654_4203;
+  localparam logic [31:0] IdValue = 32'h4654_4204;
 
   // LEVEL: res 11:0, INT8 15, DENSE 16, SCALE 31:17, reset to FP16 with a scale of 1.0
   localparam logic [31:0] LevelMask = 32'hFFFF_8FFF;
@@ -482,6 +494,55 @@ module tb_job_queue;
   function automatic logic [31:0] dq_ctrl(int unsigned version, bit enable);
     return (32'(version) << 1) | 32'(enable);
   endfunction
+
+  // the hint registers in the order HINT_CTRL, MARGIN, ALPHA_FLOOR, HINT_BASE_LO and _HI,
+  // PREV_HINT_BASE_LO and _HI, with their reset values and writable bits
+  typedef logic [31:0] hint_words_t[7];
+  localparam logic [11:0] HintAddr[7] = '{
+      REG_HINT_CTRL,
+      REG_MARGIN,
+      REG_ALPHA_FLOOR,
+      REG_HINT_BASE_LO,
+      REG_HINT_BASE_HI,
+      REG_PREV_HINT_BASE_LO,
+      REG_PREV_HINT_BASE_HI
+  };
+  localparam hint_words_t HintReset = '{32'h10, 32'h8000, 0, 0, 0, 0, 0};
+  localparam hint_words_t HintMask = '{
+      32'h007F_0773, 32'h00FF_FFFF, 32'h003F_FFFF, 32'hFFFF_F000, 32'hFF, 32'hFFFF_F000, 32'hFF
+  };
+  localparam logic [31:0] HintRead = 32'h1;
+  localparam logic [31:0] HintWrite = 32'h2;
+
+  // the frame's hint fields as the words give them, reading only when STALE was clear
+  function automatic void expect_hints(frame_cfg_t got, hint_words_t words, bit stale, string what);
+    logic [AXI_ADDR_W-1:0] base = {words[4][7:0], words[3]};
+    logic [AXI_ADDR_W-1:0] prev_base = {words[6][7:0], words[5]};
+    if (got.hint_read !== (words[0][0] && !stale) || got.hint_write !== words[0][1]
+        || got.dilate !== words[0][6:4] || got.refresh !== words[0][10:8]
+        || got.phase !== words[0][22:16] || got.margin !== words[1][23:0]
+        || got.alpha_floor !== words[2][21:0] || got.hint_base !== base
+        || got.prev_hint_base !== prev_base)
+      fail($sformatf({"%s: read %0b write %0b dilate %0d refresh %0d phase %0d margin 0x%06h ",
+                      "floor 0x%06h bases 0x%010h 0x%010h, expected from %p with STALE %0b"}, what,
+                     got.hint_read, got.hint_write, got.dilate, got.refresh, got.phase, got.margin,
+                     got.alpha_floor, got.hint_base, got.prev_hint_base, words, stale));
+  endfunction
+
+  // legal hint words of a descriptor: aligned bases far apart, any flags
+  function automatic hint_words_t hint_legal();
+    hint_words_t words;
+    foreach (words[i]) words[i] = $urandom;
+    words[3][11:0] = '0;
+    words[5][11:0] = '0;
+    words[4][7] = 1'b0;
+    words[6][7:0] = words[4][7:0] | 8'h80;
+    return words;
+  endfunction
+
+  task automatic write_hints(hint_words_t words);
+    foreach (HintAddr[i]) write(HintAddr[i], words[i]);
+  endtask
 
   // reset values, read before anything is written
   task automatic reset_values();
@@ -517,27 +578,25 @@ module tb_job_queue;
       write(addr, level_reset(l));
     end
     write(REG_IRQ_ENABLE, '1);
-    expect_reg(REG_IRQ_ENABLE, 32'h0000_3FFF, '1, "IRQ_ENABLE with ERR_SCALE");
+    expect_reg(REG_IRQ_ENABLE, 32'h0000_FFFF, '1, "IRQ_ENABLE with the hint errors");
     write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
   endtask
 
-  // DQ_CTRL.FORMAT takes the versions 0 to 2, and a write of 3 is refused whole
+  // DQ_CTRL.FORMAT takes every version 0 to 3
   task automatic format_register();
     logic [31:0] rdata;
     bit err;
-    for (int version = 0; version < 3; version++) begin
+    for (int version = 0; version < 4; version++) begin
       write(REG_DQ_CTRL, ($urandom & ~32'h7) | dq_ctrl(version, 1'b0));
       expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, $sformatf("DQ_CTRL version %0d", version));
-      write_refused(REG_DQ_CTRL, ($urandom & ~32'h7) | dq_ctrl(3, 1'b1), "DQ_CTRL version 3");
-      expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, "DQ_CTRL after version 3 refused");
-      expect_reg(REG_STATUS, 0, StatusRunning, "queue after version 3 refused");
       apb(1'b1, REG_DQ_CTRL, '1, 4'hE, rdata, err);
       if (err) fail("DQ_CTRL write without byte 0 refused");
       expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, "DQ_CTRL written without byte 0");
     end
     write(REG_DQ_CTRL, dq_ctrl(1, 1'b1));
-    write_refused(REG_DQ_CTRL, dq_ctrl(3, 1'b0), "DQ_CTRL version 3 with the queue enabled");
-    expect_reg(REG_DQ_CTRL, dq_ctrl(1, 1'b1), '1, "DQ_CTRL enabled after version 3 refused");
+    write(REG_DQ_CTRL, dq_ctrl(3, 1'b1));
+    expect_reg(REG_DQ_CTRL, dq_ctrl(3, 1'b1), '1, "DQ_CTRL version 3 with the queue enabled");
+    expect_reg(REG_STATUS, StatusRunning, StatusRunning | StatusHalted, "queue at version 3");
     write(REG_DQ_CTRL, 0);
     expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL cleared");
   endtask
@@ -629,9 +688,9 @@ module tb_job_queue;
   function automatic void expect_levels(frame_cfg_t got, logic [31:0] words[16], int unsigned version,
                                         string what);
     for (int l = 0; l < 16; l++) begin
-      logic int8 = (version == 2) && words[l][15];
+      logic int8 = (version >= 2) && words[l][15];
       if (got.level[l].res !== words[l][11:0] || got.level[l].dense !== words[l][16]
-          || got.level[l].int8 !== int8 || (version == 2 && got.level[l].scale !== words[l][31:17]))
+          || got.level[l].int8 !== int8 || (version >= 2 && got.level[l].scale !== words[l][31:17]))
         fail($sformatf("%s: LEVEL[%0d] res 0x%03h dense %0b int8 %0b scale 0x%04h from word 0x%08h",
                        what, l, got.level[l].res, got.level[l].dense, got.level[l].int8,
                        got.level[l].scale, words[l]));
@@ -642,6 +701,7 @@ module tb_job_queue;
   task automatic queue_versions(int unsigned version);
     logic [31:0] words[RingSize][3];
     logic [31:0] levels[RingSize][16];
+    hint_words_t hints[RingSize];
     bit late[RingSize];
     logic [31:0] live_gaze = $urandom;
     logic [31:0] live_radii = $urandom;
@@ -663,9 +723,12 @@ module tb_job_queue;
         ring[e][REG_FOV_CTRL/4+w] = words[e][w];
       end
       for (int l = 0; l < 16; l++) begin
-        levels[e][l] = (version == 2) ? level_legal() : $urandom;
+        levels[e][l] = (version >= 2) ? level_legal() : $urandom;
         ring[e][REG_LEVEL_BASE/4+l] = levels[e][l];
       end
+      if (version == 3) hints[e] = hint_legal();
+      else for (int i = 0; i < 7; i++) hints[e][i] = $urandom;
+      foreach (HintAddr[i]) ring[e][HintAddr[i]/4] = hints[e][i];
     end
     write(REG_DQ_PROD, RingSize);
     write(REG_DQ_CTRL, dq_ctrl(version, 1'b1));
@@ -679,6 +742,7 @@ module tb_job_queue;
       else if (late[e]) expect_fov(started_cfg[e], words[e][0][0], live_gaze, live_radii, what);
       else expect_fov(started_cfg[e], words[e][0][0], words[e][1], words[e][2], what);
       expect_levels(started_cfg[e], levels[e], version, what);
+      expect_hints(started_cfg[e], (version == 3) ? hints[e] : HintReset, 1'b0, what);
     end
     write(REG_DQ_CTRL, 0);
     write(REG_FOV_CTRL, 0);
@@ -686,11 +750,11 @@ module tb_job_queue;
   endtask
 
   // One descriptor whose level has the given INT8 bit and scale exponent field, the other levels
-  // legal. It is malformed only at version 2 on an INT8 level with a field of 0 or 31.
+  // legal. It is malformed only from version 2 on an INT8 level with a field of 0 or 31.
   task automatic queue_scale(int unsigned version, bit int8, int unsigned exponent);
     logic [31:0] levels[16];
     int unsigned level = $urandom_range(15);
-    bit refused = (version == 2) && int8 && (exponent == 0 || exponent == 31);
+    bit refused = (version >= 2) && int8 && (exponent == 0 || exponent == 31);
     string what = $sformatf("version %0d, LEVEL[%0d] int8 %0b, exponent field %0d", version, level,
                             int8, exponent);
     wait_idle_frames();
@@ -724,16 +788,19 @@ module tb_job_queue;
     clear_irq();
   endtask
 
-  // FORMAT written around the accept cycle of a descriptor with an INT8 level whose scale exponent
-  // field is 0, from version 2 to 1 (to_fov) or from 1 to 2. The frame is judged with the version
-  // as it stands in the accept cycle: at version 1 it starts, at version 2 the queue halts there.
-  task automatic format_at_accept(bit to_fov);
+  // FORMAT written around the accept cycle of a descriptor that is malformed at some versions
+  // only: an INT8 level with a scale exponent field of 0 (from version 2) or, with hint_fault, a
+  // hint surface address with bits 11:0 set (version 3). The frame is judged with the version as
+  // it stands in the accept cycle, so it starts or the queue halts there.
+  task automatic format_at_accept(int unsigned from_version, int unsigned to_version,
+                                  bit hint_fault);
     int unsigned latency = 0;
     int unsigned accept;
     bit seen[int];
     bit taken, want_start, started_b;
-    int unsigned from_version = to_fov ? 2 : 1;
-    int unsigned to_version = to_fov ? 1 : 2;
+    bit from_bad = hint_fault ? from_version == 3 : from_version >= 2;
+    bit to_bad = hint_fault ? to_version == 3 : to_version >= 2;
+    int unsigned legal_version = from_bad ? to_version : from_version;
     steady = 1'b1;
     hold_on_start = 1'b1;
     loads_watched = 1'b0;
@@ -747,12 +814,13 @@ module tb_job_queue;
       fill(0, 1'b0, 1'b0, 1'b0);
       fill(1, 1'b0, 1'b0, 1'b0);
       ring[1][REG_RGBA_BASE_LO/4] = 32'h2400_0000;
-      ring[1][REG_LEVEL_BASE/4+$urandom_range(15)] = level_word(1'b1, 0);
+      if (hint_fault) ring[1][REG_PREV_HINT_BASE_LO/4] = 32'h7000_0000 | 32'($urandom_range(4095, 1));
+      else ring[1][REG_LEVEL_BASE/4+$urandom_range(15)] = level_word(1'b1, 0);
       started.delete();
       started_cfg.delete();
       start_cycles.delete();
       write(REG_DQ_PROD, 2);
-      write(REG_DQ_CTRL, dq_ctrl(offset < -4 ? 1 : from_version, 1'b1));
+      write(REG_DQ_CTRL, dq_ctrl(offset < -4 ? legal_version : from_version, 1'b1));
       idle(300);
       if (started.size() != 1)
         fail($sformatf("format pass %0d: %0d frames started", offset, started.size()));
@@ -777,7 +845,7 @@ module tb_job_queue;
       idle(50);
       accept = last_tile_cycle + latency - 1;
       taken = complete_cycle < accept;
-      want_start = taken == to_fov;
+      want_start = taken ? !to_bad : !from_bad;
       started_b = started.size() > 1;
       seen[int'(complete_cycle) - int'(accept)] = 1'b1;
       $display("format %0d to %0d: write completed %0d cycles from the accept cycle, started %0b",
@@ -966,6 +1034,584 @@ module tb_job_queue;
     hold_on_start = 1'b0;
   endtask
 
+  // reset values of the hint registers, counters and HINT_STATUS
+  task automatic hint_reset_values();
+    foreach (HintAddr[i])
+      expect_reg(HintAddr[i], HintReset[i], '1, $sformatf("0x%03h reset", HintAddr[i]));
+    expect_reg(REG_PERF_HINTED, 0, '1, "PERF_HINTED reset");
+    expect_reg(REG_PERF_HINT_SKIPPED, 0, '1, "PERF_HINT_SKIPPED reset");
+    expect_reg(REG_HINT_STATUS, 0, '1, "HINT_STATUS reset");
+  endtask
+
+  // read-write with byte strobes and reserved bits, then back to the reset values
+  task automatic hint_registers();
+    logic [31:0] rdata, data, mask, model;
+    logic [3:0] strobe;
+    bit err;
+    write_refused(REG_PERF_HINTED, '1, "PERF_HINTED read-only");
+    write_refused(REG_PERF_HINT_SKIPPED, '1, "PERF_HINT_SKIPPED read-only");
+    foreach (HintAddr[r]) begin
+      model = HintReset[r];
+      for (int k = 0; k < 12; k++) begin
+        data   = (k == 1) ? '1 : $urandom;
+        strobe = (k < 2) ? 4'hF : 4'($urandom);
+        for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+        apb(1'b1, HintAddr[r], data, strobe, rdata, err);
+        if (err) fail($sformatf("write to 0x%03h refused", HintAddr[r]));
+        model = ((model & ~mask) | (data & mask)) & HintMask[r];
+        expect_reg(HintAddr[r], model, '1, $sformatf("0x%03h after strobe %h", HintAddr[r], strobe));
+      end
+      write(HintAddr[r], HintReset[r]);
+      expect_reg(HintAddr[r], HintReset[r], '1, $sformatf("0x%03h restored", HintAddr[r]));
+    end
+  endtask
+
+  // one-cycle strobes of the hint error inputs, in the cycle of the next falling edge
+  task automatic pulse_write_error(output int unsigned at);
+    @(negedge clk);
+    hint_write_error = 1'b1;
+    at = cycle;
+    @(negedge clk);
+    hint_write_error = 1'b0;
+  endtask
+
+  // HINT_STATUS.STALE: set by a hint write error, cleared by writing 1, and an error in the
+  // cycle of the clearing write wins
+  task automatic stale_rule();
+    logic [31:0] rdata;
+    int unsigned at;
+    bit err;
+    bit seen[int];
+    pulse_write_error(at);
+    expect_reg(REG_HINT_STATUS, 1, '1, "STALE after a hint write error");
+    expect_reg(REG_IRQ_STATUS, 0, '1, "IRQ_STATUS after a hint write error alone");
+    write(REG_HINT_STATUS, 32'hFFFF_FFFE);
+    expect_reg(REG_HINT_STATUS, 1, '1, "STALE after a write of 0");
+    apb(1'b1, REG_HINT_STATUS, '1, 4'hE, rdata, err);
+    if (err) fail("HINT_STATUS write without byte 0 refused");
+    expect_reg(REG_HINT_STATUS, 1, '1, "STALE after a write without byte 0");
+    write(REG_HINT_STATUS, 1);
+    expect_reg(REG_HINT_STATUS, 0, '1, "STALE after a write of 1");
+    for (int offset = 0; offset < 6; offset++) begin
+      pulse_write_error(at);
+      fork
+        write(REG_HINT_STATUS, '1);
+        begin
+          idle(offset);
+          pulse_write_error(at);
+        end
+      join
+      seen[int'(at) - int'(complete_cycle)] = 1'b1;
+      expect_reg(REG_HINT_STATUS, 32'(at >= complete_cycle), '1,
+                 $sformatf("STALE, error %0d cycles from the clearing write", int'(at) - int'(complete_cycle)));
+      write(REG_HINT_STATUS, 1);
+    end
+    for (int k = -1; k <= 1; k++)
+      if (!seen.exists(k)) fail($sformatf("STALE: no error %0d cycles from the clearing write", k));
+    expect_reg(REG_HINT_STATUS, 0, '1, "STALE cleared");
+  endtask
+
+  // ERR_HINT_READ from a read error strobe, which leaves STALE alone
+  task automatic hint_read_error_irq();
+    clear_irq();
+    @(negedge clk);
+    hint_read_error = 1'b1;
+    @(negedge clk);
+    hint_read_error = 1'b0;
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_READ), '1, "ERR_HINT_READ");
+    expect_reg(REG_HINT_STATUS, 0, '1, "STALE after a hint read error");
+    clear_irq();
+    expect_reg(REG_IRQ_STATUS, 0, '1, "ERR_HINT_READ cleared");
+  endtask
+
+  // register frames take the hint registers as shadow copies, with READ dropped under STALE
+  task automatic register_frame_hints();
+    hint_words_t words[3];
+    wait_idle_frames();
+    clear_irq();
+    started.delete();
+    started_cfg.delete();
+    hold_on_start = 1'b1;
+    foreach (words[k]) begin
+      for (int i = 0; i < 7; i++) words[k][i] = $urandom & HintMask[i];
+      words[k][0] = (words[k][0] & ~HintWrite) | HintRead;
+    end
+    write_hints(words[0]);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "register frame with hints");
+    write_hints(words[1]);
+    idle(5);
+    expect_hints(cfg, words[0], 1'b0, "register frame after hint writes in the frame");
+    wait_idle_frames();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(2, "second register frame with hints");
+    if (started_cfg.size() == 2) begin
+      expect_hints(started_cfg[0], words[0], 1'b0, "first register frame");
+      expect_hints(started_cfg[1], words[1], 1'b0, "second register frame");
+    end
+    wait_idle_frames();
+    write_hints(words[2]);
+    hint_write_error = 1'b1;
+    @(negedge clk);
+    hint_write_error = 1'b0;
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(3, "register frame under STALE");
+    if (started_cfg.size() == 3) expect_hints(started_cfg[2], words[2], 1'b1, "register frame under STALE");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    write(REG_HINT_STATUS, 1);
+    write_hints(HintReset);
+    clear_irq();
+  endtask
+
+  // two writes, the second set up in the cycle after the first completes
+  task automatic write_pair(logic [11:0] addr, logic [31:0] data, logic [11:0] addr2,
+                            logic [31:0] data2);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!pready);
+    if (pslverr) fail($sformatf("write of 0x%08h to 0x%03h refused", data, addr));
+    @(negedge clk);
+    penable = 1'b0;
+    paddr   = addr2;
+    pwdata  = data2;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!pready);
+    complete_cycle = cycle;
+    if (pslverr) fail($sformatf("write of 0x%08h to 0x%03h refused", data2, addr2));
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // A register frame start with the given surfaces, tiles and flags, its second write (when
+  // tight) placed right behind the last register write. Judged against the overlap rule on the
+  // 40-bit bases: refused with ERR_HINT_OVERLAP and nothing else, or run to its end.
+  task automatic overlap_case(logic [39:0] base, logic [39:0] prev_base, int unsigned width,
+                              int unsigned height, logic [31:0] flags, bit tight);
+    logic [31:0] cycles_before;
+    logic [40:0] distance = (base > prev_base) ? base - prev_base : prev_base - base;
+    bit overlap = (flags == (HintRead | HintWrite)) && (distance < 41'(32 * width * height));
+    string what = $sformatf("bases 0x%010h and 0x%010h, %0d x %0d tiles, flags %0d%s", base,
+                            prev_base, width, height, flags, tight ? ", start right behind" : "");
+    int unsigned count = started.size();
+    wait_idle_frames();
+    clear_irq();
+    steady = width * height > 1000;
+    write(REG_IMG_TILES, 32'(height << 8 | width));
+    write(REG_HINT_CTRL, flags | 32'h10);
+    write(REG_HINT_BASE_HI, 32'(base[39:32]));
+    write(REG_HINT_BASE_LO, base[31:0]);
+    write(REG_PREV_HINT_BASE_HI, 32'(prev_base[39:32]));
+    read(REG_PERF_CYCLES, cycles_before);
+    if (tight) write_pair(REG_PREV_HINT_BASE_LO, prev_base[31:0], REG_CTRL, bit_of(CTRL_FRAME_START));
+    else begin
+      write(REG_PREV_HINT_BASE_LO, prev_base[31:0]);
+      write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    end
+    idle(10);
+    if (overlap) begin
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_OVERLAP), '1, what);
+      expect_reg(REG_STATUS, 0, StatusBusy, {what, ": refused frame"});
+      expect_reg(REG_PERF_CYCLES, cycles_before, '1, {what, ": counters after a refused frame"});
+      if (started.size() != count) fail($sformatf("%s: refused frame started", what));
+    end else begin
+      wait_idle_frames();
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), '1, what);
+      if (started.size() != count + 1) fail($sformatf("%s: %0d frames started", what, started.size() - count));
+      else if (started_cfg[count].hint_base !== base || started_cfg[count].prev_hint_base !== prev_base)
+        fail($sformatf("%s: frame took bases 0x%010h and 0x%010h", what, started_cfg[count].hint_base,
+                       started_cfg[count].prev_hint_base));
+    end
+    steady = 1'b0;
+    clear_irq();
+  endtask
+
+  // frame start refusals of overlapping hint surfaces, at their boundaries and behind the others
+  task automatic register_overlap();
+    logic [39:0] base;
+    int unsigned width, height;
+    logic [31:0] pages;
+    wait_idle_frames();
+    started.delete();
+    started_cfg.delete();
+    write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
+
+    // 16 x 16 tiles cover 8 KiB: one page apart overlaps, two do not
+    base = 40'h12_3456_7000;
+    overlap_case(base, base + 40'h1000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base - 40'h1000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base + 40'h2000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base - 40'h2000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base, 16, 16, HintRead, 1'b0);
+    overlap_case(base, base, 16, 16, HintWrite, 1'b0);
+    overlap_case(base, base, 16, 16, 0, 1'b0);
+    overlap_case(base, base, 0, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base, 16, 0, HintRead | HintWrite, 1'b0);
+
+    // across bit 32 and in the high byte alone
+    overlap_case(40'h01_0000_0000, 40'h00_FFFF_F000, 1, 1, HintRead | HintWrite, 1'b0);
+    overlap_case(40'h01_0000_0000, 40'h00_0000_0000, 255, 255, HintRead | HintWrite, 1'b0);
+    overlap_case(40'h00_0000_0000, 40'hFF_FFFF_F000, 255, 255, HintRead | HintWrite, 1'b0);
+
+    // far apart, with the low page bits of the distance clear
+    overlap_case(base, base + 40'h80_0000_1000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base + 40'h80_0000_1000, base, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base + 40'h01_0000_1000, 16, 16, HintRead | HintWrite, 1'b0);
+    overlap_case(base + 40'h01_0000_1000, base, 16, 16, HintRead | HintWrite, 1'b0);
+
+    // 255 x 255 tiles cover 0x1FC020 bytes, so 508 pages apart overlap and 509 do not
+    overlap_case(base, base + 40'(508 * 4096), 255, 255, HintRead | HintWrite, 1'b0);
+    overlap_case(base + 40'(508 * 4096), base, 255, 255, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base + 40'(509 * 4096), 255, 255, HintRead | HintWrite, 1'b0);
+    overlap_case(base, base + 40'(512 * 4096), 255, 255, HintRead | HintWrite, 1'b0);
+
+    // the start set up in the cycle after the last write that decides it
+    overlap_case(base, base + 40'h1000, 16, 16, HintRead | HintWrite, 1'b1);
+    overlap_case(base, base + 40'h2000, 16, 16, HintRead | HintWrite, 1'b1);
+    overlap_case(base, base, 1, 1, HintRead | HintWrite, 1'b1);
+    overlap_case(base, base + 40'h1_0000_0000, 1, 1, HintRead | HintWrite, 1'b1);
+
+    // random bases within 600 pages of each other and random sizes up to 32 x 32
+    for (int k = 0; k < 24; k++) begin
+      width = $urandom_range(32);
+      height = $urandom_range(32);
+      pages = $urandom_range(600);
+      base = {8'($urandom), $urandom} & 40'hFF_FFFF_F000;
+      overlap_case(base, base + 40'(pages * 4096), width, height, HintRead | HintWrite, k % 2);
+    end
+
+    // tile count written right before the start
+    write(REG_HINT_CTRL, HintRead | HintWrite);
+    write(REG_HINT_BASE_LO, 32'h0010_0000);
+    write(REG_PREV_HINT_BASE_LO, 32'h0010_1000);
+    write(REG_HINT_BASE_HI, 0);
+    write(REG_PREV_HINT_BASE_HI, 0);
+    write(REG_IMG_TILES, 32'h0101);
+    write_pair(REG_IMG_TILES, 32'h1010, REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_OVERLAP), '1, "tile count right before the start");
+    clear_irq();
+    write_pair(REG_IMG_TILES, 32'h0101, REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_idle_frames();
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), '1, "tile count lowered right before the start");
+    clear_irq();
+    write(REG_HINT_CTRL, HintRead);
+    write_pair(REG_HINT_CTRL, HintRead | HintWrite, REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_idle_frames();
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), '1, "one page apart at 1 x 1 tiles");
+    clear_irq();
+    write(REG_IMG_TILES, 32'h1010);
+    write(REG_HINT_CTRL, HintRead);
+    write_pair(REG_HINT_CTRL, HintRead | HintWrite, REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_OVERLAP), '1, "WRITE set right before the start");
+    clear_irq();
+
+    // STALE plays no part, and the other refusals come first
+    pulse_write_error(pages);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_OVERLAP), '1, "overlap under STALE");
+    write(REG_HINT_STATUS, 1);
+    clear_irq();
+    write(REG_LEVEL_BASE, level_word(1'b1, 31));
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_SCALE), '1, "scale ahead of overlap");
+    write(REG_LEVEL_BASE, level_reset(0));
+    clear_irq();
+    write(REG_POSE_BASE + 12'h1C, 32'h0048_0000);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_ORIGIN), '1, "origin ahead of overlap");
+    write(REG_POSE_BASE + 12'h1C, 0);
+    clear_irq();
+    hold_on_start = 1'b1;
+    write(REG_HINT_CTRL, HintRead);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(started.size() + 1, "frame ahead of a busy refusal");
+    write(REG_HINT_CTRL, HintRead | HintWrite);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_START_BUSY), '1, "busy ahead of overlap");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    clear_irq();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_HINT_OVERLAP), '1, "overlap after the busy frame");
+    clear_irq();
+    write_hints(HintReset);
+    write(REG_IMG_TILES, 32'h0101);
+  endtask
+
+  // without a scene, ERR_NO_SCENE comes ahead of the overlap check
+  task automatic overlap_behind_no_scene();
+    write(REG_HINT_CTRL, HintRead | HintWrite);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    idle(10);
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_NO_SCENE), '1, "no scene ahead of overlap");
+    write(REG_HINT_CTRL, HintReset[0]);
+    clear_irq();
+  endtask
+
+  // a register frame takes STALE as it stands in its accept cycle, the decision cycle
+  task automatic stale_at_register_accept();
+    int unsigned at;
+    int accept;
+    bit seen[int];
+    write(REG_HINT_CTRL, HintRead);
+    for (int offset = 0; offset < 8; offset++) begin
+      wait_idle_frames();
+      write(REG_HINT_STATUS, 1);
+      started.delete();
+      started_cfg.delete();
+      start_cycles.delete();
+      fork
+        write(REG_CTRL, bit_of(CTRL_FRAME_START));
+        begin
+          idle(offset);
+          pulse_write_error(at);
+        end
+      join
+      wait_started(1, $sformatf("STALE pass %0d", offset));
+      if (started_cfg.size() < 1) continue;
+      accept = int'(start_cycles[0]) - 1;
+      seen[int'(at) - accept] = 1'b1;
+      if (started_cfg[0].hint_read !== (int'(at) >= accept))
+        fail($sformatf("hint write error %0d cycles from the accept cycle: hint_read %0b",
+                       int'(at) - accept, started_cfg[0].hint_read));
+    end
+    for (int k = -1; k <= 1; k++)
+      if (!seen.exists(k)) fail($sformatf("STALE: no error %0d cycles from a register accept", k));
+    wait_idle_frames();
+    write(REG_HINT_STATUS, 1);
+    write_hints(HintReset);
+    clear_irq();
+  endtask
+
+  // A queued frame takes STALE as it stands in its accept cycle: set by an error strobe
+  // (by_write clear) or cleared by a write to HINT_STATUS, around that cycle.
+  task automatic stale_at_queue_accept(bit by_write);
+    hint_words_t words;
+    int unsigned at;
+    int accept;
+    int offset_seen;
+    bit stale;
+    bit seen[int];
+    string what;
+    steady = 1'b1;
+    hold_on_start = 1'b1;
+    for (int offset = -4; offset <= 4; offset++) begin
+      write(REG_DQ_CTRL, 0);
+      wait_idle_frames();
+      write(REG_HINT_STATUS, 1);
+      if (by_write) pulse_write_error(at);
+      write(REG_DQ_CONS, 0);
+      write(REG_DQ_PROD, 0);
+      fill(0, 1'b0, 1'b0, 1'b0);
+      fill(1, 1'b0, 1'b0, 1'b0);
+      words = hint_legal();
+      words[0] |= HintRead;
+      ring[1][REG_RGBA_BASE_LO/4] = 32'h2400_0000;
+      foreach (HintAddr[i]) ring[1][HintAddr[i]/4] = words[i];
+      started.delete();
+      started_cfg.delete();
+      start_cycles.delete();
+      write(REG_DQ_PROD, 2);
+      write(REG_DQ_CTRL, dq_ctrl(3, 1'b1));
+      idle(300);
+      if (started.size() != 1)
+        fail($sformatf("STALE pass %0d: %0d frames started", offset, started.size()));
+      fork
+        begin
+          idle(offset > 0 ? offset : 0);
+          if (by_write) write(REG_HINT_STATUS, 1);
+          else pulse_write_error(at);
+        end
+        begin
+          idle(offset < 0 ? -offset : 0);
+          hold_frame = 1'b0;
+        end
+      join
+      wait_started(2, $sformatf("STALE pass %0d", offset));
+      if (started_cfg.size() < 2) continue;
+      accept = int'(start_cycles[1]) - 1;
+      offset_seen = by_write ? int'(complete_cycle) - accept : int'(at) - accept;
+      seen[offset_seen] = 1'b1;
+      stale = by_write ? offset_seen >= 0 : offset_seen < 0;
+      what = $sformatf("%s %0d cycles from the accept cycle of a queued frame",
+                       by_write ? "STALE cleared" : "hint write error", offset_seen);
+      expect_hints(started_cfg[1], words, stale, what);
+    end
+    for (int k = -2; k <= 1; k++)
+      if (!seen.exists(k)) fail($sformatf("STALE %0d: nothing %0d cycles from the accept", by_write, k));
+    write(REG_DQ_CTRL, 0);
+    wait_idle_frames();
+    write(REG_HINT_STATUS, 1);
+    clear_irq();
+    steady = 1'b0;
+    hold_on_start = 1'b0;
+  endtask
+
+  // A version 3 descriptor with a hint fault, and the same at version 2, which ignores the hint
+  // words: base bits 11:0 set (0 written, 1 read surface) or overlapping surfaces (2), each with
+  // the given flags, tiles and page distance.
+  task automatic queue_hint_fault(int unsigned version, int unsigned which, logic [31:0] flags,
+                                  int unsigned width, int unsigned height, longint pages);
+    logic [39:0] base = ((pages < 0) ? 40'hC0_0000_0000 : 40'h05_8000_0000)
+        + 40'(($urandom % 1024) * 4096);
+    logic [39:0] prev_base = base + 40'(pages * 4096);
+    logic [40:0] distance = 41'(((pages < 0) ? -pages : pages) * 4096);
+    bit overlap = (flags == (HintRead | HintWrite)) && (distance < 41'(32 * width * height));
+    bit refused = (version == 3) && ((which < 2) || overlap);
+    string what = $sformatf("version %0d, hint fault %0d, flags %0d, %0d x %0d tiles, %0d pages",
+                            version, which, flags, width, height, pages);
+    wait_idle_frames();
+    write(REG_DQ_CTRL, 0);
+    write(REG_DQ_CONS, 0);
+    write(REG_DQ_PROD, 0);
+    clear_irq();
+    started.delete();
+    started_cfg.delete();
+    steady = width * height > 1000;
+    fill(0, 1'b0, 1'b0, 1'b0);
+    ring[0][REG_IMG_TILES/4] = 32'(height << 8 | width);
+    ring[0][REG_HINT_CTRL/4] = flags;
+    ring[0][REG_HINT_BASE_LO/4] = base[31:0];
+    ring[0][REG_HINT_BASE_HI/4] = 32'(base[39:32]);
+    ring[0][REG_PREV_HINT_BASE_LO/4] = prev_base[31:0];
+    ring[0][REG_PREV_HINT_BASE_HI/4] = 32'(prev_base[39:32]);
+    if (which == 0) ring[0][REG_HINT_BASE_LO/4] |= 32'($urandom_range(4095, 1));
+    if (which == 1) ring[0][REG_PREV_HINT_BASE_LO/4] |= 32'($urandom_range(4095, 1));
+    write(REG_DQ_PROD, 1);
+    write(REG_DQ_CTRL, dq_ctrl(version, 1'b1));
+    if (refused) begin
+      wait_reg(REG_STATUS, StatusHalted, StatusHalted, what);
+      idle(20);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_ERR_DESC_BAD), '1, what);
+      expect_reg(REG_DQ_CONS, 0, '1, {what, ": DQ_CONS"});
+      expect_reg(REG_STATUS, 0, StatusBusy, what);
+      if (started.size() != 0) fail($sformatf("%s: refused frame started", what));
+    end else begin
+      wait_reg(REG_DQ_CONS, '1, 1, what);
+      expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE) | bit_of(IRQ_QUEUE_EMPTY), '1, what);
+      if (started_cfg.size() != 1) fail($sformatf("%s: %0d frames started", what, started_cfg.size()));
+      else if (version < 3) expect_hints(started_cfg[0], HintReset, 1'b0, what);
+      else if (started_cfg[0].hint_base !== base || started_cfg[0].prev_hint_base !== prev_base)
+        fail($sformatf("%s: frame took bases 0x%010h and 0x%010h", what, started_cfg[0].hint_base,
+                       started_cfg[0].prev_hint_base));
+    end
+    steady = 1'b0;
+    write(REG_DQ_CTRL, 0);
+    clear_irq();
+  endtask
+
+  task automatic queue_hint_faults();
+    for (int version = 2; version < 4; version++) begin
+      for (int which = 0; which < 2; which++) begin
+        queue_hint_fault(version, which, 0, 1, 2, 64);
+        queue_hint_fault(version, which, HintRead | HintWrite, 1, 2, 64);
+      end
+      queue_hint_fault(version, 2, HintRead | HintWrite, 16, 16, 1);
+      queue_hint_fault(version, 2, HintRead | HintWrite, 16, 16, -1);
+      queue_hint_fault(version, 2, HintRead | HintWrite, 16, 16, 0);
+      queue_hint_fault(version, 2, HintRead | HintWrite, 16, 16, 2);
+      queue_hint_fault(version, 2, HintRead, 16, 16, 0);
+      queue_hint_fault(version, 2, HintWrite, 16, 16, 0);
+      queue_hint_fault(version, 2, HintRead | HintWrite, 255, 255, 508);
+    end
+    queue_hint_fault(3, 2, HintRead | HintWrite, 255, 255, 509);
+    queue_hint_fault(3, 2, HintRead | HintWrite, 255, 255, -508);
+    queue_hint_fault(3, 2, HintRead | HintWrite, 16, 16, (longint'(1) << 27) + 1);
+    queue_hint_fault(3, 2, HintRead | HintWrite, 16, 16, -(longint'(1) << 27) - 1);
+    queue_hint_fault(3, 2, HintRead | HintWrite, 16, 16, (longint'(1) << 20) + 1);
+    queue_hint_fault(3, 2, HintRead | HintWrite, 16, 16, -(longint'(1) << 20) - 1);
+    for (int k = 0; k < 12; k++)
+      queue_hint_fault(3, 2, HintRead | HintWrite, $urandom_range(1, 32), $urandom_range(1, 32),
+                       $urandom_range(40));
+  endtask
+
+  // the frame ends only once hint_idle_i is high as well, in the cycle it rises
+  task automatic frame_end_waits_for_hints(bit queued);
+    int unsigned rise;
+    logic [31:0] cons;
+    string what = queued ? "queued frame" : "register frame";
+    wait_idle_frames();
+    write(REG_DQ_CTRL, 0);
+    clear_irq();
+    if (queued) write(REG_DQ_CONS, 0);
+    read(REG_DQ_CONS, cons);
+    write(REG_IRQ_ENABLE, bit_of(IRQ_FRAME_DONE));
+    started.delete();
+    hint_idle = 1'b0;
+    if (queued) begin
+      write(REG_DQ_PROD, 0);
+      fill(0, 1'b0, 1'b0, 1'b0);
+      write(REG_DQ_PROD, 1);
+      write(REG_DQ_CTRL, dq_ctrl(3, 1'b1));
+    end else begin
+      write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    end
+    wait_started(1, what);
+    while (tiles_left > 0) @(negedge clk);
+    idle(100);
+    expect_reg(REG_STATUS, StatusBusy, StatusBusy, {what, " with a hint read outstanding"});
+    expect_reg(REG_IRQ_STATUS, 0, '1, {what, " with a hint read outstanding"});
+    expect_reg(REG_DQ_CONS, cons, '1, {what, " with a hint read outstanding: DQ_CONS"});
+    @(negedge clk);
+    hint_idle = 1'b1;
+    rise = cycle;
+    idle(10);
+    if (irq_rise_cycle != rise + 1)
+      fail($sformatf("%s: FRAME_DONE shown in cycle %0d, hint reads done in %0d", what,
+                     irq_rise_cycle, rise));
+    expect_reg(REG_STATUS, 0, StatusBusy, {what, " after the hint reads"});
+    expect_reg(REG_IRQ_STATUS, bit_of(IRQ_FRAME_DONE), bit_of(IRQ_FRAME_DONE), {what, " done"});
+    expect_reg(REG_DQ_CONS, queued ? cons + 1 : cons, '1, {what, " after the hint reads: DQ_CONS"});
+    write(REG_DQ_CTRL, 0);
+    write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
+    clear_irq();
+  endtask
+
+  // PERF_HINTED and PERF_HINT_SKIPPED count from one start to the next and clear at the next
+  task automatic hint_counters();
+    int unsigned cycles = $urandom_range(20, 60);
+    logic [LANE_W:0] rays = LANE_W'($urandom_range(1, NUM_LANES));
+    logic [SKIP_W-1:0] skipped = SKIP_W'(32'($urandom_range(1, 1 << 20)) * rays);
+    wait_idle_frames();
+    hold_on_start = 1'b1;
+    started.delete();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "frame for the hint counters");
+    @(negedge clk);
+    hinted_in  = rays;
+    skipped_in = skipped;
+    idle(cycles);
+    hinted_in  = '0;
+    skipped_in = '0;
+    expect_reg(REG_PERF_HINTED, 32'(rays) * cycles, '1, "PERF_HINTED");
+    expect_reg(REG_PERF_HINT_SKIPPED, 32'(64'(skipped) * cycles), '1, "PERF_HINT_SKIPPED");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    expect_reg(REG_PERF_HINTED, 32'(rays) * cycles, '1, "PERF_HINTED after the frame");
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(2, "frame clearing the hint counters");
+    expect_reg(REG_PERF_HINTED, 0, '1, "PERF_HINTED after the next start");
+    expect_reg(REG_PERF_HINT_SKIPPED, 0, '1, "PERF_HINT_SKIPPED after the next start");
+    wait_idle_frames();
+    clear_irq();
+  endtask
+
   logic [AXI_ADDR_W-1:0] want[$];
 
   initial begin
@@ -987,12 +1633,17 @@ module tb_job_queue;
     idle(4);
 
     reset_values();
+    hint_reset_values();
     write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
     level_registers();
+    hint_registers();
+    stale_rule();
+    hint_read_error_irq();
     format_register();
     ring_indices();
     write(REG_DQ_BASE_LO, RingBase);
     scale_behind_no_scene();
+    overlap_behind_no_scene();
     register_load();
 
     // a register frame ahead of the queue leaves DQ_CONS alone
@@ -1166,18 +1817,33 @@ module tb_job_queue;
     fov_registers();
     register_frame_fov();
     for (int k = 0; k < 2; k++)
-      for (int version = 0; version < 3; version++) queue_versions(version);
+      for (int version = 0; version < 4; version++) queue_versions(version);
     for (int which = 0; which < 3; which++) late_write_at_start(which);
     register_scale();
-    for (int version = 0; version < 3; version++)
+    for (int version = 0; version < 4; version++)
       for (int int8 = 0; int8 < 2; int8++) begin
         queue_scale(version, int8, 0);
         queue_scale(version, int8, 31);
       end
     queue_scale(2, 1'b1, 1);
     queue_scale(2, 1'b1, 30);
-    format_at_accept(1'b1);
-    format_at_accept(1'b0);
+    queue_scale(3, 1'b1, 1);
+    queue_scale(3, 1'b1, 30);
+    format_at_accept(2, 1, 1'b0);
+    format_at_accept(1, 2, 1'b0);
+    format_at_accept(3, 1, 1'b0);
+    format_at_accept(3, 2, 1'b1);
+    format_at_accept(2, 3, 1'b1);
+
+    register_frame_hints();
+    register_overlap();
+    stale_at_register_accept();
+    stale_at_queue_accept(1'b0);
+    stale_at_queue_accept(1'b1);
+    queue_hint_faults();
+    frame_end_waits_for_hints(1'b0);
+    frame_end_waits_for_hints(1'b1);
+    hint_counters();
 
     $display("scene loads ended %0d, tightest frame start %0d cycles and SCENE_DONE %0d cycles after the last feature write",
              loads_ended, start_margin, done_margin);
