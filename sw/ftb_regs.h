@@ -2,19 +2,24 @@
 #ifndef FTB_REGS_H
 #define FTB_REGS_H
 
-#define FTB_ID_VALUE 0x46544203u
+#define FTB_ID_VALUE 0x46544204u
 
 #define FTB_REG_ID 0x000u
 #define FTB_REG_CTRL 0x004u
 #define FTB_REG_STATUS 0x008u
 #define FTB_REG_IRQ_STATUS 0x00Cu
 #define FTB_REG_IRQ_ENABLE 0x010u
+#define FTB_REG_HINT_CTRL 0x014u
+#define FTB_REG_MARGIN 0x018u
+#define FTB_REG_ALPHA_FLOOR 0x01Cu
 #define FTB_REG_SCENE_BASE_LO 0x020u
 #define FTB_REG_SCENE_BASE_HI 0x024u
 #define FTB_REG_RGBA_BASE_LO 0x028u
 #define FTB_REG_RGBA_BASE_HI 0x02Cu
 #define FTB_REG_DEPTH_BASE_LO 0x030u
 #define FTB_REG_DEPTH_BASE_HI 0x034u
+#define FTB_REG_HINT_BASE_LO 0x038u
+#define FTB_REG_HINT_BASE_HI 0x03Cu
 #define FTB_REG_IMG_TILES 0x040u
 #define FTB_REG_PRINCIPAL 0x044u
 #define FTB_REG_INV_FX 0x048u
@@ -31,9 +36,11 @@
 #define FTB_REG_HASH_K0 0x0A0u
 #define FTB_REG_HASH_K1 0x0A4u
 #define FTB_REG_HASH_K2 0x0A8u
+#define FTB_REG_PREV_HINT_BASE_LO 0x0ACu
 #define FTB_REG_FOV_CTRL 0x0B0u
 #define FTB_REG_FOV_GAZE 0x0B4u
 #define FTB_REG_FOV_RADII 0x0B8u
+#define FTB_REG_PREV_HINT_BASE_HI 0x0BCu
 #define FTB_REG_LEVEL_BASE 0x0C0u
 #define FTB_REG_PERF_CYCLES 0x100u
 #define FTB_REG_PERF_RAYS 0x104u
@@ -59,6 +66,8 @@
 #define FTB_REG_PERF_ENC_EMPTY 0x154u
 #define FTB_REG_PERF_TILES 0x158u
 #define FTB_REG_PERF_BINS_EARLY 0x15Cu
+#define FTB_REG_PERF_HINTED 0x160u
+#define FTB_REG_PERF_HINT_SKIPPED 0x164u
 #define FTB_REG_PERF_LANE_BASE 0x200u
 #define FTB_REG_DQ_CTRL 0x180u
 #define FTB_REG_DQ_BASE_LO 0x184u
@@ -66,6 +75,7 @@
 #define FTB_REG_DQ_SIZE 0x18Cu
 #define FTB_REG_DQ_PROD 0x190u
 #define FTB_REG_DQ_CONS 0x194u
+#define FTB_REG_HINT_STATUS 0x198u
 #define FTB_REG_POSE(i, j) (FTB_REG_POSE_BASE + 4u * (4u * (i) + (j)))
 #define FTB_REG_LEVEL(l) (FTB_REG_LEVEL_BASE + 4u * (l))
 
@@ -103,11 +113,15 @@
 #define FTB_IRQ_ERR_DESC_BAD (1u << 11)
 #define FTB_IRQ_ERR_QUEUE_BUSY (1u << 12)
 #define FTB_IRQ_ERR_SCALE (1u << 13)
+#define FTB_IRQ_ERR_HINT_OVERLAP (1u << 14)
+#define FTB_IRQ_ERR_HINT_READ (1u << 15)
 
 #define FTB_DQ_CTRL_ENABLE (1u << 0)
 #define FTB_DQ_CTRL_FORMAT (1u << 1)
 
 #define FTB_FOV_CTRL_ENABLE (1u << 0)
+
+#define FTB_HINT_STATUS_STALE (1u << 0)
 
 #define FTB_LEVEL_INT8 (1u << 15)
 #define FTB_LEVEL_DENSE (1u << 16)
@@ -118,6 +132,7 @@
 #define FTB_DQ_VERSION_BASE 0u
 #define FTB_DQ_VERSION_FOV 1u
 #define FTB_DQ_VERSION_INT8 2u
+#define FTB_DQ_VERSION_HINT 3u
 #define FTB_SEG_TABLE_SHIFT(k) (4u * ((k) & 7u))
 #define FTB_SEG_TABLE_ENTRY_MASK 0xFu
 #define FTB_CONTACT_MASK 0xFu
@@ -126,6 +141,14 @@
 #define FTB_FOV_RADIUS1(value) ((unsigned)(value) & 0xFFFFu)
 #define FTB_FOV_RADIUS2(value) (((unsigned)(value) & 0xFFFFu) << 16)
 #define FTB_DQ_BASE_LO_MASK 0xFFFFFF00u
+#define FTB_HINT_CTRL_READ (1u << 0)
+#define FTB_HINT_CTRL_WRITE (1u << 1)
+#define FTB_HINT_CTRL_DILATE(value) (((unsigned)(value) & 0x7u) << 4)
+#define FTB_HINT_CTRL_REFRESH(value) (((unsigned)(value) & 0x7u) << 8)
+#define FTB_HINT_CTRL_PHASE(value) (((unsigned)(value) & 0x7Fu) << 16)
+#define FTB_MARGIN_MASK 0xFFFFFFu
+#define FTB_ALPHA_FLOOR_MASK 0x3FFFFFu
+#define FTB_HINT_BASE_LO_MASK 0xFFFFF000u
 #define FTB_DQ_INDEX_MASK 0xFFu
 
 #define FTB_DESC_BYTES 256u
@@ -133,12 +156,17 @@
 #define FTB_DESC_WORD_FLAGS 1u
 #define FTB_DESC_FLAG_SCENE_LOAD (1u << 1)
 #define FTB_DESC_FLAG_LATE_GAZE (1u << 2)
+#define FTB_DESC_WORD_HINT_CTRL 5u
+#define FTB_DESC_WORD_MARGIN 6u
+#define FTB_DESC_WORD_ALPHA_FLOOR 7u
 #define FTB_DESC_WORD_SCENE_BASE_LO 8u
 #define FTB_DESC_WORD_SCENE_BASE_HI 9u
 #define FTB_DESC_WORD_RGBA_BASE_LO 10u
 #define FTB_DESC_WORD_RGBA_BASE_HI 11u
 #define FTB_DESC_WORD_DEPTH_BASE_LO 12u
 #define FTB_DESC_WORD_DEPTH_BASE_HI 13u
+#define FTB_DESC_WORD_HINT_BASE_LO 14u
+#define FTB_DESC_WORD_HINT_BASE_HI 15u
 #define FTB_DESC_WORD_IMG_TILES 16u
 #define FTB_DESC_WORD_PRINCIPAL 17u
 #define FTB_DESC_WORD_INV_FX 18u
@@ -155,9 +183,11 @@
 #define FTB_DESC_WORD_HASH_K0 40u
 #define FTB_DESC_WORD_HASH_K1 41u
 #define FTB_DESC_WORD_HASH_K2 42u
+#define FTB_DESC_WORD_PREV_HINT_BASE_LO 43u
 #define FTB_DESC_WORD_FOV_CTRL 44u
 #define FTB_DESC_WORD_FOV_GAZE 45u
 #define FTB_DESC_WORD_FOV_RADII 46u
+#define FTB_DESC_WORD_PREV_HINT_BASE_HI 47u
 #define FTB_DESC_WORD_LEVEL_BASE 48u
 #define FTB_DESC_WORD_POSE(i, j) (FTB_DESC_WORD_POSE_BASE + 4u * (i) + (j))
 #define FTB_DESC_WORD_LEVEL(l) (FTB_DESC_WORD_LEVEL_BASE + (l))
