@@ -4,24 +4,31 @@ module ftb_raygen
   import ftb_pkg::*;
   import ftb_raygen_pkg::*;
 (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_cfg_t                 cfg_i,
+    input  frame_cfg_t                             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  occ_box_t                   occ_box_i,
-    input  logic                       frame_start_i,
-    input  logic                       ctx_grant_valid_i,
-    output logic                       ctx_grant_ready_o,
-    input  logic       [    CTX_W-1:0] ctx_grant_i,
-    output logic                       tile_open_valid_o,
-    output tile_open_t                 tile_open_o,
-    output logic                       ray_valid_o,
-    input  logic                       ray_ready_i,
-    output ray_t       [NUM_LANES-1:0] ray_o
+    input  occ_box_t                               occ_box_i,
+    input  logic                                   frame_start_i,
+    input  logic                                   ctx_grant_valid_i,
+    output logic                                   ctx_grant_ready_o,
+    input  logic       [    CTX_W-1:0]             ctx_grant_i,
+    output logic                                   tile_open_valid_o,
+    output tile_open_t                             tile_open_o,
+    output logic                                   ray_valid_o,
+    input  logic                                   ray_ready_i,
+    output ray_t       [NUM_LANES-1:0]             ray_o,
+    input  logic       [NUM_LANES-1:0]             hint_valid_i,
+    output logic       [NUM_LANES-1:0]             hint_ready_o,
+    input  logic       [NUM_LANES-1:0][HINT_W-1:0] hint_i,
+    output logic       [     LANE_W:0]             perf_hinted_o,
+    output logic       [   SKIP_W-1:0]             perf_hint_skipped_o
 );
 
-  localparam int unsigned BufferDepth = 64;
+  // the round trip of a credit, issue to handover, passes 64 cycles with the start stage, and the
+  // register files hold 128 words whether 64 or 128 are used
+  localparam int unsigned BufferDepth = 128;
   localparam int unsigned CreditW = $clog2(BufferDepth + 1);
   localparam int unsigned BundlesPerTile = TILE_PIXELS / NUM_LANES;
   localparam int unsigned BundleW = $clog2(BundlesPerTile);
@@ -340,7 +347,8 @@ module ftb_raygen
 
   // output buffer in three arrays, each written at the stage where its fields are final, so the
   // direction and reciprocals are not carried to the end of the pipeline; an entry is never
-  // rewritten before it is read, since issue stays within the credits
+  // rewritten before it is read, since issue stays within the credits. The ranges are read ahead
+  // into the start stage, the directions and reciprocals when the bundle leaves it.
   localparam int unsigned PtrW = $clog2(BufferDepth);
   localparam int unsigned DirW = NUM_LANES * 3 * FIX_W;
   localparam int unsigned InvW = NUM_LANES * $bits(lane_inv_t);
@@ -349,8 +357,11 @@ module ftb_raygen
   logic          [     PtrW-1:0]                 dir_ptr_q;
   logic          [     PtrW-1:0]                 inv_ptr_q;
   logic          [     PtrW-1:0]                 done_ptr_q;
+  logic          [     PtrW-1:0]                 range_ptr_q;
   logic          [     PtrW-1:0]                 read_ptr_q;
   logic          [  CreditW-1:0]                 stored_q;
+  logic                                          range_valid_q;
+  logic                                          range_read;
   logic                                          read_valid_q;
   logic                                          out_valid_q;
   logic                                          buffer_read;
@@ -360,25 +371,39 @@ module ftb_raygen
   logic          [   RangeW-1:0]                 buffer_range;
   logic          [     DirW-1:0]                 out_dir_q;
   logic          [     InvW-1:0]                 out_inv_q;
-  logic          [   RangeW-1:0]                 out_range_q;
-  bundle_range_t                                 out_bundle;
+  bundle_start_t                                 out_start_q;
   lane_inv_t     [NUM_LANES-1:0]                 out_lane_inv;
   logic          [NUM_LANES-1:0][2:0][FIX_W-1:0] out_lane_dir;
 
-  // the arrays hold their read data until the output register takes it, and the output
-  // register keeps the macro's clock-to-output time off the ray port
+  // join and start stage, filled behind the range read
+  logic                                          join_valid_q;
+  logic                                          join_load;
+  logic                                          advance;
+  bundle_range_t                                 join_q;
+  logic                                          start_ready;
+  logic                                          start_fifo_valid;
+  bundle_start_t                                 start_fifo_out;
+  bundle_start_t                                 start_read_q;
+
+  // the arrays hold their read data until the next register takes it, and the output register
+  // keeps the macro's clock-to-output time off the ray port
+  assign join_load   = range_valid_q && (!join_valid_q || advance);
+  assign range_read  = (stored_q != '0) && (!range_valid_q || join_load);
   assign out_load    = read_valid_q && (!out_valid_q || ray_ready_i);
-  assign buffer_read = (stored_q != '0) && (!read_valid_q || out_load);
+  assign buffer_read = start_fifo_valid && (!read_valid_q || out_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dir_ptr_q    <= '0;
-      inv_ptr_q    <= '0;
-      done_ptr_q   <= '0;
-      read_ptr_q   <= '0;
-      stored_q     <= '0;
-      read_valid_q <= 1'b0;
-      out_valid_q  <= 1'b0;
+      dir_ptr_q     <= '0;
+      inv_ptr_q     <= '0;
+      done_ptr_q    <= '0;
+      range_ptr_q   <= '0;
+      read_ptr_q    <= '0;
+      stored_q      <= '0;
+      range_valid_q <= 1'b0;
+      join_valid_q  <= 1'b0;
+      read_valid_q  <= 1'b0;
+      out_valid_q   <= 1'b0;
     end else begin
       if (dir_valid) begin
         dir_ptr_q <= dir_ptr_q + 1'b1;
@@ -389,10 +414,23 @@ module ftb_raygen
       if (done_valid) begin
         done_ptr_q <= done_ptr_q + 1'b1;
       end
+      if (range_read) begin
+        range_ptr_q <= range_ptr_q + 1'b1;
+      end
       if (buffer_read) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      stored_q <= stored_q + CreditW'(done_valid) - CreditW'(buffer_read);
+      stored_q <= stored_q + CreditW'(done_valid) - CreditW'(range_read);
+      if (range_read) begin
+        range_valid_q <= 1'b1;
+      end else if (join_load) begin
+        range_valid_q <= 1'b0;
+      end
+      if (join_load) begin
+        join_valid_q <= 1'b1;
+      end else if (advance) begin
+        join_valid_q <= 1'b0;
+      end
       if (buffer_read) begin
         read_valid_q <= 1'b1;
       end else if (out_load) begin
@@ -437,8 +475,8 @@ module ftb_raygen
       .Width(RangeW)
   ) u_range_buffer (
       .clk_i  (clk_i),
-      .re_i   (buffer_read),
-      .raddr_i(read_ptr_q),
+      .re_i   (range_read),
+      .raddr_i(range_ptr_q),
       .rdata_o(buffer_range),
       .we_i   (done_valid),
       .waddr_i(done_ptr_q),
@@ -446,17 +484,206 @@ module ftb_raygen
   );
 
   always_ff @(posedge clk_i) begin
-    if (out_load) begin
-      out_dir_q   <= buffer_dir;
-      out_inv_q   <= buffer_inv;
-      out_range_q <= buffer_range;
+    if (join_load) begin
+      join_q <= buffer_range;
     end
   end
 
-  assign ray_valid_o  = out_valid_q;
-  assign out_bundle   = out_range_q;
-  assign out_lane_inv = out_inv_q;
-  assign out_lane_dir = out_dir_q;
+  // the frame's reciprocal of DT', formed at the start in the cycles before the first ray
+  logic             recip_ready;
+  logic [  FIX_W:0] recip;
+  logic [FIX_W-1:0] step_q;
+  logic [FIX_W-1:0] margin_q;
+
+  ftb_raygen_recip_step u_recip_step (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(frame_start_i),
+      .step_i (cfg_i.dt),
+      .ready_o(recip_ready),
+      .recip_o(recip)
+  );
+
+  always_ff @(posedge clk_i) begin
+    step_q   <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
+    margin_q <= cfg_i.margin;
+  end
+
+  // hints, two per lane held, taken by every ray of the lane in order; a ray that needs none and
+  // finds none held owes one, and the lane drops its next hints until the debt is paid
+  localparam int unsigned HintDepth = 2;
+  localparam int unsigned HintCountW = $clog2(HintDepth + 1);
+  localparam int unsigned DebtW = 2 * TILES_W + BundleW;
+
+  logic [NUM_LANES-1:0]                 need;
+  logic [NUM_LANES-1:0]                 held;
+  logic [NUM_LANES-1:0]                 hint_pop;
+  logic [NUM_LANES-1:0]                 hint_take;
+  logic [NUM_LANES-1:0]                 hint_owe;
+  logic [NUM_LANES-1:0]                 hint_drop;
+  logic [NUM_LANES-1:0]                 hint_push;
+  logic [NUM_LANES-1:0][HintCountW-1:0] hint_count_q;
+  logic [NUM_LANES-1:0]                 hint_read_ptr_q;
+  logic [NUM_LANES-1:0]                 hint_write_ptr_q;
+  logic [NUM_LANES-1:0][    HINT_W-1:0] hint_mem_q       [HintDepth];
+  logic [NUM_LANES-1:0][     DebtW-1:0] debt_q;
+  logic [NUM_LANES-1:0][    HINT_W-1:0] lane_hint;
+  logic                                 hints_ready;
+
+  always_comb begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      need[k] = cfg_i.hint_read && join_q.lane[k].hit;
+      held[k] = hint_count_q[k] != '0;
+      hint_ready_o[k] = cfg_i.hint_read
+          && ((debt_q[k] != '0) || (hint_count_q[k] < HintCountW'(HintDepth)));
+      hint_pop[k] = hint_valid_i[k] && hint_ready_o[k];
+      hint_take[k] = advance && cfg_i.hint_read && held[k];
+      hint_owe[k] = advance && cfg_i.hint_read && !held[k];
+      hint_drop[k] = hint_pop[k] && ((debt_q[k] != '0) || hint_owe[k]);
+      hint_push[k] = hint_pop[k] && !hint_drop[k];
+      lane_hint[k] = need[k] ? hint_mem_q[hint_read_ptr_q[k]][k] : '0;
+    end
+  end
+
+  assign hints_ready = !cfg_i.hint_read || (recip_ready && ((need & ~held) == '0));
+  assign advance = join_valid_q && start_ready && hints_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_count_q     <= '0;
+      hint_read_ptr_q  <= '0;
+      hint_write_ptr_q <= '0;
+      debt_q           <= '0;
+    end else begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        hint_count_q[k] <= hint_count_q[k] + HintCountW'(hint_push[k]) - HintCountW'(hint_take[k]);
+        debt_q[k] <= debt_q[k] + DebtW'(hint_owe[k]) - DebtW'(hint_drop[k]);
+        if (hint_take[k]) begin
+          hint_read_ptr_q[k] <= !hint_read_ptr_q[k];
+        end
+        if (hint_push[k]) begin
+          hint_write_ptr_q[k] <= !hint_write_ptr_q[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < NUM_LANES; k++) begin
+      if (hint_push[k]) begin
+        hint_mem_q[hint_write_ptr_q[k]][k] <= hint_i[k];
+      end
+    end
+  end
+
+  // start of each lane's ray at grid point k0 of its hint
+  logic [NUM_LANES-1:0]            start_hit;
+  logic [NUM_LANES-1:0][FIX_W-1:0] start_t;
+  logic [NUM_LANES-1:0][FIX_W-1:0] start_far;
+  logic [NUM_LANES-1:0][FIX_W-1:0] start_skip;
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_start
+    ftb_raygen_start u_start (
+        .clk_i    (clk_i),
+        .hint_i   (lane_hint[k]),
+        .hit_i    (join_q.lane[k].hit),
+        .t_near_i (join_q.lane[k].t_near),
+        .t_far_i  (join_q.lane[k].t_far),
+        .margin_i (margin_q),
+        .recip_i  (recip),
+        .step_i   (step_q),
+        .hit_o    (start_hit[k]),
+        .t_start_o(start_t[k]),
+        .t_far_o  (start_far[k]),
+        .skip_o   (start_skip[k])
+    );
+  end
+
+  // bundle tags alongside, then the bundle's count of hinted rays and sum of k0
+  localparam int unsigned TagW = CTX_W + 4 + 2 + NUM_LANES;
+  localparam int unsigned StartDepth = 16;
+  localparam int unsigned StartCountW = $clog2(StartDepth + 1);
+
+  logic          [START_LATENCY-1:0] start_valid_q;
+  logic          [         TagW-1:0] start_tag;
+  logic                              started_valid_q;
+  bundle_start_t                     started_q;
+  logic          [  StartCountW-1:0] start_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_valid_q   <= '0;
+      started_valid_q <= 1'b0;
+      start_count_q   <= '0;
+    end else begin
+      start_valid_q   <= {start_valid_q[START_LATENCY-2:0], advance};
+      started_valid_q <= start_valid_q[START_LATENCY-1];
+      start_count_q   <= start_count_q + StartCountW'(advance) - StartCountW'(buffer_read);
+    end
+  end
+
+  ftb_raygen_delay #(
+      .Width(TagW),
+      .Depth(START_LATENCY)
+  ) u_tag_delay (
+      .clk_i(clk_i),
+      .in_i ({join_q.ctx, join_q.row, join_q.group, join_q.outside}),
+      .out_o(start_tag)
+  );
+
+  always_ff @(posedge clk_i) begin
+    logic [  LANE_W:0] hinted;
+    logic [SKIP_W-1:0] skipped;
+    hinted  = '0;
+    skipped = '0;
+    for (int k = 0; k < NUM_LANES; k++) begin
+      started_q.lane[k].hit    <= start_hit[k];
+      started_q.lane[k].t_near <= start_t[k];
+      started_q.lane[k].t_far  <= start_far[k];
+      hinted  = hinted + (LANE_W + 1)'(start_skip[k] != '0);
+      skipped = skipped + SKIP_W'(start_skip[k]);
+    end
+    {started_q.ctx, started_q.row, started_q.group, started_q.outside} <= start_tag;
+    started_q.hinted <= hinted;
+    started_q.skipped <= skipped;
+  end
+
+  // bundles wait here for their directions and reciprocals, admitted against its places
+  assign start_ready = start_count_q < StartCountW'(StartDepth);
+
+  ftb_fifo #(
+      .Width($bits(bundle_start_t)),
+      .Depth(StartDepth)
+  ) u_start_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (started_valid_q),
+      .in_ready_o (),
+      .in_i       (started_q),
+      .out_valid_o(start_fifo_valid),
+      .out_ready_i(buffer_read),
+      .out_o      (start_fifo_out),
+      .count_o    ()
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (buffer_read) begin
+      start_read_q <= start_fifo_out;
+    end
+    if (out_load) begin
+      out_dir_q   <= buffer_dir;
+      out_inv_q   <= buffer_inv;
+      out_start_q <= start_read_q;
+    end
+  end
+
+  assign ray_valid_o         = out_valid_q;
+  assign out_lane_inv        = out_inv_q;
+  assign out_lane_dir        = out_dir_q;
+
+  // hinted rays counted as they are handed over
+  assign perf_hinted_o       = ray_pop ? out_start_q.hinted : '0;
+  assign perf_hint_skipped_o = ray_pop ? out_start_q.skipped : '0;
 
   // the frame's origin, held in a register of its own so that no input reaches the ray port
   logic [2:0][FIX_W-1:0] org_q;
@@ -468,16 +695,16 @@ module ftb_raygen
   // the geometry of a miss reads as zeros
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      ray_o[k].ctx           = out_bundle.ctx;
-      ray_o[k].pix           = {out_bundle.row, out_bundle.group, 2'(k)};
-      ray_o[k].outside       = out_bundle.outside[k];
-      ray_o[k].hit           = out_bundle.lane[k].hit;
-      ray_o[k].t_near        = out_bundle.lane[k].t_near;
-      ray_o[k].geom.org      = out_bundle.lane[k].hit ? org_q : '0;
-      ray_o[k].geom.dir      = out_bundle.lane[k].hit ? out_lane_dir[k] : '0;
-      ray_o[k].geom.inv      = out_bundle.lane[k].hit ? out_lane_inv[k].inv : '0;
-      ray_o[k].geom.parallel = out_bundle.lane[k].hit ? out_lane_inv[k].parallel : '0;
-      ray_o[k].geom.t_far    = out_bundle.lane[k].t_far;
+      ray_o[k].ctx           = out_start_q.ctx;
+      ray_o[k].pix           = {out_start_q.row, out_start_q.group, 2'(k)};
+      ray_o[k].outside       = out_start_q.outside[k];
+      ray_o[k].hit           = out_start_q.lane[k].hit;
+      ray_o[k].t_near        = out_start_q.lane[k].t_near;
+      ray_o[k].geom.org      = out_start_q.lane[k].hit ? org_q : '0;
+      ray_o[k].geom.dir      = out_start_q.lane[k].hit ? out_lane_dir[k] : '0;
+      ray_o[k].geom.inv      = out_start_q.lane[k].hit ? out_lane_inv[k].inv : '0;
+      ray_o[k].geom.parallel = out_start_q.lane[k].hit ? out_lane_inv[k].parallel : '0;
+      ray_o[k].geom.t_far    = out_start_q.lane[k].t_far;
     end
   end
 
@@ -551,8 +778,62 @@ module ftb_raygen
   // the lanes read their own copies of the frame constants, which settle two cycles after the start
   `FTB_ASSERT(constants_settled, frame_start_i |=> !issue_valid_q [* 2])
   `FTB_ASSERT(credits_bound, credits_q <= CreditW'(BufferDepth))
-  `FTB_ASSERT(buffer_within_credits,
-              CreditW'(stored_q + CreditW'(read_valid_q) + CreditW'(out_valid_q)) <= credits_q)
+  `FTB_ASSERT(
+      buffer_within_credits,
+      CreditW'(stored_q + CreditW'(range_valid_q) + CreditW'(join_valid_q) + CreditW'(start_count_q) + CreditW'(read_valid_q) + CreditW'(out_valid_q)) <= credits_q)
+  `FTB_ASSERT(start_within_places, start_count_q <= StartCountW'(StartDepth))
+  `FTB_ASSERT(
+      start_queue_within_places,
+      StartCountW'(START_LATENCY + 1) + StartCountW'(u_start_queue.count_o) >= start_count_q)
+  `FTB_ASSERT(start_queue_never_full, started_valid_q |-> u_start_queue.in_ready_o)
+
+  // hints: taken only while reading, in order, each ray of a lane taking exactly one, never a held
+  // hint beside a debt, and no debt past the lane's rays of the frame; a frame starts with none
+  // held or owed, since the frame ends only once the hints are all handed over
+  localparam int unsigned LaneRaysW = DebtW + 1;
+
+  logic [NUM_LANES-1:0][LaneRaysW-1:0] lane_rays_q;
+  logic [NUM_LANES-1:0][LaneRaysW-1:0] lane_hints_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_rays_q  <= '0;
+      lane_hints_q <= '0;
+    end else if (frame_start_i) begin
+      lane_rays_q  <= '0;
+      lane_hints_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_LANES; k++) begin
+        lane_rays_q[k]  <= lane_rays_q[k] + LaneRaysW'(hint_take[k] || hint_owe[k]);
+        lane_hints_q[k] <= lane_hints_q[k] + LaneRaysW'(hint_pop[k]);
+      end
+    end
+  end
+
+  `FTB_ASSERT(recip_before_first_ray, join_valid_q && cfg_i.hint_read |-> recip_ready)
+  `FTB_ASSERT(hints_at_start_settled, frame_start_i |-> (hint_count_q == '0) && (debt_q == '0))
+  `FTB_ASSERT(frame_starts_empty,
+              frame_start_i |-> !join_valid_q && !range_valid_q && (stored_q == '0))
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_hint_checks
+    `FTB_ASSERT(hint_only_while_reading, hint_valid_i[k] && hint_ready_o[k] |-> cfg_i.hint_read)
+    `FTB_ASSERT(hint_none_beside_debt, (hint_count_q[k] == '0) || (debt_q[k] == '0))
+    `FTB_ASSERT(hint_count_bound, hint_count_q[k] <= HintCountW'(HintDepth))
+    `FTB_ASSERT(hint_in_order,
+                LaneRaysW'(lane_hints_q[k] + LaneRaysW'(debt_q[k])) == LaneRaysW'(
+                    lane_rays_q[k] + LaneRaysW'(hint_count_q[k])))
+    `FTB_ASSERT(hint_debt_bound, LaneRaysW'(debt_q[k]) <= lane_rays_q[k])
+    `FTB_ASSERT(hint_debt_no_wrap, hint_owe[k] |-> debt_q[k] != '1)
+    `FTB_ASSERT(hint_needed_held, advance && need[k] |-> held[k])
+    `FTB_ASSERT_HS(hint_stable, hint_valid_i[k], hint_ready_o[k], hint_i[k])
+  end
+
+  // hinted rays: every ray keeps t_near <= ts <= t_far, misses and outside rays start at zero, and
+  // the counts are those of the bundle handed over
+  `FTB_ASSERT(perf_of_handover, !ray_pop |-> (perf_hinted_o == '0) && (perf_hint_skipped_o == '0))
+  `FTB_ASSERT(perf_hinted_bound, perf_hinted_o <= (LANE_W + 1)'(NUM_LANES))
+  `FTB_ASSERT(perf_without_reading, !cfg_i.hint_read |-> perf_hinted_o == '0)
+  `FTB_ASSERT_KNOWN(hint_ready_known, hint_ready_o)
   `FTB_ASSERT(
       buffer_parts_in_order,
       (dir_ptr_q - inv_ptr_q) <= PtrW'(INV_LATENCY - DIR_LATENCY) && (inv_ptr_q - done_ptr_q) <= PtrW'(RAY_LATENCY - INV_LATENCY))

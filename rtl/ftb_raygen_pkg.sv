@@ -29,6 +29,9 @@ package ftb_raygen_pkg;
   parameter int unsigned RAY_LATENCY = CAMERA_LATENCY + NORM_LATENCY + RECIP_LATENCY
       + SLAB_LATENCY + HIT_LATENCY;
 
+  // start stage of a hinted ray, behind the join with the hints
+  parameter int unsigned START_LATENCY = 8;
+
   // stage counts from the issue register to each write of the output buffer
   parameter int unsigned DIR_LATENCY = CAMERA_LATENCY + NORM_LATENCY;
   parameter int unsigned INV_LATENCY = DIR_LATENCY + RECIP_LATENCY;
@@ -52,6 +55,17 @@ package ftb_raygen_pkg;
     logic [NUM_LANES-1:0]        outside;
     lane_range_t [NUM_LANES-1:0] lane;
   } bundle_range_t;
+
+  // a bundle leaving the start stage, with its hinted rays and their sum of k0
+  typedef struct packed {
+    logic [CTX_W-1:0]            ctx;
+    logic [3:0]                  row;
+    logic [1:0]                  group;
+    logic [NUM_LANES-1:0]        outside;
+    lane_range_t [NUM_LANES-1:0] lane;
+    logic [LANE_W:0]             hinted;
+    logic [SKIP_W-1:0]           skipped;
+  } bundle_start_t;
 
   // a granted work tile waiting for issue, with its output tiles inside the image per axis
   parameter int unsigned SPAN_W = $clog2(REGION_TILES + 1);

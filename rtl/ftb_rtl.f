@@ -46,6 +46,8 @@ rtl/ftb_raygen_rotate.sv
 rtl/ftb_raygen_row.sv
 rtl/ftb_raygen_rsqrt.sv
 rtl/ftb_raygen_slab.sv
+rtl/ftb_raygen_start.sv
+rtl/ftb_raygen_recip_step.sv
 rtl/ftb_raytable.sv
 rtl/ftb_raytable_finalize.sv
 rtl/ftb_raytable_lane.sv
