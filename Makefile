@@ -98,7 +98,7 @@ unit-tagmgr-%:
 
 unit-raygen-%:
 	$(PYTHON) dv/unit/raygen/raygen_cases.py --seed $* --out $(BUILD)/vectors/raygen-$* --spec doc/interface.rst
-	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +tiles=$(BUILD)/vectors/raygen-$*/tiles.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
+	$(call sim_run,-f dv/unit/raygen/files.f +frames=$(BUILD)/vectors/raygen-$*/frames.hex +tiles=$(BUILD)/vectors/raygen-$*/tiles.hex +rays=$(BUILD)/vectors/raygen-$*/rays.hex +hints=$(BUILD)/vectors/raygen-$*/hints.hex,tb_raygen,$*,$(call sim_random_start,ftb_raygen))
 
 # hint reader: two random sets, and one frame at each rate whose cycles per work tile the log gives
 unit-hint: unit-hint-1 unit-hint-2 unit-hint-rates

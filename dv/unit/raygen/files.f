@@ -15,6 +15,8 @@ rtl/ftb_raygen_rsqrt.sv
 rtl/ftb_raygen_norm.sv
 rtl/ftb_raygen_recip.sv
 rtl/ftb_raygen_slab.sv
+rtl/ftb_raygen_start.sv
+rtl/ftb_raygen_recip_step.sv
 rtl/ftb_raygen_lane.sv
 rtl/ftb_raygen_rate.sv
 rtl/ftb_raygen.sv

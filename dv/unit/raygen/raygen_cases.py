@@ -5,17 +5,23 @@ The frames file holds one line of hexadecimal words per frame: W, H, CX, CY,
 INV_FX, INV_FY, the nine rotation entries, the three translations, the ready
 and grant percentages of the testbench, the full-rate flag, the occupied box
 as the empty flag, the three low and the three high coarse bounds, the
-foveation enable, gaze X and Y (16-bit two's complement), R1 and R2, and the
-number of work tiles. The tiles file holds the work tiles in walk order, one
+foveation enable, gaze X and Y (16-bit two's complement), R1 and R2, the
+number of work tiles, the hint read flag, MARGIN, DT, the percentage of
+cycles in which the testbench offers a lane's next hint, and the late flag,
+under which the hint of a ray that misses is offered only once that ray has
+been handed over. The tiles file holds the work tiles in walk order, one
 word each with the top-left tile X in bits 23:16, Y in bits 15:8 and log2 of
 the rate in bits 1:0. The rays file holds the rays in emission order as
-packed ray_t words with a zero context.
+packed ray_t words with a zero context, t_near being the start of the ray.
+The hints file holds, for the same rays, the hint h in bits 13:0 and the k0
+of the start in bits 39:16, taken from the start of the system model.
 """
 
 import argparse
 import math
 import os
 import random
+import types
 import sys
 
 sys.dont_write_bytecode = True
@@ -23,9 +29,15 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import raygen_model as model  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import ftb_model  # noqa: E402
+
 MASK24 = (1 << 24) - 1
 ONE_ROT = 1 << 22
 ONE_ORG = 1 << 19
+HINT_MAX = (1 << 14) - 1
+MARGIN_RESET = 0x8000
+DT_RESET = 0x800
 
 
 def check_bounds():
@@ -113,7 +125,14 @@ def frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans, ready=100, grant=10
             "inv_fy": inv_fy, "rot": rot, "trans": trans, "ready": ready,
             "grant": grant, "full_rate": full_rate,
             "box": dict(box or model.WHOLE_GRID),
-            "fov_enable": 0, "gaze": [0, 0], "radii": [0, 0]}
+            "fov_enable": 0, "gaze": [0, 0], "radii": [0, 0],
+            "hint_read": 0, "margin": MARGIN_RESET, "dt": DT_RESET, "hint_pct": 100,
+            "hint_late": 0}
+
+
+def hinted(f, margin, dt, pct=100, late=0, read=1):
+    f.update(hint_read=read, margin=margin, dt=dt, hint_pct=pct, hint_late=late)
+    return f
 
 
 def foveate(f, gaze, radii, enable=1):
@@ -265,6 +284,99 @@ def frames(rng):
     # t_near one above a multiple of 2^16, which only an odd reciprocal gives
     out += near_rounding_frames()
     out += foveated_frames(rng)
+    out += hinted_frames(rng)
+    return out
+
+
+def hinted_frames(rng):
+    out = []
+    # the reset MARGIN and DT with hints always offered, at full rate
+    f = hinted(viewing_frame(rng, 3, 2), MARGIN_RESET, DT_RESET)
+    f["full_rate"] = 1
+    out.append(f)
+    # an origin inside the box, every ray a hit, at full rate
+    f = hinted(viewing_frame(rng, 2, 2, inside=True), rng.randint(0, 0x40000),
+               rng.randint(1, 0x4000))
+    f["full_rate"] = 1
+    out.append(f)
+    # DT of zero (taken as 1) and MARGIN of zero, under back pressure and gaps in the hints
+    f = hinted(viewing_frame(rng, 2, 2), 0, 0, pct=60)
+    f["ready"], f["grant"] = 70, 60
+    out.append(f)
+    # DT of one and at its largest, and DT large enough that a start rarely fits
+    out.append(hinted(viewing_frame(rng, 2, 1), rng.randint(0, 0x10000), 1, pct=80))
+    out.append(hinted(viewing_frame(rng, 2, 1), rng.randint(0, 0x10000), 0xFFFFFF))
+    out.append(hinted(viewing_frame(rng, 2, 1, inside=True), 0, rng.randint(0x20000, 0x200000)))
+    # MARGIN at 0xFFFFFF, the unhinted frame
+    out.append(hinted(viewing_frame(rng, 2, 2, inside=True), 0xFFFFFF, rng.randint(0, 0x4000),
+                      pct=50))
+    # random MARGIN and DT, hints of missing rays only after their handover
+    for n in range(3):
+        f = hinted(viewing_frame(rng, rng.randint(1, 3), rng.randint(1, 2), inside=n == 2),
+                   rng.randint(0, 0x100000), rng.randint(0, 0x8000), pct=rng.choice((100, 40)),
+                   late=1)
+        f["ready"], f["grant"] = rng.choice((100, 80)), rng.choice((100, 50))
+        out.append(f)
+    # foveated frames with outside rays, one with late hints
+    f = hinted(foveate(viewing_frame(rng, 9, 6), (0, 0), (64, 128)), MARGIN_RESET, DT_RESET,
+               pct=70, late=1)
+    out.append(f)
+    f = hinted(foveate(viewing_frame(rng, 5, 3), (16 * 5 - 1, 16 * 3 - 1), (10, 40)),
+               rng.randint(0, 0x20000), rng.randint(0, 0x2000), pct=90)
+    out.append(f)
+    # frames where every ray misses keep four rays a cycle with no hint until their handover:
+    # an empty box, no rotation, and a gaze that puts every region at rate 4 over an image
+    # whose work tiles overhang it
+    f = viewing_frame(rng, 4, 2)
+    f["box"] = empty_box(rng)
+    out.append(hinted(f, MARGIN_RESET, DT_RESET, pct=30, late=1))
+    out.append(hinted(frame(2, 1, 0, 0, MASK24, MASK24, [[0] * 3 for _ in range(3)], [0, 0, 0]),
+                      0, 0, pct=100, late=1))
+    f = foveate(viewing_frame(rng, 6, 3), (-1000, -1000), (0, 0))
+    f["box"] = empty_box(rng)
+    out.append(hinted(f, 0, 1, pct=50, late=1))
+    for f in out[-3:]:
+        f["full_rate"] = 1
+    # reading off with MARGIN and DT set and hints offered by nothing: unchanged rays
+    out.append(hinted(viewing_frame(rng, 2, 2), rng.randint(0, 0x1000), rng.randint(1, 0x1000),
+                      read=0))
+    return out
+
+
+def ray_hint(rng, f, result):
+    """A hint for the ray: zero, random, the largest, one that starts the ray between t_near and
+    t_far, just past t_far or at the edge where d turns positive."""
+    if not result["hit"]:
+        return rng.randint(0, HINT_MAX)
+    margin = f["margin"]
+    style = rng.randrange(8)
+    if style == 0:
+        return 0
+    if style == 1:
+        return rng.randint(0, HINT_MAX)
+    if style == 2:
+        return HINT_MAX
+    if style == 3:
+        h = ((result["t_far"] + margin) >> 10) + rng.randint(1, 8)
+    elif style == 4:
+        h = ((result["t_near"] + margin) >> 10) + rng.randint(0, 1)
+    else:
+        h = (rng.randint(result["t_near"], result["t_far"]) + margin) >> 10
+    return max(0, min(HINT_MAX, h))
+
+
+def hinted_rays(rng, f):
+    """Rays of the frame in emission order as (ray word, hint word)."""
+    config = types.SimpleNamespace(margin=f["margin"], dt=f["dt"])
+    out = []
+    for tx, ty, r in model.work_tiles(f):
+        for result, pix in model.tile_rays(f, tx, ty, r):
+            h = ray_hint(rng, f, result) if f["hint_read"] else 0
+            k0 = 0
+            if result["hit"]:
+                k0, start = ftb_model.start_point(config, h, result["t_near"], result["t_far"])
+                result = dict(result, t_near=start)
+            out.append((model.pack_ray(result, 0, pix), (k0 << 16) | h))
     return out
 
 
@@ -376,14 +488,6 @@ def foveated_frames(rng):
     return out
 
 
-def expected_rays(f):
-    rays = []
-    for tx, ty, r in model.work_tiles(f):
-        for result, pix in model.tile_rays(f, tx, ty, r):
-            rays.append(model.pack_ray(result, 0, pix))
-    return rays
-
-
 def tile_word(tile):
     tx, ty, r = tile
     return (tx << 16) | (ty << 8) | (r.bit_length() - 1)
@@ -397,6 +501,7 @@ def frame_words(f):
     words += [f["box"]["empty"]] + f["box"]["lo"] + f["box"]["hi"]
     words += [f["fov_enable"], f["gaze"][0] & 0xFFFF, f["gaze"][1] & 0xFFFF]
     words += f["radii"] + [len(model.work_tiles(f))]
+    words += [f["hint_read"], f["margin"], f["dt"], f["hint_pct"], f["hint_late"]]
     return words
 
 
@@ -414,6 +519,7 @@ def main():
         assert recip == model.RECIP_SEED, "RECIP_SEED"
 
     rng = random.Random(args.seed)
+    hint_rng = random.Random(args.seed + 1000)
     os.makedirs(args.out, exist_ok=True)
     all_frames = frames(rng)
     total = 0
@@ -421,21 +527,26 @@ def main():
     digits = (model.RAY_BITS + 3) // 4
     rates = {1: 0, 2: 0, 4: 0}
     outside = 0
+    skipped = 0
     with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
             open(os.path.join(args.out, "tiles.hex"), "w", encoding="ascii") as th, \
-            open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh:
+            open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh, \
+            open(os.path.join(args.out, "hints.hex"), "w", encoding="ascii") as hh:
         for f in all_frames:
             fh.write(" ".join(f"{w:08x}" for w in frame_words(f)) + "\n")
             for tile in model.work_tiles(f):
                 th.write(f"{tile_word(tile):08x}\n")
                 rates[tile[2]] += 1
-            for word in expected_rays(f):
+            for word, hint_word in hinted_rays(hint_rng, f):
                 rh.write(f"{word:0{digits}x}\n")
+                hh.write(f"{hint_word:010x}\n")
+                skipped += hint_word >> 16 != 0
                 outside += (word >> (model.RAY_BITS - 12)) & 1
                 hits += (word >> (model.RAY_BITS - 13)) & 1
                 total += 1
     print(f"{len(all_frames)} frames, {total} rays, {hits} hits, {outside} outside, "
-          f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}")
+          f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}, "
+          f"{skipped} rays started after grid point 0")
 
 
 if __name__ == "__main__":
