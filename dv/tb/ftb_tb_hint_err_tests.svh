@@ -1,4 +1,4 @@
-class ftb_hint_err_tests extends ftb_int8_tests;
+class ftb_hint_err_tests extends ftb_hint_tests;
 
   // hint registers and bits, from the register table rather than the package
   localparam bit [11:0] ADDR_ID           = 12'h000;
@@ -38,7 +38,19 @@ class ftb_hint_err_tests extends ftb_int8_tests;
     super.new(env);
   endfunction
 
-  task automatic dispatch(string name, output bit known);
+  virtual function bit owns(string name);
+    return name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
+                        "hint_reg_race", "reset_hint_frame"} || super.owns(name);
+  endfunction
+
+  virtual function longint unsigned watchdog(string name);
+    if (name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
+                     "hint_reg_race", "reset_hint_frame"})
+      return 64'd8_000_000;
+    return super.watchdog(name);
+  endfunction
+
+  virtual task hint_dispatch(string name, output bit known);
     known = 1;
     case (name)
       "hint_overlap":        test_hint_overlap();
@@ -48,7 +60,7 @@ class ftb_hint_err_tests extends ftb_int8_tests;
       "hint_write_error":    test_hint_write_error();
       "hint_reg_race":       test_hint_reg_race();
       "reset_hint_frame":    test_reset_hint_frame();
-      default:               super.dispatch(name, known);
+      default:               super.hint_dispatch(name, known);
     endcase
   endtask
 
