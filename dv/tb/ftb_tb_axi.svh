@@ -4,6 +4,8 @@ typedef struct {
   int        len;
   int        beat;
   longint    due;
+  bit [1:0]  err_resp;
+  int        err_beat;
 } axi_burst_t;
 
 typedef struct {
@@ -69,6 +71,23 @@ class axi_mem;
   bit [1:0]       wr_resp_at[int unsigned];
   axi_err_range_t err_ranges[$];
 
+  // Hint bursts with a response other than OKAY, keyed by the hint read or hint write burst
+  // counted from arm_errors(). A read entry answers every beat of the burst with the response,
+  // or only the beat of hint_rd_beat_at when that holds the same key.
+  bit [1:0]       hint_rd_resp_at[int unsigned];
+  int unsigned    hint_rd_beat_at[int unsigned];
+  bit [1:0]       hint_wr_resp_at[int unsigned];
+  int unsigned    hint_ar_since_arm;
+  int unsigned    hint_aw_since_arm;
+  axi_read_log_t  hint_rd_err_log[$];
+  axi_write_log_t hint_wr_err_log[$];
+
+  // hint surfaces the running frames may write and read, as [lo, hi) byte windows
+  bit [39:0]   hint_write_lo[$];
+  bit [39:0]   hint_write_hi[$];
+  bit [39:0]   hint_read_lo[$];
+  bit [39:0]   hint_read_hi[$];
+
   // Reads of different IDs are answered in any order and their beats
   // interleave; r_switch_pct is the chance of leaving a burst between beats.
   int unsigned r_switch_pct = 30;
@@ -124,6 +143,7 @@ class axi_mem;
 
   // statistics
   int unsigned ar_count, aw_count, r_beats, w_beats, b_count;
+  int unsigned hint_ar_count, hint_r_beats, hint_aw_count;
   int unsigned r_interleaved, r_overtaken;
   int unsigned ar_beside_other_id;
   longint      w_ready_cycles, live_cycles;
@@ -209,6 +229,43 @@ class axi_mem;
     if (guard_faults <= 8) tb_fail(msg);
   endfunction
 
+  function automatic void hint_write_window(bit [39:0] base, longint unsigned bytes);
+    hint_write_lo.push_back(base);
+    hint_write_hi.push_back(base + 40'(bytes));
+  endfunction
+
+  function automatic void hint_read_window(bit [39:0] base, longint unsigned bytes);
+    hint_read_lo.push_back(base);
+    hint_read_hi.push_back(base + 40'(bytes));
+  endfunction
+
+  function automatic void hint_windows_off();
+    hint_write_lo.delete();
+    hint_write_hi.delete();
+    hint_read_lo.delete();
+    hint_read_hi.delete();
+  endfunction
+
+  function automatic bit in_windows(bit [39:0] lo[$], bit [39:0] hi[$], bit [39:0] addr, int unsigned bytes);
+    foreach (lo[i])
+      if (addr >= lo[i] && longint'(addr) + bytes <= longint'(hi[i])) return 1;
+    return 0;
+  endfunction
+
+  function automatic int unsigned reads_outstanding(bit [3:0] id);
+    int unsigned count = 0;
+    foreach (rd_q[i]) if (rd_q[i].id == id) count++;
+    return count;
+  endfunction
+
+  function automatic void set_latency(int unsigned read_min, int unsigned read_max, int unsigned write_min,
+                                      int unsigned write_max);
+    r_lat_min = read_min;
+    r_lat_max = read_max;
+    b_lat_min = write_min;
+    b_lat_max = write_max;
+  endfunction
+
   function automatic void clear_write_log();
     write_log.delete();
     beat_writes.delete();
@@ -248,6 +305,13 @@ class axi_mem;
     rd_resp_at.delete();
     wr_resp_at.delete();
     err_ranges.delete();
+    hint_rd_resp_at.delete();
+    hint_rd_beat_at.delete();
+    hint_wr_resp_at.delete();
+    hint_rd_err_log.delete();
+    hint_wr_err_log.delete();
+    hint_ar_since_arm = 0;
+    hint_aw_since_arm = 0;
     rd_beats_since_arm = 0;
     b_since_arm = 0;
     rd_errors_sent = 0;
@@ -305,6 +369,8 @@ class axi_mem;
         bit [1:0] resp = range_resp(1'b0, addr);
         if (rd_err_beat.exists(rd_beats_since_arm)) resp = 2'b10;
         if (rd_resp_at.exists(rd_beats_since_arm)) resp = rd_resp_at[rd_beats_since_arm];
+        if (rd_q[pick].err_resp != 2'b00 && (rd_q[pick].err_beat < 0 || rd_q[pick].err_beat == rd_q[pick].beat))
+          resp = rd_q[pick].err_resp;
         vif.rvalid = 1'b1;
         vif.rid    = rd_q[pick].id;
         vif.rdata  = read_beat(addr);
@@ -395,6 +461,7 @@ class axi_mem;
         end
         rd_q[index].beat++;
         r_beats++;
+        if (vif.rid == AXI_ID_HINT) hint_r_beats++;
         r_gap_taken = 1'b0;
         if (vif.rresp != 2'b00) rd_errors_sent++;
         rd_beats_since_arm++;
@@ -421,8 +488,15 @@ class axi_mem;
         if (vif.arlen != 8'(DESC_BEATS - 1) || vif.araddr[7:0] != 0)
           tb_fail($sformatf("descriptor read %s len %0d, expected %0d beats at 256-byte alignment",
                             hex40(vif.araddr), vif.arlen, DESC_BEATS));
+      end else if (vif.arid == AXI_ID_HINT) begin
+        if (vif.arlen > 8'd5)
+          tb_fail($sformatf("hint read %s len %0d, at most 6 beats", hex40(vif.araddr), vif.arlen));
+        if (!in_windows(hint_read_lo, hint_read_hi, vif.araddr, 32 * (int'(vif.arlen) + 1)))
+          tb_fail($sformatf("hint read %s len %0d outside the hint surface of the frame", hex40(vif.araddr),
+                            vif.arlen));
       end else begin
-        tb_fail($sformatf("AR with ID %0d, only the descriptor reader and the scene loader read", vif.arid));
+        tb_fail($sformatf("AR with ID %0d, only the descriptor reader, the scene loader and the hint reader read",
+                          vif.arid));
       end
       foreach (rd_q[i])
         if (rd_q[i].id != vif.arid) begin
@@ -435,6 +509,17 @@ class axi_mem;
       burst.len  = vif.arlen;
       burst.beat = 0;
       burst.due  = cyc + pick_range(r_lat_min, r_lat_max);
+      burst.err_resp = 2'b00;
+      burst.err_beat = -1;
+      if (vif.arid == AXI_ID_HINT) begin
+        if (hint_rd_resp_at.exists(hint_ar_since_arm)) begin
+          burst.err_resp = hint_rd_resp_at[hint_ar_since_arm];
+          if (hint_rd_beat_at.exists(hint_ar_since_arm)) burst.err_beat = hint_rd_beat_at[hint_ar_since_arm];
+          hint_rd_err_log.push_back('{vif.arid, vif.araddr, int'(vif.arlen), ctl.cycle});
+        end
+        hint_ar_since_arm++;
+        hint_ar_count++;
+      end
       rd_q.push_back(burst);
       reads_out++;
       ar_count++;
@@ -449,8 +534,11 @@ class axi_mem;
       check_addr("AW", vif.awid, vif.awaddr, vif.awlen, vif.awsize, vif.awburst,
                  vif.awlock, vif.awcache, vif.awprot);
       if (vif.awid != AXI_ID_PIXEL) tb_fail($sformatf("AW with ID %0d, only the writeback writes", vif.awid));
-      if (!((vif.awlen == 8'd63 && vif.awaddr[10:0] == 0) || (vif.awlen == 8'd15 && vif.awaddr[8:0] == 0)))
-        tb_fail($sformatf("pixel write %s len %0d is neither a color nor a depth tile",
+      if (vif.awlen == 8'd0) begin
+        if (!in_windows(hint_write_lo, hint_write_hi, vif.awaddr, 32))
+          tb_fail($sformatf("hint write %s outside the hint surface of the frame", hex40(vif.awaddr)));
+      end else if (!((vif.awlen == 8'd63 && vif.awaddr[10:0] == 0) || (vif.awlen == 8'd15 && vif.awaddr[8:0] == 0)))
+        tb_fail($sformatf("pixel write %s len %0d is neither a color, a depth nor a hint tile",
                           hex40(vif.awaddr), vif.awlen));
       if (guard_on && !guarded(vif.awaddr, 32 * (int'(vif.awlen) + 1)))
         guard_fail($sformatf("write burst %s len %0d outside the image surfaces", hex40(vif.awaddr), vif.awlen));
@@ -459,6 +547,16 @@ class axi_mem;
       burst.len  = vif.awlen;
       burst.beat = 0;
       burst.due  = 0;
+      burst.err_resp = 2'b00;
+      burst.err_beat = -1;
+      if (vif.awlen == 8'd0) begin
+        if (hint_wr_resp_at.exists(hint_aw_since_arm)) begin
+          burst.err_resp = hint_wr_resp_at[hint_aw_since_arm];
+          hint_wr_err_log.push_back('{vif.awaddr, 0, ctl.cycle});
+        end
+        hint_aw_since_arm++;
+        hint_aw_count++;
+      end
       aw_q.push_back(burst);
       entry.addr = vif.awaddr;
       entry.len  = vif.awlen;
@@ -491,6 +589,7 @@ class axi_mem;
         resp.resp = range_resp(1'b1, aw_q[0].addr);
         if (wr_err_resp.exists(b_since_arm)) resp.resp = 2'b10;
         if (wr_resp_at.exists(b_since_arm)) resp.resp = wr_resp_at[b_since_arm];
+        if (aw_q[0].err_resp != 2'b00) resp.resp = aw_q[0].err_resp;
         resp.addr = aw_q[0].addr;
         resp.due  = cyc + pick_range(b_lat_min, b_lat_max);
         b_since_arm++;
@@ -579,6 +678,8 @@ class axi_mem;
   function automatic void report_overlap();
     $display("AXI reads: %0d bursts, %0d issued while a read of another ID was outstanding, %0d beats interleaved, %0d bursts overtaken",
              ar_count, ar_beside_other_id, r_interleaved, r_overtaken);
+    if (hint_ar_count > 0 || hint_aw_count > 0)
+      $display("AXI hints: %0d read bursts of %0d beats, %0d write bursts", hint_ar_count, hint_r_beats, hint_aw_count);
   endfunction
 
   task automatic run();

@@ -13,6 +13,22 @@ class case_data;
   bit [255:0]  scene[];
   bit [255:0]  exp_rgba[];
   bit [255:0]  exp_depth[];
+
+  // hints, from the case's HINT_CTRL and hint surface addresses
+  bit          hint_write;
+  bit          hint_read;
+  bit [39:0]   hint_base;
+  bit [39:0]   prev_hint_base;
+  bit [255:0]  exp_hint[];
+  bit [255:0]  prev_hint[];
+  int unsigned frames = 1;
+
+  // walk index of the work tile whose hint reads the case has fail, -1 for none
+  int          read_fail_work_tile = -1;
+
+  // a later frame of a sequence lists only the registers that change, the rest stand as the
+  // frame before left them
+  case_data    prior;
   bit [11:0]   reg_addr[$];
   bit [31:0]   reg_data[$];
   longint unsigned counts[string];
@@ -70,9 +86,10 @@ class case_data;
   endfunction
 
   // every file must be there; a case that can't be read fails the test
-  function automatic bit load(string case_dir);
+  function automatic bit load(string case_dir, case_data previous = null);
     longint unsigned layout[string];
     dir = case_dir;
+    prior = previous;
     if (!read_pairs({dir, "/layout.txt"}, layout)) begin
       tb_fail($sformatf("case %s: layout.txt missing", dir));
       return 0;
@@ -103,7 +120,8 @@ class case_data;
       tb_fail($sformatf("case %s: surface sizes do not match %0dx%0d tiles", dir, tiles_x, tiles_y));
       return 0;
     end
-    if (!read_beats({dir, "/scene.hex"}, scene_beats, scene)) begin
+    if (prior != null) scene = prior.scene;
+    else if (!read_beats({dir, "/scene.hex"}, scene_beats, scene)) begin
       tb_fail($sformatf("case %s: scene.hex missing or short", dir));
       return 0;
     end
@@ -123,9 +141,62 @@ class case_data;
       tb_fail($sformatf("case %s: counts.txt missing", dir));
       return 0;
     end
+    if (!load_hints()) return 0;
     $display("case %s: %0dx%0d tiles, scene %s, color %s, depth %s, %0d register writes",
              dir, tiles_x, tiles_y, hex40(scene_base), hex40(rgba_base), hex40(depth_base),
              reg_addr.size());
+    return 1;
+  endfunction
+
+  // hint.txt is absent from cases that neither read nor write hints
+  function automatic bit load_hints();
+    longint unsigned hint[string];
+    string needed[$] = '{"hint_base", "hint_beats", "prev_hint_base", "prev_hint_beats", "read", "write"};
+    hint_write = 0;
+    hint_read = 0;
+    if (!read_pairs({dir, "/hint.txt"}, hint)) begin
+      if (prior != null) begin
+        tb_fail($sformatf("case %s: hint.txt missing from a frame of a sequence", dir));
+        return 0;
+      end
+      return 1;
+    end
+    if (prior == null) begin
+      needed.push_back("frames");
+      needed.push_back("preload");
+    end
+    foreach (needed[i])
+      if (!hint.exists(needed[i])) begin
+        tb_fail($sformatf("case %s: hint.txt has no %s", dir, needed[i]));
+        return 0;
+      end
+    foreach (hint[name])
+      if (!(name inside {"frames", "hint_base", "hint_beats", "prev_hint_base", "prev_hint_beats", "read", "write",
+                         "preload", "read_fail_work_tile"})) begin
+        tb_fail($sformatf("case %s: unknown hint.txt entry %s", dir, name));
+        return 0;
+      end
+    hint_write     = hint["write"] != 0;
+    hint_read      = hint["read"] != 0;
+    hint_base      = 40'(hint["hint_base"]);
+    prev_hint_base = 40'(hint["prev_hint_base"]);
+    frames         = (prior == null) ? int'(hint["frames"]) : 1;
+    read_fail_work_tile = hint.exists("read_fail_work_tile") ? int'(hint["read_fail_work_tile"]) : -1;
+    if (hint["hint_beats"] != (hint_write ? tiles() : 0) || hint["prev_hint_beats"] != (hint_read ? tiles() : 0)) begin
+      tb_fail($sformatf("case %s: hint.txt gives %0d and %0d hint beats for %0d tiles, write %0b read %0b", dir,
+                        hint["hint_beats"], hint["prev_hint_beats"], tiles(), hint_write, hint_read));
+      return 0;
+    end
+    if (hint_write && !read_beats({dir, "/expected_hint.hex"}, tiles(), exp_hint)) begin
+      tb_fail($sformatf("case %s: expected_hint.hex missing or short", dir));
+      return 0;
+    end
+    if (hint.exists("preload") && hint["preload"] != 0 && !read_beats({dir, "/prev_hint.hex"}, int'(hint["prev_hint_beats"]), prev_hint)) begin
+      tb_fail($sformatf("case %s: prev_hint.hex missing or short", dir));
+      return 0;
+    end
+    $display("case %s: hints written %0b at %s, read %0b at %s, %0d preloaded beats, %0d frames", dir, hint_write,
+             hex40(hint_base), hint_read, hex40(prev_hint_base), prev_hint.size(), frames);
     return 1;
   endfunction
 
@@ -135,7 +206,7 @@ class case_data;
 
   // last value the case writes to a register, or the given default
   function automatic bit [31:0] reg_value(bit [11:0] addr, bit [31:0] default_value);
-    bit [31:0] value = default_value;
+    bit [31:0] value = (prior != null) ? prior.reg_value(addr, default_value) : default_value;
     foreach (reg_addr[i]) if (reg_addr[i] == addr) value = reg_data[i];
     return value;
   endfunction

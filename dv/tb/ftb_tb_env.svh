@@ -7,7 +7,8 @@ endfunction
 function automatic string irq_names(bit [31:0] bits);
   string names[NUM_IRQ] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
                             "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY",
-                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY", "ERR_SCALE"};
+                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY", "ERR_SCALE",
+                            "ERR_HINT_OVERLAP", "ERR_HINT_READ"};
   string text = "";
   for (int i = 0; i < NUM_IRQ; i++)
     if (bits[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
@@ -61,7 +62,8 @@ class scoreboard;
   function automatic bit compare(case_data c, string what, int unsigned times = 1);
     int unsigned bad_color = 0, bad_depth = 0, unwritten = 0, rewritten = 0, stray = 0;
     int unsigned reported = 0;
-    int unsigned color_bursts = 0, depth_bursts = 0;
+    int unsigned color_bursts = 0, depth_bursts = 0, hint_bursts = 0;
+    bit hints_ok;
 
     foreach (mem.write_log[i]) begin
       bit [39:0] addr = mem.write_log[i].addr;
@@ -69,6 +71,9 @@ class scoreboard;
         color_bursts++;
       else if (mem.write_log[i].len == 15 && addr >= c.depth_base && addr < c.depth_base + 40'(c.depth_beats * 32))
         depth_bursts++;
+      else if (c.hint_write && mem.write_log[i].len == 0 && addr >= c.hint_base &&
+               addr < c.hint_base + 40'(c.tiles() * 32))
+        hint_bursts++;
       else begin
         stray++;
         if (stray <= 4) $display("  write burst outside both surfaces at %s len %0d", hex40(addr), mem.write_log[i].len);
@@ -104,6 +109,7 @@ class scoreboard;
       end
     end
     frames_checked++;
+    hints_ok = compare_hints(c, what, times, hint_bursts);
     if (bad_color || bad_depth || unwritten || rewritten || stray ||
         color_bursts != times * c.tiles() || depth_bursts != times * c.tiles()) begin
       tb_fail($sformatf("%s: %0d color and %0d depth beats differ from the model, %0d unwritten, %0d written other than %0d times, %0d stray bursts, %0d color and %0d depth bursts for %0d tiles",
@@ -112,6 +118,39 @@ class scoreboard;
       return 0;
     end
     $display("%s: color and depth surfaces match the model (%0d tiles)", what, c.tiles());
+    return hints_ok;
+  endfunction
+
+  // the hint surface against the model, one beat a tile, each written exactly times over
+  function automatic bit compare_hints(case_data c, string what, int unsigned times, int unsigned bursts);
+    int unsigned bad = 0, unwritten = 0, rewritten = 0, reported = 0;
+    if (!c.hint_write) return 1;
+    for (int unsigned n = 0; n < c.tiles(); n++) begin
+      bit [39:0] addr = c.hint_base + 40'(32 * n);
+      bit [34:0] key = addr[39:5];
+      if (!mem.beat_writes.exists(key)) begin
+        unwritten++;
+        if (unwritten <= 4) $display("  hint beat of tile (%0d,%0d) never written", n % c.tiles_x, n / c.tiles_x);
+        continue;
+      end
+      if (mem.beat_writes[key] != times) rewritten++;
+      if (mem.mem[key] != c.exp_hint[n]) begin
+        bad++;
+        for (int k = 0; k < 16; k++)
+          if (mem.mem[key][16*k +: 16] != c.exp_hint[n][16*k +: 16] && reported < max_report) begin
+            $display("  hint tile (%0d,%0d) block (%0d,%0d): expected front %04h code %0d, seen front %04h code %0d",
+                     n % c.tiles_x, n / c.tiles_x, k % 4, k / 4, c.exp_hint[n][16*k+2 +: 14],
+                     c.exp_hint[n][16*k +: 2], mem.mem[key][16*k+2 +: 14], mem.mem[key][16*k +: 2]);
+            reported++;
+          end
+      end
+    end
+    if (bad || unwritten || rewritten || bursts != times * c.tiles()) begin
+      tb_fail($sformatf("%s: %0d hint beats differ from the model, %0d unwritten, %0d written other than %0d times, %0d hint bursts for %0d tiles",
+                        what, bad, unwritten, rewritten, times, bursts, c.tiles()));
+      return 0;
+    end
+    $display("%s: hint surface matches the model (%0d tiles)", what, c.tiles());
     return 1;
   endfunction
 
@@ -313,12 +352,27 @@ class ftb_env;
     axi.guard_off();
     axi.guard_window(c.rgba_base, longint'(c.rgba_beats) * 32);
     axi.guard_window(c.depth_base, longint'(c.depth_beats) * 32);
+    if (c.hint_write) axi.guard_window(c.hint_base, longint'(c.tiles()) * 32);
   endfunction
 
+  // the only hint surfaces the frame may touch
+  function automatic void hint_windows(case_data c);
+    axi.hint_windows_off();
+    if (c.hint_write) axi.hint_write_window(c.hint_base, longint'(c.tiles()) * 32);
+    if (c.hint_read) axi.hint_read_window(c.prev_hint_base, longint'(c.tiles()) * 32);
+  endfunction
+
+  // the hint surface read is kept, it holds the previous frame's hints
   function automatic void clear_surfaces(case_data c);
     axi.clear_range(c.rgba_base, longint'(c.rgba_beats) * 32);
     axi.clear_range(c.depth_base, longint'(c.depth_beats) * 32);
+    if (c.hint_write) axi.clear_range(c.hint_base, longint'(c.tiles()) * 32);
     axi.clear_write_log();
+  endfunction
+
+  // a case's own read surface, for a frame that does not follow one of the test's
+  function automatic void load_prev_hints(case_data c);
+    foreach (c.prev_hint[n]) axi.write_beat(c.prev_hint_base + 40'(32 * n), c.prev_hint[n]);
   endfunction
 
   task automatic start_frame();
@@ -334,7 +388,7 @@ class ftb_env;
   endfunction
 
   task automatic read_perf();
-    bit [31:0] early;
+    bit [31:0] early, hinted, skipped;
     foreach (PERF_NAMES[i]) begin
       bit [31:0] value;
       apb.read(REG_PERF_CYCLES + 12'(4 * i), value);
@@ -342,6 +396,10 @@ class ftb_env;
     end
     apb.read(REG_PERF_BINS_EARLY, early);
     perf["bins_early"] = early;
+    apb.read(REG_PERF_HINTED, hinted);
+    perf["hinted"] = hinted;
+    apb.read(REG_PERF_HINT_SKIPPED, skipped);
+    perf["hint_skipped"] = skipped;
   endtask
 
   // wait for FRAME_DONE and an idle engine, then check the counters and the interrupt
@@ -353,6 +411,8 @@ class ftb_env;
     live_at_done = axi.live_cycles;
     if (axi.writes_out != 0)
       tb_fail($sformatf("%s: FRAME_DONE with %0d write responses outstanding", what, axi.writes_out));
+    if (axi.reads_outstanding(AXI_ID_HINT) != 0)
+      tb_fail($sformatf("%s: FRAME_DONE with %0d hint reads outstanding", what, axi.reads_outstanding(AXI_ID_HINT)));
     apb.read(REG_STATUS, status);
     if (status[STATUS_FRAME_BUSY]) tb_fail($sformatf("%s: FRAME_BUSY set after FRAME_DONE", what));
     expect_irq(irq_bit(IRQ_FRAME_DONE) | extra_irq, what);
@@ -388,6 +448,14 @@ class ftb_env;
       tb_fail($sformatf("%s: %0d samples squashed in a frame where no ray terminates", what, perf["squashed"]));
     if (perf["term_last"] > perf["terminated"])
       tb_fail($sformatf("%s: PERF term_last %0d above terminated %0d", what, perf["term_last"], perf["terminated"]));
+
+    // hint counters, zero in the cases whose frames read no hints
+    foreach (HINT_COUNT_NAMES[i]) begin
+      longint unsigned expected = c.counts.exists(HINT_COUNT_NAMES[i]) ? c.counts[HINT_COUNT_NAMES[i]] : 0;
+      if (perf[HINT_COUNT_NAMES[i]] != 32'(expected))
+        tb_fail($sformatf("%s: PERF %s %0d, model %0d", what, HINT_COUNT_NAMES[i], perf[HINT_COUNT_NAMES[i]],
+                          expected));
+    end
 
     // issue path from the marcher to the MLP
     if (perf["issued"] != 32'(mlp.handshakes))
@@ -466,6 +534,7 @@ class ftb_env;
     if (timeout == 0) timeout = frame_timeout(c);
     apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
     clear_surfaces(c);
+    hint_windows(c);
     start_frame();
     wait_frame(c, timeout, extra_irq, what);
     void'(sb.compare(c, what));
@@ -475,7 +544,7 @@ class ftb_env;
 
   function automatic longint unsigned frame_timeout(case_data c);
     longint unsigned samples = c.counts.exists("occupied") ? c.counts["occupied"] : 0;
-    return 20_000 + 8 * samples + 2_000 * c.tiles();
+    return 20_000 + 8 * samples + (2_000 + axi.r_lat_max + axi.b_lat_max) * c.tiles();
   endfunction
 
   function automatic void report_frame(string what);
@@ -596,22 +665,20 @@ class ftb_env;
     end
   endtask
 
-  // rays over the cycles from the start write to the last tile's first write address
+  // rays over the cycles from the start write to the last tile's color write address
   function automatic real ray_path_rate(case_data c);
     longint last = 0;
-    foreach (axi.write_log[i]) if (axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
-    if (axi.write_log.size() < 2 || last <= frame_start_cycle) return 0.0;
-    // the last tile sends two bursts, so take the earlier of its pair
-    last = 0;
     foreach (axi.write_log[i])
-      if (i < axi.write_log.size() - 1 && axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
+      if (axi.write_log[i].len == 63 && axi.write_log[i].cycle > last) last = axi.write_log[i].cycle;
+    if (axi.write_log.size() < 2 || last <= frame_start_cycle) return 0.0;
     return real'(c.tiles() * TILE_PIXELS) / real'(last - frame_start_cycle);
   endfunction
 
   // pixels a cycle that the memory's write ready allowed over the last frame, at 80 beats a tile
-  function automatic real write_bound_rate();
+  // or 81 with hints
+  function automatic real write_bound_rate(int unsigned tile_beats = RGBA_TILE_BEATS + DEPTH_TILE_BEATS);
     if (live_at_done <= live_at_start) return 0.0;
-    return real'(TILE_PIXELS) / real'(RGBA_TILE_BEATS + DEPTH_TILE_BEATS) *
+    return real'(TILE_PIXELS) / real'(tile_beats) *
            real'(w_ready_at_done - w_ready_at_start) / real'(live_at_done - live_at_start);
   endfunction
 
