@@ -24,6 +24,9 @@ package ftb_tb_pkg;
   localparam string LANE_FIELD_NAMES[6] = '{"issue", "credit", "no_eligible", "no_thread", "points", "skips"};
   localparam int unsigned LANE_STATES = 4;
 
+  // hint counters at 0x160 and 0x164, compared with the model's counts of the same names
+  localparam string HINT_COUNT_NAMES[2] = '{"hinted", "hint_skipped"};
+
   // cycles per window of the encoder issue fraction read during a frame
   localparam int unsigned ENC_WINDOW_CYCLES = 4000;
 
@@ -60,5 +63,6 @@ package ftb_tb_pkg;
   `include "ftb_tb_queue_tests.svh"
   `include "ftb_tb_fov_tests.svh"
   `include "ftb_tb_int8_tests.svh"
+  `include "ftb_tb_hint_tests.svh"
 
 endpackage

@@ -105,8 +105,9 @@ module tb_top;
     .irq_o          (ctl_if.irq)
   );
 
-  ftb_env   env;
-  ftb_tests tests;
+  ftb_env        env;
+  ftb_tests      tests;
+  ftb_hint_tests hint_tests;
 
   initial begin
     string test_name;
@@ -114,14 +115,17 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "reg_access";
     env = new(ctl_if, apb_if, axi_if, mlp_if);
     tests = new(env);
-    if (test_name == "fov_r1all") env.watchdog_cycles = 64'd12_000_000;
+    hint_tests = new(env);
+    if (hint_tests.owns(test_name)) env.watchdog_cycles = hint_tests.watchdog(test_name);
+    else if (test_name == "fov_r1all") env.watchdog_cycles = 64'd12_000_000;
     else if (test_name == "frame_content" || test_name == "frame_content_b" || test_name == "frame_fov_content" ||
              test_name == "frame_int8_content")
       env.watchdog_cycles = 64'd8_000_000;
     else env.watchdog_cycles = 64'd4_000_000;
     if ($value$plusargs("WATCHDOG=%d", watchdog)) env.watchdog_cycles = watchdog;
     env.start();
-    tests.run(test_name);
+    if (hint_tests.owns(test_name)) hint_tests.run_hint(test_name);
+    else tests.run(test_name);
   end
 
 endmodule
