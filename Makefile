@@ -186,7 +186,7 @@ MODEL_CASES := content content_b small empty onebrick miss specials segments spa
 	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720 \
 	fov_gaze_b fov_radii_b int8_content int8_mixed int8_scale_ends int8_small int8_small_fp16
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
-	late_beats late_beats_stale fov_wide
+	late_beats late_beats_stale fov_wide small_floor hint_view_a hint_view_b hint_view_a_floor hint_read_fail
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(CI_TESTS)))
 	@test -z "$(CI_STRAY)" || { echo "not in $(TOP_LIST): $(CI_STRAY)"; exit 1; }
