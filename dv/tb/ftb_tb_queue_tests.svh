@@ -34,7 +34,8 @@ endfunction
 function automatic string irq_text(bit [31:0] bits);
   string names[NUM_IRQ] = '{"FRAME_DONE", "SCENE_DONE", "ERR_MLP_TAG", "ERR_AXI_READ", "ERR_AXI_WRITE",
                             "ERR_NO_SCENE", "ERR_ORIGIN", "ERR_LOAD_BUSY", "ERR_START_BUSY",
-                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY", "ERR_SCALE"};
+                            "QUEUE_EMPTY", "ERR_DESC_READ", "ERR_DESC_BAD", "ERR_QUEUE_BUSY", "ERR_SCALE",
+                            "ERR_HINT_OVERLAP", "ERR_HINT_READ"};
   string text = "";
   for (int i = 0; i < NUM_IRQ; i++)
     if (bits[i]) text = (text == "") ? names[i] : {text, "|", names[i]};
