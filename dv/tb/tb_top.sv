@@ -105,9 +105,9 @@ module tb_top;
     .irq_o          (ctl_if.irq)
   );
 
-  ftb_env        env;
-  ftb_tests      tests;
-  ftb_hint_tests hint_tests;
+  ftb_env            env;
+  ftb_tests          tests;
+  ftb_hint_err_tests hint_tests;
 
   initial begin
     string test_name;
