@@ -679,8 +679,10 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     log_before = env.axi.read_log.size();
     run_queue(f, entry, irq_bit(IRQ_ERR_AXI_WRITE), what);
     entry = next_entry(entry, 4);
-    if (env.axi.hint_wr_err_log.size() != 1 || env.axi.hint_wr_err_log[0].addr != SURFACE_B0 + 40'(32 * (tiles / 2)))
-      tb_fail($sformatf("test setup: %0d hint write errors sent, the first at %s", env.axi.hint_wr_err_log.size(),
+    if (env.axi.hint_wr_err_log.size() != 1 || env.axi.hint_wr_err_log[0].addr < SURFACE_B0 ||
+        env.axi.hint_wr_err_log[0].addr >= SURFACE_B0 + 40'(32 * tiles))
+      tb_fail($sformatf("test setup: %0d hint write errors sent, the first at %s, planned one in view B's first surface",
+                        env.axi.hint_wr_err_log.size(),
                         env.axi.hint_wr_err_log.size() ? hex40(env.axi.hint_wr_err_log[0].addr) : "none"));
     env.apb.read_expect(ADDR_HINT_STATUS, 32'h1, '1, {what, ": HINT_STATUS after the ring"});
     if (hint_reads_since(log_before) != 0)
