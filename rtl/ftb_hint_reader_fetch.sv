@@ -84,6 +84,17 @@ module ftb_hint_reader_fetch
 
   assign tile_ready_o = state_q == FETCH_IDLE;
 
+  // frame constants of the address, taken from registers so that the adders start at a flop
+  logic [   TILES_W-1:0] width_q;
+  logic [AXI_ADDR_W-1:0] base_q;
+  logic [AXI_ADDR_W-1:0] stride_q;
+
+  always_ff @(posedge clk_i) begin
+    width_q  <= cfg_i.width_tiles;
+    base_q   <= cfg_i.prev_hint_base;
+    stride_q <= AXI_ADDR_W'(cfg_i.width_tiles) << BeatShift;
+  end
+
   // window edges: one tile around the work tile, clipped to the image
   logic [  EdgeW-1:0] col_end;
   logic [  EdgeW-1:0] row_end;
@@ -144,20 +155,18 @@ module ftb_hint_reader_fetch
     end
     if (state_q == FETCH_PLAN) begin
       beats_q     <= HINT_BEATS_W'(cols_q) * HINT_BEATS_W'(rows_q);
-      row_index_q <= cfg_i.width_tiles * row_start_q;
+      row_index_q <= width_q * row_start_q;
     end
     if (state_q == FETCH_ADDR) begin
-      row_addr_q   <= cfg_i.prev_hint_base
-          + (AXI_ADDR_W'(row_index_q + (2 * TILES_W)'(col_start_q)) << BeatShift);
-      burst_addr_q <= cfg_i.prev_hint_base
-          + (AXI_ADDR_W'(row_index_q + (2 * TILES_W)'(col_start_q)) << BeatShift);
+      row_addr_q <= base_q + (AXI_ADDR_W'(row_index_q + (2 * TILES_W)'(col_start_q)) << BeatShift);
+      burst_addr_q <= base_q + (AXI_ADDR_W'(row_index_q + (2 * TILES_W)'(col_start_q)) << BeatShift);
       beats_left_q <= cols_q;
       rows_left_q <= rows_q;
     end
     if (burst_load) begin
       if (burst_row_end) begin
-        row_addr_q   <= row_addr_q + (AXI_ADDR_W'(cfg_i.width_tiles) << BeatShift);
-        burst_addr_q <= row_addr_q + (AXI_ADDR_W'(cfg_i.width_tiles) << BeatShift);
+        row_addr_q   <= row_addr_q + stride_q;
+        burst_addr_q <= row_addr_q + stride_q;
         beats_left_q <= cols_q;
         rows_left_q  <= rows_left_q - 1'b1;
       end else begin
