@@ -86,20 +86,25 @@ class ftb_tests;
   // registers
 
   // ID from the register table, not from the package
-  localparam bit [31:0] BLOCK_ID = 32'h4654_4203;
+  localparam bit [31:0] BLOCK_ID = 32'h4654_4204;
 
   // read-write registers with their reset values and writable bits, without
   // DQ_CTRL to keep the queue disabled and without the ring indices, whose
   // writes are checked against DQ_SIZE
   function automatic void reg_table(ref reg_spec_t regs[$]);
     regs.delete();
-    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_3FFF});
+    regs.push_back('{REG_IRQ_ENABLE,    32'h0,        32'h0000_FFFF});
+    regs.push_back('{REG_HINT_CTRL,     32'h0000_0010, 32'h007F_0773});
+    regs.push_back('{REG_MARGIN,        32'h0000_8000, 32'h00FF_FFFF});
+    regs.push_back('{REG_ALPHA_FLOOR,   32'h0,        32'h003F_FFFF});
     regs.push_back('{REG_SCENE_BASE_LO, 32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_SCENE_BASE_HI, 32'h0,        32'h0000_00FF});
     regs.push_back('{REG_RGBA_BASE_LO,  32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_RGBA_BASE_HI,  32'h0,        32'h0000_00FF});
     regs.push_back('{REG_DEPTH_BASE_LO, 32'h0,        32'hFFFF_F000});
     regs.push_back('{REG_DEPTH_BASE_HI, 32'h0,        32'h0000_00FF});
+    regs.push_back('{REG_HINT_BASE_LO,  32'h0,        32'hFFFF_F000});
+    regs.push_back('{REG_HINT_BASE_HI,  32'h0,        32'h0000_00FF});
     regs.push_back('{REG_IMG_TILES,     32'h0101,     32'h0000_FFFF});
     regs.push_back('{REG_PRINCIPAL,     32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_INV_FX,        32'h0,        32'h00FF_FFFF});
@@ -117,6 +122,8 @@ class ftb_tests;
     regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
+    regs.push_back('{REG_PREV_HINT_BASE_LO, 32'h0,    32'hFFFF_F000});
+    regs.push_back('{REG_PREV_HINT_BASE_HI, 32'h0,    32'h0000_00FF});
     regs.push_back('{REG_FOV_CTRL,      32'h0,        32'h0000_0001});
     regs.push_back('{REG_FOV_GAZE,      32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_FOV_RADII,     32'h0,        32'hFFFF_FFFF});
@@ -135,7 +142,7 @@ class ftb_tests;
   // every counter register: the frame counters, the encoder causes and the marcher lane blocks
   function automatic void perf_addresses(ref bit [11:0] addrs[$]);
     addrs.delete();
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_BINS_EARLY; a += 4) addrs.push_back(a);
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_HINT_SKIPPED; a += 4) addrs.push_back(a);
     for (int lane = 0; lane < NUM_LANES; lane++)
       foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
   endfunction
@@ -170,6 +177,7 @@ class ftb_tests;
     env.apb.read_expect(REG_CTRL, 32'h0, '1, "CTRL reads zero");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after reset");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after reset");
+    env.apb.read_expect(REG_HINT_STATUS, 32'h0, '1, "HINT_STATUS after reset");
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL after reset");
     env.apb.read_expect(REG_DQ_SIZE, 32'h0, '1, "DQ_SIZE after reset");
     env.apb.read_expect(REG_DQ_PROD, 32'h0, '1, "DQ_PROD after reset");
@@ -192,11 +200,21 @@ class ftb_tests;
         env.apb.read_expect(regs[i].addr, shadow[i], '1, $sformatf("read back, pass %0d", pass));
     end
 
+    // IRQ_ENABLE keeps 16 bits, and no status bit can be set by software
+    env.apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+    env.apb.read_expect(REG_IRQ_ENABLE, 32'h0000_FFFF, '1, "IRQ_ENABLE written with ones");
+    env.apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    env.apb.write(REG_HINT_STATUS, 32'hFFFF_FFFF);
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b0) tb_fail("irq_o high with IRQ_STATUS clear");
+    env.apb.write(REG_IRQ_ENABLE, 32'h0);
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS written with ones");
+    env.apb.read_expect(REG_HINT_STATUS, 32'h0, '1, "HINT_STATUS written with ones");
+
     // PSLVERR cases, nothing may change
-    bad_addr = '{12'h014, 12'h018, 12'h01C, 12'h038, 12'h03C, 12'h0AC, 12'h0BC,
-                 12'h160, 12'h17C, 12'h198, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
-                 12'h001, 12'h002, 12'h003, 12'h021, 12'h042, 12'h0C3, 12'h101, 12'h099,
-                 12'h181, 12'h196, 12'h0B1, 12'h0B6, 12'h15A};
+    bad_addr = '{12'h168, 12'h16C, 12'h17C, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
+                 12'h001, 12'h002, 12'h003, 12'h015, 12'h01A, 12'h021, 12'h03B, 12'h042, 12'h0AD, 12'h0BE,
+                 12'h0C3, 12'h101, 12'h099, 12'h162, 12'h181, 12'h196, 12'h199, 12'h0B1, 12'h0B6, 12'h15A};
     read_only = '{REG_ID, REG_STATUS};
     foreach (counters[i]) read_only.push_back(counters[i]);
     read_all(regs, regs_before);
@@ -221,6 +239,7 @@ class ftb_tests;
     env.apb.read_expect(REG_ID, BLOCK_ID, '1, "ID after refused write");
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after refused accesses");
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "IRQ_STATUS after refused accesses");
+    env.apb.read_expect(REG_HINT_STATUS, 32'h0, '1, "HINT_STATUS after refused accesses");
 
     // CTRL with its strobe off requests nothing, with it on the frame start is refused
     env.apb.write(REG_CTRL, 32'h1, 4'hE);
@@ -245,13 +264,19 @@ class ftb_tests;
     env.apb.write(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE));
     env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, "W1C");
 
-    // no scene is flagged ahead of a bad origin and a bad INT8 scale
+    // no scene is flagged ahead of a bad origin, a bad INT8 scale and overlapping hint surfaces
     env.apb.write(REG_POSE_BASE + 12'h0C, 32'h0080_0000);
     env.apb.write(REG_LEVEL_BASE + 12'h14, {5'd0, 10'h155, 1'b0, 1'b1, 3'd0, 12'd80});
     env.apb.write(REG_LEVEL_BASE + 12'h18, {5'd31, 10'h000, 1'b0, 1'b1, 3'd0, 12'd111});
+    env.apb.write(REG_IMG_TILES, 32'h0000_0101);
+    env.apb.write(REG_HINT_CTRL, 32'h0000_0013);
+    env.apb.write(REG_HINT_BASE_LO, 32'h0012_3000);
+    env.apb.write(REG_HINT_BASE_HI, 32'h0000_0004);
+    env.apb.write(REG_PREV_HINT_BASE_LO, 32'h0012_3000);
+    env.apb.write(REG_PREV_HINT_BASE_HI, 32'h0000_0004);
     env.apb.write(REG_CTRL, 32'h1);
     env.cycles(4);
-    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "no scene ahead of origin and scale");
+    env.apb.read_expect(REG_IRQ_STATUS, irq_bit(IRQ_ERR_NO_SCENE), '1, "no scene ahead of origin, scale and hint overlap");
     env.apb.write(REG_IRQ_STATUS, IRQ_ALL);
     env.apb.write(REG_IRQ_ENABLE, 0);
 
@@ -311,14 +336,12 @@ class ftb_tests;
     env.cycles(4);
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT 2 alone");
 
-    // FORMAT 3 is refused and changes nothing, with or without ENABLE
-    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'h0000_0006, 4'hF, data, err);
-    if (!err) tb_fail("DQ_CTRL.FORMAT 3 completed without PSLVERR");
-    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFF, 4'hF, data, err);
-    if (!err) tb_fail("DQ_CTRL.FORMAT 3 with ENABLE completed without PSLVERR");
-    env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL after refused writes of FORMAT 3");
+    // FORMAT 3 is taken like the others
+    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFE, 4'hF, data, err);
+    if (err) tb_fail("DQ_CTRL.FORMAT 3 refused");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h6, '1, "DQ_CTRL.FORMAT 3 alone");
     env.cycles(4);
-    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS after refused writes of FORMAT 3");
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT 3 alone");
     env.apb.write(REG_DQ_CTRL, 32'h0);
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL cleared");
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFF3);
@@ -327,10 +350,11 @@ class ftb_tests;
     env.read_status(status);
     if (status != 32'h28)
       tb_fail($sformatf("STATUS 0x%02h with the queue enabled and empty, expected 0x28", status));
-    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'h0000_0006, 4'hF, data, err);
-    if (!err) tb_fail("DQ_CTRL.FORMAT 3 without ENABLE completed without PSLVERR while the queue runs");
-    env.apb.read_expect(REG_DQ_CTRL, 32'h3, '1, "DQ_CTRL after a refused write of FORMAT 3 while the queue runs");
-    env.apb.read_expect(REG_STATUS, 32'h28, '1, "STATUS after a refused write of FORMAT 3 while the queue runs");
+    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFF, 4'hF, data, err);
+    if (err) tb_fail("DQ_CTRL.FORMAT 3 with ENABLE refused while the queue runs");
+    env.apb.read_expect(REG_DQ_CTRL, 32'h7, '1, "DQ_CTRL.FORMAT 3 written while the queue runs");
+    env.cycles(4);
+    env.apb.read_expect(REG_STATUS, 32'h28, '1, "STATUS after FORMAT 3 was written while the queue runs");
     foreach (locked[i]) begin
       env.apb.xfer(1'b1, locked[i], ~written[i], 4'hF, data, err);
       if (!err) tb_fail($sformatf("write to 0x%03h completed without PSLVERR while the queue runs", locked[i]));
