@@ -390,30 +390,41 @@ class ftb_int8_tests extends ftb_fov_tests;
 
   // queue_versions
 
-  // A ring at one descriptor version, with a write of FORMAT 3 while the first frame of a version 2
-  // ring runs, which must leave the second frame at version 2.
+  // Random hint words with READ and WRITE set, aligned surfaces in the first frame and a misaligned
+  // one in the second, so a frame below version 3 that took them would read hints or be refused.
+  function automatic void ignored_hint_words(queued_frame g, int unsigned k);
+    g.words[5][1:0] = 2'b11;
+    if (k == 0) begin
+      g.words[14][11:0] = 0;
+      g.words[43][11:0] = 0;
+    end else begin
+      g.words[14][0] = 1'b1;
+    end
+  endfunction
+
+  // hint words that a version 3 frame reads without effect on its image, ALPHA_FLOOR kept at 0
+  function automatic void neutral_hint_words(queued_frame g);
+    g.words[5] = $urandom() & ~32'h3;
+    g.words[6] = $urandom();
+    g.words[7] = $urandom() & ~32'h003F_FFFF;
+    g.words[14] = {20'($urandom()), 12'h0};
+    g.words[15] = $urandom();
+    g.words[43] = {20'($urandom()), 12'h0};
+    g.words[47] = $urandom();
+  endfunction
+
+  // A ring at one descriptor version. No frame may read or write hints, because below version 3
+  // the hint words are ignored and at version 3 they hold READ and WRITE clear.
   task automatic run_versions_ring(queued_frame f[$], int unsigned first, bit [1:0] version, string what);
     int unsigned last = next_entry(first, f.size());
-    longint deadline = env.now() + longint'(queue_timeout(0, 0) + env.frame_timeout(f[0].c));
-    bit [31:0] data, status;
-    bit err;
+    int unsigned reads = env.axi.read_log.size();
+    int unsigned hint_reads = 0;
+    bit [31:0] hinted, skipped;
     foreach (f[k]) put(f[k], next_entry(first, k));
     guard_frames(f);
     watch_begin();
     env.apb.write(REG_DQ_CTRL, dq_ctrl_value(version));
     env.apb.write(REG_DQ_PROD, last);
-    if (version == DESC_VERSION_INT8) begin
-      while (starts.size() == 0 && env.now() < deadline) watch_step();
-      env.apb.xfer(1'b1, REG_DQ_CTRL, dq_ctrl_value(2'd3), 4'hF, data, err);
-      if (!err) tb_fail($sformatf("%s: DQ_CTRL.FORMAT 3 with ENABLE completed without PSLVERR", what));
-      env.apb.xfer(1'b1, REG_DQ_CTRL, dq_ctrl_value(2'd3, 1'b0), 4'hF, data, err);
-      if (!err) tb_fail($sformatf("%s: DQ_CTRL.FORMAT 3 without ENABLE completed without PSLVERR", what));
-      env.apb.read_expect(REG_DQ_CTRL, dq_ctrl_value(version), '1, {what, ": DQ_CTRL after the writes of FORMAT 3"});
-      env.apb.read(REG_STATUS, status);
-      if (!status[STATUS_QUEUE_RUNNING] || !status[STATUS_FRAME_BUSY])
-        tb_fail($sformatf("%s: STATUS 0x%02h after the writes of FORMAT 3, the queue must run its frame", what, status));
-      setup_check(irq_count[IRQ_FRAME_DONE] == 0, "the first frame was done before the writes of FORMAT 3");
-    end
     watch(last, irq_bit(IRQ_FRAME_DONE) | irq_bit(IRQ_QUEUE_EMPTY), 0,
           queue_timeout(0, 0) + f.size() * env.frame_timeout(f[0].c), what);
     wait_engine_idle(what);
@@ -422,12 +433,21 @@ class ftb_int8_tests extends ftb_fov_tests;
     expect_count(IRQ_QUEUE_EMPTY, 1, what);
     foreach (f[k]) void'(check_frame(f[k], what));
     check_last_counts(f[f.size()-1], what);
+
+    for (int i = reads; i < env.axi.read_log.size(); i++) if (env.axi.read_log[i].id == AXI_ID_HINT) hint_reads++;
+    if (hint_reads != 0) tb_fail($sformatf("%s: %0d hint read bursts", what, hint_reads));
+    env.apb.read(REG_PERF_HINTED, hinted);
+    env.apb.read(REG_PERF_HINT_SKIPPED, skipped);
+    if (hinted != 0 || skipped != 0)
+      tb_fail($sformatf("%s: PERF_HINTED %0d and PERF_HINT_SKIPPED %0d without hints", what, hinted, skipped));
     env.apb.write(REG_DQ_CTRL, 0);
   endtask
 
-  // Rings at versions 0, 1 and 2 of descriptors written from the INT8 case. Every word and bit
-  // that a version ignores is random, the INT8 and SCALE fields below version 2 included, so
-  // frames below version 2 render as the FP16 case.
+  // Rings at versions 0 to 3 of descriptors written from the INT8 case. Every word and bit that a
+  // version ignores is random, the INT8 and SCALE fields below version 2 and the hint words below
+  // version 3 included, so frames below version 2 render as the FP16 case. At version 3 the hint
+  // words hold READ and WRITE clear with the other hint fields random, which leaves the image as
+  // it is.
   task automatic test_queue_versions();
     case_data int8 = get_case("CASE");
     case_data fp16 = get_case("CASE_B");
@@ -437,7 +457,7 @@ class ftb_int8_tests extends ftb_fov_tests;
     format_pair(int8, fp16);
     setup_check(!map_of(int8).enable, "the INT8 case is foveated");
     prepare_queue(int8, entry);
-    for (int version = 0; version <= DESC_VERSION_INT8; version++) begin
+    for (int version = 0; version <= DESC_VERSION_HINT; version++) begin
       queued_frame f[$];
       for (int k = 0; k < 2; k++) begin
         queued_frame g = new_frame(int8, $sformatf("frame %0d at version %0d", k, version), 0, 0, 1, 2'(version),
@@ -448,6 +468,8 @@ class ftb_int8_tests extends ftb_fov_tests;
             g.words[48+l][31:17] = 15'($urandom());
           end
         if (version < DESC_VERSION_INT8) g.c = fp16;
+        if (version == DESC_VERSION_HINT) neutral_hint_words(g);
+        else ignored_hint_words(g, k);
         f.push_back(g);
       end
       run_versions_ring(f, entry, 2'(version), $sformatf("ring at version %0d", version));

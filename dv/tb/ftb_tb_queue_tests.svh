@@ -17,6 +17,17 @@ function automatic bit [31:0] desc_word_mask(int unsigned word, bit [1:0] versio
   if (word == 39) return 32'h0000_000F;
   if (word >= 40 && word <= 42) return 32'hFFFF_FFFF;
   if (word >= 48 && word <= 63) return (version >= DESC_VERSION_INT8) ? 32'hFFFF_8FFF : 32'h0001_0FFF;
+  if (version == DESC_VERSION_HINT) return desc_hint_mask(word);
+  return 32'h0;
+endfunction
+
+// hint words, read at descriptor version 3 only
+function automatic bit [31:0] desc_hint_mask(int unsigned word);
+  if (word == 5) return 32'h007F_0773;
+  if (word == 6) return 32'h00FF_FFFF;
+  if (word == 7) return 32'h003F_FFFF;
+  if (word == 14 || word == 43) return 32'hFFFF_FFFF;
+  if (word == 15 || word == 47) return 32'h0000_00FF;
   return 32'h0;
 endfunction
 
@@ -27,7 +38,8 @@ function automatic bit [31:0] desc_fov_mask(int unsigned word);
   return 32'h0;
 endfunction
 
-function automatic bit desc_shadow_word(int unsigned word);
+function automatic bit desc_shadow_word(int unsigned word, bit [1:0] version = DESC_VERSION_BASE);
+  if (version == DESC_VERSION_HINT && desc_hint_mask(word) != 0) return 1;
   return (word >= 10 && word <= 13) || (word >= 16 && word <= 42) || word >= 48;
 endfunction
 
@@ -136,15 +148,27 @@ class ftb_queue_tests extends ftb_tests;
     for (int l = 0; l < 16; l++) words[48 + l] = 32'(level_res[l]) | ((l < 2) ? 32'h0001_0000 : 32'h0);
   endfunction
 
+  function automatic void reset_hint_words(ref bit [31:0] words[64]);
+    words[5] = 32'h0000_0010;
+    words[6] = 32'h0000_8000;
+    words[7] = 0;
+    words[14] = 0;
+    words[15] = 0;
+    words[43] = 0;
+    words[47] = 0;
+  endfunction
+
   // The case's register writes as a descriptor, every ignored word and bit random. At version 0
-  // the foveation words and LATE_GAZE are ignored, so they stay random as well.
+  // the foveation words and LATE_GAZE are ignored, and below version 3 the hint words, so they
+  // stay random as well.
   function automatic void build_desc(queued_frame f);
     bit [31:0] words[64];
     foreach (words[i]) words[i] = $urandom();
     reset_window(words);
+    if (f.format == DESC_VERSION_HINT) reset_hint_words(words);
     foreach (f.c.reg_addr[i]) begin
       int unsigned word = int'(f.c.reg_addr[i]) / 4;
-      if (f.c.reg_addr[i] < 12'h100 && desc_shadow_word(word)) words[word] = f.c.reg_data[i];
+      if (f.c.reg_addr[i] < 12'h100 && desc_shadow_word(word, f.format)) words[word] = f.c.reg_data[i];
     end
     if (f.format) begin
       words[44] = f.c.reg_value(REG_FOV_CTRL, 0);
@@ -157,7 +181,7 @@ class ftb_queue_tests extends ftb_tests;
     words[13] = {24'h0, f.depth_base[39:32]};
     if (f.junk) begin
       for (int w = 0; w < 64; w++)
-        if (desc_shadow_word(w)) words[w] |= $urandom() & ~desc_word_mask(w, f.format);
+        if (desc_shadow_word(w, f.format)) words[w] |= $urandom() & ~desc_word_mask(w, f.format);
       if (f.format) words[44] |= $urandom() & ~desc_fov_mask(44);
       words[1] = $urandom();
     end else begin
