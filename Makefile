@@ -161,6 +161,12 @@ unit-raytable-small:
 unit-writeback:
 	$(call sim_run,-f dv/unit/raytable/files_writeback.f,tb_writeback,1,$(call sim_random_start,ftb_writeback))
 
+.PHONY: model-hints
+model-hints:
+	mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/hint_report.py > $(BUILD)/model/hints.log
+	cat $(BUILD)/model/hints.log
+
 test-model:
 	$(PYTHON) -m unittest discover -s dv/model
 	mkdir -p $(BUILD)/model

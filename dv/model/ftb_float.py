@@ -134,17 +134,72 @@ def encode(config, scene, pos):
     return out
 
 
-def render(config, scene, chunk=1 << 16):
-    """float64 RGBA in [0, 1] and depth per pixel, in raster order"""
+def surface_hints(config, surface, blocks):
+    """hint of every block's ray from a hint surface, one ray at a time"""
+    hints = np.zeros(len(blocks["x0"]), dtype=np.int64)
+    if not config.hint_read:
+        return hints
+    width, height = config.width, config.height
+    words = np.frombuffer(bytes(surface), dtype="<u2", count=16 * width * height)
+    reach = min(config.dilate, 4)
+    codes = {1: 0, 2: 1, 4: 2}
+    for ray, (x0, y0, rate) in enumerate(zip(blocks["x0"], blocks["y0"], blocks["rate"])):
+        home_x, home_y = int(x0) // 4, int(y0) // 4
+        if config.refresh:
+            period = 2 ** config.refresh
+            if (home_x + home_y) % period == config.phase % period:
+                continue
+        least = None
+        for block_y in range(home_y - reach, home_y + reach + 1):
+            for block_x in range(home_x - reach, home_x + reach + 1):
+                if not (0 <= block_x < 4 * width and 0 <= block_y < 4 * height):
+                    continue
+                tile = width * (block_y // 4) + block_x // 4
+                word = int(words[16 * tile + 4 * (block_y % 4) + block_x % 4])
+                if word % 4 > codes[int(rate)]:
+                    least = 0
+                    break
+                least = word // 4 if least is None else min(least, word // 4)
+            if least == 0:
+                break
+        hints[ray] = least or 0
+    return hints
+
+
+def first_points(config, hints, t_near, t_far, dt):
+    """grid point each ray starts at: the last one at least MARGIN in front of its hint"""
+    front = hints * 2.0 ** -9 - config.margin * 2.0 ** -19
+    ahead = front - t_near
+    skip = np.where((hints > 0) & (ahead > 0), np.floor(ahead / dt), 0.0)
+    skip = np.where(t_near + skip * dt > t_far, 0.0, skip)
+    return skip.astype(np.int64)
+
+
+def render(config, scene, chunk=1 << 16, prev_surface=None, counts=None):
+    """float64 RGBA in [0, 1] and depth per pixel, in raster order
+
+    With the frame's read flag set, every ray starts at the grid point its hint
+    from prev_surface gives. counts, when given, receives the rays started
+    late and the grid points skipped.
+    """
     fine, box = occupancy(scene.image)
     blocks = blocks_of(config)
     hit, t_near, t_far, direction, origin = generate_rays(config, box, blocks)
     dt = config.dt * 2.0 ** -19
     hit_index = np.nonzero(hit)[0]
     points = np.floor((t_far[hit_index] - t_near[hit_index]) / dt).astype(np.int64) + 1
-    first = np.concatenate([[0], np.cumsum(points)[:-1]]).astype(np.int64)
-    owner = np.repeat(np.arange(len(hit_index)), points)
-    k = np.arange(int(points.sum())) - first[owner]
+    skip = np.zeros(len(hit_index), dtype=np.int64)
+    if config.hint_read:
+        hints = surface_hints(config, prev_surface, blocks)[hit_index]
+        skip = np.minimum(first_points(config, hints, t_near[hit_index], t_far[hit_index], dt),
+                          points - 1)
+    if counts is not None:
+        counts["hinted"] = int(np.count_nonzero(skip))
+        counts["hint_skipped"] = int(skip.sum())
+    walked = points - skip
+    first = np.concatenate([[0], np.cumsum(walked)[:-1]]).astype(np.int64)
+    owner = np.repeat(np.arange(len(hit_index)), walked)
+    k = np.arange(int(walked.sum())) - first[owner] + skip[owner]
     t = t_near[hit_index][owner] + k * dt
     pos = origin[:, None] + t[None, :] * direction[:, hit_index][:, owner]
     pos = np.clip(pos, 0.0, 1.0 - 2.0 ** -24)
@@ -162,6 +217,8 @@ def render(config, scene, chunk=1 << 16):
     sigma = result[:, 0]
     with np.errstate(invalid="ignore", over="ignore"):
         alpha = np.where(np.isnan(sigma) | (sigma <= 0), 0.0, -np.expm1(-sigma * dt))
+        # ALPHA_FLOOR compares sigma delta log2(e) in Q6.16
+        alpha = np.where(sigma * dt * np.log2(np.e) < config.alpha_floor * 2.0 ** -16, 0.0, alpha)
     alpha = np.where(np.isposinf(sigma), 1.0, alpha)
     colors = np.clip(np.nan_to_num(result[:, 1:4], nan=0.0, posinf=1.0, neginf=0.0), 0.0, 1.0)
 

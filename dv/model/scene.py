@@ -698,8 +698,9 @@ def sequence(first, count, read_first=False, each=None, **ctrl):
 
 
 # a soft medium in front of an opaque wall, seen along +z; at DT 0x400 a grid point
-# is 1/512 of the box, so the medium's plateau spans grid points 96 to 192 and the wall
-# starts at grid point 288 on the axis ray
+# is 1/512 of the box, so the medium rises from grid point 64, holds x = 0.5 a sample
+# from 96 to 192 and the wall starts at grid point 288 on the axis ray; MARGIN is 16
+# grid points
 SOFT_DT = 0x400
 SOFT_SIGMA = 0.5 * (1 << 19) / SOFT_DT / np.log2(np.e)
 WALL_SIGMA = 60000.0
@@ -731,7 +732,7 @@ def soft_medium_cells():
 def soft_medium_registers(width=2, height=2):
     regs = base_registers()
     regs += camera_registers(width, height, (0.5, 0.5, -0.05), (0.5, 0.5, 1.0), 0.2)
-    regs += [("DT", SOFT_DT), ("DEPTH_SCALE", 0x1000)]
+    regs += [("DT", SOFT_DT), ("DEPTH_SCALE", 0x1000), ("MARGIN", 16 * SOFT_DT)]
     regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
     return regs + level_registers(reset_levels())
 

@@ -1335,6 +1335,7 @@ class Int8RegisterTest(unittest.TestCase):
         self.assertIsNotNone(registers.start_frame())
         # the origin is checked first and only the first failing check is flagged
         registers.write(0x0FC, level_value(2048, scale=0))
+        registers.write(0x00C, 0xFFFF)
         registers.write(0x05C, 0x480000)
         self.assertIsNone(registers.start_frame())
         self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_ORIGIN)
@@ -1502,3 +1503,557 @@ class Int8CaseTest(unittest.TestCase):
 
 if __name__ == "__main__":
     unittest.main()
+
+
+# hints from the previous frame
+
+def hint_config(tiles=(2, 2), ctrl=None, extra=()):
+    width, height = tiles
+    writes = [("IMG_TILES", width | (height << 8))]
+    if ctrl is not None:
+        writes.append(("HINT_CTRL", ctrl))
+    return program(writes + list(extra)).start_frame()
+
+
+def surface_of(tiles, word):
+    """hint surface bytes with word(BX, BY) for every image block"""
+    width, height = tiles
+    data = bytearray(32 * width * height)
+    for by in range(4 * height):
+        for bx in range(4 * width):
+            offset = 32 * (width * (by // 4) + bx // 4) + 2 * (4 * (by % 4) + bx % 4)
+            data[offset:offset + 2] = word(bx, by).to_bytes(2, "little")
+    return bytes(data)
+
+
+def expected_hint(config, surface, x0, y0, rate):
+    """the hint rule of one ray, written out block by block"""
+    width, height = config.width, config.height
+    bx, by = x0 // 4, y0 // 4
+    if not config.hint_read:
+        return 0
+    if config.refresh and (bx + by) % 2 ** config.refresh == config.phase % 2 ** config.refresh:
+        return 0
+    reach = min(config.dilate, 4)
+    values = []
+    for j in range(-reach, reach + 1):
+        for i in range(-reach, reach + 1):
+            x, y = bx + i, by + j
+            if 0 <= x < 4 * width and 0 <= y < 4 * height:
+                offset = 32 * (width * (y // 4) + x // 4) + 2 * (4 * (y % 4) + x % 4)
+                word = surface[offset] | surface[offset + 1] << 8
+                if word & 3 > {1: 0, 2: 1, 4: 2}[rate]:
+                    return 0
+                values.append(word >> 2)
+    return min(values)
+
+
+def scrambled(bx, by, code=0):
+    return (((bx * 37 + by * 101) % 500 + 40) << 2) | code
+
+
+class HintRuleTest(unittest.TestCase):
+    def check_tile(self, config, surface, tile, rate):
+        hints = ftb_model.work_tile_hints(config, surface, tile[0], tile[1], rate)
+        self.assertEqual(len(hints), 256)
+        for index, hint in enumerate(hints):
+            x0 = 16 * tile[0] + rate * (index % 16)
+            y0 = 16 * tile[1] + rate * (index // 16)
+            if x0 >= 16 * config.width or y0 >= 16 * config.height:
+                self.assertEqual(hint, 0, (tile, index))
+            else:
+                self.assertEqual(hint, expected_hint(config, surface, x0, y0, rate), (tile, index))
+        return hints
+
+    def test_window_and_border(self):
+        tiles = (3, 2)
+        surface = surface_of(tiles, scrambled)
+        for dilate in range(8):
+            config = hint_config(tiles, 0x1 | dilate << 4)
+            self.assertEqual(config.dilate, dilate)
+            for tile in ((0, 0), (1, 0), (2, 1)):
+                self.check_tile(config, surface, tile, 1)
+
+    def test_window_minimum_by_hand(self):
+        # one block of 50 among blocks of 900: the rays whose window reaches it take 50
+        tiles = (2, 2)
+        surface = surface_of(tiles, lambda bx, by: (50 if (bx, by) == (3, 2) else 900) << 2)
+        hints = ftb_model.work_tile_hints(hint_config(tiles, 0x11), surface, 0, 0, 1)
+        self.assertEqual(hints[16 * 8 + 8], 50)     # home block (2, 2)
+        self.assertEqual(hints[16 * 12 + 15], 50)   # home block (3, 3)
+        self.assertEqual(hints[16 * 4 + 4], 900)    # home block (1, 1)
+        self.assertEqual(hints[16 * 8 + 4], 900)    # home block (1, 2)
+        right = ftb_model.work_tile_hints(hint_config(tiles, 0x11), surface, 1, 0, 1)
+        self.assertEqual(right[16 * 12], 50)        # home block (4, 3)
+        self.assertEqual(right[16 * 12 + 4], 900)   # home block (5, 3)
+        # DILATE 5 to 7 act as 4: every ray of tile (0, 0) reaches the block, and rays with
+        # home row 7 do not
+        wide = ftb_model.work_tile_hints(hint_config(tiles, 0x71), surface, 0, 0, 1)
+        self.assertEqual(set(wide), {50})
+        wide = ftb_model.work_tile_hints(hint_config(tiles, 0x71), surface, 1, 1, 1)
+        self.assertEqual(set(wide[:16 * 12]), {50})
+        self.assertEqual(set(wide[16 * 12:]), {900})
+
+    def test_coarser_code(self):
+        tiles = (2, 2)
+        for code in range(4):
+            surface = surface_of(tiles, lambda bx, by: scrambled(bx, by, code if (bx, by) == (2, 2)
+                                                                 else 0))
+            config = hint_config(tiles, 0x11, [("FOV_CTRL", 1), ("FOV_GAZE", 0xF000F000)])
+            for rate in (1, 2, 4):
+                hints = self.check_tile(config, surface, (0, 0), rate)
+                # the ray whose home block is (2, 2): zero exactly when the code is coarser
+                index = (8 // rate) * 16 + 8 // rate
+                self.assertEqual(hints[index] == 0, code > {1: 0, 2: 1, 4: 2}[rate], (code, rate))
+
+    def test_refresh_stripe(self):
+        tiles = (2, 2)
+        surface = surface_of(tiles, scrambled)
+        for refresh, phase in ((1, 0), (1, 1), (2, 3), (3, 13), (7, 0x45)):
+            config = hint_config(tiles, 0x1 | refresh << 8 | phase << 16)
+            hints = self.check_tile(config, surface, (1, 1), 1)
+            stripe = sum(1 for index in range(256) if ((16 + index % 16) // 4 + (16 + index // 16)
+                                                       // 4) % 2 ** refresh == phase % 2 ** refresh)
+            self.assertEqual(hints.count(0), stripe, (refresh, phase))
+
+    def test_read_error_and_read_flag(self):
+        tiles = (2, 2)
+        surface = surface_of(tiles, scrambled)
+        config = hint_config(tiles, 0x11)
+        self.assertEqual(set(ftb_model.work_tile_hints(config, surface, 0, 1, 1, read_error=True)),
+                         {0})
+        self.assertNotIn(0, ftb_model.work_tile_hints(config, surface, 0, 1, 1))
+        self.assertEqual(set(ftb_model.work_tile_hints(hint_config(tiles, 0x12), surface, 0, 0, 1)),
+                         {0})
+        # STALE as it stands at the accept takes reading off
+        registers = program([("IMG_TILES", 0x0202), ("HINT_CTRL", 0x11)])
+        registers.hint_write_error()
+        self.assertEqual(registers.read(0x198)[0], 1)
+        self.assertTrue(registers.read(0x00C)[0] & (1 << 4))
+        stale = registers.start_frame()
+        self.assertFalse(stale.hint_read)
+        self.assertEqual(set(ftb_model.work_tile_hints(stale, surface, 0, 0, 1)), {0})
+        registers.write(0x198, 1)
+        self.assertTrue(registers.start_frame().hint_read)
+
+    def test_outside_rays(self):
+        tiles = (5, 3)
+        surface = surface_of(tiles, scrambled)
+        config = hint_config(tiles, 0x11, [("FOV_CTRL", 1), ("FOV_GAZE", 0xF000F000)])
+        self.check_tile(config, surface, (4, 0), 4)
+        self.check_tile(config, surface, (4, 2), 1)
+
+    def test_render_uses_the_rule(self):
+        # every inside ray of a foveated frame against the rule written out
+        image, registers = build_registers("fov_gaze_b", [("HINT_CTRL", 0x21)])
+        config = registers.start_frame()
+        tiles = (config.width, config.height)
+        surface = surface_of(tiles, lambda bx, by: scrambled(bx, by, (bx // 16 + by // 16) % 3))
+        frame = ftb_model.render(config, ftb_model.Scene(image), keep=True, prev_surface=surface)
+        blocks = frame.blocks
+        for ray in range(0, len(blocks["x0"]), 7):
+            self.assertEqual(frame.ray_hints[ray],
+                             expected_hint(config, surface, int(blocks["x0"][ray]),
+                                           int(blocks["y0"][ray]), int(blocks["rate"][ray])))
+        self.assertGreater(np.count_nonzero(frame.ray_hints), 100)
+
+
+def start_config(dt=0x800, margin=0x8000):
+    return program([("DT", dt), ("MARGIN", margin)]).start_frame()
+
+
+class StartPointTest(unittest.TestCase):
+    def test_by_hand(self):
+        config = start_config()
+        # d = 1000 2^10 - 0x8000 - 0x1000 = 987136, R = 2^24 / 2048 = 8192, k0 = d / 2048
+        self.assertEqual(ftb_model.start_point(config, 1000, 0x1000, 0xFFFFFF), (482, 991232))
+        # DT 3: R = 5592405 falls short of 2^24 / 3, so d = 3000 gives 999 and not 1000
+        config = start_config(3, 0)
+        t_near = (3 << 10) - 3000
+        self.assertEqual(ftb_model.start_point(config, 3, t_near, 0xFFFFFF),
+                         (999, t_near + 2997))
+
+    def test_zero_cases(self):
+        config = start_config()
+        self.assertEqual(ftb_model.start_point(config, 0, 0, 0xFFFFFF), (0, 0))
+        # d = 0 and d < 0
+        self.assertEqual(ftb_model.start_point(config, 40, (40 << 10) - 0x8000, 0xFFFFFF),
+                         (0, (40 << 10) - 0x8000))
+        self.assertEqual(ftb_model.start_point(config, 40, 0x9000, 0xFFFFFF), (0, 0x9000))
+        # the start would lie past t_far
+        self.assertEqual(ftb_model.start_point(config, 1000, 0x1000, 0x1000 + 481 * 2048),
+                         (0, 0x1000))
+        self.assertEqual(ftb_model.start_point(config, 1000, 0x1000, 0x1000 + 482 * 2048),
+                         (482, 991232))
+
+    def test_margin_max_and_dt_ends(self):
+        config = start_config(margin=0xFFFFFF)
+        for h in (1, 0x1000, 0x3FFF):
+            self.assertEqual(ftb_model.start_point(config, h, 0, 0xFFFFFF), (0, 0))
+        # DT 0 is taken as 1, so k0 = d
+        config = start_config(0, 0)
+        self.assertEqual(ftb_model.start_point(config, 0x3FFF, 5, 0xFFFFFF),
+                         ((0x3FFF << 10) - 5, 0x3FFF << 10))
+        # at the largest DT, R = 1 and k0 = 0 for every d
+        config = start_config(0xFFFFFF, 0)
+        self.assertEqual(ftb_model.start_point(config, 0x3FFF, 0, 0xFFFFFF), (0, 0))
+
+    def test_against_exact_division(self):
+        rng = np.random.default_rng(5)
+        for _ in range(2000):
+            dt = int(rng.integers(0, 1 << 24)) if rng.random() < 0.5 else int(rng.integers(1, 64))
+            margin = int(rng.integers(0, 1 << 24)) if rng.random() < 0.2 else int(rng.integers(0, 1 << 16))
+            config = start_config(dt, margin)
+            step = max(dt, 1)
+            h = int(rng.integers(0, 1 << 14))
+            t_near = int(rng.integers(0, 1 << 24))
+            t_far = int(rng.integers(t_near, 1 << 24))
+            k0, start = ftb_model.start_point(config, h, t_near, t_far)
+            d = (h << 10) - margin - t_near
+            self.assertEqual(start, t_near + k0 * step)
+            self.assertLessEqual(start, t_far)
+            if h == 0 or d <= 0:
+                self.assertEqual(k0, 0)
+            elif k0:
+                self.assertIn(k0, (d // step - 1, d // step))
+                self.assertLessEqual(k0 * step, d)
+                self.assertLess(start, 1 << 24)
+            else:
+                self.assertTrue(d // step <= 1 or t_near + (d // step) * step > t_far,
+                                (h, t_near, t_far, dt, margin))
+
+
+class HintRegisterTest(unittest.TestCase):
+    def test_reset_values(self):
+        registers = ftb_model.Registers()
+        expected = {0x014: 0x10, 0x018: 0x8000, 0x01C: 0, 0x038: 0, 0x03C: 0, 0x0AC: 0,
+                    0x0BC: 0, 0x160: 0, 0x164: 0, 0x198: 0}
+        for offset, value in expected.items():
+            self.assertEqual(registers.read(offset), (value, False), hex(offset))
+        for offset, mask in ((0x014, 0x7F0773), (0x018, 0xFFFFFF), (0x01C, 0x3FFFFF),
+                             (0x038, 0xFFFFF000), (0x03C, 0xFF), (0x0AC, 0xFFFFF000),
+                             (0x0BC, 0xFF)):
+            self.assertFalse(registers.write(offset, 0xFFFFFFFF))
+            self.assertEqual(registers.read(offset)[0], mask, hex(offset))
+        self.assertTrue(registers.write(0x160, 1))
+        self.assertTrue(registers.write(0x164, 1))
+        # HINT_STATUS is write-one-to-clear, a write of 1 with nothing set leaves it clear
+        self.assertFalse(registers.write(0x198, 1))
+        self.assertEqual(registers.read(0x198)[0], 0)
+
+    def overlap_registers(self, write_base, read_base, ctrl=0x13, tiles=0x0302):
+        return program([("IMG_TILES", tiles), ("HINT_CTRL", ctrl),
+                        ("HINT_BASE_LO", write_base & 0xFFFFFFFF),
+                        ("HINT_BASE_HI", write_base >> 32),
+                        ("PREV_HINT_BASE_LO", read_base & 0xFFFFFFFF),
+                        ("PREV_HINT_BASE_HI", read_base >> 32)])
+
+    def test_overlap_refusal(self):
+        # 3 x 2 tiles make 192 bytes, so bases 4 KiB apart never overlap and equal ones do
+        for write_base, read_base, ctrl, refused in (
+                (0x1_0000_0000, 0x1_0000_0000, 0x13, True),
+                (0x1_0000_0000, 0x1_0000_1000, 0x13, False),
+                (0x1_0000_0000, 0x1_0000_0000, 0x12, False),
+                (0x1_0000_0000, 0x1_0000_0000, 0x11, False),
+                (0x2_0000_0000, 0x1_0000_0000, 0x13, False)):
+            registers = self.overlap_registers(write_base, read_base, ctrl)
+            config = registers.start_frame()
+            self.assertEqual(config is None, refused, (hex(write_base), hex(read_base), ctrl))
+            irq = registers.read(0x00C)[0] & ~ftb_model.IRQ_SCENE_DONE
+            self.assertEqual(irq == ftb_model.IRQ_ERR_HINT_OVERLAP, refused)
+        # 64 x 64 tiles make 128 KiB: bases 124 KiB apart overlap, 128 KiB apart do not
+        for distance, refused in ((0x1F000, True), (0x20000, False)):
+            registers = self.overlap_registers(0x1_0000_0000 + distance, 0x1_0000_0000,
+                                               tiles=0x4040)
+            self.assertEqual(registers.start_frame() is None, refused)
+        # STALE is not considered
+        registers = self.overlap_registers(0x1_0000_0000, 0x1_0000_0000)
+        registers.hint_write_error()
+        self.assertIsNone(registers.start_frame())
+
+    def test_refusal_order(self):
+        # an origin out of range is flagged before the overlap, alone
+        registers = self.overlap_registers(0x1_0000_0000, 0x1_0000_0000)
+        registers.write(0x00C, 0xFFFF)
+        registers.write(0x05C, 0x480000)
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_ORIGIN)
+        registers.write(0x00C, 0xFFFF)
+        registers.write(0x05C, 0)
+        registers.write(0x0C0, (1 << 15) | 22)
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_SCALE)
+        registers.write(0x00C, 0xFFFF)
+        registers.write(0x0C0, 16)
+        self.assertIsNone(registers.start_frame())
+        self.assertEqual(registers.read(0x00C)[0], ftb_model.IRQ_ERR_HINT_OVERLAP)
+        unloaded = ftb_model.Registers()
+        unloaded.write(0x014, 0x13)
+        self.assertIsNone(unloaded.start_frame())
+        self.assertEqual(unloaded.read(0x00C)[0], ftb_model.IRQ_ERR_NO_SCENE)
+
+    def test_descriptor_version_3(self):
+        live = dict(ftb_model.Registers().values)
+        words = [0] * 64
+        words[16] = 0x0202
+        words[5], words[6], words[7] = 0x00030213, 0x123456, 0x3FFFFF
+        words[14], words[15], words[43], words[47] = 0x0010_0000, 0x01, 0x0020_0000, 0x01
+        lower = [ftb_model.descriptor_config(words, version, live) for version in range(3)]
+        for config in lower:
+            self.assertEqual((config.hint_read, config.hint_write, config.dilate, config.margin,
+                              config.alpha_floor, config.hint_base, config.prev_hint_base),
+                             (False, False, 1, 0x8000, 0, 0, 0))
+        config = ftb_model.descriptor_config(words, 3, live)
+        self.assertEqual((config.hint_read, config.hint_write, config.dilate, config.refresh,
+                          config.phase, config.margin, config.alpha_floor),
+                         (True, True, 1, 2, 3, 0x123456, 0x3FFFFF))
+        self.assertEqual((config.hint_base, config.prev_hint_base), (0x1_0010_0000, 0x1_0020_0000))
+        stale = dict(live)
+        stale[0x198] = 1
+        self.assertFalse(ftb_model.descriptor_config(words, 3, stale).hint_read)
+        # low address bits of either surface, whether or not the surface is used
+        for word in (14, 43):
+            for ctrl in (0x13, 0x10):
+                bad = list(words)
+                bad[word] |= 0x20
+                bad[5] = ctrl
+                self.assertIsNone(ftb_model.descriptor_config(bad, 3, live), (word, ctrl))
+                self.assertIsNotNone(ftb_model.descriptor_config(bad, 2, live))
+        overlapping = list(words)
+        overlapping[43] = overlapping[14]
+        self.assertIsNone(ftb_model.descriptor_config(overlapping, 3, live))
+        overlapping[5] = 0x12
+        self.assertIsNotNone(ftb_model.descriptor_config(overlapping, 3, live))
+
+
+class HintSurfaceTest(unittest.TestCase):
+    def test_layout_and_codes(self):
+        config = hint_config((5, 4), 0x12, [("FOV_CTRL", 1), ("FOV_GAZE", 0x0020_FFD8),
+                                            ("FOV_RADII", 0x0050_0000)])
+        rates = ftb_model.region_rates(config)
+        self.assertEqual(rates, [[2, 4]])
+        rng = np.random.default_rng(3)
+        pixels = rng.integers(0, 1 << 14, size=(64, 80))
+        data = ftb_model.hint_surface(config, pixels)
+        self.assertEqual(len(data), 32 * 20)
+        for ty in range(4):
+            for tx in range(5):
+                for by in range(4):
+                    for bx in range(4):
+                        offset = 32 * (5 * ty + tx) + 2 * (4 * by + bx)
+                        word = data[offset] | data[offset + 1] << 8
+                        block = pixels[16 * ty + 4 * by:16 * ty + 4 * by + 4,
+                                       16 * tx + 4 * bx:16 * tx + 4 * bx + 4]
+                        self.assertEqual(word >> 2, block.min())
+                        self.assertEqual(word & 3, 1 if tx < 4 else 2)
+
+
+class AlphaFloorTest(unittest.TestCase):
+    # surfaces of three cases rendered by the model before the hint registers existed
+    RELEASE = {
+        "small": "746975671992b9c634cfe06097327cf8b5c45278c7ffe688b6d653b5649a66e4",
+        "term_first": "d0e48772bbba22910c15c69d617bf3e231bb3329db2eac9adcd0b2d072f52784",
+        "fov_gaze_b": "49c5381889daa5411acac5db13e06842b78f759ed73c0ae68e72ec0f76859858",
+    }
+
+    def test_floor_zero_gives_the_release_result(self):
+        import hashlib
+        for name, digest in self.RELEASE.items():
+            frame = render_case(name)
+            self.assertEqual(frame.config.alpha_floor, 0)
+            self.assertEqual(frame.counts["hinted"], 0)
+            data = frame.rgba_surface() + frame.depth_surface()
+            self.assertEqual(hashlib.sha256(data).hexdigest(), digest, name)
+
+    def test_floor_on_x(self):
+        sigma, delta = h(3.0), 0x1000
+        x = (1024 + (sigma & 0x3FF)) * delta * ftb_model.LOG2E_Q16
+        x = fp16.shift(x, ((sigma >> 10) & 0x1F) - 25 - 19)
+        plain = ftb_model.transmittance_factor(sigma, delta)
+        self.assertLess(plain, ONE)
+        self.assertEqual(ftb_model.transmittance_factor(sigma, delta, x), plain)
+        self.assertEqual(ftb_model.transmittance_factor(sigma, delta, x + 1), ONE)
+        self.assertEqual(ftb_model.transmittance_factor(fp16.POS_INF, delta, 0x3FFFFF), 0)
+        table = ftb_model._transmittance_table(delta, x + 1)
+        self.assertEqual(table[sigma], ONE)
+        self.assertEqual(table[fp16.POS_INF], 0)
+        for pattern in range(0, 0x7C00, 97):
+            self.assertEqual(table[pattern],
+                             ftb_model.transmittance_factor(pattern, delta, x + 1), hex(pattern))
+
+    def test_front_is_first_nonzero_alpha(self):
+        frame = render_with("small")
+        acc, samples = frame.acc, frame.samples
+        a_table = ftb_model._transmittance_table(frame.config.dt)
+        for ray in range(0, len(samples["count"]), 5):
+            start = samples["offset"][ray]
+            fronts = [samples["t"][start + j] >> 10 for j in range(acc["used"][ray])
+                      if a_table[acc["result"][start + j, 0]] < ONE]
+            self.assertEqual(bool(acc["found"][ray]), bool(fronts))
+            if fronts:
+                self.assertEqual(acc["front"][ray], fronts[0])
+
+
+def sequence_frames(name):
+    found, _base, frames = run_case.run_sequence(name)
+    return found, [frame for _writes, frame in frames]
+
+
+def unhinted_frame(frame, view, keep=False):
+    import copy
+    config = copy.copy(frame.config)
+    config.hint_read = False
+    return ftb_model.render(config, view, keep=keep)
+
+
+class HintedFrameTest(unittest.TestCase):
+    def assert_same(self, frame, plain, what):
+        self.assertTrue(np.array_equal(frame.rgba, plain.rgba), what)
+        self.assertTrue(np.array_equal(frame.depth, plain.depth), what)
+        self.assertTrue(np.array_equal(frame.hint, plain.hint), what)
+
+    def test_fixed_pose_equals_unhinted(self):
+        found, frames = sequence_frames("hint_static")
+        view = ftb_model.Scene(found.image)
+        self.assertEqual(len(frames), 10)
+        for k, frame in enumerate(frames):
+            self.assert_same(frame, unhinted_frame(frame, view), k)
+            if k:
+                self.assertGreater(frame.counts["hinted"], 0)
+                self.assertGreater(frame.counts["hint_skipped"], frame.counts["hinted"])
+
+    def test_fixed_pose_at_a_floor(self):
+        found, frames = sequence_frames("hint_static_floor")
+        view = ftb_model.Scene(found.image)
+        floor = frames[0].config.alpha_floor
+        self.assertGreater(floor, 0)
+        for k, frame in enumerate(frames[:4]):
+            self.assert_same(frame, unhinted_frame(frame, view), k)
+        # the floor skips samples, so the image is not the one of floor 0
+        import copy
+        config = copy.copy(frames[1].config)
+        config.hint_read = False
+        config.alpha_floor = 0
+        self.assertFalse(np.array_equal(ftb_model.render(config, view).rgba, frames[1].rgba))
+
+    def test_soft_medium(self):
+        found, frames = sequence_frames("hint_soft")
+        view = ftb_model.Scene(found.image)
+        for k, frame in enumerate(frames):
+            self.assert_same(frame, unhinted_frame(frame, view), k)
+        self.assertGreater(frames[1].counts["hint_skipped"], 40 * frames[1].counts["hits"])
+
+    def test_termination_hints_creep_into_soft_medium(self):
+        # hints from the termination t in place of the front: each frame starts further
+        # into the medium and the image drifts from the unhinted one
+        found, frames = sequence_frames("hint_soft")
+        view = ftb_model.Scene(found.image)
+        config = frames[1].config
+        plain = unhinted_frame(frames[1], view)
+        surface = None
+        ends = []
+        for _ in range(4):
+            frame = ftb_model.render(config, view, keep=True,
+                                     prev_surface=surface or frames[1].hint_surface())
+            samples, acc = frame.samples, frame.acc
+            last = samples["offset"] + np.maximum(acc["used"], 1) - 1
+            ends.append(int(np.median(samples["k"][last])))
+            t_end = np.zeros(len(frame.blocks["x0"]), dtype=np.int64)
+            t_end[samples["hit_index"]] = np.where(acc["terminated"], samples["t"][last] >> 10, 0)
+            pixels = t_end[frame.blocks["source"]]
+            surface = ftb_model.hint_surface(config, pixels.reshape(16 * config.height,
+                                                                    16 * config.width))
+        self.assertEqual(sorted(ends), ends)
+        self.assertGreater(ends[-1], ends[1])
+        self.assertFalse(np.array_equal(frame.rgba, plain.rgba))
+
+    def test_march_keeps_the_grid(self):
+        found, frames = sequence_frames("hint_margin_max")
+        self.assertEqual(frames[1].counts["hinted"], 0)
+        view = ftb_model.Scene(found.image)
+        config = frames[1].config
+        import copy
+        near = copy.copy(config)
+        near.margin = 0
+        hinted = ftb_model.render(near, view, keep=True, prev_surface=frames[0].hint_surface())
+        plain = unhinted_frame(hinted, view, keep=True)
+        self.assertGreater(hinted.counts["hinted"], 0)
+        first = hinted.samples["first_point"]
+        for ray in np.nonzero(first)[0][:50]:
+            a = hinted.samples["offset"][ray]
+            b = plain.samples["offset"][ray]
+            count = hinted.samples["count"][ray]
+            skipped = plain.samples["count"][ray] - count
+            self.assertTrue(np.array_equal(hinted.samples["t"][a:a + count],
+                                           plain.samples["t"][b + skipped:b + skipped + count]))
+            self.assertTrue(np.all(plain.samples["k"][b:b + skipped] < first[ray]))
+            if count and hinted.samples["k"][a] == first[ray]:
+                self.assertTrue(hinted.samples["contact"][a])
+
+    def test_float_model_takes_the_same_starts(self):
+        found, frames = sequence_frames("hint_static")
+        view = ftb_model.Scene(found.image)
+        counts = {}
+        ftb_float.render(frames[1].config, view, prev_surface=frames[0].hint_surface(),
+                         counts=counts)
+        self.assertGreater(counts["hinted"], 0)
+        self.assertLess(abs(counts["hint_skipped"] - frames[1].counts["hint_skipped"]),
+                        counts["hinted"] + 1)
+
+
+class HintCaseTest(unittest.TestCase):
+    def test_pole_and_codes(self):
+        found, frames = sequence_frames("hint_pole_gaze")
+        rates = [ftb_model.region_rates(frame.config)[0][0] for frame in frames]
+        self.assertEqual(rates, [1, 4, 1, 1])
+        # the pole is seen at rate 1 only
+        pole = frames[0].config
+        for frame, seen in zip(frames, (True, False, True, True)):
+            row = frame.depth.reshape(64, 64)[32, 24:40]
+            self.assertEqual(bool(row.min() < 0.9 * row.max()), seen)
+            self.assertEqual(list(row < 0.9 * row.max()).count(True), 2 if seen else 0)
+        self.assertGreater(frames[1].counts["hinted"], 0)
+        self.assertEqual(frames[2].counts["hinted"], 0)
+        self.assertGreater(frames[3].counts["hinted"], 0)
+        self.assertEqual(pole.width, 4)
+
+    def test_empty_and_miss(self):
+        for name in ("hint_empty", "hint_miss"):
+            _found, frames = sequence_frames(name)
+            self.assertEqual(frames[1].counts["hits"], 0, name)
+            self.assertEqual(frames[1].counts["hinted"], 0, name)
+            self.assertTrue(frames[1].config.hint_read)
+            self.assertEqual(set(frames[1].hint_surface()), {0}, name)
+
+    def test_past_far_and_dt_max(self):
+        _found, frames = sequence_frames("hint_past_far")
+        self.assertTrue(frames[0].config.hint_read)
+        self.assertEqual(frames[0].counts["hinted"], 0)
+        self.assertGreater(frames[0].counts["hits"], 0)
+        self.assertEqual(set(frames[0].ray_hints), {0x3FFF})
+        _found, frames = sequence_frames("hint_dt_max")
+        self.assertEqual(frames[1].counts["hinted"], 0)
+
+    def test_first_sample(self):
+        found, frames = sequence_frames("hint_first_sample")
+        view = ftb_model.Scene(found.image)
+        self.assertGreater(frames[1].counts["hinted"], 0)
+        self.assert_same = HintedFrameTest.assert_same
+        plain = unhinted_frame(frames[1], view)
+        self.assertTrue(np.array_equal(frames[1].rgba, plain.rgba))
+        import copy
+        config = copy.copy(frames[1].config)
+        hinted = ftb_model.render(config, view, keep=True, prev_surface=frames[0].hint_surface())
+        started = np.nonzero(hinted.samples["first_point"])[0]
+        self.assertTrue(np.all(hinted.acc["used"][started] == 1))
+        self.assertTrue(np.all(hinted.acc["terminated"][started]))
+
+    def test_every_sequence_builds(self):
+        names = run_case.main.__module__ and list(scene.SEQUENCES)
+        self.assertIn("hint_turn100_refresh", names)
+        for name in ("hint_edge_1x1", "hint_edge_wide", "hint_edge_tall", "hint_border_d0",
+                     "hint_border_d4", "hint_full_to_fov"):
+            found, frames = sequence_frames(name)
+            self.assertEqual(len(frames), len(found.frames))
+            self.assertFalse(frames[0].config.hint_read)
+            self.assertTrue(frames[-1].config.hint_read)
