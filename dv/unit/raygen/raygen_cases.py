@@ -365,8 +365,9 @@ def ray_hint(rng, f, result):
     return max(0, min(HINT_MAX, h))
 
 
-def hinted_rays(rng, f):
-    """Rays of the frame in emission order as (ray word, hint word)."""
+def hinted_rays(rng, f, counts):
+    """Rays of the frame in emission order as (ray word, hint word). counts gathers the hit rays
+    that start after grid point 0 and those whose start fell past t_far."""
     config = types.SimpleNamespace(margin=f["margin"], dt=f["dt"])
     out = []
     for tx, ty, r in model.work_tiles(f):
@@ -375,7 +376,12 @@ def hinted_rays(rng, f):
             k0 = 0
             if result["hit"]:
                 k0, start = ftb_model.start_point(config, h, result["t_near"], result["t_far"])
+                unbounded, _ = ftb_model.start_point(config, h, result["t_near"], MASK24)
+                counts["started"] += k0 > 0
+                counts["past"] += unbounded > 0 and k0 == 0
                 result = dict(result, t_near=start)
+            # MARGIN at 0xFFFFFF and DT at its largest leave every ray at grid point 0
+            assert k0 == 0 or (f["margin"] != MASK24 and f["dt"] != MASK24)
             out.append((model.pack_ray(result, 0, pix), (k0 << 16) | h))
     return out
 
@@ -527,7 +533,7 @@ def main():
     digits = (model.RAY_BITS + 3) // 4
     rates = {1: 0, 2: 0, 4: 0}
     outside = 0
-    skipped = 0
+    counts = {"started": 0, "past": 0}
     with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
             open(os.path.join(args.out, "tiles.hex"), "w", encoding="ascii") as th, \
             open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh, \
@@ -537,16 +543,17 @@ def main():
             for tile in model.work_tiles(f):
                 th.write(f"{tile_word(tile):08x}\n")
                 rates[tile[2]] += 1
-            for word, hint_word in hinted_rays(hint_rng, f):
+            for word, hint_word in hinted_rays(hint_rng, f, counts):
                 rh.write(f"{word:0{digits}x}\n")
                 hh.write(f"{hint_word:010x}\n")
-                skipped += hint_word >> 16 != 0
                 outside += (word >> (model.RAY_BITS - 12)) & 1
                 hits += (word >> (model.RAY_BITS - 13)) & 1
                 total += 1
     print(f"{len(all_frames)} frames, {total} rays, {hits} hits, {outside} outside, "
           f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}, "
-          f"{skipped} rays started after grid point 0")
+          f"{counts['started']} hit rays started after grid point 0, {counts['past']} fell back "
+          "from a start past t_far")
+    assert counts["started"] > 0 and counts["past"] > 0
 
 
 if __name__ == "__main__":
