@@ -529,23 +529,34 @@ module ftb_raygen
   logic [NUM_LANES-1:0][     DebtW-1:0] debt_q;
   logic [NUM_LANES-1:0][    HINT_W-1:0] lane_hint;
   logic                                 hints_ready;
+  logic                                 reading_q;
+
+  // the read flag is copied so that the debt and hint counters start from flops, and it settles a
+  // cycle after the start, long before the first ray reaches the join
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q <= 1'b0;
+    end else begin
+      reading_q <= cfg_i.hint_read;
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_LANES; k++) begin
-      need[k] = cfg_i.hint_read && join_q.lane[k].hit;
+      need[k] = reading_q && join_q.lane[k].hit;
       held[k] = hint_count_q[k] != '0;
-      hint_ready_o[k] = cfg_i.hint_read
+      hint_ready_o[k] = reading_q
           && ((debt_q[k] != '0) || (hint_count_q[k] < HintCountW'(HintDepth)));
       hint_pop[k] = hint_valid_i[k] && hint_ready_o[k];
-      hint_take[k] = advance && cfg_i.hint_read && held[k];
-      hint_owe[k] = advance && cfg_i.hint_read && !held[k];
+      hint_take[k] = advance && reading_q && held[k];
+      hint_owe[k] = advance && reading_q && !held[k];
       hint_drop[k] = hint_pop[k] && ((debt_q[k] != '0) || hint_owe[k]);
       hint_push[k] = hint_pop[k] && !hint_drop[k];
       lane_hint[k] = need[k] ? hint_mem_q[hint_read_ptr_q[k]][k] : '0;
     end
   end
 
-  assign hints_ready = !cfg_i.hint_read || (recip_ready && ((need & ~held) == '0));
+  assign hints_ready = !reading_q || (recip_ready && ((need & ~held) == '0));
   assign advance = join_valid_q && start_ready && hints_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -132,7 +132,7 @@ module tb_raygen;
         hints_given[k] <= hints_given[k] + 1;
       end
     end
-    if (rst_ni && !cfg.hint_read && (hint_ready != '0)) begin
+    if (rst_ni && hint_open && !cfg.hint_read && (hint_ready != '0)) begin
       report($sformatf("hint ready %b while reading is off", hint_ready));
     end
   end
