@@ -75,136 +75,152 @@ module ftb_top
     output logic irq_o
 );
 
-  logic                                  rst_sync_n;
+  logic                                              rst_sync_n;
 
   // job unit
-  frame_cfg_t                            cfg;
-  logic                                  frame_start;
-  logic                                  tile_done;
-  logic                                  pixel_write_error;
-  logic                                  mlp_tag_error;
-  logic                                  slots_idle;
-  logic                                  marcher_idle;
-  logic                                  tagmgr_idle;
-  perf_event_t                           perf_event;
+  frame_cfg_t                                        cfg;
+  logic                                              frame_start;
+  logic                                              tile_done;
+  logic                                              pixel_write_error;
+  logic                                              mlp_tag_error;
+  logic                                              slots_idle;
+  logic                                              marcher_idle;
+  logic                                              tagmgr_idle;
+  perf_event_t                                       perf_event;
 
   // axi clients
-  logic                                  desc_ar_valid;
-  logic                                  desc_ar_ready;
-  axi_addr_t                             desc_ar;
-  logic                                  desc_r_valid;
-  logic                                  desc_r_ready;
-  axi_rdata_t                            desc_r;
-  logic                                  scene_ar_valid;
-  logic                                  scene_ar_ready;
-  axi_addr_t                             scene_ar;
-  logic                                  scene_r_valid;
-  logic                                  scene_r_ready;
-  axi_rdata_t                            scene_r;
-  logic                                  pixel_aw_valid;
-  logic                                  pixel_aw_ready;
-  axi_addr_t                             pixel_aw;
-  logic                                  pixel_w_valid;
-  logic                                  pixel_w_ready;
-  axi_wdata_t                            pixel_w;
-  logic                                  pixel_b_valid;
-  logic                                  pixel_b_ready;
-  logic        [                    1:0] pixel_b_resp;
+  logic                                              desc_ar_valid;
+  logic                                              desc_ar_ready;
+  axi_addr_t                                         desc_ar;
+  logic                                              desc_r_valid;
+  logic                                              desc_r_ready;
+  axi_rdata_t                                        desc_r;
+  logic                                              scene_ar_valid;
+  logic                                              scene_ar_ready;
+  axi_addr_t                                         scene_ar;
+  logic                                              scene_r_valid;
+  logic                                              scene_r_ready;
+  axi_rdata_t                                        scene_r;
+  logic                                              pixel_aw_valid;
+  logic                                              pixel_aw_ready;
+  axi_addr_t                                         pixel_aw;
+  logic                                              pixel_w_valid;
+  logic                                              pixel_w_ready;
+  axi_wdata_t                                        pixel_w;
+  logic                                              pixel_b_valid;
+  logic                                              pixel_b_ready;
+  logic        [                    1:0]             pixel_b_resp;
+  logic                                              hint_ar_valid;
+  logic                                              hint_ar_ready;
+  axi_addr_t                                         hint_ar;
+  logic                                              hint_r_valid;
+  logic                                              hint_r_ready;
+  axi_rdata_t                                        hint_r;
+
+  // hints of the previous frame
+  logic        [          NUM_LANES-1:0]             hint_valid;
+  logic        [          NUM_LANES-1:0]             hint_ready;
+  logic        [          NUM_LANES-1:0][HINT_W-1:0] hint;
+  logic                                              hint_read_error;
+  logic                                              hint_write_error;
+  logic                                              hint_idle;
 
   // scene loader writes
-  logic                                  occ_wr_valid;
-  occ_wr_t                               occ_wr;
-  logic                                  feat_wr_valid;
-  feat_wr_t                              feat_wr;
-  occ_box_t                              occ_box;
+  logic                                              occ_wr_valid;
+  occ_wr_t                                           occ_wr;
+  logic                                              feat_wr_valid;
+  feat_wr_t                                          feat_wr;
+  occ_box_t                                          occ_box;
 
   // ray generation
-  logic                                  ctx_grant_valid;
-  logic                                  ctx_grant_ready;
-  logic        [              CTX_W-1:0] ctx_grant;
-  logic                                  tile_open_valid;
-  tile_open_t                            tile_open;
-  logic                                  ray_valid;
-  logic                                  ray_ready;
-  ray_t        [          NUM_LANES-1:0] ray;
+  logic                                              ctx_grant_valid;
+  logic                                              ctx_grant_ready;
+  logic        [              CTX_W-1:0]             ctx_grant;
+  logic                                              tile_open_valid;
+  tile_open_t                                        tile_open;
+  logic                                              ray_valid;
+  logic                                              ray_ready;
+  ray_t        [          NUM_LANES-1:0]             ray;
 
   // marching
-  logic        [          NUM_LANES-1:0] march_req_valid;
-  logic        [          NUM_LANES-1:0] march_req_ready;
-  march_req_t  [          NUM_LANES-1:0] march_req;
-  logic        [          NUM_LANES-1:0] seg_end_valid;
-  logic        [          NUM_LANES-1:0] seg_end_ready;
-  seg_end_t    [          NUM_LANES-1:0] seg_end;
-  logic                                  march_sample_valid;
-  logic                                  march_sample_ready;
-  sample_t                               march_sample;
+  logic        [          NUM_LANES-1:0]             march_req_valid;
+  logic        [          NUM_LANES-1:0]             march_req_ready;
+  march_req_t  [          NUM_LANES-1:0]             march_req;
+  logic        [          NUM_LANES-1:0]             seg_end_valid;
+  logic        [          NUM_LANES-1:0]             seg_end_ready;
+  seg_end_t    [          NUM_LANES-1:0]             seg_end;
+  logic                                              march_sample_valid;
+  logic                                              march_sample_ready;
+  sample_t                                           march_sample;
 
   // binner to encoder
-  logic                                  bin_sample_valid;
-  logic                                  bin_sample_ready;
-  sample_t                               bin_sample;
+  logic                                              bin_sample_valid;
+  logic                                              bin_sample_ready;
+  sample_t                                           bin_sample;
 
   // encoder
-  logic        [          NUM_SLOTS-1:0] slot_dead;
-  logic                                  squash_valid;
-  tag_t                                  squash;
-  logic                                  enc_valid;
-  logic                                  enc_ready;
-  enc_out_t                              enc;
-  logic                                  feat_rd_en;
-  feat_addr_t                            feat_rd_addr;
-  feat_data_t                            feat_rd_data;
+  logic        [          NUM_SLOTS-1:0]             slot_dead;
+  logic                                              squash_valid;
+  tag_t                                              squash;
+  logic                                              enc_valid;
+  logic                                              enc_ready;
+  enc_out_t                                          enc;
+  logic                                              feat_rd_en;
+  feat_addr_t                                        feat_rd_addr;
+  feat_data_t                                        feat_rd_data;
 
   // segment accounting
-  logic                                  seg_count_valid;
-  seg_count_t                            seg_count;
-  logic                                  seg_done_valid;
-  logic        [             SLOT_W-1:0] seg_done_slot;
+  logic                                              seg_count_valid;
+  seg_count_t                                        seg_count;
+  logic                                              seg_done_valid;
+  logic        [             SLOT_W-1:0]             seg_done_slot;
 
   // compositing
-  logic                                  pick_valid;
-  logic                                  pick_ready;
-  pick_t                                 pick;
-  logic                                  rb_rd_valid;
-  tag_t                                  rb_rd_tag;
-  rb_entry_t                             rb_rd_entry;
-  logic                                  handback_valid;
-  handback_t                             handback;
-  logic                                  acc_rd_valid;
-  logic        [             SLOT_W-1:0] acc_rd_slot;
-  acc_t                                  acc_rd_data;
-  logic                                  acc_wr_valid;
-  acc_wr_t                               acc_wr;
+  logic                                              pick_valid;
+  logic                                              pick_ready;
+  pick_t                                             pick;
+  logic                                              rb_rd_valid;
+  tag_t                                              rb_rd_tag;
+  rb_entry_t                                         rb_rd_entry;
+  logic                                              handback_valid;
+  handback_t                                         handback;
+  logic                                              acc_rd_valid;
+  logic        [             SLOT_W-1:0]             acc_rd_slot;
+  acc_t                                              acc_rd_data;
+  logic                                              acc_wr_valid;
+  acc_wr_t                                           acc_wr;
 
   // pixels
-  logic        [          NUM_LANES-1:0] const_px_valid;
-  logic        [          NUM_LANES-1:0] const_px_ready;
-  pixel_t      [          NUM_LANES-1:0] const_px;
-  logic                                  fin_px_valid;
-  logic                                  fin_px_ready;
-  pixel_t                                fin_px;
-  logic                                  ctx_free_valid;
-  logic        [              CTX_W-1:0] ctx_free;
+  logic        [          NUM_LANES-1:0]             const_px_valid;
+  logic        [          NUM_LANES-1:0]             const_px_ready;
+  pixel_t      [          NUM_LANES-1:0]             const_px;
+  logic                                              fin_px_valid;
+  logic                                              fin_px_ready;
+  pixel_t                                            fin_px;
+  logic                                              ctx_free_valid;
+  logic        [              CTX_W-1:0]             ctx_free;
 
   // perf strobes
-  logic        [                    2:0] perf_rays;
-  logic                                  perf_segment;
-  logic        [               SLOT_W:0] perf_slots_in_use;
-  logic                                  perf_emitted;
-  logic                                  perf_enc_issue;
-  logic                                  perf_mlp_issue;
-  logic                                  perf_mlp_stall;
-  logic                                  perf_composited;
-  logic        [       SQUASH_CNT_W-1:0] perf_squashed;
-  logic                                  perf_terminated;
-  logic                                  perf_term_last;
-  logic                                  perf_bin_full;
-  logic                                  perf_bin_aged;
-  logic                                  perf_bin_early;
-  logic        [$clog2(BIN_DEPTH+1)-1:0] perf_bin_aged_count;
-  logic                                  bin_open_held;
-  logic                                  bin_draining;
-  enc_cycle_e                            perf_enc_cycle;
+  logic        [                    2:0]             perf_rays;
+  logic        [               LANE_W:0]             perf_hinted;
+  logic        [             SKIP_W-1:0]             perf_hint_skipped;
+  logic                                              perf_segment;
+  logic        [               SLOT_W:0]             perf_slots_in_use;
+  logic                                              perf_emitted;
+  logic                                              perf_enc_issue;
+  logic                                              perf_mlp_issue;
+  logic                                              perf_mlp_stall;
+  logic                                              perf_composited;
+  logic        [       SQUASH_CNT_W-1:0]             perf_squashed;
+  logic                                              perf_terminated;
+  logic                                              perf_term_last;
+  logic                                              perf_bin_full;
+  logic                                              perf_bin_aged;
+  logic                                              perf_bin_early;
+  logic        [$clog2(BIN_DEPTH+1)-1:0]             perf_bin_aged_count;
+  logic                                              bin_open_held;
+  logic                                              bin_draining;
+  enc_cycle_e                                        perf_enc_cycle;
 
   ftb_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -229,6 +245,9 @@ module ftb_top
       .frame_start_o      (frame_start),
       .tile_done_i        (tile_done),
       .pixel_write_error_i(pixel_write_error),
+      .hint_write_error_i (hint_write_error),
+      .hint_read_error_i  (hint_read_error),
+      .hint_idle_i        (hint_idle),
       .mlp_tag_error_i    (mlp_tag_error),
       .slots_idle_i       (slots_idle),
       .marcher_idle_i     (marcher_idle),
@@ -278,6 +297,12 @@ module ftb_top
       .pixel_b_valid_o (pixel_b_valid),
       .pixel_b_ready_i (pixel_b_ready),
       .pixel_b_resp_o  (pixel_b_resp),
+      .hint_ar_valid_i (hint_ar_valid),
+      .hint_ar_ready_o (hint_ar_ready),
+      .hint_ar_i       (hint_ar),
+      .hint_r_valid_o  (hint_r_valid),
+      .hint_r_ready_i  (hint_r_ready),
+      .hint_r_o        (hint_r),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),
@@ -316,19 +341,42 @@ module ftb_top
   );
 
   ftb_raygen u_raygen (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .cfg_i            (cfg),
-      .occ_box_i        (occ_box),
-      .frame_start_i    (frame_start),
-      .ctx_grant_valid_i(ctx_grant_valid),
-      .ctx_grant_ready_o(ctx_grant_ready),
-      .ctx_grant_i      (ctx_grant),
-      .tile_open_valid_o(tile_open_valid),
-      .tile_open_o      (tile_open),
-      .ray_valid_o      (ray_valid),
-      .ray_ready_i      (ray_ready),
-      .ray_o            (ray)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .cfg_i              (cfg),
+      .occ_box_i          (occ_box),
+      .frame_start_i      (frame_start),
+      .ctx_grant_valid_i  (ctx_grant_valid),
+      .ctx_grant_ready_o  (ctx_grant_ready),
+      .ctx_grant_i        (ctx_grant),
+      .tile_open_valid_o  (tile_open_valid),
+      .tile_open_o        (tile_open),
+      .hint_valid_i       (hint_valid),
+      .hint_ready_o       (hint_ready),
+      .hint_i             (hint),
+      .ray_valid_o        (ray_valid),
+      .ray_ready_i        (ray_ready),
+      .ray_o              (ray),
+      .perf_hinted_o      (perf_hinted),
+      .perf_hint_skipped_o(perf_hint_skipped)
+  );
+
+  ftb_hint_reader u_hint_reader (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cfg_i        (cfg),
+      .frame_start_i(frame_start),
+      .ar_valid_o   (hint_ar_valid),
+      .ar_ready_i   (hint_ar_ready),
+      .ar_o         (hint_ar),
+      .r_valid_i    (hint_r_valid),
+      .r_ready_o    (hint_r_ready),
+      .r_i          (hint_r),
+      .hint_valid_o (hint_valid),
+      .hint_ready_i (hint_ready),
+      .hint_o       (hint),
+      .read_error_o (hint_read_error),
+      .idle_o       (hint_idle)
   );
 
   ftb_raytable u_raytable (
@@ -498,31 +546,32 @@ module ftb_top
   );
 
   ftb_writeback u_writeback (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .cfg_i            (cfg),
-      .frame_start_i    (frame_start),
-      .tile_open_valid_i(tile_open_valid),
-      .tile_open_i      (tile_open),
-      .const_px_valid_i (const_px_valid),
-      .const_px_ready_o (const_px_ready),
-      .const_px_i       (const_px),
-      .fin_px_valid_i   (fin_px_valid),
-      .fin_px_ready_o   (fin_px_ready),
-      .fin_px_i         (fin_px),
-      .ctx_free_valid_o (ctx_free_valid),
-      .ctx_free_o       (ctx_free),
-      .tile_done_o      (tile_done),
-      .write_error_o    (pixel_write_error),
-      .aw_valid_o       (pixel_aw_valid),
-      .aw_ready_i       (pixel_aw_ready),
-      .aw_o             (pixel_aw),
-      .w_valid_o        (pixel_w_valid),
-      .w_ready_i        (pixel_w_ready),
-      .w_o              (pixel_w),
-      .b_valid_i        (pixel_b_valid),
-      .b_ready_o        (pixel_b_ready),
-      .b_resp_i         (pixel_b_resp)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .cfg_i             (cfg),
+      .frame_start_i     (frame_start),
+      .tile_open_valid_i (tile_open_valid),
+      .tile_open_i       (tile_open),
+      .const_px_valid_i  (const_px_valid),
+      .const_px_ready_o  (const_px_ready),
+      .const_px_i        (const_px),
+      .fin_px_valid_i    (fin_px_valid),
+      .fin_px_ready_o    (fin_px_ready),
+      .fin_px_i          (fin_px),
+      .ctx_free_valid_o  (ctx_free_valid),
+      .ctx_free_o        (ctx_free),
+      .tile_done_o       (tile_done),
+      .write_error_o     (pixel_write_error),
+      .hint_write_error_o(hint_write_error),
+      .aw_valid_o        (pixel_aw_valid),
+      .aw_ready_i        (pixel_aw_ready),
+      .aw_o              (pixel_aw),
+      .w_valid_o         (pixel_w_valid),
+      .w_ready_i         (pixel_w_ready),
+      .w_o               (pixel_w),
+      .b_valid_i         (pixel_b_valid),
+      .b_ready_o         (pixel_b_ready),
+      .b_resp_i          (pixel_b_resp)
   );
 
   // perf strobes
@@ -545,6 +594,8 @@ module ftb_top
     perf_event.enc_cycle      = perf_enc_cycle;
     perf_event.lane           = perf_lane;
     perf_event.tile_written   = tile_done;
+    perf_event.hinted         = perf_hinted;
+    perf_event.hint_skipped   = perf_hint_skipped;
   end
 
   // encoder input, one cause a cycle
