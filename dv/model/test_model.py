@@ -174,7 +174,7 @@ class CompositeTest(unittest.TestCase):
     def composite_one(self, sigma, red):
         samples = {"count": np.array([1]), "offset": np.array([0]),
                    "t": np.array([0x80000])}
-        config = type("Config", (), {"dt": 0x4000, "t_thresh": 0})()
+        config = type("Config", (), {"dt": 0x4000, "t_thresh": 0, "alpha_floor": 0})()
         result = np.array([[sigma, red, h(0.25), h(2.0)]])
         acc = ftb_model.composite(config, None, samples,
                                   shader=lambda index: (np.zeros((len(index), 32)), result[index]))
