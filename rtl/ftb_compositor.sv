@@ -643,13 +643,14 @@ module ftb_compositor
   `FTB_ASSERT(terminate_below_thresh,
               acc_wr_valid_o && acc_wr_o.terminate |-> acc_wr_o.acc.trans < cfg_i.t_thresh)
   `FTB_ASSERT(floor_transparent, floor_a_q |=> l1_atten_q == ONE_Q1_23 && !l1_visible_q)
-`ifndef FTB_NO_ASSERT
+  // over registers only, since Verilator judged the same check through a net of the load wrongly
   for (genvar c = 0; c < NumContexts; c++) begin : g_front_checks
-    logic front_kept;
-    assign front_kept = front_found_q[c] && !(acc_load.valid && acc_load.ctx == CtxW'(c));
-    `FTB_ASSERT(front_once, front_kept |=> front_found_q[c] && $stable(front_q[c]))
+    // verilog_format: off
+    `FTB_ASSERT(front_once, front_found_q[c] && !(acc_line_q[ACC_READ_LATENCY-1].valid
+                && acc_line_q[ACC_READ_LATENCY-1].ctx == CtxW'(c))
+                |=> front_found_q[c] && $stable(front_q[c]))
+    // verilog_format: on
   end
-`endif
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
   `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
   `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)
