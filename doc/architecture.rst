@@ -224,8 +224,7 @@ setup cycle and read in the first access cycle, and a write lands in the
 completing cycle. Whether a write to DQ_BASE, DQ_SIZE or DQ_CONS is refused
 is also decided in the first access cycle, and so is the range check of
 DQ_PROD, DQ_CONS and DQ_SIZE, which compares byte 0 of ``pwdata`` with the
-other indices when its strobe is set, and so is the refusal of version 3 in
-DQ_CTRL.FORMAT. A CTRL request is evaluated in the cycle after its write.
+other indices when its strobe is set. A CTRL request is evaluated in the cycle after its write.
 The origin check of POSE and the scale check of the LEVEL registers are
 computed in every cycle and registered, because the registers settle two
 cycles before a request is evaluated, so ERR_ORIGIN and ERR_SCALE add no
@@ -258,6 +257,22 @@ returns to idle. STATUS.LOAD_PENDING reads the register request ORed with a
 descriptor waiting in ready for its load. The next fetch leaves idle in the
 following cycle. A fetch or load under way when the queue stops is marked
 and dropped at its end, and a halt is only recorded while ENABLE is set.
+
+The hint registers are shadowed like the others, and the frame's read flag
+is HINT_CTRL.READ with HINT_STATUS.STALE as both stand in the accept cycle,
+read from their flops. The overlap check of the two hint surfaces is
+computed in two register stages behind the registers: the distance between
+the bases in 4 KiB pages, cut to 9 bits with a flag for 512 pages or more,
+and its comparison with W H shifted by 7. A register write lands at least
+three cycles before any decision cycle it could affect, so the decision
+reads a settled flag, and an assertion compares it with the full 40-bit rule
+at every decision. In the queue the distance and the product W H are
+registered in every cycle from the descriptor fields, and PREV_HINT_BASE
+arrives in the sixth beat, at least two cycles before the check cycle. Below
+version 3 the queue presents the hint fields at their reset values. The
+frame ends only when the tile count has reached zero and the hint reader
+reports itself idle, which keeps the frame end where it was whenever the
+reader is already idle.
 
 Between two frames of a queue whose next descriptor has been fetched,
 FRAME_BUSY is low for exactly one cycle: the frame ends one cycle after its
@@ -319,6 +334,12 @@ delays of the constraints when the unit is synthesized alone: the loader's
 length to ``scene_ar_ready_o`` has 328 ps of slack after synthesis and is the
 latest path of the layout estimate, met with 235 ps to spare
 (``make synth SYNTH_TOP=ftb_axi``).
+
+The hint reader is a fourth read client. It has no data buffer in
+``ftb_axi``, because the reader reserves room in its own beat buffer before
+it requests a burst and takes every beat. The three clients with requests
+are granted round robin, starting after the client granted last, so with the
+hint client quiet the descriptor and scene clients are granted as before.
 
 Ray generator
 ~~~~~~~~~~~~~
@@ -405,6 +426,56 @@ output register the origin is attached to every hit, and the geometry of a
 missing ray reads as zero.
 The next tile's context is requested while the current tile issues,
 through a two-entry tile queue.
+
+The start stage of hinted rays (``ftb_raygen_start``, one per lane) sits
+behind the output buffer, where a ray can wait for its hint. The range array
+of the buffer is read ahead into a join register, which waits until every
+lane whose ray hits holds its hint. The start stage then takes eight stages:
+d, the pieces of ``d R`` (12 by 6 or 7 bits), two partial sums, k0, the
+pieces of ``k0 dt'``, their sum, ``t_near + k0 dt'``, and the compare with
+t_far and the select. A stage after the lanes forms the bundle's hint counts,
+and the bundle enters a 16-entry queue with credits of its own, from which
+the direction and reciprocal arrays are read. The output buffer holds 128
+entries, because the credit round trip now exceeds 64 cycles, in the same
+15 register-file macros. Rays take about 12 cycles more from issue to
+handover, at the same rate.
+
+Each lane holds up to two hints and a debt counter of 22 bits, enough for a
+whole frame. A ray that needs no hint (a miss, or every ray when the frame
+does not read hints) takes a held hint or, if none is held, adds a debt, and
+the lane drops hints while it owes, so a lane never holds a hint and a debt
+at once and a miss never waits for its own hint. It waits, however, behind a
+hit of its bundle or of an earlier bundle that waits for its hint. R is
+formed by a restoring division of 25 cycles after the frame start
+(``ftb_raygen_recip_step``), and with hint reading on the join holds rays
+until it is ready. An assertion checks that nothing is held or owed at a
+frame start, which relies on the frame end waiting for the hint reader.
+
+Hint reader
+~~~~~~~~~~~
+
+``ftb_hint_reader`` walks the frame's work tiles as the ray generator does,
+with an instance of its own of ``ftb_raygen_rate``, and for each work tile
+reads the hint beats of the work tile and the ring around it. The fetch
+stage (``ftb_hint_reader_fetch``) keeps up to eight work tiles in flight in
+walk order, reserves room for a whole work tile (up to 36 beats) in a
+256-beat buffer (``ftb_ram_1r1w``) before its first burst, and issues one
+burst per tile row, split at a 4 KiB boundary. The filter
+(``ftb_hint_reader_filter``) takes the beats of each work tile in order and
+forms the window minimum in two passes, a horizontal pass over a tile row of
+blocks and a vertical pass over the previous eight rows of blocks, with the
+flag of a coarser code ORed in the same way and the refresh stripe and read
+errors applied at the end. Finished block rows wait in an eight-entry queue
+and are handed to the four lanes together through four-entry queues, one
+hint per ray of every work tile, outside rays included. The reader issues
+nothing while the frame does not read hints, and reports idle when nothing
+of the frame is outstanding.
+
+At a read latency of 256 cycles a work tile takes 65 cycles at rate 1, 68 at
+rate 2 and 111 at rate 4 (``make unit-hint``), because a rate-4 work tile
+needs about 5.5 bursts and the 16 outstanding reads hold the reader to
+that pace. Misses never wait for their hints, so the all-miss frame keeps
+its rate.
 
 Nearly all of the ray generator's flops are pipeline registers, written and
 read in every cycle. Its delay lines stay in flops as well. The largest, the
