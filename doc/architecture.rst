@@ -244,7 +244,7 @@ case, and only that frame's done advances DQ_CONS. The eight beats are placed fi
 they arrive, and the check cycle after the last beat registers the malformed
 flag and the tile count. The scale check of the LEVEL words, which arrive in
 the last two beats, is registered there as a flag of its own, because it
-counts only at version 2 as FORMAT stands in the accept cycle. A third flag
+counts only from version 2 as FORMAT stands in the accept cycle. A third flag
 is loaded from the next values of both flags and of FORMAT, so that the
 start and halt decisions read one flop, as before the check, and still
 follow a FORMAT write that lands before the accept cycle. A read error or a malformed flag is kept in ready

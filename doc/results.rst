@@ -299,9 +299,7 @@ exponent field of 0 is not defined.
 ``top-int8_scale`` refuses scales on one INT8 level and accepts them on one
 FP16 level of ``int8_scale_ends``, from the registers and from version 2
 descriptors. Below version 2 the fields are ignored, which
-``top-queue_versions`` checks with random contents. A DQ_CTRL write of
-FORMAT 3 with the strobe of byte 0 off, which leaves DQ_CTRL as it was, is
-not tested at the top level.
+``top-queue_versions`` checks with random contents.
 
 At a scale exponent field of 1 an INT8 level's features are below 2^-14 and
 flush to zero unless the unscaled sum exceeds 128 in magnitude, so the
