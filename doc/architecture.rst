@@ -491,7 +491,7 @@ Ray table
 ``ftb_raytable`` holds one ``ftb_raytable_lane`` per lane. A lane keeps its
 free list as a counter of never-used slots followed by a queue of freed
 slots, the per-slot state in flops, and the accumulators in a one-read
-one-write RAM of 256 x 120 bits. The compositor's accumulator reads always
+one-write RAM of 256 x 135 bits, the accumulators with the ray's front. The compositor's accumulator reads always
 win the RAM port. A write lands in the RAM in its own cycle, so a read in a
 later cycle finds it there. A write in the cycle of a read is kept in a
 register with its index and taken instead of the RAM data when the read
@@ -1048,10 +1048,18 @@ hand-back and accumulator write carry terminate with the accumulators after
 the terminating sample, and the next index and count stop at that sample, so
 the tag manager drops the entries read after it.
 
+ALPHA_FLOOR is compared with the registered x in a register stage of its
+own, beside the exp2 table lookup and product, and the delayed result
+selects, in front of the loop's attenuation register, a = 2^23 in place of
+the exp2 output. The flag of a nonzero alpha is an equality test behind that
+select, carried with the loop, and the first sample of a context that raises
+it while the ray has no front writes bits 23:10 of its t into the
+accumulators with the front flag.
+
 Tile writeback
 ~~~~~~~~~~~~~~
 
-``ftb_writeback`` keeps four lane banks of 8 contexts x 64 pixels x 80 bits,
+``ftb_writeback`` keeps four lane banks of 8 contexts x 64 pixels x 94 bits,
 which hold a work tile's 256 block results, block (bx, by) in bank ``bx mod
 4``. Finalized pixels have priority over constant pixels on a bank. A
 constant pixel that loses its bank waits in a one-pixel hold register of its
@@ -1072,6 +1080,15 @@ one is issued, so the W channel carries 80 beats per output tile without a
 gap. A context is freed when the last W beat of its last output tile is
 accepted, and each output tile is reported done after its second B
 response.
+
+When the frame writes hints, the pixel hints read for each color beat are
+registered out of the banks, and the minimum of each 4x4 block is formed
+over the tile's color beats in stages of at most two compares, one block a
+row of four pixels at a time. After the depth burst the output tile sends a
+third burst of one beat at ``hint_base + 32 n``, the context is freed after
+that beat, and the output tile is reported done after its third B response.
+A response other than OKAY on a hint burst raises both the write error and
+the hint write error, which sets HINT_STATUS.STALE.
 
 Formal proofs
 -------------
