@@ -30,7 +30,7 @@ ASSIGN = re.compile(r"^((?:\w+\s*:\s*)?(?:assign\s+)?[\w.\[\]{}:', +-]+?\s*(?:<=
 
 def unit(path):
     name = path[len('rtl/ftb_'):-3]
-    for key in ('marcher', 'raytable', 'writeback', 'raygen', 'binner', 'compositor', 'tagmgr', 'job', 'axi'):
+    for key in ('marcher', 'raytable', 'writeback', 'raygen', 'binner', 'compositor', 'tagmgr', 'job', 'axi', 'hint'):
         if name.startswith(key):
             return key
     return {'recip_seed': 'raygen', 'rsqrt_seed': 'raygen', 'exp2': 'compositor',
