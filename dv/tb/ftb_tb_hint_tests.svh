@@ -22,7 +22,8 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   virtual function bit owns(string name);
     return name inside {"hint_fixed", "hint_fixed_floor", "hint_fixed_medium", "hint_pose", "hint_pose_30",
-                        "hint_pose_100", "hint_pole", "hint_empty", "hint_miss", "hint_edges", "hint_edges_size"};
+                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_miss", "hint_edges",
+                        "hint_edges_size"};
   endfunction
 
   virtual function longint unsigned watchdog(string name);
@@ -53,11 +54,12 @@ class ftb_hint_tests extends ftb_int8_tests;
       "hint_pose":         test_hint_pose();
       "hint_pose_30":      test_hint_pose();
       "hint_pose_100":     test_hint_pose();
-      "hint_pole":         test_hint_pole();
+      "hint_pole":         test_hint_pole(1);
+      "hint_fov_switch":   test_hint_pole(0);
       "hint_miss":         test_hint_rate("miss");
       "hint_empty":        test_hint_rate("empty");
-      "hint_edges":        test_hint_edges();
-      "hint_edges_size":   test_hint_edges();
+      "hint_edges":        test_hint_edges(0);
+      "hint_edges_size":   test_hint_edges(1);
       default:             known = 0;
     endcase
   endtask
@@ -99,9 +101,12 @@ class ftb_hint_tests extends ftb_int8_tests;
     return 1;
   endfunction
 
-  // registers of frame 0, and the scene load unless the block already holds the scene
+  // Registers of frame 0, and the scene load unless the block already holds the scene. The
+  // case's list starts from reset, so a register an earlier view wrote goes back to its reset
+  // value first.
   task automatic prepare_view(case_data first);
     if (same_scene(scene_case, first)) begin
+      restore_frame_regs();
       env.write_case_regs(first);
     end else begin
       env.prepare(first);
@@ -112,7 +117,16 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   // registers of frame k as they stand after the frames before it
   task automatic write_frame_regs(case_data frames[$], int unsigned k);
+    restore_frame_regs();
     for (int unsigned i = 0; i <= k; i++) env.write_case_regs(frames[i]);
+  endtask
+
+  task automatic restore_frame_regs();
+    reg_spec_t regs[$];
+    reg_table(regs);
+    foreach (regs[i])
+      if (!(regs[i].addr inside {REG_IRQ_ENABLE, REG_SCENE_BASE_LO, REG_SCENE_BASE_HI, REG_DQ_BASE_LO, REG_DQ_BASE_HI}))
+        env.apb.write(regs[i].addr, regs[i].reset_value);
   endtask
 
   // expected traffic
@@ -120,13 +134,11 @@ class ftb_hint_tests extends ftb_int8_tests;
   // the hint read bursts of a frame in walk order, each row of the ring around a work tile
   // split at 4 KiB
   function automatic void expected_hint_reads(case_data c, ref hint_read_t reads[$]);
-    fov_map map = new();
+    fov_map map = frame_map(c);
     int unsigned width = c.tiles_x;
     int unsigned height = c.tiles_y;
     reads.delete();
     if (!c.hint_read) return;
-    map.set(c.reg_value(REG_IMG_TILES, 32'h0101), c.reg_value(REG_FOV_CTRL, 0), c.reg_value(REG_FOV_GAZE, 0),
-            c.reg_value(REG_FOV_RADII, 0));
     foreach (map.work[k]) begin
       int unsigned x_lo = (map.work[k].tx > 0) ? map.work[k].tx - 1 : 0;
       int unsigned x_hi = (map.work[k].tx + map.work[k].rate < width) ? map.work[k].tx + map.work[k].rate : width - 1;
@@ -214,14 +226,72 @@ class ftb_hint_tests extends ftb_int8_tests;
              env.perf["hint_skipped"], c.counts["hinted"], c.counts["hint_skipped"]);
   endtask
 
-  task automatic render_view(case_data frames[$], string what);
+  // Frames of one view in order. A frame at the view of frame 0 skips only grid points of zero
+  // alpha when the frame before it was such a frame too, or traced every region coarser than this
+  // frame traces any, so it must then equal frame 0 bit for bit. Returns the frames so compared
+  // and those among them that followed a coarser frame.
+  task automatic render_view(case_data frames[$], string what, output int unsigned equal, output int unsigned after_coarser);
+    bit [255:0] color[], depth[];
+    bit exact = 0;
     real rate;
+    equal = 0;
+    after_coarser = 0;
     prepare_view(frames[0]);
     foreach (frames[k]) begin
+      string name = $sformatf("%s, frame %0d", what, k);
       if (k > 0) env.write_case_regs(frames[k]);
-      render_hinted(frames[k], $sformatf("%s, frame %0d", what, k), 0, rate);
+      render_hinted(frames[k], name, 0, rate);
+      if (k == 0) begin
+        env.sb.snapshot(frames[0], color, depth);
+        exact = !frames[0].hint_read;
+      end else begin
+        bit coarser = finest_rate(frames[k - 1]) > coarsest_rate(frames[k]);
+        bit follows = exact;
+        exact = same_view(frames[k], frames[0]) && (follows || coarser);
+        if (exact) begin
+          equal++;
+          if (!follows) after_coarser++;
+          if (env.sb.same_as(frames[k], color, depth, {name, ", against frame 0"}))
+            $display("%s: equal to frame 0%s", name, follows ? "" : ", after a coarser frame");
+        end
+      end
     end
   endtask
+
+  // every register that shapes the image, the hint registers and MARGIN left out
+  function automatic bit same_view(case_data a, case_data b);
+    bit [11:0] addrs[$];
+    for (case_data c = a; c != null; c = c.prior) foreach (c.reg_addr[i]) addrs.push_back(c.reg_addr[i]);
+    for (case_data c = b; c != null; c = c.prior) foreach (c.reg_addr[i]) addrs.push_back(c.reg_addr[i]);
+    foreach (addrs[i]) begin
+      if (addrs[i] inside {REG_HINT_CTRL, REG_MARGIN, REG_HINT_BASE_LO, REG_HINT_BASE_HI, REG_PREV_HINT_BASE_LO,
+                           REG_PREV_HINT_BASE_HI})
+        continue;
+      if (a.reg_value(addrs[i], 0) != b.reg_value(addrs[i], 0)) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic fov_map frame_map(case_data c);
+    fov_map map = new();
+    map.set(c.reg_value(REG_IMG_TILES, 32'h0101), c.reg_value(REG_FOV_CTRL, 0), c.reg_value(REG_FOV_GAZE, 0),
+            c.reg_value(REG_FOV_RADII, 0));
+    return map;
+  endfunction
+
+  function automatic int unsigned finest_rate(case_data c);
+    fov_map map = frame_map(c);
+    int unsigned rate = 4;
+    foreach (map.region_rate[i]) if (map.region_rate[i] < rate) rate = map.region_rate[i];
+    return rate;
+  endfunction
+
+  function automatic int unsigned coarsest_rate(case_data c);
+    fov_map map = frame_map(c);
+    int unsigned rate = 1;
+    foreach (map.region_rate[i]) if (map.region_rate[i] > rate) rate = map.region_rate[i];
+    return rate;
+  endfunction
 
   // the case's first frame writes hints without reading them and every later frame reads them
   function automatic void check_view_shape(case_data frames[$], string what);
@@ -244,38 +314,37 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   // tests
 
-  // Ten frames at one pose: every frame after the first reads the hints of the one before and
-  // must equal the first bit for bit, besides the model. A last frame with MARGIN 0xFFFFFF starts
-  // every ray at t_near.
+  // Views at one pose: every frame after the first reads the hints of the one before and must
+  // equal the first, besides the model. A frame with MARGIN 0xFFFFFF starts every ray at t_near.
   task automatic test_hint_fixed(string what);
-    case_data frames[$];
-    bit [255:0] color[], depth[];
-    real rate;
-    int unsigned margin_frames = 0;
-    if (!get_sequence("CASE", frames)) return;
-    check_view_shape(frames, what);
-    foreach (frames[k]) begin
-      setup_check(same_pose(frames[k], frames[0]), $sformatf("%s: frame %0d at the pose of frame 0", what, k));
-      setup_check(frames[k].reg_value(REG_ALPHA_FLOOR, 0) == frames[0].reg_value(REG_ALPHA_FLOOR, 0),
-                  $sformatf("%s: frame %0d at the ALPHA_FLOOR of frame 0", what, k));
-      if (k > 0 && frames[k].reg_value(REG_MARGIN, 32'h8000) == 32'hFF_FFFF) begin
-        margin_frames++;
-        setup_check(frames[k].counts["hinted"] == 0, $sformatf("%s: model hints no ray of frame %0d", what, k));
-      end else if (k > 0) begin
-        setup_check(frames[k].counts["hinted"] > 0, $sformatf("%s: model hints rays of frame %0d", what, k));
+    case_data views[$][$];
+    string names[$];
+    int unsigned longest = 0, margin_frames = 0;
+    if (!get_sequences('{"CASE", "CASE_B", "CASE_C", "CASE_D"}, views, names)) return;
+    foreach (views[v]) begin
+      check_view_shape(views[v], names[v]);
+      if (views[v].size() > longest) longest = views[v].size();
+      foreach (views[v][k]) begin
+        case_data c = views[v][k];
+        setup_check(same_view(c, views[v][0]), $sformatf("%s: frame %0d at the view of frame 0", names[v], k));
+        if (k > 0 && c.reg_value(REG_MARGIN, 32'h8000) == 32'hFF_FFFF) begin
+          margin_frames++;
+          setup_check(c.counts["hinted"] == 0, $sformatf("%s: model hints no ray of frame %0d", names[v], k));
+        end else if (k > 0) begin
+          setup_check(c.counts["hinted"] > 0, $sformatf("%s: model hints rays of frame %0d", names[v], k));
+        end
       end
     end
-    setup_check(frames.size() >= 10, $sformatf("%s: %0d frames, ten or more", what, frames.size()));
+    setup_check(longest >= 10, $sformatf("%s: longest view of %0d frames, ten or more", what, longest));
     if (what == "hint_fixed") setup_check(margin_frames > 0, {what, ": a frame with MARGIN 0xFFFFFF"});
-    if (what == "hint_fixed_floor") setup_check(frames[0].reg_value(REG_ALPHA_FLOOR, 0) != 0, {what, ": ALPHA_FLOOR set"});
+    if (what == "hint_fixed_floor")
+      setup_check(views[0][0].reg_value(REG_ALPHA_FLOOR, 0) != 0, {what, ": ALPHA_FLOOR set"});
 
-    prepare_view(frames[0]);
-    foreach (frames[k]) begin
-      string name = $sformatf("%s, frame %0d", what, k);
-      if (k > 0) env.write_case_regs(frames[k]);
-      render_hinted(frames[k], name, 0, rate);
-      if (k == 0) env.sb.snapshot(frames[0], color, depth);
-      else if (env.sb.same_as(frames[k], color, depth, name)) $display("%s: equal to frame 0", name);
+    foreach (views[v]) begin
+      int unsigned equal, after_coarser;
+      render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir), equal, after_coarser);
+      if (equal != views[v].size() - 1)
+        tb_fail($sformatf("%s: %0d of %0d frames compared with frame 0", names[v], equal, views[v].size() - 1));
     end
   endtask
 
@@ -288,35 +357,73 @@ class ftb_hint_tests extends ftb_int8_tests;
       int unsigned moved = 0;
       check_view_shape(views[v], names[v]);
       foreach (views[v][k]) if (k > 0 && !same_pose(views[v][k], views[v][k - 1])) moved++;
-      setup_check(moved > 0, {names[v], ": the pose changes"});
+      setup_check(moved == views[v].size() - 1, {names[v], ": the pose changes every frame"});
+      foreach (views[v][k])
+        if (k > 0) setup_check(views[v][k].counts["hinted"] > 0, $sformatf("%s: model hints rays of frame %0d", names[v], k));
     end
-    foreach (views[v]) render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir));
+    foreach (views[v]) begin
+      int unsigned equal, after_coarser;
+      render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir), equal, after_coarser);
+    end
   endtask
 
-  // gaze steps and rate changes between the frame that writes and the one that reads
-  task automatic test_hint_pole();
+  // Gaze steps and rate changes between the frame that writes and the one that reads. The frame
+  // after a step from rate 4 everywhere back to the gaze of frame 0 must equal frame 0, which
+  // holds the thin pole that no rate-4 ray hits.
+  task automatic test_hint_pole(bit step);
     case_data views[$][$];
     string names[$];
-    if (!get_sequences('{"CASE", "CASE_B"}, views, names)) return;
+    int unsigned steps = 0, switches = 0;
+    if (!get_sequences('{"CASE", "CASE_B", "CASE_C", "CASE_D"}, views, names)) return;
     foreach (views[v]) begin
-      bit rate_changes = 0;
       check_view_shape(views[v], names[v]);
       foreach (views[v][k])
-        if (k > 0 && (views[v][k].reg_value(REG_FOV_CTRL, 0) != views[v][k - 1].reg_value(REG_FOV_CTRL, 0) ||
-                      views[v][k].reg_value(REG_FOV_GAZE, 0) != views[v][k - 1].reg_value(REG_FOV_GAZE, 0)))
-          rate_changes = 1;
-      setup_check(rate_changes, {names[v], ": foveation or gaze changes between frames"});
+        if (k > 0 && finest_rate(views[v][k]) != finest_rate(views[v][k - 1])) switches++;
     end
-    foreach (views[v]) render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir));
+    setup_check(switches > 0, "a view changes its rates between frames");
+    foreach (views[v]) begin
+      int unsigned equal, after_coarser;
+      render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir), equal, after_coarser);
+      steps += after_coarser;
+    end
+    if (step) setup_check(steps > 0, "a frame reads hints of a frame traced coarser everywhere");
   endtask
 
-  // Images at the edges of the hint rules, one view each.
-  task automatic test_hint_edges();
+  // Images and registers at the edges of the hint rules, one view each. The views together must
+  // take every edge the test is about.
+  task automatic test_hint_edges(bit sizes);
     case_data views[$][$];
     string names[$];
+    bit one_tile = 0, one_wide = 0, one_high = 0, dilate0 = 0, dilate4 = 0, dt0 = 0, dt_max = 0, preload = 0, first = 0;
     if (!get_sequences('{"CASE", "CASE_B", "CASE_C", "CASE_D", "CASE_E", "CASE_F", "CASE_G", "CASE_H"}, views, names))
       return;
-    foreach (views[v]) render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir));
+    foreach (views[v])
+      foreach (views[v][k]) begin
+        case_data c = views[v][k];
+        bit hinted = c.hint_read && c.counts["hinted"] > 0;
+        if (!c.hint_read) continue;
+        if (c.tiles() == 1) one_tile = 1;
+        if (c.tiles_x == 1 && c.tiles_y > 1) one_wide = 1;
+        if (c.tiles_y == 1 && c.tiles_x > 1) one_high = 1;
+        if (c.reg_value(REG_HINT_CTRL, 32'h10)[6:4] == 0 && c.tiles() > 1) dilate0 = 1;
+        if (c.reg_value(REG_HINT_CTRL, 32'h10)[6:4] >= 4 && c.tiles() > 1) dilate4 = 1;
+        if (c.reg_value(REG_DT, 32'h800) == 0 && hinted) dt0 = 1;
+        if (c.reg_value(REG_DT, 32'h800) == 32'hFF_FFFF) dt_max = 1;
+        if (c.prev_hint.size() > 0) preload = 1;
+        if (hinted && c.counts["terminated"] > 0 && c.counts["terminated"] == c.counts["composited"]) first = 1;
+      end
+    if (sizes) begin
+      setup_check(one_tile && one_wide && one_high, "a hinted image of one tile, one tile wide and one tile high");
+    end else begin
+      setup_check(dilate0 && dilate4, "hinted frames at DILATE 0 and 4");
+      setup_check(dt0 && dt_max, "hinted frames at DT 0 with hinted rays and at DT 0xFFFFFF");
+      setup_check(preload, "a frame reading a surface of the case's own");
+      setup_check(first, "hinted rays ending at their first sample");
+    end
+    foreach (views[v]) begin
+      int unsigned equal, after_coarser;
+      render_view(views[v], $sformatf("%s (%s)", names[v], views[v][0].dir), equal, after_coarser);
+    end
   endtask
 
   // The ray table rate of the hinted frame against the same frame without hints, at short
@@ -327,8 +434,16 @@ class ftb_hint_tests extends ftb_int8_tests;
     real plain_rate[3], hint_rate[3], plain_frame[3], hint_frame[3], plain_bound[3], hint_bound[3];
     string settings[3] = '{"short", "long_read", "long"};
     real rate;
-    plain = get_case("CASE_PLAIN");
-    if (plain == null || !get_sequence("CASE", frames)) return;
+    if (!get_sequence("CASE", frames)) return;
+    setup_check(frames.size() == 2, {kind, ": two frames, the second reading the hints of the first"});
+    if ($test$plusargs("CASE_PLAIN=")) begin
+      plain = get_case("CASE_PLAIN");
+      if (plain == null) return;
+    end else begin
+      // frame 0 reads no hints, so without writing them its image and counts stay the model's
+      plain = new frames[0];
+      plain.hint_write = 0;
+    end
     check_view_shape(frames, kind);
     setup_check(same_scene(plain, frames[0]) && plain.tiles() == frames[0].tiles(),
                 {kind, ": the frame without hints has the scene and size of the hinted one"});
@@ -342,6 +457,7 @@ class ftb_hint_tests extends ftb_int8_tests;
       if (settings[s] == "long") env.axi.set_latency(LONG_LAT_MIN, LONG_LAT_MAX, LONG_LAT_MIN, LONG_LAT_MAX);
 
       // without hints
+      restore_frame_regs();
       env.write_case_regs(plain);
       env.apb.write(REG_HINT_CTRL, 32'h10);
       name = $sformatf("%s frame without hints, %s latency", kind, settings[s]);
