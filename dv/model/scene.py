@@ -898,11 +898,26 @@ def seq_past_far(rng):
     return Sequence(image, frames, preload=far_hints(2, 2))
 
 
-def brick_sequence(dt):
+# a cube of dense matter filling a 1x1 tile in a box of 2x2x2 coarse cells, so that at
+# DT 0 a ray has at most about 113,000 grid points and terminates within about 80 samples
+CUBE_CENTER = (0.34375, 0.34375, 0.34375)
+
+
+def cube_sequence(dt):
     def build_sequence(rng):
-        image, regs = case_onebrick(rng)
-        regs = regs + [("IMG_TILES", 0x0101), ("PRINCIPAL", (8 * 16) | ((8 * 16) << 16)),
-                       ("DT", dt), ("MARGIN", 0)]
+        cells = np.zeros((64, 64, 64), dtype=bool)
+        cells[20:24, 20:24, 20:24] = True
+        # a lone cell off the rays' path widens the box toward the eye, so the rays
+        # cross empty grid points before the cube
+        cells[16, 27, 27] = True
+        levels = reset_levels()
+        field = Field([(CUBE_CENTER, 0.2, 0.7, -0.4)])
+        image = scene_image(field, effective_levels(levels), HASH_RESET, rng, sigma=60000.0,
+                            cells=cells)
+        eye = np.array(CUBE_CENTER) + 0.2 * np.array([-0.6, 0.64, 0.48])
+        regs = base_registers() + camera_registers(1, 1, tuple(eye), CUBE_CENTER, 0.08)
+        regs += [("DT", dt), ("MARGIN", 0), ("DEPTH_SCALE", 0x2000)]
+        regs += bg_registers(0x1000, 0x1000, 0x1000) + level_registers(levels)
         return Sequence(image, sequence(regs, 2))
     return build_sequence
 
@@ -933,8 +948,8 @@ SEQUENCES = {
     "hint_border_d0": border_sequence(0),
     "hint_border_d4": border_sequence(4),
     "hint_past_far": seq_past_far,
-    "hint_dt0": brick_sequence(0),
-    "hint_dt_max": brick_sequence(0xFFFFFF),
+    "hint_dt0": cube_sequence(0),
+    "hint_dt_max": cube_sequence(0xFFFFFF),
     "hint_first_sample": seq_first_sample,
 }
 for _name, _rate in TURN_RATES.items():
