@@ -8,8 +8,9 @@ run that covers it. A second reading of the architecture added two rows,
 and the review of occupancy skipping, termination, the binner and the
 descriptor queue added the rows after them. The review of the marcher's two
 walkers a lane added the four after those, the review of foveated ray
-generation the five after those, and the review of INT8 feature tables the
-last three.
+generation the five after those, the review of INT8 feature tables the
+three after those, and the review of hints from the previous frame the last
+five.
 
 .. list-table::
    :header-rows: 1
@@ -354,3 +355,58 @@ last three.
      - ``make synth SYNTH_TOP=ftb_level_engine`` and the level_engine
        layout (slack), ``unit-level_engine``, ``unit-encoder`` (credits),
        ``top-frame_int8_content`` (issue fraction after fill)
+   * - Hints taken from the termination t creep deeper every frame through a
+       soft medium. A medium on grid points 100 to 199 at x = 0.5 a sample
+       in front of a wall at 300, at a fixed pose, terminates the ray at
+       126, then started at 110 it terminates at 136, and so on, until from
+       frame 9 the pixel shows only the wall.
+     - high
+     - The hint is the t of the ray's first composited sample of nonzero
+       alpha, so every skipped grid point had alpha exactly zero, and
+       ALPHA_FLOOR (reset 0) makes samples below a chosen x transparent.
+     - ``top-hint_fixed`` and ``top-hint_fixed_floor`` (ten hinted frames
+       at a fixed pose, each equal to the first), ``top-hint_fixed_medium``
+       (the soft medium), the model's own tests
+   * - Content that appears in front of a hint is never found while reading
+       stays on. An object 96 pixels wide moving 12 pixels a frame in front
+       of a wall loses 8 pixels of width a frame to rays that start behind
+       it and is gone after 12 frames.
+     - high
+     - DILATE (0 to 4 blocks) widens each hint to the minimum of its
+       neighbors, a refresh stripe of blocks is traced from t_near every
+       frame, and the specification states when software turns reading off.
+     - ``top-hint_pose``, ``top-hint_pose_30`` and ``top-hint_pose_100``
+       (turns at about 10, 30 and 100 degrees a second with DILATE 1 and 4
+       and the refresh stripe on), ``make model-hints`` (agreement with the
+       frames without hints)
+   * - Hints from coarse foveation rates hide thin detail after a saccade. A
+       2-pixel pole between the centers of two rate-4 rays leaves the wall's
+       t in all nine blocks around it, and once the gaze moves onto it the
+       rays at rate 1 start behind the pole.
+     - high
+     - Each block hint carries the rate it was traced at, and a ray whose
+       window holds a block of a coarser rate than its own gets hint 0.
+     - ``top-hint_pole`` (the gaze step onto the pole),
+       ``top-hint_fov_switch`` (foveated hints read at full rate and the
+       reverse), ``unit-hint``
+   * - Hint traffic breaks the ray path and write budgets. With one work tile
+       of look-ahead, a read latency of 100 cycles holds the ray path at 2.3
+       rays a cycle, even on the empty scene, whose rays need no hint, and a
+       third write burst a tile keeps the write channel full only while
+       responses return within about 189 cycles.
+     - medium
+     - The hint reader runs up to eight work tiles ahead, misses never wait
+       for their hints, and the write response limit is stated beside the
+       empty-scene figure.
+     - ``top-hint_empty`` and ``top-hint_miss`` (reading and writing on at
+       short and long read and write latencies, rays a cycle printed),
+       ``unit-hint`` (cycles a work tile at a 256-cycle latency),
+       ``unit-raygen-*`` (misses with late hints)
+   * - A failed hint write corrupts later frames of the view. With the queue
+       running two views, a write error on a hint burst of one frame leaves
+       a beat that a later frame of the view reads two frames old.
+     - medium
+     - A hint write error also sets HINT_STATUS.STALE, cleared by software,
+       and no frame reads hints while it is set.
+     - ``top-hint_write_error`` (two views in the queue, the frames after the
+       error checked against frames without hints), ``unit-job_queue-*``
