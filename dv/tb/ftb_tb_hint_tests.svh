@@ -16,19 +16,25 @@ class ftb_hint_tests extends ftb_int8_tests;
   // measured rates may trail the frame without hints by one poll interval's rays
   localparam real RATE_SLACK = 0.01;
 
+  // figures sampled during the last frame
+  real         ray_rate;
+  real         window_lowest;
+  real         window_highest;
+  int unsigned full_windows;
+
   function new(ftb_env env);
     super.new(env);
   endfunction
 
   virtual function bit owns(string name);
     return name inside {"hint_fixed", "hint_fixed_floor", "hint_fixed_medium", "hint_pose", "hint_pose_30",
-                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_miss", "hint_edges",
-                        "hint_edges_size"};
+                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_miss", "hint_content",
+                        "hint_edges", "hint_edges_size"};
   endfunction
 
   virtual function longint unsigned watchdog(string name);
     if (name inside {"hint_fixed", "hint_fixed_floor", "hint_fixed_medium", "hint_pose", "hint_pose_30",
-                     "hint_pose_100"})
+                     "hint_pose_100", "hint_content"})
       return 64'd20_000_000;
     return 64'd8_000_000;
   endfunction
@@ -58,6 +64,7 @@ class ftb_hint_tests extends ftb_int8_tests;
       "hint_fov_switch":   test_hint_pole(0);
       "hint_miss":         test_hint_rate("miss");
       "hint_empty":        test_hint_rate("empty");
+      "hint_content":      test_hint_content();
       "hint_edges":        test_hint_edges(0);
       "hint_edges_size":   test_hint_edges(1);
       default:             known = 0;
@@ -105,8 +112,8 @@ class ftb_hint_tests extends ftb_int8_tests;
   // case's list starts from reset, so a register an earlier view wrote goes back to its reset
   // value first.
   task automatic prepare_view(case_data first);
+    if (scene_case != null) restore_frame_regs();
     if (same_scene(scene_case, first)) begin
-      restore_frame_regs();
       env.write_case_regs(first);
     end else begin
       env.prepare(first);
@@ -205,16 +212,18 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   // frames
 
-  // one frame against the model, with its hint traffic; polls PERF_RAYS for the ray table rate
-  // when asked
-  task automatic render_hinted(case_data c, string what, bit poll_rate, output real rate);
+  // One frame against the model, with its hint traffic. While it runs, PERF_RAYS is polled for
+  // the ray table rate (sample "rays") or the encoder windows are read (sample "enc").
+  task automatic render_hinted(case_data c, string what, string sample = "");
     int unsigned reads_before = env.axi.read_log.size();
-    rate = 0.0;
+    ray_rate = 0.0;
+    full_windows = 0;
     env.apb.write(REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE));
     env.clear_surfaces(c);
     env.hint_windows(c);
     env.start_frame();
-    if (poll_rate) sample_ray_rate(c, rate);
+    if (sample == "rays") sample_ray_rate(c, ray_rate);
+    if (sample == "enc") env.sample_enc_windows(what, window_lowest, window_highest, full_windows);
     env.wait_frame(c, env.frame_timeout(c), 0, what);
     void'(env.sb.compare(c, what));
     env.report_frame(what);
@@ -233,14 +242,13 @@ class ftb_hint_tests extends ftb_int8_tests;
   task automatic render_view(case_data frames[$], string what, output int unsigned equal, output int unsigned after_coarser);
     bit [255:0] color[], depth[];
     bit exact = 0;
-    real rate;
     equal = 0;
     after_coarser = 0;
     prepare_view(frames[0]);
     foreach (frames[k]) begin
       string name = $sformatf("%s, frame %0d", what, k);
       if (k > 0) env.write_case_regs(frames[k]);
-      render_hinted(frames[k], name, 0, rate);
+      render_hinted(frames[k], name);
       if (k == 0) begin
         env.sb.snapshot(frames[0], color, depth);
         exact = !frames[0].hint_read;
@@ -426,6 +434,60 @@ class ftb_hint_tests extends ftb_int8_tests;
     end
   endtask
 
+  // The content frame, then the same frame reading its hints, with their figures side by side.
+  task automatic test_hint_content();
+    case_data frames[$];
+    bit [255:0] color[], depth[];
+    bit [31:0] counters[2][string];
+    real fraction[2], lowest[2], highest[2];
+    int unsigned windows[2];
+    string rows[7] = '{"cycles", "rays", "emitted", "composited", "hinted", "hint_skipped", "enc_issue"};
+    if (!get_sequence("CASE", frames)) return;
+    check_view_shape(frames, "hint_content");
+    setup_check(frames.size() == 2 && same_view(frames[1], frames[0]), "hint_content: two frames at one view");
+    setup_check(frames[1].counts["hinted"] > 0, "hint_content: model hints rays of frame 1");
+
+    prepare_view(frames[0]);
+    foreach (frames[k]) begin
+      string name = $sformatf("hint_content, frame %0d", k);
+      if (k > 0) env.write_case_regs(frames[k]);
+      render_hinted(frames[k], name, "enc");
+      env.read_cause_perf();
+      env.report_cause_perf(name);
+      env.check_cause_perf(name);
+      counters[k] = env.perf;
+      fraction[k] = env.ratio(env.perf["enc_issue"], env.perf["enc_window"]);
+      lowest[k] = window_lowest;
+      highest[k] = window_highest;
+      windows[k] = full_windows;
+      if (k == 0) env.sb.snapshot(frames[0], color, depth);
+      else if (env.sb.same_as(frames[1], color, depth, {name, ", against frame 0"})) $display("%s: equal to frame 0", name);
+    end
+
+    $display("hint_content: %-30s %12s %12s", "figure", "frame 0", "frame 1");
+    foreach (rows[i])
+      $display("hint_content: %-30s %12d %12d", {"PERF_", rows[i].toupper()}, counters[0][rows[i]], counters[1][rows[i]]);
+    $display("hint_content: %-30s %12.3f %12.3f", "samples emitted a ray", env.ratio(counters[0]["emitted"], counters[0]["rays"]),
+             env.ratio(counters[1]["emitted"], counters[1]["rays"]));
+    $display("hint_content: %-30s %12.3f %12.3f", "samples composited a ray",
+             env.ratio(counters[0]["composited"], counters[0]["rays"]), env.ratio(counters[1]["composited"], counters[1]["rays"]));
+    $display("hint_content: %-30s %12.3f %12.3f", "encoder issue fraction", fraction[0], fraction[1]);
+    $display("hint_content: %-30s %12.3f %12.3f", "lowest full window", lowest[0], lowest[1]);
+    $display("hint_content: %-30s %12.3f %12.3f", "highest full window", highest[0], highest[1]);
+    $display("hint_content: %-30s %12d %12d", "full windows", windows[0], windows[1]);
+    for (int k = 0; k < 2; k++) begin
+      string prefix = $sformatf("hint_content_frame%0d", k);
+      env.metric({prefix, "_frame_cycles"}, real'(counters[k]["cycles"]));
+      env.metric({prefix, "_emitted_per_ray"}, env.ratio(counters[k]["emitted"], counters[k]["rays"]));
+      env.metric({prefix, "_composited_per_ray"}, env.ratio(counters[k]["composited"], counters[k]["rays"]));
+      env.metric({prefix, "_hinted"}, real'(counters[k]["hinted"]));
+      env.metric({prefix, "_hint_skipped"}, real'(counters[k]["hint_skipped"]));
+      env.metric({prefix, "_enc_issue_fraction"}, fraction[k]);
+      env.metric({prefix, "_enc_window_lowest"}, lowest[k]);
+      env.metric({prefix, "_enc_window_highest"}, highest[k]);
+    end
+  endtask
+
   // The ray table rate of the hinted frame against the same frame without hints, at short
   // latencies and at a long read latency. With a long write latency the third burst of every
   // tile lowers the write bound, so there the rates are printed only.
@@ -433,7 +495,6 @@ class ftb_hint_tests extends ftb_int8_tests;
     case_data plain, frames[$];
     real plain_rate[3], hint_rate[3], plain_frame[3], hint_frame[3], plain_bound[3], hint_bound[3];
     string settings[3] = '{"short", "long_read", "long"};
-    real rate;
     if (!get_sequence("CASE", frames)) return;
     setup_check(frames.size() == 2, {kind, ": two frames, the second reading the hints of the first"});
     if ($test$plusargs("CASE_PLAIN=")) begin
@@ -461,19 +522,24 @@ class ftb_hint_tests extends ftb_int8_tests;
       env.write_case_regs(plain);
       env.apb.write(REG_HINT_CTRL, 32'h10);
       name = $sformatf("%s frame without hints, %s latency", kind, settings[s]);
-      render_hinted(plain, name, 1, plain_rate[s]);
+      render_hinted(plain, name, "rays");
+      plain_rate[s] = ray_rate;
       plain_frame[s] = env.ratio(env.perf["rays"], env.perf["cycles"]);
       plain_bound[s] = env.write_bound_rate();
 
       // hints written, then read and written
       write_frame_regs(frames, 0);
-      if (s == 0) render_hinted(frames[0], $sformatf("%s frame writing hints, %s latency", kind, settings[s]), 0, rate);
+      if (s == 0) render_hinted(frames[0], $sformatf("%s frame writing hints, %s latency", kind, settings[s]));
       write_frame_regs(frames, frames.size() - 1);
       name = $sformatf("%s frame reading hints, %s latency", kind, settings[s]);
-      render_hinted(frames[frames.size() - 1], name, 1, hint_rate[s]);
+      render_hinted(frames[frames.size() - 1], name, "rays");
+      hint_rate[s] = ray_rate;
       hint_frame[s] = env.ratio(env.perf["rays"], env.perf["cycles"]);
       hint_bound[s] = env.write_bound_rate(RGBA_TILE_BEATS + DEPTH_TILE_BEATS + 1);
 
+      $display("%s, %s latency: rays a cycle without and with hints, ray table %0.3f and %0.3f, frame %0.3f and %0.3f, write bound %0.3f and %0.3f",
+               kind, settings[s], plain_rate[s], hint_rate[s], plain_frame[s], hint_frame[s], plain_bound[s],
+               hint_bound[s]);
       env.metric($sformatf("%s_%s_plain_ray_table_rays_per_cycle", kind, settings[s]), plain_rate[s]);
       env.metric($sformatf("%s_%s_hint_ray_table_rays_per_cycle", kind, settings[s]), hint_rate[s]);
       env.metric($sformatf("%s_%s_plain_frame_rays_per_cycle", kind, settings[s]), plain_frame[s]);
