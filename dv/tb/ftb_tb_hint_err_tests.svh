@@ -250,10 +250,10 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     write_hint_regs(both, 40'h00_FFFF_F000, 40'h01_0000_0000);
     expect_refused(IRQ_OVERLAP, "surfaces 4 KiB apart across address bit 32, reversed");
 
-    // 32 W H of 4 KiB: 128x1 tiles
-    env.apb.write(REG_IMG_TILES, 32'h0180);
+    // 129x1 tiles: 32 W H just above 4 KiB, so surfaces one step apart still overlap
+    env.apb.write(REG_IMG_TILES, 32'h0181);
     write_hint_regs(both, prev + 40'h1000, prev);
-    expect_refused(IRQ_OVERLAP, "128x1 tiles, hint surfaces 4 KiB apart");
+    expect_refused(IRQ_OVERLAP, "129x1 tiles, hint surfaces 4 KiB apart");
 
     // an image of zero tiles never overlaps and writes nothing
     begin
@@ -532,32 +532,31 @@ class ftb_hint_err_tests extends ftb_hint_tests;
 
   // sequences
 
-  // frame k of a sequence case, holding every register write of frames 0 to k
-  function automatic case_data sequence_frame(case_data first, int unsigned k);
-    case_data earlier, c;
-    bit [11:0] addrs[$];
-    bit [31:0] values[$];
-    if (k == 0) return first;
-    earlier = sequence_frame(first, k - 1);
-    if (earlier == null) return null;
-    c = new();
-    if (!c.load($sformatf("%s/frame%0d", first.dir, k), first)) return null;
-    foreach (earlier.reg_addr[i]) begin
-      addrs.push_back(earlier.reg_addr[i]);
-      values.push_back(earlier.reg_data[i]);
-    end
-    foreach (c.reg_addr[i]) begin
-      addrs.push_back(c.reg_addr[i]);
-      values.push_back(c.reg_data[i]);
-    end
-    c.reg_addr = addrs;
-    c.reg_data = values;
-    return c;
-  endfunction
-
+  // frames 0 to count - 1 of a sequence case, each holding every register write up to its own
   function automatic void sequence_of(case_data first, int unsigned count, ref case_data frames_out[$]);
     frames_out.delete();
-    for (int unsigned k = 0; k < count; k++) frames_out.push_back(sequence_frame(first, k));
+    frames_out.push_back(first);
+    for (int unsigned k = 1; k < count; k++) begin
+      case_data earlier = frames_out[k - 1];
+      case_data c = new();
+      bit [11:0] addrs[$];
+      bit [31:0] values[$];
+      if (earlier == null || !c.load($sformatf("%s/frame%0d", first.dir, k), earlier)) begin
+        frames_out.push_back(null);
+        continue;
+      end
+      foreach (earlier.reg_addr[i]) begin
+        addrs.push_back(earlier.reg_addr[i]);
+        values.push_back(earlier.reg_data[i]);
+      end
+      foreach (c.reg_addr[i]) begin
+        addrs.push_back(c.reg_addr[i]);
+        values.push_back(c.reg_data[i]);
+      end
+      c.reg_addr = addrs;
+      c.reg_data = values;
+      frames_out.push_back(c);
+    end
   endfunction
 
   // The model's unhinted frame of a view stands for every frame of that view that reads no hints,

@@ -172,11 +172,12 @@ case_fov_wide = scene.foveated(scene.case_fov_small, (-32768, -32768), (46341, 6
 # pose: frame 0 writes hints, frames 1 and 2 read the previous frame's surface and write their own.
 # Both take the scene of view A's seed, so one scene load serves both.
 VIEW_TURN_DEGREES = 25.0
+VIEW_DT = 0x2000
 
 
 def view_scene(seed):
     rng = np.random.default_rng(scene.case_seed("hint_view_a", seed))
-    return scene.hint_content(rng)
+    return scene.hint_content(rng, dt=VIEW_DT)
 
 
 def view_a(seed):
@@ -194,16 +195,17 @@ def view_a_floor(seed):
     return scene.Sequence(image, scene.sequence(regs + [("ALPHA_FLOOR", 0x1000)], 1))
 
 
-# One hinted frame of 4x4 tiles whose made-up surface puts every front 200 units (50 grid
+# One hinted frame of 2x2 tiles whose made-up surface puts every front 200 units (25 grid
 # points) deeper than the frame's own fronts, so hinted rays skip content. The hint reads of one
 # work tile fail, and its rays start at t_near.
-READ_FAIL_TILE = (1, 2)
+READ_FAIL_TILE = (0, 1)
 READ_FAIL_SHIFT = 200
+READ_FAIL_DT = 0x2000
 
 
 def read_fail_frames(seed):
     rng = np.random.default_rng(scene.case_seed("hint_read_fail", seed))
-    image, regs = scene.hint_content(rng, 4, 4)
+    image, regs = scene.hint_content(rng, 2, 2, READ_FAIL_DT)
     write_only = [("HINT_CTRL", scene.hint_ctrl(read=False, write=True))]
     first = scene.register_writes(regs + write_only + scene.hint_surfaces(1))
     hinted = scene.register_writes(regs + [("HINT_CTRL", scene.hint_ctrl())] +
