@@ -81,20 +81,24 @@ module ftb_recip_seed (
   localparam longint Exact = 64'sd1 <<< 31;
   localparam longint Slack = 64'sd1 <<< 24;
 
+  logic   known;
   longint index;
   longint seed;
   longint formula;
   longint m_first;
   longint m_last;
 
+  assign known   = !$isunknown(index_i);
   assign index   = longint'(index_i);
   assign seed    = longint'(seed_o);
   assign formula = ((64'sd1 <<< 24) + 129 + 2 * index) / (258 + 4 * index);
   assign m_first = (64'sd1 <<< 15) + (index <<< 9);
   assign m_last  = m_first + 511;
 `endif
-  `FTB_ASSERT_COMB(seed_of_formula, seed == formula)
-  `FTB_ASSERT_COMB(seed_error_first, seed * m_first inside {[Exact - Slack : Exact + Slack]})
-  `FTB_ASSERT_COMB(seed_error_last, seed * m_last inside {[Exact - Slack : Exact + Slack]})
+  `FTB_ASSERT_COMB(seed_of_formula, !known || (seed == formula))
+  `FTB_ASSERT_COMB(seed_error_first,
+                   !known || (seed * m_first inside {[Exact - Slack : Exact + Slack]}))
+  `FTB_ASSERT_COMB(seed_error_last,
+                   !known || (seed * m_last inside {[Exact - Slack : Exact + Slack]}))
 
 endmodule

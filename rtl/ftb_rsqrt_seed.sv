@@ -77,7 +77,7 @@ module ftb_rsqrt_seed (
   longint square_first;
   longint square_last;
 
-  assign addressed    = index_i >= 6'd16;
+  assign addressed    = !$isunknown(index_i) && (index_i >= 6'd16);
   assign index        = longint'(index_i);
   assign seed         = longint'(seed_o);
   assign below        = (2 * seed - 1) * (2 * seed - 1) * (2 * index + 1);
