@@ -307,6 +307,13 @@ def hinted_frames(rng):
     out.append(hinted(viewing_frame(rng, 2, 1), rng.randint(0, 0x10000), 1, pct=80))
     out.append(hinted(viewing_frame(rng, 2, 1), rng.randint(0, 0x10000), 0xFFFFFF))
     out.append(hinted(viewing_frame(rng, 2, 1, inside=True), 0, rng.randint(0x20000, 0x200000)))
+    # a start exactly at t_far, which is kept: DT 1 and a MARGIN that puts the first hit ray's
+    # t_far + MARGIN on a multiple of 1024
+    f = hinted(viewing_frame(rng, 2, 1), 0, 1)
+    hits = [result for tx, ty, r in model.work_tiles(f) for result, _ in model.tile_rays(f, tx, ty, r)
+            if result["hit"] and result["t_far"] > result["t_near"]]
+    f["margin"] = -hits[0]["t_far"] % 1024
+    out.append(f)
     # MARGIN at 0xFFFFFF, the unhinted frame
     out.append(hinted(viewing_frame(rng, 2, 2, inside=True), 0xFFFFFF, rng.randint(0, 0x4000),
                       pct=50))
@@ -349,6 +356,9 @@ def ray_hint(rng, f, result):
     if not result["hit"]:
         return rng.randint(0, HINT_MAX)
     margin = f["margin"]
+    # at DT 1 a hint whose step equals t_far + MARGIN starts the ray exactly at t_far
+    if f["dt"] == 1 and (result["t_far"] + margin) & 0x3FF == 0 and result["t_far"] > result["t_near"]:
+        return min(HINT_MAX, (result["t_far"] + margin) >> 10)
     style = rng.randrange(8)
     if style == 0:
         return 0
@@ -379,6 +389,7 @@ def hinted_rays(rng, f, counts):
                 unbounded, _ = ftb_model.start_point(config, h, result["t_near"], MASK24)
                 counts["started"] += k0 > 0
                 counts["past"] += unbounded > 0 and k0 == 0
+                counts["at_far"] += k0 > 0 and start == result["t_far"]
                 result = dict(result, t_near=start)
             # MARGIN at 0xFFFFFF and DT at its largest leave every ray at grid point 0
             assert k0 == 0 or (f["margin"] != MASK24 and f["dt"] != MASK24)
@@ -533,7 +544,7 @@ def main():
     digits = (model.RAY_BITS + 3) // 4
     rates = {1: 0, 2: 0, 4: 0}
     outside = 0
-    counts = {"started": 0, "past": 0}
+    counts = {"started": 0, "past": 0, "at_far": 0}
     with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
             open(os.path.join(args.out, "tiles.hex"), "w", encoding="ascii") as th, \
             open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh, \
@@ -552,8 +563,8 @@ def main():
     print(f"{len(all_frames)} frames, {total} rays, {hits} hits, {outside} outside, "
           f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}, "
           f"{counts['started']} hit rays started after grid point 0, {counts['past']} fell back "
-          "from a start past t_far")
-    assert counts["started"] > 0 and counts["past"] > 0
+          f"from a start past t_far, {counts['at_far']} started exactly at t_far")
+    assert counts["started"] > 0 and counts["past"] > 0 and counts["at_far"] > 0
 
 
 if __name__ == "__main__":
