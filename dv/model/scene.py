@@ -929,7 +929,14 @@ def seq_first_sample(rng):
     return Sequence(image, sequence(regs + [("MARGIN", 0), ("DT", 0x400)], 2))
 
 
+def seq_content(rng):
+    # the content case, whose seed it shares, rendered again from the hints of its first frame
+    image, regs = case_content(rng)
+    return Sequence(image, sequence(regs, 2))
+
+
 SEQUENCES = {
+    "hint_content": seq_content,
     "hint_static": static_sequence(),
     "hint_static_floor": static_sequence(floor=0x1000),
     "hint_static_d0": static_sequence(count=3, dilate=0),
