@@ -1062,13 +1062,17 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       env.clear_surfaces(a[1]);
       env.hint_windows(a[1]);
       env.guard_surfaces(a[1]);
-      env.axi.set_latency(240, 320, 1, 20);
+      env.axi.set_latency(1000, 1200, 1, 20);
       env.start_frame();
-      wait_traffic(64, 0, 400_000);
-      deadline = env.now() + 20_000;
-      while (env.axi.reads_outstanding(AXI_ID_HINT) < 2 && env.now() < deadline) env.cycles(1);
+
+      // The reader fetched every hint of a 4x4 frame in one burst of reads at short latency, so the
+      // reads are slowed until a later wave of them is still out while the first rays reach the MLP.
+      deadline = env.now() + 100_000;
+      while (!(env.axi.reads_outstanding(AXI_ID_HINT) > 0 && env.mlp.count_outstanding() >= 32) && env.now() < deadline)
+        env.cycles(1);
       outstanding = env.axi.reads_outstanding(AXI_ID_HINT);
-      setup_check(outstanding > 0, "no hint read outstanding at the reset");
+      setup_check(outstanding > 0 && env.mlp.count_outstanding() >= 32,
+                  "no cycle with hint reads and MLP requests outstanding at once");
       $display("%s: reset with %0d hint reads, %0d MLP requests and %0d AXI writes outstanding", what, outstanding,
                env.mlp.count_outstanding(), env.axi.writes_out);
       env.reset_block(6, 0);

@@ -190,6 +190,13 @@ def view_b(seed):
     return scene.Sequence(image, scene.sequence(regs + scene.orbit_pose(VIEW_TURN_DEGREES), 3))
 
 
+def view_wide(seed):
+    # 4x4 tiles, so hint reads of later work tiles are still under way while rays run
+    rng = np.random.default_rng(scene.case_seed("hint_view_wide", seed))
+    image, regs = scene.hint_content(rng, 4, 4, VIEW_DT)
+    return scene.Sequence(image, scene.sequence(regs, 3))
+
+
 def view_a_floor(seed):
     image, regs = view_scene(seed)
     return scene.Sequence(image, scene.sequence(regs + [("ALPHA_FLOOR", 0x1000)], 1))
@@ -264,6 +271,7 @@ SEQUENCES = {
     "hint_view_a": view_a,
     "hint_view_b": view_b,
     "hint_view_a_floor": view_a_floor,
+    "hint_view_wide": view_wide,
 }
 
 
