@@ -109,8 +109,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     f.words[47] = $urandom();
   endfunction
 
-  // the surface a frame of c writes at base, as the model's case gives it or, for a scene where
-  // every ray misses, zero hints at rate 1
+  // hint flags and surfaces of the frame a case stands for
   function automatic void set_case_hints(case_data c, bit read, bit write, bit [39:0] hint_base, bit [39:0] prev_base);
     c.hint_read = read;
     c.hint_write = write;
@@ -118,6 +117,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     c.prev_hint_base = prev_base;
   endfunction
 
+  // every ray of the empty scene misses, so each block holds hint 0 and code 0 of rate 1
   function automatic void zero_hints(case_data c);
     c.exp_hint = new[c.tiles()];
     foreach (c.exp_hint[n]) c.exp_hint[n] = '0;
@@ -834,10 +834,6 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     check_hint_counts(expected, what, expected.hint_read);
   endtask
 
-  function automatic void frame_hints(case_data c, bit read, bit write, bit [39:0] hint_base, bit [39:0] prev_base);
-    set_case_hints(c, read, write, hint_base, prev_base);
-  endfunction
-
   // A frame takes a shadowed hint register written before its start, and leaves one written
   // after it to the next frame. Frames through CTRL race with the neighbouring transfers, queued
   // frames at version 3 with writes one cycle before, in and after the accept cycle, which they
@@ -867,46 +863,46 @@ class ftb_hint_err_tests extends ftb_hint_tests;
 
     // HINT_CTRL from writing alone to reading and writing
     write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
-    frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[1], ADDR_HINT_CTRL, rw, 0, SURFACE_A0, "HINT_CTRL READ set just before the start");
     write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
-    frame_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[0], ADDR_HINT_CTRL, rw, 1, SURFACE_A0, "HINT_CTRL READ set just after the start");
-    frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[1], REG_IRQ_ENABLE, irq_bit(IRQ_SCENE_DONE) | irq_bit(IRQ_FRAME_DONE), 1, SURFACE_A0,
               "frame after the one that HINT_CTRL was set behind");
 
     // MARGIN at 0xFFFFFF starts every ray at grid point 0
-    frame_hints(a[0], 1, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[0], 1, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[0], ADDR_MARGIN, 32'hFF_FFFF, 0, SURFACE_A0, "MARGIN 0xFFFFFF just before the start");
     env.apb.write(ADDR_MARGIN, a[1].reg_value(ADDR_MARGIN, MARGIN_RESET));
-    frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[1], ADDR_MARGIN, 32'hFF_FFFF, 1, SURFACE_A0, "MARGIN 0xFFFFFF just after the start");
     env.apb.write(ADDR_MARGIN, a[1].reg_value(ADDR_MARGIN, MARGIN_RESET));
 
     // ALPHA_FLOOR on a frame that only writes hints
     write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
-    frame_hints(floored, 0, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(floored, 0, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(floored, ADDR_ALPHA_FLOOR, floored.reg_value(ADDR_ALPHA_FLOOR, 0), 0, SURFACE_A0,
               "ALPHA_FLOOR set just before the start");
     env.apb.write(ADDR_ALPHA_FLOOR, 0);
-    frame_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[0], ADDR_ALPHA_FLOOR, floored.reg_value(ADDR_ALPHA_FLOOR, 0), 1, SURFACE_A0,
               "ALPHA_FLOOR set just after the start");
     env.apb.write(ADDR_ALPHA_FLOOR, 0);
 
     // PREV_HINT_BASE between two surfaces of the same contents, told apart by the read windows
     write_hint_regs(rw, SURFACE_A1, SURFACE_COPY);
-    frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
     race_ctrl(a[1], ADDR_PREV_LO, SURFACE_A0[31:0], 0, SURFACE_A0, "PREV_HINT_BASE moved just before the start");
     write_hint_regs(rw, SURFACE_A1, SURFACE_COPY);
-    frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_COPY);
+    set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_COPY);
     race_ctrl(a[1], ADDR_PREV_LO, SURFACE_A0[31:0], 1, SURFACE_COPY, "PREV_HINT_BASE moved just after the start");
 
     // queued frames take every hint value from their descriptor
     frames.delete();
     write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
-    frame_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
     setup_ring(entry);
     env.apb.write(REG_IRQ_ENABLE, IRQ_ALL);
     write_timing(ADDR_HINT_CTRL, wo, wait_cycles);
@@ -1018,7 +1014,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     env.apb.read(ADDR_HINT_CTRL, ctrl);
     env.apb.write(REG_DQ_CTRL, 0);
     write_hint_regs(CTRL_RESET | CTRL_WRITE, SURFACE_COPY + 40'h1_0000, SURFACE_A0);
-    frame_hints(c, 0, 1, SURFACE_COPY + 40'h1_0000, SURFACE_A0);
+    set_case_hints(c, 0, 1, SURFACE_COPY + 40'h1_0000, SURFACE_A0);
     env.axi.arm_errors();
     env.axi.hint_wr_resp_at[0] = 2'b10;
     env.guard_surfaces(c);
@@ -1026,7 +1022,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     env.axi.arm_errors();
     env.apb.read(ADDR_HINT_STATUS, status);
     setup_check(status == 32'h1, "the hint write error left STALE clear");
-    frame_hints(c, read, write, hint_base, prev_base);
+    set_case_hints(c, read, write, hint_base, prev_base);
     env.apb.write(ADDR_HINT_CTRL, ctrl);
     env.apb.write(REG_DQ_CTRL, dq_ctrl_value(VERSION_HINT));
   endtask
@@ -1058,7 +1054,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       env.write_case_regs(a[1]);
       write_hint_regs(a[1].reg_value(ADDR_HINT_CTRL, CTRL_RESET), SURFACE_A1, SURFACE_A0);
       place_hints(SURFACE_A0, a[0].exp_hint);
-      frame_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
+      set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
       env.clear_surfaces(a[1]);
       env.hint_windows(a[1]);
       env.guard_surfaces(a[1]);
