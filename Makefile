@@ -273,6 +273,7 @@ vl_unit_job_queue      := -f dv/unit/job/files_queue.f --top-module tb_job_queue
 vl_unit_fp16           := -f dv/unit/encoder/files_fp16.f --top-module tb_fp16
 vl_unit_tagmgr         := -f dv/unit/tagmgr/files.f --top-module tb_tagmgr
 vl_unit_binner_small   := -f dv/unit/binner/files.f --top-module tb_binner -GNumBins=4 -GBinDepth=4 -GAgeLimit=64
+vl_unit_hint           := -f dv/unit/hint/files.f --top-module tb_hint
 
 # Verilator inlines every task of the binner testbench into its main initial block, one C++
 # function of 590,000 lines, which compiles in minutes only without optimization
@@ -296,9 +297,10 @@ COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle m
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset bin_stall load_after_done queue_stop_race fov_cases fov_odd queue_fov_toggle queue_late_gaze \
 	reset_fov_drain err_axi_write_fov start_after_load frame_int8_mixed int8_scale queue_versions queue_int8_race \
-	reset_int8_frame
+	reset_int8_frame hint_pole hint_miss hint_fov_switch hint_edges_size hint_overlap hint_read_error hint_malformed \
+	hint_write_error reset_hint_frame queue_versions_hint hint_reg_race
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
-	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1 binner_small-1
+	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1 binner_small-1 hint-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
 
 $(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
@@ -318,6 +320,11 @@ cov_pass_marcher := marcher: 1 passed, 0 failed
 cov_pass_binner_small := tb_binner all: PASS
 cov_args_fp16 := +vectors=$(BUILD)/vectors/fp16
 cov_deps_fp16 := $(BUILD)/vectors/fp16/fp16_binary.hex
+cov_args_hint := +cases=$(BUILD)/vectors/hint-cov/cases.txt
+cov_deps_hint := $(BUILD)/vectors/hint-cov/cases.txt
+
+$(BUILD)/vectors/hint-cov/cases.txt: dv/unit/hint/hint_cases.py $(MODEL_SOURCES)
+	$(PYTHON) dv/unit/hint/hint_cases.py --seed 1 --out $(@D)
 
 $(BUILD)/vectors/fp16/fp16_binary.hex: dv/unit/encoder/gen_fp16.py dv/unit/encoder/ftb_model.py dv/model/fp16.py
 	$(PYTHON) dv/unit/encoder/gen_fp16.py --seed 1 --out $(@D)
