@@ -659,17 +659,23 @@ to about 100 ps from run to run.
      - flops
      - area (um^2)
    * - ray generator
-     - -83.0 (port path from ``ray_ready_i``)
-     - met, +161
-     - 197,991
-     - 40,265
-     - 33,908
+     - +18.2
+     - met, +174
+     - 229,911
+     - 49,159
+     - 38,886
+   * - hint reader
+     - +15.7
+     - met, +149
+     - 50,977
+     - 11,803
+     - 9,334
    * - ray table
-     - -94.9 (port path from ``cfg_i`` to the background color)
-     - met, +176
-     - 194,736
-     - 50,734
-     - 51,262
+     - -7.0 (port path from ``cfg_i`` to the background color)
+     - met, +149
+     - 195,861
+     - 51,052
+     - 53,563
    * - marcher
      - -107.3 (``span_q`` to ``landing_q`` in a walker's skip)
      - met, +183
@@ -707,35 +713,133 @@ to about 100 ps from run to run.
      - 40,939
      - 81,536
    * - compositor
+     - +12.5
+     - met, +146
+     - 23,673
+     - 4,700
+     - 3,655
+   * - writeback
+     - +126.8
+     - met, +165
+     - 26,643
+     - 7,350
+     - 12,885
+   * - AXI memory unit
+     - +115.3
+     - met, +147
+     - 8,882
+     - 2,669
+     - 5,473
+   * - job unit
+     - +121.0
+     - met, +148
+     - 25,027
+     - 6,701
+     - 4,120
+
+The rows of the ray generator, hint reader, AXI memory unit and job unit
+are of commit 8da7e36, with hint reading, and those of the ray table,
+compositor and writeback of commit 20bcee6, with the alpha floor, the ray's
+front and the hint burst. Each was run with three threads, two runs at a
+time on a machine loaded by other jobs, in 5 s (AXI memory unit) to 75 s
+(ray table). The RTL of the first four units is the same at both commits
+apart from assertions, which synthesis ignores. The hint reader's area
+includes its beat buffer of 256 x 256 bits in eight register-file macros.
+The table below gives the changed units before hint reading, from the rows
+that these replace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - worst slack (ps)
+     - layout estimate (ps)
+     - cells
+     - flops
+   * - ray generator
+     - not recorded
+     - -83.0 (port path from ``ray_ready_i``)
+     - met, +161
+     - 197,991
+     - 40,265
+   * - ray table
+     - not recorded
+     - -94.9 (port path from ``cfg_i`` to the background color)
+     - met, +176
+     - 194,736
+     - 50,734
+   * - compositor
+     - not recorded
      - +41.0
      - met, +148
      - 22,551
      - 4,440
-     - 3,491
    * - writeback
+     - not recorded
      - +108.2
      - met, +154
      - 24,414
      - 6,725
-     - 12,546
    * - AXI memory unit
+     - not recorded
      - +232.3
      - met, +235
      - 8,906
      - 2,666
-     - 5,472
    * - job unit
+     - 9fbaf01
      - +129.7
      - met, +8
      - 23,140
      - 6,164
-     - 3,787
 
-The job unit row is of commit 9fbaf01, with the LEVEL registers' INT8 and
-SCALE fields, the descriptor versions and PERF_BINS_EARLY. Before them it
-read +149.0 ps, met by 17 ps, with 20,459 cells and 5,351 flops. Its worst
-path is the same in both, the ring address of the next fetch (``cons_q`` to
-``ar_entry_q``), whose logic did not change.
+The worst path of each unit with hint reading is listed below. The layout
+estimate of the job unit now ends in the overlap check of the hint surfaces
+(``desc_q`` to ``hint_near_q``), where it ended at the ring address of the
+next fetch (``cons_q`` to ``ar_entry_q``) with 8 ps to spare before. The AXI
+memory unit's estimate still ends at ``scene_ar_ready_o``, from
+``scene_ar_i``, now with 147 ps to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps)
+     - path
+   * - ray generator
+     - +18.2
+     - a Newton step of a lane's reciprocal square root (``a_m_q`` to ``b_q``)
+   * - hint reader
+     - +15.7
+     - the filter's vertical pass (``v1_q`` to ``v2_q``)
+   * - ray table
+     - -7.0
+     - the background color of ``cfg_i`` into ``bg_rgba_q``
+   * - compositor
+     - +12.5
+     - ``x_q`` to the exp2 product ``prod_q``
+   * - writeback
+     - +126.8
+     - ``aw_state_q`` to ``aw_q`` in the drain
+   * - AXI memory unit
+     - +115.3
+     - ``desc_r_ready_i`` into the descriptor buffer
+   * - job unit
+     - +121.0
+     - a performance counter's increment (``count_q``)
+
+In the ray generator alone the start stages' worst path reads +56.1 ps (lane
+0's ``recip_q`` into the ``d R`` pieces of lane 2, ``gap_piece_q``), the
+step divider's +225.9 ps and the paths from ``ray_ready_i`` +801.7 ps or
+more (into the start queue's count). Its slab test reads +79.1 ps (``ta_low_q`` to
+``near_tb_q``) and the extent product +155.6 ps (the complemented extent
+copy into ``extent_low_q``). These two slab figures were taken outside the
+make targets, by timing the netlist of the same run again with the report
+restricted to the slab test's registers, which gave the run's own worst
+slack of +18.2 ps as well. Of the ray generator's 49,159 flops, 35,972 are
+in the four lanes, 3,545 in the four start stages and 3,821 in the 16-entry
+start queue.
 
 The encoder and level engine rows are of commit 328f7b3, with INT8 levels,
 whose engines take 27 stages (``make synth SYNTH_TOP=ftb_encoder`` and
@@ -789,38 +893,31 @@ recorded earlier for the same RTL (commit 174d0fd) were 629,805 cells,
 -8.6 ps (a resolution product of one engine) and met by 147 ps for the
 encoder, and 36,590 cells, +78.7 ps and met by 199 ps for the level engine.
 
-The ray generator and marcher rows are of the present RTL, with the Newton
-steps and the marcher's lane and skip products in shared modules, and gave
-the same figures as the RTL before that change. The marcher's +7.4 ps of
-an earlier run was not reproduced on either. Its worst path, like the port
-paths of the ray generator and ray table, runs through an unbuffered
-inverter that drives two dozen loads (the selected span into the landing
-product). The ray table row is of its last change, from the run just before
-its segment table entries were limited ahead of the lookup (the whole design
-gives that lookup +103.2 ps). In earlier runs of each alone the ray
-generator read +45.7 ps and the ray table +50.8 ps, with no port path among
-the worst. The feature store, compositor and AXI rows are of earlier RTL
-whose logic has not changed since, except the feature store's load
-assertions, which synthesis ignores.
+The marcher row is of the RTL with the marcher's lane and skip products in
+shared modules, and gave the same figures as the RTL before that change.
+The marcher's +7.4 ps of an earlier run was not reproduced on either. The
+marcher was not run again for hint reading, which does not change its RTL,
+nor were the binner, encoder, level engine, feature store and tag manager.
+The feature store row is of earlier RTL whose logic has not changed since,
+except the feature store's load assertions, which synthesis ignores.
 
-The port paths of the ray generator (-83.0 ps) and the ray table (-94.9 ps)
-each start at an input port with its 625 ps input delay (``ray_ready_i``
-into the output buffer's read pointer, and the background color of
-``cfg_i`` into its register), where an unbuffered inverter drives two dozen
-loads. Both units met the clock alone in the runs before their last change
-(+45.7 ps and +50.8 ps). The marcher alone reads -107.3 ps, from the
-selected span of a walker's skip into its landing product, through an
-unbuffered inverter with 23 loads. The layout estimate meets the clock in
-every run, and synthesis trades any spare time for area, so these figures
-float near zero from run to run. Copying a register to cut its fan-out does
-not survive synthesis unless the copy holds a different value. Each of
-these paths had two attempts.
+The ray table's port path (-7.0 ps, -94.9 ps before hint reading) starts at
+an input port with its 625 ps input delay, the background color of
+``cfg_i``, and reaches its register through an unbuffered inverter that
+drives two dozen loads. The ray generator's port path from ``ray_ready_i``
+(-83.0 ps before) is no longer among its worst. The marcher alone reads
+-107.3 ps, from the selected span of a walker's skip into its landing
+product, through an unbuffered inverter with 23 loads. The layout estimate
+meets the clock in every run, and synthesis trades any spare time for area,
+so these figures float near zero from run to run. Copying a register to cut
+its fan-out does not survive synthesis unless the copy holds a different
+value. The marcher and ray table paths each had two attempts before hint
+reading, and none since.
 
 The marcher keeps its thread state in flops (137,482 flops in all,
 ``make synth SYNTH_TOP=ftb_marcher``), because each array is below the RAM
 wrappers' macro threshold and two pipeline stages read different threads in
-the same cycle. Of the ray generator's 40,265 flops about 13,000 are the
-partial-product stages added for timing.
+the same cycle.
 
 Whole design
 ~~~~~~~~~~~~
