@@ -194,7 +194,7 @@ MODEL_CASES := content content_b small empty onebrick miss specials segments spa
 	hint_content hint_static hint_margin_max hint_static_floor hint_static_d0 hint_static_refresh hint_soft \
 	hint_turn10 hint_turn10_d4 hint_turn10_refresh hint_turn30 hint_turn30_d4 hint_turn30_refresh hint_turn100 \
 	hint_turn100_d4 hint_turn100_refresh hint_pole_gaze hint_pole_static hint_fov_to_full hint_full_to_fov hint_miss \
-	hint_empty hint_edge_1x1 hint_edge_wide hint_edge_tall hint_border_d0 hint_border_d4 hint_past_far hint_dt0 \
+	hint_empty hint_empty_full hint_edge_1x1 hint_edge_wide hint_edge_tall hint_border_d0 hint_border_d4 hint_past_far hint_dt0 \
 	hint_dt_max hint_first_sample
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
 	late_beats late_beats_stale fov_wide small_floor hint_view_a hint_view_b hint_view_a_floor hint_read_fail \

@@ -857,6 +857,11 @@ def seq_empty(rng):
     return Sequence(image, sequence(regs, 2))
 
 
+def seq_empty_full(rng):
+    image, regs = case_empty(rng)
+    return Sequence(image, sequence(regs, 2))
+
+
 def seq_miss(rng):
     image, regs = case_miss(rng)
     return Sequence(image, sequence(regs, 2))
@@ -947,6 +952,7 @@ SEQUENCES = {
     "hint_fov_to_full": fov_switch(True),
     "hint_full_to_fov": fov_switch(False),
     "hint_empty": seq_empty,
+    "hint_empty_full": seq_empty_full,
     "hint_miss": seq_miss,
     "hint_margin_max": seq_margin_max,
     "hint_edge_1x1": content_pair(1, 1),

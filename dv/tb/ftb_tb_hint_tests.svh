@@ -28,8 +28,8 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   virtual function bit owns(string name);
     return name inside {"hint_fixed", "hint_fixed_floor", "hint_fixed_medium", "hint_pose", "hint_pose_30",
-                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_miss", "hint_content",
-                        "hint_edges", "hint_edges_size"};
+                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_empty_full", "hint_miss",
+                        "hint_content", "hint_edges", "hint_edges_size"};
   endfunction
 
   virtual function longint unsigned watchdog(string name);
@@ -64,6 +64,7 @@ class ftb_hint_tests extends ftb_int8_tests;
       "hint_fov_switch":   test_hint_pole(0);
       "hint_miss":         test_hint_rate("miss");
       "hint_empty":        test_hint_rate("empty");
+      "hint_empty_full":   test_hint_rate("empty");
       "hint_content":      test_hint_content();
       "hint_edges":        test_hint_edges(0);
       "hint_edges_size":   test_hint_edges(1);
@@ -301,6 +302,15 @@ class ftb_hint_tests extends ftb_int8_tests;
     return rate;
   endfunction
 
+  // the rate of every region alike in both frames
+  function automatic bit same_rates(case_data a, case_data b);
+    fov_map map_a = frame_map(a);
+    fov_map map_b = frame_map(b);
+    if (map_a.region_rate.size() != map_b.region_rate.size()) return 0;
+    foreach (map_a.region_rate[i]) if (map_a.region_rate[i] != map_b.region_rate[i]) return 0;
+    return 1;
+  endfunction
+
   // the case's first frame writes hints without reading them and every later frame reads them
   function automatic void check_view_shape(case_data frames[$], string what);
     setup_check(frames.size() >= 2, $sformatf("%s has %0d frames", what, frames.size()));
@@ -386,7 +396,7 @@ class ftb_hint_tests extends ftb_int8_tests;
     foreach (views[v]) begin
       check_view_shape(views[v], names[v]);
       foreach (views[v][k])
-        if (k > 0 && finest_rate(views[v][k]) != finest_rate(views[v][k - 1])) switches++;
+        if (k > 0 && same_rates(views[v][k], views[v][k - 1]) == 0) switches++;
     end
     setup_check(switches > 0, "a view changes its rates between frames");
     foreach (views[v]) begin
