@@ -307,6 +307,152 @@ smallest scale of ``int8_scale_ends`` checks the flush more than the
 product. The scale multiply meets NaN, infinity and overflow only in the
 model's own tests, because an INT8 sum stays finite and near 128 at most.
 
+Hints from the previous frame
+-----------------------------
+
+The hinted content frame (``hint_content``) is the content case rendered
+twice at the same pose, frame 0 writing hints and frame 1 reading them and
+writing its own, with ALPHA_FLOOR 0. Both frames match the model bit for
+bit, and frame 1 equals frame 0. The columns were printed by
+``make top-hint_content`` (in ``make regress``) at commit c84ceb5, and the
+float64 agreement by ``make model-hints``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - figure
+     - frame 0, writing
+     - frame 1, reading
+     - make target
+   * - frame cycles (PERF_CYCLES)
+     - 180,751
+     - 180,511
+     - ``top-hint_content``
+   * - samples emitted a ray (PERF_EMITTED over PERF_RAYS)
+     - 2.4007
+     - 2.4006
+     - same
+   * - samples composited a ray
+     - 2.3265
+     - 2.3265
+     - same
+   * - hit rays started after grid point 0 (PERF_HINTED)
+     - 0
+     - 6,880 of 37,385
+     - same
+   * - grid points skipped (PERF_HINT_SKIPPED)
+     - 0
+     - 34,975 of 641,593
+     - same, and ``make model-hints`` for the total
+   * - encoder issue fraction after fill (0.90 aimed at)
+     - 0.926
+     - 0.927
+     - same
+   * - pixels within 2^-8 of the float64 model
+     - 100.0%
+     - 100.0%
+     - ``make model-hints``
+
+At ALPHA_FLOOR 0 the grid points that a hinted ray skips lie in front of its
+first sample of nonzero alpha, and on the content scene every occupied grid
+point has a nonzero density, so the skipped points are empty ones that the
+marcher would pass over by its occupancy skips. The hints therefore save
+5.5% of the grid points walked and 240 cycles of the frame (0.13%), and no
+sample. A floor that makes soft samples transparent (``hint_static_floor``)
+or a medium of zero density in front of the content (``hint_soft``) is
+where they skip samples.
+
+The pose sequences turn the camera about the scene at about 10, 30 and 100
+degrees a second (0.33, 1 and 3.3 degrees a frame at 30 frames a second) on a
+64x64 image, each frame reading the hints of the one before. ``make
+model-hints`` gives for frame 5 of each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - sequence
+     - hit rays started late
+     - grid points skipped
+     - worst float64 agreement, hinted
+   * - turn10, DILATE 1
+     - 2,000 of 4,096
+     - 26,436 of 414,241
+     - 100%
+   * - turn30, DILATE 1
+     - 1,991 of 4,096
+     - 25,902 of 412,832
+     - 100%
+   * - turn100, DILATE 1
+     - 2,232 of 4,096
+     - 28,524 of 410,190
+     - 99.98%
+   * - turn30, DILATE 4
+     - 555 of 4,096
+     - 3,964 of 412,832
+     - 100%
+   * - turn100, DILATE 4
+     - 805 of 4,096
+     - 3,894 of 410,190
+     - 99.98%
+   * - turn30, REFRESH 2
+     - 1,491 of 4,096
+     - 19,654 of 412,832
+     - 100%
+   * - turn100, REFRESH 2
+     - 1,687 of 4,096
+     - 21,875 of 410,190
+     - 99.98%
+
+Every frame of every sequence equals the frame without hints in the model,
+and samples a hit ray are the same with and without hints. The pole sequence
+(``hint_pole_gaze``) agrees with the float64 model on 98.93% of its pixels
+at rate 1, hinted or not, which is below the 99% of the content frame's
+target. Its misses were not examined.
+
+The empty scene at 16x16 tiles (``make top-hint_empty_full``, commit
+d401488) gives rays a cycle without and with hints:
+
+.. list-table::
+   :header-rows: 1
+
+   * - latencies (read, write response)
+     - ray table
+     - frame
+     - write bound
+   * - 1 to 4, 1 to 4 cycles
+     - 3.112 and 3.074
+     - 3.023 and 2.986
+     - 3.045 and 3.006
+   * - 240 to 320, 1 to 4 cycles
+     - 3.109 and 3.070
+     - 3.020 and 2.982
+     - 3.041 and 3.002
+   * - 240 to 320, 240 to 320 cycles
+     - 2.916 and 2.139
+     - 2.800 and 2.058
+     - 3.041 and 3.003
+
+The write bound of a frame writing hints is 81 beats a tile. At write
+response latencies of 240 to 320 cycles the third burst of every tile holds
+the write channel below that bound, as the design review's finding on hint
+traffic predicts above about 189 cycles. The all-miss frame
+(``top-hint_miss``) keeps 4.000 rays a cycle in the ray table with hints on
+at every latency. On the 2x2-tile empty frame of ``top-hint_empty`` the
+frame takes 1.750 rays a cycle with hints at a long read latency against
+2.103 without, because the frame ends only when the hint reader has handed
+over the hints of its last work tiles, and on four work tiles that tail
+(the read latency and 64 cycles a work tile) is a large part of the frame.
+The test holds the hinted frame to the rate of the frame without hints and
+fails there, and it stays in the regression list as a known issue.
+
+The hint reader, alone at a read latency of 256 cycles, takes 65 cycles a
+work tile at rate 1, 68 at rate 2 and 111 at rate 4 (``make unit-hint``,
+``unit-hint-rates``), where four rays a cycle need 64. At rate 4 a work
+tile reads about 5.5 bursts, and the 16 outstanding reads of the AXI
+manager hold the reader to that pace. Misses never wait for their hints,
+and hits at rate 4 are held by their samples, not by the ray path.
+
 Segment round trip
 ------------------
 
