@@ -453,6 +453,29 @@ tile reads about 5.5 bursts, and the 16 outstanding reads of the AXI
 manager hold the reader to that pace. Misses never wait for their hints,
 and hits at rate 4 are held by their samples, not by the ray path.
 
+Limits of the hint tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every hint test ran on its own seed only. The miss and empty frames of
+``top-hint_miss`` and ``top-hint_empty`` are 2x2 tiles, so the reader's run
+ahead at a long read latency is measured on many work tiles only by
+``top-hint_empty_full``, which has no hit. ``top-hint_pole`` shows the pole
+in the first frame after the gaze step through that frame's equality with
+the unhinted frame of the view, not by its pixels. The write order check
+takes each hint burst right after its tile's depth burst, a stricter reading
+than the specification's. ``top-hint_reg_race`` sees a queued frame's MARGIN
+only in the second frame of each pair, whose counters are the last read, and
+cannot place a STALE event exactly in an accept cycle. A STALE event in the
+same cycle as its clearing write is tested by the job unit's testbench
+(``unit-job_queue-1``) and not at the top level. ``top-hint_read_error``
+reads a small aligned surface, so none of its failing bursts is split at a
+4 KiB boundary. ``top-hint_overlap`` runs on the empty scene, where hints
+cannot change the image, and its expected hint surface of zeros follows
+from the specification rather than from a model file. ``top-reset_hint_frame``
+slows its hint reads to 1,000 to 1,200 cycles, because at 240 to 320 cycles
+the reader had fetched every hint of its 4x4-tile frame before the first MLP
+request.
+
 Segment round trip
 ------------------
 
