@@ -1091,18 +1091,18 @@ the same cycle.
 Whole design
 ~~~~~~~~~~~~
 
-The whole design (``make synth`` at commit 328f7b3, 5.5 minutes on four
-threads with the machine loaded by other jobs, 8.4 minutes of processor
-time, 5.8 GiB at peak) has 2,075,669 cells, 425,839 flops, 920,425 um^2 and
-534 macros (128 feature banks, 32 occupancy memories and 374 register
-files). Its layout estimate meets the clock with 152 ps to spare, its
-latest path in a slab test of the ray generator (``ta_high_q`` to
-``near_tb_q``). A second run on the same commit gave the same figures to
-the cell. Synthesis checks its own steps, and for the whole design it
-proved the hierarchy, arithmetic and cells but only simulated a few of its
-word, register and logic steps, where the encoder and level engine alone
-were proved in every step. No equivalence check of the whole netlist was
-run. The worst path ending in each unit before buffering is given below.
+The whole design with hint reading (``make synth`` at commit e2efbce, whose
+RTL is that of 20bcee6, 8.4 minutes on four threads with the machine loaded
+by other jobs, 15.1 minutes of processor time, 5.8 GiB at peak) has
+2,168,819 cells, 447,992 flops, 938,188 um^2 and 550 macros (128 feature
+banks, 32 occupancy memories and 390 register files). Its layout estimate
+meets the clock with 31 ps to spare, its latest path still in a slab test
+of the ray generator (``ta_high_q`` to ``near_tb_q``, a carry chain of about
+30 full adders). Synthesis checks its own steps, and for the whole design it
+proved the hierarchy, arithmetic, cells and netlist but only simulated a few
+of its word, register and logic steps. No equivalence check of the whole
+netlist was run. The worst path ending in each unit before buffering is
+given below.
 
 .. list-table::
    :header-rows: 1
@@ -1110,51 +1110,80 @@ run. The worst path ending in each unit before buffering is given below.
    * - unit
      - worst slack (ps)
      - path
-   * - ray generator
-     - -160.0
-     - ``extent_q`` to ``extent_piece_q`` in a lane's slab test
    * - ray table
-     - -45.2
-     - a lane's continuation queue read pointer to its ``stage_q``
+     - -88.3
+     - the compositor's ``acc_wr_q`` (a slot bit) to a lane's ``band_q``
    * - marcher
-     - -25.3
-     - ``reach_min_q`` to ``part_lo_q`` in a walker's skip steps
+     - -17.1
+     - a ray table lane's output FIFO read pointer to a lane's ``fetch_slot_q``
+   * - ray generator
+     - -8.5
+     - ``rot_q`` to ``piece_q`` in a lane's camera rotation
    * - compositor
-     - -17.5
-     - ``x_q`` to the exp2 product ``prod_q``
+     - +28.3
+     - ``l1_atten_q`` to ``l2_low_q``
    * - encoder
-     - +35.2
-     - a pair sum of an engine's tree into ``sum_pair_q``
-   * - binner
-     - +110.5
-     - ``oldest_q`` to ``free_count_q``
+     - +57.9
+     - a quad sum of an engine's tree into an adder's ``smaller_q``
+   * - hint reader
+     - +65.3
+     - the filter's vertical pass (``v1_q`` to ``v2_q``)
    * - job unit
-     - +130.7
+     - +143.6
      - ``cons_q`` to ``ar_entry_q``
-   * - writeback
-     - +262.6
-     - ``aw_state_q`` to ``aw_q`` in the drain
+   * - binner
+     - +215.7
+     - ``rd_addr_q`` to the read address of its store
    * - tag manager
-     - +290.8
-     - ``handback_next_q`` to a slot's ``done_q``
+     - +278.0
+     - ``handback_next_q`` to a slot's ``wake_q``
+   * - writeback
+     - +356.2
+     - a stride register to the drain's ``prep_num_q``
    * - AXI memory unit
-     - +521.0
+     - +604.5
      - ``m_axi_awready_i`` to the write address slice
    * - feature store
      - +1,101.4
      - ``write_q`` to a bank's ``row_q``
 
-The ray generator's path starts at a register that drives 23 loads and an
-inverter that drives 30, with 356 ps and 330 ps of slew before buffering,
-and continues through 16 full adders of a carry chain. At commit c2576a9
-the same target gave 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533
-macros, the estimate met by 186 ps, and before buffering -28.9 ps in the
-ray generator (a slab test product), marcher +0.5, tag manager +9.8,
-compositor +32.0, encoder +84.1 and ray table +103.2. A run at commit
-e2474ec gave the same figures to the cell. The ray generator, ray table,
-marcher and compositor have the same RTL at e2474ec and 328f7b3, apart from
-a comment. Their four negative paths were not changed, so the figure of
-0 ps or more before buffering is missed, as it was at commit c2576a9.
+The ray table's path starts at a slot bit of the compositor's accumulator
+write, which reaches the write decoders of all four lanes through one
+unbuffered inverter with 42 loads and 2.6 ns of slew before buffering. The
+marcher's path ends behind a gate of the ray table's output FIFO that drives
+23 loads. The writeback's path starts at the hint reader's stride register,
+which synthesis shares with the drain's own register of the same value. The
+total negative slack is -48,696 ps.
+
+The slab test's extent product, which read -160.0 ps before the extent was
+split into a nibble and a top-bit select, reads +141.0 ps (the complemented
+extent copy into ``extent_low_q``), and the slab test's worst path reads
+-5.7 ps (``near_neg_q`` to ``lo_q``). These two figures were taken outside
+the make targets, by timing the netlist of the same run again with the
+report restricted to the slab test's registers. That timing gave the run's
+own slacks on the ray generator's and marcher's paths of the table, but it
+also timed the reset tree from the reset synchronizer, which synthesis
+leaves out, so its worst slack over the whole design is not that of the run.
+
+The estimate's margin fell from 152 ps at commit 328f7b3 to 31 ps, on the
+same slab path, and the worst slack before buffering from -160.0 ps in the
+ray generator to -88.3 ps in the ray table, so the figure of 0 ps or more
+before buffering is still missed. The three negative paths of the table
+were not changed.
+
+The whole design before hint reading (``make synth`` at commit 328f7b3, 5.5
+minutes on four threads) had 2,075,669 cells, 425,839 flops, 920,425 um^2
+and 534 macros, the estimate met by 152 ps, and before buffering -160.0 ps
+in the ray generator (``extent_q`` to ``extent_piece_q`` in a lane's slab
+test), ray table -45.2, marcher -25.3, compositor -17.5, encoder +35.2,
+binner +110.5, job unit +130.7, writeback +262.6, tag manager +290.8, AXI
+memory unit +521.0 and feature store +1,101.4. A second run on the same
+commit gave the same figures to the cell. At commit c2576a9 the same target
+gave 2,007,936 cells, 415,009 flops, 911,771 um^2 and 533 macros, the
+estimate met by 186 ps, and before buffering -28.9 ps in the ray generator
+(a slab test product), marcher +0.5, tag manager +9.8, compositor +32.0,
+encoder +84.1 and ray table +103.2. A run at commit e2474ec gave the same
+figures to the cell.
 
 Gate-level simulation
 ---------------------
@@ -1263,7 +1292,8 @@ marcher is four lanes of two walkers, laid out as one walker at 4 threads
 (its thread state scales with the thread count, its occupancy memories do
 not), and the tag manager at 64 slots, since its per-slot state scales with
 the slot count. The ray generator is laid out whole, and its row logic and
-one lane alone.
+one lane alone. The hint reader is laid out whole, with its beat buffer in
+eight register-file macros.
 
 The whole marcher and the whole encoder were not laid out. The encoder's
 input and output stage was never laid out alone, nor were the marcher
@@ -1286,24 +1316,24 @@ Layouts
      - hold buffers
      - equivalence
    * - job
-     - 35,265
+     - 38,309
      - 0
-     - 4,732
-     - 50.0%
-     - +238.2 / +948.1
-     - +98.6 / +55.9
-     - +142.5 / +217.9
-     - 7,702 (21.8%)
+     - 5,154
+     - 49.9%
+     - +229.2 / +1,010.5
+     - +102.8 / +55.0
+     - +135.4 / +219.2
+     - 8,226 (21.5%)
      - proved
    * - compositor
-     - 28,734
+     - 30,433
      - 0
-     - 4,044
-     - 47.4%
-     - +122.7 / +1,013.1
-     - +106.0 / +58.2
-     - +72.4 / +197.8
-     - 5,142 (17.9%)
+     - 4,238
+     - 47.6%
+     - +148.5 / +1,011.3
+     - +97.4 / +57.8
+     - +129.6 / +218.6
+     - 5,568 (18.3%)
      - proved
    * - level_engine
      - 48,163
@@ -1316,24 +1346,24 @@ Layouts
      - 7,576 (15.7%)
      - proved
    * - raygen
-     - 248,771
+     - 290,708
      - 15
-     - 38,763
-     - 46.8%
-     - +161.9 / +832.8
-     - +87.0 / +44.2
-     - +88.3 / +209.7
-     - 55,935 (22.5%)
+     - 44,687
+     - 47.3%
+     - +99.5 / +573.3
+     - +78.9 / +39.8
+     - +99.5 / +208.4
+     - 70,968 (24.4%)
      - proved
    * - raygen_lane
-     - 54,334
+     - 54,446
      - 0
-     - 7,686
-     - 47.7%
-     - +107.9 / +866.3
-     - +101.9 / +56.8
-     - +120.9 / +214.7
-     - 12,587 (23.2%)
+     - 7,716
+     - 47.6%
+     - +109.8 / +878.4
+     - +101.4 / +53.4
+     - +125.7 / +221.7
+     - 12,609 (23.2%)
      - proved
    * - raygen_row
      - 9,185
@@ -1346,14 +1376,14 @@ Layouts
      - 1,958 (21.3%)
      - proved
    * - writeback
-     - 44,052
+     - 47,951
      - 32
-     - 14,223
-     - 44.9%
-     - +557.2 / +1,075.7
-     - +114.7 / +54.9
-     - +79.4 / +201.8
-     - 13,231 (30.0%)
+     - 14,706
+     - 45.2%
+     - +316.7 / +952.0
+     - +86.7 / +45.0
+     - +104.4 / +210.5
+     - 14,463 (30.2%)
      - proved
    * - binner
      - 37,672
@@ -1376,14 +1406,14 @@ Layouts
      - 6,752 (19.0%)
      - proved
    * - raytable_lane
-     - 71,561
-     - 16
-     - 13,370
-     - 47.2%
-     - +170.6 / +470.7
-     - +91.3 / +54.7
-     - +112.2 / +217.3
-     - 20,515 (28.7%)
+     - 72,938
+     - 18
+     - 14,026
+     - 47.0%
+     - +98.9 / +430.9
+     - +100.1 / +51.1
+     - +102.8 / +199.6
+     - 21,252 (29.1%)
      - proved
    * - marcher_walk_4
      - 72,123
@@ -1396,14 +1426,14 @@ Layouts
      - 19,973 (27.7%)
      - proved
    * - axi
-     - 18,577
+     - 18,792
      - 15
-     - 6,337
-     - 34.3%
-     - +241.3 / +511.5
-     - +109.0 / +48.7
-     - +108.6 / +214.7
-     - 6,049 (32.6%)
+     - 6,358
+     - 34.4%
+     - +273.0 / +528.1
+     - +92.2 / +54.2
+     - +97.5 / +215.7
+     - 5,985 (31.8%)
      - proved
    * - feature_store
      - 93,097
@@ -1416,16 +1446,16 @@ Layouts
      - 36,500 (39.2%)
      - proved
    * - raytable_8
-     - 79,078
+     - 81,533
      - 0
-     - 9,642
-     - 53.5%
-     - +293.5 / +593.3
-     - +61.6 / +34.2
-     - +117.3 / +222.4
-     - 24,846 (31.4%)
+     - 9,898
+     - 53.4%
+     - +314.7 / +592.7
+     - +66.7 / +40.7
+     - +143.1 / +207.5
+     - 25,606 (31.4%)
      - proved
-   * - raytable
+   * - raytable (not run again)
      - 308,191
      - 80
      - 60,335
@@ -1435,23 +1465,47 @@ Layouts
      - +86.7 / +201.1
      - 86,905 (28.2%)
      - proved
+   * - hint_reader
+     - 67,647
+     - 8
+     - 10,766
+     - 46.5%
+     - +271.4 / +992.0
+     - +91.9 / +52.7
+     - +109.2 / +206.9
+     - 15,377 (22.7%)
+     - proved
 
 The rows come from ``make layouts``, whose check (``syn/check_layout.py``)
 gives as transition slack the worst over every pin at that corner. The rows
-of raygen, raygen_lane, raygen_row, axi, marcher_walk_4 and writeback are
+of job, axi, raygen, raygen_lane and hint_reader are of the RTL with hint
+reading at commit 354c2d6, whose RTL is that of 8da7e36, and the rows of
+compositor, writeback, raytable_lane and raytable_8 of commit 20bcee6, with
+the alpha floor, the ray's front and the hint burst. Each was run as
+``make layouts LAYOUT_SET=NAME`` on two cores, two layouts at a time on a
+machine loaded by other jobs. The rows of raygen_row and marcher_walk_4 are
 from commit c0a290f, after the ray generator's Newton steps and the
-marcher's skip products and walker turns were restructured, and the other
-rows from commit ceb15df, whose RTL of those units is the same. The
-writeback drain changed between the two only in its assertions, and its
-layout gave the same figures on both. The row raytable is the whole ray
-table at 1,024 slots, laid out outside the list (``make layouts
-LAYOUT_SET=raytable LAYOUT_UNIT=ftb_raytable``). Every layout in the table
-routes every net with no router DRC violation, meets setup, hold and the
-transition limit at both corners and is proved equal to its RTL.
+marcher's skip products and walker turns were restructured, and those of
+binner, feature_store and tagmgr_64 from commit ceb15df, whose RTL of those
+units is the same. Hint reading changed none of these five nor the level
+engine, apart from assertions in the ray generator's row logic, so they
+were not laid out again. The row raytable is the whole ray table at 1,024 slots, laid out
+outside the list at commit ceb15df (``make layouts LAYOUT_SET=raytable
+LAYOUT_UNIT=ftb_raytable``), and was not laid out again after its
+accumulators gained the ray's front. Every layout in the table routes every
+net with no router DRC violation, meets setup, hold and the transition limit
+at both corners and is proved equal to its RTL.
 
-The job and level_engine rows are of the RTL with INT8 levels, each from
-``make pnr-NAME`` and ``make equiv-NAME`` on two cores while the machine
-was loaded by other jobs. Their earlier figures are from commit ceb15df.
+With ``make -j2 layouts LAYOUT_SET="hint_reader job"`` at commit 354c2d6
+neither layout reached the floorplan. The stock flow's make file has no rule
+for the floorplan's SDC file, which the floorplan step writes, and under the
+shared job slots the flow asked for that file before the step had run. Each
+layout of the table was therefore run by its own ``make layouts`` call.
+
+The table below gives the layouts of the changed units before and with hint
+reading, and the job and level_engine rows of the RTL with INT8 levels,
+each with its run time on two cores. The run time of a layout includes its
+synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -1477,6 +1531,13 @@ was loaded by other jobs. Their earlier figures are from commit ceb15df.
      - +238.2 / +948.1
      - 7,702 (21.8%)
      - 2:28 / 0:10
+   * - job
+     - 354c2d6
+     - 38,309
+     - 5,154
+     - +229.2 / +1,010.5
+     - 8,226 (21.5%)
+     - 10:01 / 0:47
    * - level_engine
      - ceb15df
      - 44,002
@@ -1491,11 +1552,121 @@ was loaded by other jobs. Their earlier figures are from commit ceb15df.
      - +331.0 / +918.5
      - 7,576 (15.7%)
      - 4:21 / 0:42
+   * - raygen
+     - c0a290f
+     - 248,771
+     - 38,763
+     - +161.9 / +832.8
+     - 55,935 (22.5%)
+     - not recorded
+   * - raygen
+     - 354c2d6
+     - 290,708
+     - 44,687
+     - +99.5 / +573.3
+     - 70,968 (24.4%)
+     - 29:41 / 3:21
+   * - raygen_lane
+     - c0a290f
+     - 54,334
+     - 7,686
+     - +107.9 / +866.3
+     - 12,587 (23.2%)
+     - not recorded
+   * - raygen_lane
+     - 354c2d6
+     - 54,446
+     - 7,716
+     - +109.8 / +878.4
+     - 12,609 (23.2%)
+     - 9:44 / 0:52
+   * - axi
+     - c0a290f
+     - 18,577
+     - 6,337
+     - +241.3 / +511.5
+     - 6,049 (32.6%)
+     - not recorded
+   * - axi
+     - 354c2d6
+     - 18,792
+     - 6,358
+     - +273.0 / +528.1
+     - 5,985 (31.8%)
+     - 7:00 / 0:10
+   * - hint_reader
+     - 354c2d6
+     - 67,647
+     - 10,766
+     - +271.4 / +992.0
+     - 15,377 (22.7%)
+     - 15:32 / 1:08
+   * - writeback
+     - c0a290f
+     - 44,052
+     - 14,223
+     - +557.2 / +1,075.7
+     - 13,231 (30.0%)
+     - not recorded
+   * - writeback
+     - 20bcee6
+     - 47,951
+     - 14,706
+     - +316.7 / +952.0
+     - 14,463 (30.2%)
+     - 6:38 / 0:24
+   * - compositor
+     - ceb15df
+     - 28,734
+     - 4,044
+     - +122.7 / +1,013.1
+     - 5,142 (17.9%)
+     - not recorded
+   * - compositor
+     - 20bcee6
+     - 30,433
+     - 4,238
+     - +148.5 / +1,011.3
+     - 5,568 (18.3%)
+     - 7:48 / 0:21
+   * - raytable_lane
+     - ceb15df
+     - 71,561
+     - 13,370
+     - +170.6 / +470.7
+     - 20,515 (28.7%)
+     - not recorded
+   * - raytable_lane
+     - 20bcee6
+     - 72,938
+     - 14,026
+     - +98.9 / +430.9
+     - 21,252 (29.1%)
+     - 10:45 / 0:39
+   * - raytable_8
+     - ceb15df
+     - 79,078
+     - 9,642
+     - +293.5 / +593.3
+     - 24,846 (31.4%)
+     - not recorded
+   * - raytable_8
+     - 20bcee6
+     - 81,533
+     - 9,898
+     - +314.7 / +592.7
+     - 25,606 (31.4%)
+     - 9:58 / 0:37
 
 The job unit's RTL at commit 8d2f09a, with the LEVEL words' INT8 and SCALE
 fields, the descriptor versions, the scale refusal and PERF_BINS_EARLY, is
 the same as at commit 328f7b3. The level engine's is the same at commits
 8b74ddf and 328f7b3, and its layout gave the same figures on both.
+
+With hint reading the raygen layout grew by 42,000 cells, 15,000 of them
+hold buffers, and its setup slack at WC fell from +161.9 ps to +99.5 ps.
+The writeback's fell from +557.2 ps to +316.7 ps, and raytable_lane's from
++170.6 ps to +98.9 ps, the lowest of the table.
 
 The feature store is laid out at 40% utilization with 10 um halos around
 its memories (``syn/layouts.txt``, ``syn/config.mk``), because at 50% with
