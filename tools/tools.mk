@@ -23,11 +23,13 @@ LAYOUT_BIN   ?= laypnr
 EQUIV_BIN    ?= eqcheck
 LAYOUT_CORES ?= 2
 
-# $(call flow_make,dir,name,unit,params,utilization) runs the flow in dir
+# $(call flow_make,dir,name,unit,params,utilization) runs the flow in dir, serially,
+# because under a parent's job slots the flow asks for 2_1_floorplan.sdc before its
+# floorplan step has written it
 # the port clock's latency is kept at the tree's own arrival in each corner's
 # mode by a hook that syn/corner_modes.tcl sources, as the layout SDC intends,
 # because its fixed 250 ps fell 630 ps short of the feature store's tree
-flow_make = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
+flow_make = $(MAKE) -j1 --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(1)) LAYOUT_NAME=$(2) LAYOUT_UNIT=$(3) \
 	LAYOUT_PARAMS="$(4)" LAYOUT_UTIL=$(5) OPENROAD_EXE=$(shell command -v $(LAYOUT_BIN)) \
 	NUM_CORES=$(LAYOUT_CORES) PORT_CLOCK_TCL=$(abspath tools/port_clock.tcl)
