@@ -331,9 +331,9 @@ the port come from registers. The read-address readies still depend on the
 clients' own valid and length through the round-robin choice and the room
 check. They are kept that way because the path meets the clock with the port
 delays of the constraints when the unit is synthesized alone: the loader's
-length to ``scene_ar_ready_o`` has 328 ps of slack after synthesis and is the
-latest path of the layout estimate, met with 235 ps to spare
-(``make synth SYNTH_TOP=ftb_axi``).
+length to ``scene_ar_ready_o`` is the latest path of the layout estimate,
+met with 147 ps to spare with the hint client added (``make synth
+SYNTH_TOP=ftb_axi`` at commit 8da7e36).
 
 The hint reader is a fourth read client. It has no data buffer in
 ``ftb_axi``, because the reader reserves room in its own beat buffer before
