@@ -89,7 +89,7 @@ while IFS=$'\t' read -r id unit file line class old new test; do
         result="survived, waived: $waiver"
     elif [ -n "$by" ] && { [ "$result" = survived ] || [ "$result" = killed ]; }; then
         # a replaced row stands only beside its replacement from the same file and with its proof
-        if [ "$(awk -F '\t' -v id="$by" '$1 == id { print $3 }' "$table")" = "$file" ] && [ -f "dv/mutants/$id.ys" ]; then
+        if [ "$(awk -F '\t' -v id="$by" '$1 == id { print $3 }' "$table")" = "$file" ] && [ -f "dv/mutants/$id.eqy" ]; then
             result="$result, equivalent, replaced by $by"
         else
             result="$result, replaced by $by without a proof or a row of the same file"

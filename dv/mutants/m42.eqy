@@ -1,26 +1,24 @@
 # the camera stage of one ray generator lane, alone
+[gold]
 read_slang -D FTB_NO_ASSERT -I gold/rtl gold/rtl/ftb_pkg.sv gold/rtl/ftb_raygen_pkg.sv gold/rtl/ftb_raygen_coord.sv gold/rtl/ftb_raygen_rotate.sv gold/rtl/ftb_raygen_camera.sv --top ftb_raygen_camera
 prep -top ftb_raygen_camera
 flatten
 memory_map
-opt_clean
-rename ftb_raygen_camera gold
-design -stash gold
+opt_expr
 
+[gate]
 read_slang -D FTB_NO_ASSERT -I gate/rtl gate/rtl/ftb_pkg.sv gate/rtl/ftb_raygen_pkg.sv gate/rtl/ftb_raygen_coord.sv gate/rtl/ftb_raygen_rotate.sv gate/rtl/ftb_raygen_camera.sv --top ftb_raygen_camera
 prep -top ftb_raygen_camera
 flatten
 memory_map
-opt_clean
-rename ftb_raygen_camera gate
-design -stash gate
+opt_expr
 
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
+# all bits of a net in one partition, which keeps the solver runs few
+[collect ftb_raygen_camera]
+join *
 
-# every register and net is matched
-equiv_make -blacklist m42.unmatched gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq 1
-equiv_induct -seq 1
-equiv_status -assert
+# ABC's PDR for every partition, because eqy's SAT strategy has no start state once the gate copy
+# of a partition holds a register, and can then pass a partition that differs
+[strategy pdr]
+use sby
+engine abc pdr
