@@ -9,20 +9,21 @@ VLT_CFG := rtl/lint.vlt
 	test-top test-verilator coverage elab synth pnr equiv layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
-# top-level tests of the CI set, and regress the whole list with the coverage run
+# top-level tests of the CI set, and regress the whole list with the coverage run and
+# the equivalence proofs of the waived and replaced mutant rows
 ci:
 	$(MAKE) lint
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) formal
 	$(MAKE) mutants
-	$(MAKE) mutants-equiv
 
 regress:
 	$(MAKE) test-unit test-model test-top-all test-verilator
 	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
 	$(MAKE) coverage
 	$(MAKE) assert-probes
+	$(MAKE) mutants-equiv
 
 # lint
 
