@@ -8,16 +8,17 @@ density and color front to back in per-ray order. Empty space is skipped with a 
 grid, samples are binned by brick before encoding, and a ray stops once its transmittance falls
 below a threshold. Away from a gaze point the image can be traced at one ray per 2x2 or 4x4 pixel
 block (foveated ray generation), and each hash-grid level holds its features in FP16 or as signed
-8-bit integers with a scale of its own (INT8 feature tables). Memory is reached through one 256-bit
-AXI4 manager and software
-through APB4, with frames started from registers or from a descriptor queue. The ID register reads
-0x46544203.
+8-bit integers with a scale of its own (INT8 feature tables). A frame can write a hint surface with
+the front depth of each 4x4 pixel block, and the next frame of the same view starts each ray a few
+steps in front of it (reuse of the previous frame's termination depth). Memory is reached through
+one 256-bit AXI4 manager and software through APB4, with frames started from registers or from a
+descriptor queue. The ID register reads 0x46544204.
 
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
-            │ scene load                     │   ▲  ▲ acc                          ▲
-            ▼                      requests  ▼   │  │                              │
-        axi (reads)                      marcher │ compositor ◄── tagmgr ◄──► MLP  │
+            │ scene load ▲ hints             │   ▲  ▲ acc                          ▲
+            ▼            │         requests  ▼   │  │                              │
+        axi (reads) ─► hint reader       marcher │ compositor ◄── tagmgr ◄──► MLP  │
             │ occupancy, features            │   │ seg ends       ▲                 │
             ▼                                ▼   │                │ encoded         │
       marcher grids,                      binner ──► encoder ─────┘                 │
@@ -55,6 +56,14 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
   multiplied once by the level's scale times 2^-8. Frames with an illegal scale are refused
   (ERR_SCALE, or a malformed descriptor), and DQ_CTRL.FORMAT gives the descriptor version (0 release
   1.0, 1 foveation, 2 INT8 levels).
+- Hints from the previous frame: each pixel's front (the t of its ray's first composited sample of
+  nonzero alpha, with ALPHA_FLOOR making samples below a chosen density transparent), written as
+  one 32-byte beat of 4x4 block minima and rate codes per output tile; a hint reader that reads the
+  previous surface ahead of the walk and gives each ray the minimum over a window of DILATE blocks,
+  zero on coarser rates, on the refresh stripe and after read errors; a start stage that begins a
+  hit ray at grid point k0 of its own grid, at least MARGIN in front of the hint. Frames whose
+  surfaces overlap are refused (ERR_HINT_OVERLAP), a failed hint write stops later frames from
+  reading (HINT_STATUS.STALE), and descriptor version 3 carries the hint registers.
 - An MLP tag manager: 256 credits, per-segment reorder, state-based wake-up with a stated bound.
 - An ordered compositor: piecewise exp2, 24-bit transmittance, color, depth, threshold termination.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat burst per output tile.
@@ -75,6 +84,11 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | rays and frame cycles, INT8 content frame beside FP16 (INT8 levels) | none | 65,536 and 180,583, FP16 65,536 and 180,517 | `make top-frame_int8_content`, `make top-frame_content` | d34e9f1, c5fe248 |
 | encoder cells and flops, before and with INT8 levels (Units alone) | none | 629,805 and 112,446, then 694,057 and 122,409 | `make synth SYNTH_TOP=ftb_encoder` | 174d0fd, 328f7b3 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
+| hinted content frame: cycles, samples composited a ray, rays started late, beside frame 0 (Hints) | none | 180,511, 2.3265, 6,880; frame 0 180,751, 2.3265, 0 | `make top-hint_content` (in `make regress`) | c84ceb5 |
+| encoder issue fraction after fill, hinted content frame (Hints) | 0.90 aimed at | 0.927 | `make top-hint_content` (in `make regress`) | c84ceb5 |
+| pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
+| empty scene with hints, rays a cycle over the frame, beside without (Hints) | 4 | 2.986 and 3.023, missed | `make top-hint_empty_full` (in `make regress`) | d401488 |
+| all-miss frame with hints, ray path rays a cycle (Hints) | 4 | 4.000 | `make test` (`top-hint_miss`) | 522c8b8 |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
 | foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make test` (`top-frame_fov_content`) | 6a8bb01 |
@@ -82,15 +96,15 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | mutant rows killed (Mutants) | none | 44 of 47 | `make mutants` (in `make ci`) | 6a8bb01 |
 | CI time on two cores (Run times) | 30 minutes, at most 60 | 2,572 s, 30 missed, 60 met | `.ci/run` (`make -j8 ci`) | a0ae49c |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
-| whole design, worst slack before buffering (Whole design) | 0 ps or more | -160.0 ps, missed | `make synth` | 328f7b3 |
-| whole design, layout estimate (Whole design) | met | met by 152 ps | `make synth` | 328f7b3 |
-| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 8d2f09a, 328f7b3 |
+| whole design, worst slack before buffering (Whole design) | 0 ps or more | -88.3 ps, missed | `make synth` | e2efbce |
+| whole design, layout estimate (Whole design) | met | met by 31 ps | `make synth` | e2efbce |
+| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 8d2f09a, 328f7b3, 354c2d6, 20bcee6 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
 | netlist with INT8 levels: `reg_access` and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | 328f7b3 |
 
 ## Running the checks
 
-- `make -j8 ci`: the CI, running `lint`, `test`, `elab`, `formal`, `mutants` and `mutants-equiv`.
+- `make -j8 ci`: the CI, running `lint`, `test`, `elab`, `formal` and `mutants`.
 - `.ci/run`: installs missing system packages, stops if a tool is missing, runs `make -j8 ci`.
 - `make lint`: Verilator and slang lint, the register header check and the Verible format check.
 - `make test`: unit testbenches, model tests, the top-level tests of `dv/tests/ftb_ci_tests.txt`,
@@ -103,7 +117,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests,
   the Verilator build with one test, the figures of the whole list, `make coverage` and
   `make assert-probes`, which applies each one-line fault of `dv/tests/cases/ftb_assert_probes.tsv`
-  to a copy of the tree and passes only when the row's test fails with the row's assertion.
+  to a copy of the tree and passes only when the row's test fails with the row's assertion, and
+  `make mutants-equiv`, which takes longer than the CI's time allows.
 - `make top-NAME`, `make unit-NAME`: one top-level test of the list, one unit testbench run.
 - Outside CI: `make synth` (whole design at the slow corner, or `SYNTH_TOP=<unit>`).
 - Outside CI: `make pnr` (every layout of `syn/layouts.txt` and its equivalence), `make pnr-NAME`,
@@ -114,12 +129,33 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 ## Known issues
 
 - The empty scene renders at 3.02 rays a cycle against four: the 256-bit write port bounds a frame
-  at 3.2 pixels a cycle (Foulard-TBR results, Empty scene).
+  at 3.2 pixels a cycle (Foulard-TBR results, Empty scene). With hints written the bound is 81 beats
+  a tile, and at write response latencies of 240 to 320 cycles the third burst of each tile lowers
+  the empty scene to 2.06 rays a cycle (Foulard-TBR results, Hints from the previous frame).
+- `top-hint_empty` fails: on its 2x2-tile empty frame at a long read latency the frame ends only once
+  the hint reader has handed over its last work tiles, which lowers the frame from 2.10 to 1.75 rays
+  a cycle; at 16x16 tiles (`top-hint_empty_full`) the same tail costs 1% (Foulard-TBR results, Hints
+  from the previous frame).
+- At ALPHA_FLOOR 0 the hints skip no sample on the content frame and the pose sequences, only empty
+  grid points (5.5% of those walked) and 0.13% of the content frame's cycles, because every occupied
+  grid point there has a nonzero density (Foulard-TBR results, Hints from the previous frame).
+- The hint reader takes 111 cycles a rate-4 work tile at a 256-cycle read latency, where four rays
+  a cycle need 64, because a rate-4 work tile reads about 5.5 bursts within the 16 outstanding
+  reads; misses never wait, and a rate-4 hit waits only behind its own hint.
+- A miss waits for the hint of a hit in its bundle or in an earlier bundle of its lane's queue,
+  though never for its own (Foulard-TBR architecture, Ray generator).
+- The pole sequence agrees with the float64 model on 98.93% of its pixels at rate 1, hinted or not,
+  and its misses were not examined; the float64 model's hint rule was written from the same
+  specification by the same writer as the bit-accurate one.
+- The hint tests run one seed each; a STALE event in the same cycle as its clearing write is tested
+  in the job unit's testbench only, and a hint register race on a queued frame shows MARGIN only
+  through the second frame's counters (Foulard-TBR results, Limits of the hint tests).
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
-- Before buffering the whole design reads -160.0 ps in the ray generator and is also negative in the
-  ray table, marcher and compositor, and three units alone read negative; the layout estimate meets
-  the clock (Foulard-TBR results, Synthesis).
+- Before buffering the whole design reads -88.3 ps in the ray table (a compositor write's slot bit
+  driving all four lanes' band decoders through one inverter of 42 loads) and is also negative in
+  the marcher and ray generator; the slab test's path that read -160.0 ps now reads +141.0 ps, and
+  the layout estimate meets the clock by 31 ps, down from 152 ps (Foulard-TBR results, Synthesis).
 - The feature store is laid out at 40% utilization with 10 um halos, as global routing stopped at
   50% with 2 um halos (Foulard-TBR results, Layouts).
 - The layouts' inputs have ideal edges and outputs drive one port buffer pin with no wire, so the
