@@ -192,7 +192,7 @@ CI_STRAY  := $(filter-out $(TOP_TESTS),$(CI_TESTS))
 MODEL_CASES := content content_b small empty onebrick miss specials segments sparse term_first term_middle term_last term_inf term_nan \
 	fov_content fov_content_r1all fov_small_off fov_corner fov_far fov_zero fov_r2_below fov_exact fov_odd fov_empty_720 \
 	fov_gaze_b fov_radii_b int8_content int8_mixed int8_scale_ends int8_small int8_small_fp16 \
-	hint_content hint_static hint_margin_max hint_static_floor hint_static_d0 hint_static_refresh hint_soft \
+	hint_content hint_static hint_margin_max hint_static_floor hint_static_d0 hint_static_refresh hint_soft hint_soft_floor \
 	hint_turn10 hint_turn10_d4 hint_turn10_refresh hint_turn30 hint_turn30_d4 hint_turn30_refresh hint_turn100 \
 	hint_turn100_d4 hint_turn100_refresh hint_pole_gaze hint_pole_static hint_fov_to_full hint_full_to_fov hint_miss \
 	hint_empty hint_empty_full hint_edge_1x1 hint_edge_wide hint_edge_tall hint_border_d0 hint_border_d4 hint_past_far hint_dt0 \

@@ -359,11 +359,14 @@ first sample of nonzero alpha, and on the content scene every occupied grid
 point has a nonzero density, so the skipped points are empty ones that the
 marcher would pass over by its occupancy skips. The hints therefore save
 5.5% of the grid points walked and 240 cycles of the frame (0.13%), and no
-sample. No sequence of ``make model-hints`` skips a sample either, the one
-at ALPHA_FLOOR 0x1000 (``hint_static_floor``, 42.93 samples a hit ray with
-and without hints) and the soft medium (``hint_soft``, 43.24) included,
-because the occupancy grids of these scenes hold no occupied point of zero
-alpha in front of a ray's front.
+sample. The sequence at ALPHA_FLOOR 0x1000 (``hint_static_floor``, 42.93
+samples a hit ray with and without hints) and the soft medium at
+ALPHA_FLOOR 0 (``hint_soft``, 43.24) skip none either, because their
+occupancy grids hold no occupied point of zero alpha in front of a ray's
+front. With ALPHA_FLOOR at 0x9000, above the medium's x of 0x8000 a sample
+(``hint_soft_floor``), the medium composites as transparent, the fronts lie
+on the wall, and the hinted frames take 1.00 sample a hit ray against
+163.12 without hints, with every pixel equal (``make model-hints``).
 
 The pose sequences turn the camera about the scene at about 10, 30 and 100
 degrees a second (0.33, 1 and 3.3 degrees a frame at 30 frames a second) on a

@@ -14,7 +14,7 @@ import ftb_model  # noqa: E402
 import run_case  # noqa: E402
 import scene  # noqa: E402
 
-DEFAULT_CASES = ["hint_content", "hint_static", "hint_static_floor", "hint_soft", "hint_pole_gaze",
+DEFAULT_CASES = ["hint_content", "hint_static", "hint_static_floor", "hint_soft", "hint_soft_floor", "hint_pole_gaze",
                  "hint_turn10", "hint_turn30", "hint_turn100", "hint_turn30_d4",
                  "hint_turn100_d4", "hint_turn30_refresh", "hint_turn100_refresh"]
 

@@ -823,6 +823,13 @@ def seq_soft(rng):
     return Sequence(soft_medium_image(rng), sequence(soft_medium_registers(), 10))
 
 
+def seq_soft_floor(rng):
+    # ALPHA_FLOOR above the medium's x of 0x8000 a sample makes the medium transparent, so the
+    # fronts lie on the wall and the hinted rays skip the medium's samples
+    regs = soft_medium_registers() + [("ALPHA_FLOOR", 0x9000)]
+    return Sequence(soft_medium_image(rng), sequence(regs, 4))
+
+
 def gaze_near():
     return fov_registers((32, 32), (40, 100))
 
@@ -947,6 +954,7 @@ SEQUENCES = {
     "hint_static_d0": static_sequence(count=3, dilate=0),
     "hint_static_refresh": static_sequence(count=4, refresh=2, phase=lambda k: k),
     "hint_soft": seq_soft,
+    "hint_soft_floor": seq_soft_floor,
     "hint_pole_gaze": seq_pole_gaze,
     "hint_pole_static": seq_pole_static,
     "hint_fov_to_full": fov_switch(True),

@@ -136,10 +136,11 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   the hint reader has handed over its last work tiles, which lowers the frame from 2.10 to 1.75 rays
   a cycle; at 16x16 tiles (`top-hint_empty_full`) the same tail costs 1% (Foulard-TBR results, Hints
   from the previous frame).
-- The hints skip no sample on any test scene, the soft medium and a nonzero ALPHA_FLOOR included,
-  only empty grid points (5.5% of those walked on the content frame) and 0.13% of the content
-  frame's cycles, because no occupied point of zero alpha lies in front of a ray's front there; no
-  scene shows the saving the feature is for (Foulard-TBR results, Hints from the previous frame).
+- On the content frame and the pose sequences the hints skip no sample, only empty grid points
+  (5.5% of those walked on the content frame, 0.13% of its cycles), because no occupied point of
+  zero alpha lies in front of a ray's front there; only the soft medium with ALPHA_FLOOR above its
+  density shows the saving (1.00 sample a hit ray against 163.12) (Foulard-TBR results, Hints from
+  the previous frame).
 - The hint reader takes 111 cycles a rate-4 work tile at a 256-cycle read latency, where four rays
   a cycle need 64, because a rate-4 work tile reads about 5.5 bursts within the 16 outstanding
   reads; misses never wait, and a rate-4 hit waits only behind its own hint.
