@@ -91,15 +91,6 @@ module ftb_job_queue
     return (int'(offset) / 4) % WORDS_PER_BEAT;
   endfunction
 
-  // the overlap rule at full width, for the checks only
-  function automatic logic overlap_of(logic [1:0] read_write, logic [AXI_ADDR_W-1:0] base,
-                                      logic [AXI_ADDR_W-1:0] prev_base, logic [TILES_W-1:0] width,
-                                      logic [TILES_W-1:0] height);
-    logic [AXI_ADDR_W:0] distance;
-    distance = (base > prev_base) ? base - prev_base : prev_base - base;
-    return (&read_write) && (distance < (AXI_ADDR_W + 1)'(HINT_TILE_BYTES) * width * height);
-  endfunction
-
   // registers
   logic enable_q;
   desc_version_e format_q;
@@ -598,7 +589,7 @@ module ftb_job_queue
       malformed_q == (bad_q || (scale_bad_q && (format_q >= DESC_VERSION_INT8)) || (hint_bad_q && (format_q == DESC_VERSION_HINT))))
   `FTB_ASSERT(
       hint_check_settled,
-      state_q == QueueCheck |-> hint_overlap == overlap_of(
+      state_q == QueueCheck |-> hint_overlap == hint_overlap_of(
       {desc_q.hint_read, desc_q.hint_write}, {desc_q.hint_base[AXI_ADDR_W-1:12], 12'h000},
       {desc_q.prev_hint_base[AXI_ADDR_W-1:12], 12'h000}, desc_q.width_tiles, desc_q.height_tiles
       ) && (tiles_product_q == TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles)) && hint_address_bad_q == |{desc_q.hint_base[11:0], desc_q.prev_hint_base[11:0]})

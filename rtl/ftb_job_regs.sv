@@ -151,15 +151,6 @@ module ftb_job_regs
   localparam logic [WORD_W-1:0] W_DQ_CONS = REG_DQ_CONS[APB_ADDR_W-1:2];
   localparam logic [WORD_W-1:0] W_HINT_STATUS = REG_HINT_STATUS[APB_ADDR_W-1:2];
 
-  // the overlap rule at full width, for the checks only
-  function automatic logic overlap_of(logic [1:0] read_write, logic [AXI_ADDR_W-1:0] base,
-                                      logic [AXI_ADDR_W-1:0] prev_base, logic [TILES_W-1:0] width,
-                                      logic [TILES_W-1:0] height);
-    logic [AXI_ADDR_W:0] distance;
-    distance = (base > prev_base) ? base - prev_base : prev_base - base;
-    return (&read_write) && (distance < (AXI_ADDR_W + 1)'(HINT_TILE_BYTES) * width * height);
-  endfunction
-
   // apb
   logic access;
   logic first_access;
@@ -674,7 +665,7 @@ module ftb_job_regs
   `FTB_ASSERT(apb_setup_captured, first_access |-> (paddr_q == paddr_i) && (pwrite_q == pwrite_i))
   `FTB_ASSERT(cfg_held_between_starts, !frame_accept_i |=> $stable(cfg_o))
   `FTB_ASSERT(hint_read_not_stale, frame_accept_i && hint_stale_i |=> !cfg_o.hint_read)
-  `FTB_ASSERT(hint_overlap_settled, start_req_q |-> hint_overlap_q == overlap_of(
+  `FTB_ASSERT(hint_overlap_settled, start_req_q |-> hint_overlap_q == hint_overlap_of(
                                     {hint_read_q, hint_write_q}, cfg_d.hint_base,
                                     cfg_d.prev_hint_base, width_tiles_q, height_tiles_q))
   `FTB_ASSERT_KNOWN(pready_known, pready_o)

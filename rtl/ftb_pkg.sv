@@ -551,4 +551,14 @@ package ftb_pkg;
     logic [SKIP_W-1:0]              hint_skipped;
   } perf_event_t;
 
+  // overlap of the read and written hint surfaces at full width, the reference of the job
+  // unit's pipelined checks
+  function automatic logic hint_overlap_of(logic [1:0] read_write, logic [AXI_ADDR_W-1:0] base,
+                                           logic [AXI_ADDR_W-1:0] prev_base,
+                                           logic [TILES_W-1:0] width, logic [TILES_W-1:0] height);
+    logic [AXI_ADDR_W:0] distance;
+    distance = (base > prev_base) ? base - prev_base : prev_base - base;
+    return (&read_write) && (distance < (AXI_ADDR_W + 1)'(HINT_TILE_BYTES) * width * height);
+  endfunction
+
 endpackage
