@@ -720,9 +720,7 @@ in the CI run of commit 6a8bb01: 44 of the 47 rows killed. Rows m36 to m41
 were chosen for foveated ray generation rather than drawn, and m42 to m51
 were drawn later from the ray generator, the writeback and the job block.
 The other three, m12, m24 and m42, survived and were waived as
-equivalent, each proved by ``make mutants-equiv`` (Yosys's sequential
-equivalence by induction over paired registers, m24 with the AXI read
-buffers at 2 beats).
+equivalent, each proved by ``make mutants-equiv`` (see below).
 
 Rows m52 to m86 were drawn afterwards, from the camera stage in place of
 m42 and from the files of the encoder, the FP16 units, the exp2 unit, the
@@ -749,12 +747,21 @@ their own at commit f7c1716 (``dv/mutants/run.sh m87 m88 m89 m90 m91
 m92``), all six were killed by ``unit-level_engine`` and
 ``unit-job_queue-1``, with both tests passing unmutated.
 
-m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy: eqy
-cuts both designs at the matched valid register that guards the mutated one
-and fails the partition (``dv/mutants/README.rst``); mcy was not tried. m24
-is proved with the AXI read buffers at 2 beats, because both full-size runs
-gave no result. The proofs take registers without reset to power up alike in
-both copies.
+``make mutants-equiv`` proves the waived and replaced rows with eqy, each
+partition by ABC's PDR through SymbiYosys, and counts a row as proved only
+when eqy passes every partition. eqy's SAT strategy is not used, because it
+passed a copy of m24 that is not equivalent. Run at commit 894ac1c on the
+loaded machine, it proved m12 (322 s), m42, m56 (327 s), m61, m63, m73, m79
+and m84, each in 26 to 80 s otherwise, and each job file failed on a copy
+mutated into a design that is not equivalent. m24 then failed on the AXI
+unit's hint read data, which the unit now drives from its read data
+register, so the row differs at that port in cycles without a read valid.
+Its proof now compares that port under its valid (``ftb_equiv_axi.sv``), as
+m12's compares the compositor's read tag, because the hint reader writes its
+beat buffer only under the valid. m24 is proved with the AXI read buffers at
+2 beats, because at full size its 607 partitions did not finish in 25
+minutes. The whole run takes about 20 minutes, so it runs in ``make
+regress`` rather than the CI.
 
 Limits of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
