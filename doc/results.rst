@@ -458,6 +458,20 @@ tile reads about 5.5 bursts, and the 16 outstanding reads of the AXI
 manager hold the reader to that pace. Misses never wait for their hints,
 and hits at rate 4 are held by their samples, not by the ray path.
 
+The hint tests of the regression list were run one make target each on a
+machine shared with other runs. At commit c84ceb5 ``top-hint_fixed``,
+``top-hint_fixed_floor``, ``top-hint_pose``, ``top-hint_edges`` and
+``top-hint_edges_size`` passed, every frame bit-exact and every frame at a
+fixed pose equal to its first, and ``top-hint_empty`` failed as described
+above. ``top-hint_content`` passed at c84ceb5, ``top-hint_empty_full`` at
+d401488, ``top-hint_fov_switch`` on the tree of d401488 and
+``top-hint_fixed_medium``, with ``hint_soft_floor``, on the tree of its
+commit. The error, queue and reset tests (``top-hint_overlap``,
+``top-hint_read_error``, ``top-hint_malformed``, ``top-hint_write_error``,
+``top-reset_hint_frame``, ``top-queue_versions_hint``,
+``top-hint_reg_race``) passed on the tree as integrated, before their last
+edits of comments and of a helper's name.
+
 Limits of the hint tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
