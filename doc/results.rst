@@ -465,8 +465,7 @@ machine shared with other runs. At commit c84ceb5 ``top-hint_fixed``,
 fixed pose equal to its first, and ``top-hint_empty`` failed as described
 above. ``top-hint_content`` passed at c84ceb5, ``top-hint_empty_full`` at
 d401488, ``top-hint_fov_switch`` on the tree of d401488 and
-``top-hint_fixed_medium``, with ``hint_soft_floor``, on the tree of its
-commit. The error, queue and reset tests (``top-hint_overlap``,
+``top-hint_fixed_medium``, with ``hint_soft_floor``, at 237c000. The error, queue and reset tests (``top-hint_overlap``,
 ``top-hint_read_error``, ``top-hint_malformed``, ``top-hint_write_error``,
 ``top-reset_hint_frame``, ``top-queue_versions_hint``,
 ``top-hint_reg_race``) passed on the tree as integrated, before their last
