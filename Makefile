@@ -19,7 +19,7 @@ ci:
 	$(MAKE) mutants
 
 regress:
-	$(MAKE) test-unit test-model test-top-all test-verilator
+	$(MAKE) FTB_MODEL_LONG=1 test-unit test-model test-top-all test-verilator
 	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
 	$(MAKE) coverage
 	$(MAKE) assert-probes
@@ -168,8 +168,10 @@ model-hints:
 	$(PYTHON) dv/model/hint_report.py > $(BUILD)/model/hints.log
 	cat $(BUILD)/model/hints.log
 
+FTB_MODEL_LONG ?=
+
 test-model:
-	$(PYTHON) -m unittest discover -s dv/model
+	FTB_MODEL_LONG=$(FTB_MODEL_LONG) $(PYTHON) -m unittest discover -s dv/model
 	mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/check_float.py --case content > $(BUILD)/model/float_check.log
 	cat $(BUILD)/model/float_check.log

@@ -22,6 +22,10 @@ from ftb_model import ONE  # noqa: E402
 HERE = os.path.dirname(os.path.abspath(__file__))
 MLP_C = os.path.join(HERE, "..", "tb", "ftb_mlp_func.c")
 
+# sequences of many frames, which make regress runs and the CI leaves out for its time
+long_test = unittest.skipUnless(os.environ.get("FTB_MODEL_LONG"),
+                                "long sequence, run by make regress (FTB_MODEL_LONG=1)")
+
 
 def h(value):
     return fp16.from_float(value)
@@ -1912,6 +1916,7 @@ class HintedFrameTest(unittest.TestCase):
         self.assertTrue(np.array_equal(frame.depth, plain.depth), what)
         self.assertTrue(np.array_equal(frame.hint, plain.hint), what)
 
+    @long_test
     def test_fixed_pose_equals_unhinted(self):
         found, frames = sequence_frames("hint_static")
         view = ftb_model.Scene(found.image)
@@ -1936,6 +1941,7 @@ class HintedFrameTest(unittest.TestCase):
         config.alpha_floor = 0
         self.assertFalse(np.array_equal(ftb_model.render(config, view).rgba, frames[1].rgba))
 
+    @long_test
     def test_soft_medium(self):
         found, frames = sequence_frames("hint_soft")
         view = ftb_model.Scene(found.image)
@@ -1943,6 +1949,7 @@ class HintedFrameTest(unittest.TestCase):
             self.assert_same(frame, unhinted_frame(frame, view), k)
         self.assertGreater(frames[1].counts["hint_skipped"], 40 * frames[1].counts["hits"])
 
+    @long_test
     def test_termination_hints_creep_into_soft_medium(self):
         # hints from the termination t in place of the front: each frame starts further
         # into the medium and the image drifts from the unhinted one
@@ -1990,6 +1997,7 @@ class HintedFrameTest(unittest.TestCase):
             if count and hinted.samples["k"][a] == first[ray]:
                 self.assertTrue(hinted.samples["contact"][a])
 
+    @long_test
     def test_float_model_takes_the_same_starts(self):
         found, frames = sequence_frames("hint_static")
         view = ftb_model.Scene(found.image)
@@ -2048,6 +2056,7 @@ class HintCaseTest(unittest.TestCase):
         self.assertTrue(np.all(hinted.acc["used"][started] == 1))
         self.assertTrue(np.all(hinted.acc["terminated"][started]))
 
+    @long_test
     def test_every_sequence_builds(self):
         names = run_case.main.__module__ and list(scene.SEQUENCES)
         self.assertIn("hint_turn100_refresh", names)

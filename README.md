@@ -114,7 +114,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - `make formal`: the proofs and cover runs of `dv/formal`; `make formal-prove` the proofs alone.
 - `make mutants`: each test bug of `dv/mutants/mutants.tsv` on a copy of the tree with its test;
   `make mutants-equiv` proves the waived and replaced rows equivalent.
-- `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests,
+- `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests
+  with the model's long hint sequences, which the CI skips,
   the Verilator build with one test, the figures of the whole list, `make coverage` and
   `make assert-probes`, which applies each one-line fault of `dv/tests/cases/ftb_assert_probes.tsv`
   to a copy of the tree and passes only when the row's test fails with the row's assertion, and
