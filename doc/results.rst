@@ -618,6 +618,11 @@ Run times
      - two (``taskset -c 0,1``)
      - 2,572 s (43 minutes), passed
      - a0ae49c
+   * - CI with hints, from a clean clone with an empty HOME, other runs on the other cores
+     - ``.ci/run``
+     - two (``taskset -c 0,1``)
+     - over 60 minutes, the lint and test stages not ended at 60 (the model tests 1,786 s of them)
+     - a589d3b
    * - regression, from a clean clone
      - ``taskset -c 0,1 make -j2 regress``
      - two
@@ -685,6 +690,12 @@ the two that the CI runs.
 
 Coverage
 ~~~~~~~~
+
+Coverage was not measured on the trees with INT8 levels or with hints. Their
+runs of ``make coverage``, with the INT8 and hint tests and the hint reader's
+unit test in the set, were stopped before their end, the last at commit
+e2efbce after 18 of its 42 top-level runs, for the session's time. The
+figures below are the last complete run.
 
 ``make coverage``, run by ``make regress`` at commit 6a8bb01 on 26
 top-level tests from a random start and 16 unit test runs (the Top-level

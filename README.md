@@ -226,14 +226,16 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   their end; their pointers wrap at 30 and never do.
 - The encoder cause counters count a bin as closed only from the cycle after it fills, ages or
   closes early, so that cycle counts as OPEN.
-- Coverage was not measured on the tree with INT8 levels: the INT8 tests joined the coverage set and
-  three cover points were added (ERR_SCALE, INT8 frames from the registers and the queue), but the
-  run was stopped before its end, so the figures are those of 6a8bb01.
+- Coverage was not measured on the tree with INT8 levels or with hints: the INT8 and hint tests and
+  the hint reader's unit test joined the coverage set, and three cover points were added (ERR_SCALE,
+  INT8 frames from the registers and the queue), but every run on those trees was stopped before its
+  end, so the figures are those of 6a8bb01, and no cover point was added for the hints.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. Its run on the final
-  tree, with the assertions of every module and rows m87 to m92, did not end before the session
-  did (Foulard-TBR results, Run times).
+- `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. With hints it runs over
+  the 60 allowed: at a589d3b, on two cores beside other runs, its lint and test stages had not ended
+  after 60 minutes, 30 of them in the model tests, whose long hint sequences have since moved to
+  `make regress` (Foulard-TBR results, Run times).
 - The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
   (Foulard-TBR results, Gate-level simulation).
 - The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
