@@ -621,7 +621,7 @@ Run times
    * - CI with hints, from a clean clone with an empty HOME, other runs on the other cores
      - ``.ci/run``
      - two (``taskset -c 0,1``)
-     - over 60 minutes, the lint and test stages not ended at 60 (the model tests 1,786 s of them)
+     - over 60 minutes: the lint and test stages 3,917 s (the model tests 1,786 s of them), the rest not timed to its end
      - a589d3b
    * - regression, from a clean clone
      - ``taskset -c 0,1 make -j2 regress``

@@ -233,9 +233,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
 - `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. With hints it runs over
-  the 60 allowed: at a589d3b, on two cores beside other runs, its lint and test stages had not ended
-  after 60 minutes, 30 of them in the model tests, whose long hint sequences have since moved to
-  `make regress` (Foulard-TBR results, Run times).
+  the 60 allowed: at a589d3b, on two cores beside other runs, its lint and test stages took 65
+  minutes, 30 of them in the model tests, whose long hint sequences have since moved to `make
+  regress`, and the whole run was not timed to its end (Foulard-TBR results, Run times).
 - The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
   (Foulard-TBR results, Gate-level simulation).
 - The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
