@@ -81,7 +81,15 @@ module ftb_cover
 
     // compositor
     input logic        sample_in_i,
-    input mlp_result_t result_i
+    input mlp_result_t result_i,
+
+    // hints
+    input frame_cfg_t cfg_i,
+    input logic       hint_stale_i,
+    input logic       hint_idle_i,
+    input logic       hint_write_error_i,
+    input logic       hinted_i,
+    input logic       floored_i
 );
 
   localparam logic [FP16_W-1:0] Fp16Inf = 16'h7C00;
@@ -219,8 +227,43 @@ module ftb_cover
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) frame_done_i && !queue_frame_i && int8_any);
   int8_queued_frame :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) frame_done_i && queue_frame_i && int8_any);
+  irq_err_hint_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) irq_set_i[IRQ_ERR_HINT_OVERLAP]);
+  irq_err_hint_read :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) irq_set_i[IRQ_ERR_HINT_READ]);
   irq_output_rise :
   cover property (@(posedge clk_i) disable iff (!rst_sync_ni) $rose(irq_i));
+
+  // frames with hints
+  hint_read_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_done_i && !queue_frame_i && cfg_i.hint_read);
+  hint_write_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_done_i && cfg_i.hint_write && !cfg_i.hint_read);
+  hint_read_write_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_done_i && cfg_i.hint_read && cfg_i.hint_write);
+  hint_queued_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_done_i && queue_frame_i && (cfg_i.hint_read || cfg_i.hint_write));
+  hint_fov_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_done_i && cfg_i.hint_read && cfg_i.fov_enable);
+  hint_ray_ahead :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) hinted_i);
+  hint_miss_while_reading :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      |(const_px_valid_i & const_px_ready_i) && cfg_i.hint_read && !hint_idle_i);
+  hint_floor_transparent :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) floored_i);
+  hint_write_error_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni) hint_write_error_i && !hint_stale_i);
+  hint_stale_start :
+  cover property (@(posedge clk_i) disable iff (!rst_sync_ni)
+      frame_accept_i && hint_stale_i);
+  hint_reset_reader_busy :
+  cover property (@(posedge clk_i) (rst_ni && rst_sync_ni && !hint_idle_i) ##1 !rst_ni);
 
   // errors without a status bit
   err_apb_unlisted :
@@ -427,5 +470,11 @@ bind ftb_top ftb_cover u_cover (
     .slot_valid_i(u_tagmgr.slot_valid),
     .slot_next_i(u_tagmgr.slot_next),
     .sample_in_i(u_compositor.entry_token_q.valid && u_compositor.entry_token_q.sample),
-    .result_i(u_compositor.entry_q.result)
+    .result_i(u_compositor.entry_q.result),
+    .cfg_i(cfg),
+    .hint_stale_i(u_job.hint_stale_q),
+    .hint_idle_i(hint_idle),
+    .hint_write_error_i(hint_write_error),
+    .hinted_i(perf_hinted != '0),
+    .floored_i(u_compositor.floor_a_q && u_compositor.attenuation != ftb_pkg::ONE_Q1_23)
 );
