@@ -61,13 +61,19 @@ UNIT_TESTS := ram fifo fp16 encoder level_engine marcher-1 marcher-2 raytable-1 
 
 test-unit: $(addprefix $(BUILD)/unit/,$(addsuffix .pass,$(UNIT_TESTS)))
 
-# build/unit/NAME.pass runs unit-NAME and build/top/NAME.pass runs top-NAME, each with its own log
+# build/unit/NAME.pass runs unit-NAME and build/top/NAME.pass runs top-NAME, each with its own log;
+# a failure listed in KNOWN_FAIL_LIST is reported and leaves NAME.known-fail instead of stopping make
+KNOWN_FAIL_LIST := dv/tests/ftb_known_failures.txt
+KNOWN_FAIL      := $(shell awk '!/^\#/ && NF { print $$1 }' $(KNOWN_FAIL_LIST))
+
 $(BUILD)/%.pass: FORCE
 	@mkdir -p $(@D)
 	@echo "$(subst /, ,$*)"
+	@rm -f $@ $(BUILD)/$*.known-fail
 	@$(MAKE) --no-print-directory $(subst /,-,$*) > $(BUILD)/$*.log 2>&1 \
-		|| { tail -30 $(BUILD)/$*.log; echo "FAIL $(subst /, ,$*)"; exit 1; }
-	@touch $@
+		&& touch $@ || { tail -30 $(BUILD)/$*.log; echo "FAIL $(subst /, ,$*)"; \
+		test -n "$(filter $(subst /,-,$*),$(KNOWN_FAIL))" || exit 1; \
+		echo "known failure $(subst /,-,$*), listed in $(KNOWN_FAIL_LIST)"; touch $(BUILD)/$*.known-fail; }
 
 unit-ram:
 	$(call sim_run,+incdir+rtl rtl/ftb_ram_sp.sv rtl/ftb_ram_1r1w.sv dv/unit/prims/tb_ram.sv,tb_ram,1,)

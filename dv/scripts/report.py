@@ -101,6 +101,8 @@ def main():
     for name in sorted(set(found) - shown):
         value, test, failed = found[name]
         print(f"  {name:34s} {value:9.4f}  [{test}{', test failed' if failed else ''}]")
+    for path in sorted(build.rglob("*.known-fail")):
+        print(f"  known failure {make_target(path.with_suffix('.log'), build)} (dv/tests/ftb_known_failures.txt)")
     if problems:
         sys.exit("report incomplete:\n  " + "\n  ".join(problems))
 
