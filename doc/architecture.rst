@@ -284,7 +284,8 @@ the counters one cycle late. PERF_CYCLES adds FRAME_BUSY as registered, and
 every other counter runs from one frame start to the next. The encoder cause
 counters are shadowed by running counts from the first issue of the frame,
 copied out at every issue, so that the cycles after the last issue never
-reach them. The lane counters add while FRAME_BUSY is set, as registered.
+reach them. A bin counts as closed only from the cycle after it fills, ages
+or closes early, so that cycle counts as OPEN. The lane counters add while FRAME_BUSY is set, as registered.
 PERF_BIN_PEAK follows the sample count of every bin closed by age or early.
 
 ``ftb_job_loader`` issues one 16-beat read a cycle while it has read
@@ -311,7 +312,9 @@ descriptor's foveation words and its LEVEL words whole are placed into the
 fetched copy with the other fields, and ``ftb_job_queue`` drops what the
 version in DQ_CTRL.FORMAT does not read as it presents the copy to the
 shadow copies. Below version 1 foveation is off with a zero gaze and radii,
-and below version 2 every level is FP16 with SCALE at its reset value. With
+and below version 2 every level is FP16 with SCALE at its reset value
+(0x3C00). The specification leaves the gaze, radii and SCALE of such a frame
+free. With
 LATE_GAZE set from version 1 it presents the live FOV_GAZE and FOV_RADII
 registers instead, so the accept cycle latches them as they stand before
 any write completing in it.
@@ -333,7 +336,8 @@ check. They are kept that way because the path meets the clock with the port
 delays of the constraints when the unit is synthesized alone: the loader's
 length to ``scene_ar_ready_o`` is the latest path of the layout estimate,
 met with 147 ps to spare with the hint client added (``make synth
-SYNTH_TOP=ftb_axi`` at commit 8da7e36).
+SYNTH_TOP=ftb_axi`` at commit 8da7e36). The slices' data registers are not
+reset, only their valids.
 
 The hint reader is a fourth read client. It has no data buffer in
 ``ftb_axi``, because the reader reserves room in its own beat buffer before
@@ -437,8 +441,8 @@ t_far and the select. A stage after the lanes forms the bundle's hint counts,
 and the bundle enters a 16-entry queue with credits of its own, from which
 the direction and reciprocal arrays are read. The output buffer holds 128
 entries, because the credit round trip now exceeds 64 cycles, in the same
-15 register-file macros. Rays take about 12 cycles more from issue to
-handover, at the same rate.
+15 register-file macros. By the stage count, rays take about 12 cycles
+more from issue to handover, at the same rate.
 
 Each lane holds up to two hints and a debt counter of 22 bits, enough for a
 whole frame. A ray that needs no hint (a miss, or every ray when the frame
@@ -787,7 +791,7 @@ open or holds a different deadline. One entry leaves the head per cycle,
 either stale or closing by age. A live entry therefore reaches the head by
 its deadline, and the queue never holds more than
 NumBins + AgeLimit / BinDepth entries (80). The array is rounded up to a
-power of two. An early close takes the bin in the oldest-bin register, so it
+power of two (128). An early close takes the bin in the oldest-bin register, so it
 needs no search of the bins and pops the entry as an age close does.
 
 The early close feeds the encoder from the open bins once nothing closed is
@@ -864,7 +868,8 @@ and one array of 29 or more entries would pass the 16,384 bits that
 synthesis builds from flops. The buffer is therefore held as two queues that
 push and pop together, one of the 512 feature bits (15,872 bits) and one of
 the tag, t and delta (1,891 bits), and the encoder asserts that their counts
-stay equal.
+stay equal. The synthesis read warns that a read of these 31-entry queues
+could pass their end. Their pointers wrap at 30 and never do.
 Every FP16 multiply and add takes three stages. A multiply registers three
 partial products of the significands with the operand classes, then their
 sum, and then rounds and normalizes. An add registers the larger operand
@@ -1002,7 +1007,9 @@ its flag is set. The flag is set by the update that makes the slot ready or
 accounted, which takes a count in the cycle it arrives and a response or
 hand-back one cycle later, so the bound from the event is 1,090 cycles. The
 ready queue and ``seg_done`` always take the output, so the bound holds
-whatever the other slots do. The head of the ready queue reaches
+whatever the other slots do. The bound is tested by the drain's own
+testbench (``unit-tagmgr-drain``), and the tag manager's testbench models a
+compositor that holds one picked slot at a time. The head of the ready queue reaches
 ``pick_o`` through a two-entry skid buffer, so the queue's pop does not wait
 for ``pick_ready``.
 
@@ -1039,7 +1046,8 @@ latency). It waits one cycle from the pick to its first read and 18 cycles
 from its last read until it is free again, 15 cycles of overhead a pick-up
 beyond its reads. One sample a cycle therefore needs
 contexts >= 4 x (1 + 3.75 / S), which is 7.7 at the content frame's 4.07
-samples a pick-up, so the 16 contexts leave a factor of two.
+samples a pick-up (``top-frame_content``, commit not recorded), so the 16
+contexts leave a factor of two.
 
 A sample is composited unless its context has terminated. A composited
 sample whose new T is below T_THRESH terminates the context, which then
@@ -1302,9 +1310,13 @@ The helper invariants state the following:
        range.
 
 The figures below were measured by ``make formal`` (eight tasks, six at a
-time) on a shared machine. The whole target took 7 minutes. The tag manager
-and binner rows come from later runs of their own tasks, one at a time
-(``FORMAL_TASKS``), on a more heavily loaded machine.
+time) on a shared machine and recorded at commit 79421be. The whole target
+took 7 minutes. The tag manager and binner rows come from later runs of
+their own tasks, one at a time (``FORMAL_TASKS``), on a more heavily loaded
+machine, recorded at commit ff23c46. Since then the compositor has gained
+ALPHA_FLOOR and the ray table the ray's front. The latest pass of ``make
+formal``, with all eight tasks, is that of the CI run of commit d918599, on
+that RTL, and its task times were not recorded.
 
 .. list-table::
    :header-rows: 1
