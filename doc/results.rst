@@ -149,7 +149,8 @@ sparse frame from 0.413 to 0.659 in the binner's own runs, and the encoder's
 deeper pipeline, merged after them, brought the second seed back to 0.836.
 With the early close, most of the loss on the second seed is cycles with no
 sample in the binner, while the marcher's first-segment requests wait about
-2,500 cycles on average.
+2,500 cycles on average. The binner's runs and the wait of the first-segment
+requests have no recorded commit.
 
 Agreement with the float64 model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,6 +274,10 @@ d34e9f1, whose RTL, model and testbench are those of c5fe248.
      - 3,178, 201 and 6,373
      - same
 
+The INT8 content frame has 100.0% of its pixels within 2^-8 of the float64
+model, against a target of at least 99% (``test-model``, in the CI run of
+commit a0ae49c).
+
 On the one-brick frame every bin closed early (4,328 bins,
 ``top-frame_onebrick`` on the tree of c5fe248), and the sparse frame
 (``top-frame_sparse``, same run) closed all 166 of its bins early.
@@ -292,8 +297,8 @@ in 3,754 cycles).
 does, so it shares that test's limit (see Limits of the foveation tests).
 Its LEVEL writes change the resolution of the lowest INT8 level and give
 it a scale exponent field of 0. The change of resolution alters the image
-of ``int8_small`` in both readings, which was checked with the model
-outside the test. How the block would render a queued frame that took the
+of ``int8_small`` in both readings, which was seen with the model outside
+any make target. How the block would render a queued frame that took the
 exponent field of 0 is not defined.
 
 ``top-int8_scale`` refuses scales on one INT8 level and accepts them on one
@@ -315,7 +320,8 @@ twice at the same pose, frame 0 writing hints and frame 1 reading them and
 writing its own, with ALPHA_FLOOR 0. Both frames match the model bit for
 bit, and frame 1 equals frame 0. The columns were printed by
 ``make top-hint_content`` (in ``make regress``) at commit c84ceb5, and the
-float64 agreement by ``make model-hints``.
+float64 agreement by ``make model-hints``, whose figures for this frame and
+the pose sequences were recorded at commit e2efbce.
 
 .. list-table::
    :header-rows: 1
@@ -429,21 +435,21 @@ d401488) gives rays a cycle without and with hints:
      - 3.112 and 3.074
      - 3.023 and 2.986
      - 3.045 and 3.006
-   * - 240 to 320, 1 to 4 cycles
+   * - 250 to 300, 1 to 4 cycles
      - 3.109 and 3.070
      - 3.020 and 2.982
      - 3.041 and 3.002
-   * - 240 to 320, 240 to 320 cycles
+   * - 250 to 300, 250 to 300 cycles
      - 2.916 and 2.139
      - 2.800 and 2.058
      - 3.041 and 3.003
 
 The write bound of a frame writing hints is 81 beats a tile. At write
-response latencies of 240 to 320 cycles the third burst of every tile holds
+response latencies of 250 to 300 cycles the third burst of every tile holds
 the write channel below that bound, as the design review's finding on hint
 traffic predicts above about 189 cycles. The all-miss frame
-(``top-hint_miss``) keeps 4.000 rays a cycle in the ray table with hints on
-at every latency. On the 2x2-tile empty frame of ``top-hint_empty`` the
+(``top-hint_miss``, commit of the run not recorded) keeps 4.000 rays a
+cycle in the ray table with hints on at every latency. On the 2x2-tile empty frame of ``top-hint_empty`` the
 frame takes 1.750 rays a cycle with hints at a long read latency against
 2.103 without, because the frame ends only when the hint reader has handed
 over the hints of its last work tiles, and on four work tiles that tail
@@ -469,7 +475,11 @@ d401488, ``top-hint_fov_switch`` on the tree of d401488 and
 ``top-hint_read_error``, ``top-hint_malformed``, ``top-hint_write_error``,
 ``top-reset_hint_frame``, ``top-queue_versions_hint``,
 ``top-hint_reg_race``) passed on the tree as integrated, before their last
-edits of comments and of a helper's name.
+edits of comments and of a helper's name, at no recorded commit. Of these,
+``top-hint_overlap``, ``top-hint_read_error`` and ``top-hint_malformed`` are
+in the CI set, and they passed in the CI run of commit d918599, as did
+``top-hint_pole`` and ``top-hint_miss``. ``top-hint_pose_30`` and
+``top-hint_pose_100`` have no recorded run.
 
 Limits of the hint tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -490,7 +500,7 @@ reads a small aligned surface, so none of its failing bursts is split at a
 4 KiB boundary. ``top-hint_overlap`` runs on the empty scene, where hints
 cannot change the image, and its expected hint surface of zeros follows
 from the specification rather than from a model file. ``top-reset_hint_frame``
-slows its hint reads to 1,000 to 1,200 cycles, because at 240 to 320 cycles
+slows its hint reads to 1,000 to 1,200 cycles, because at 250 to 300 cycles
 the reader had fetched every hint of its 4x4-tile frame before the first MLP
 request.
 
@@ -649,7 +659,7 @@ every module, the port checks of ``ftb_top`` and rows m87 to m92, shared its
 two cores with other runs for its first 24 minutes. In it the simulator
 twice restarted a test at a slower level after an internal fault
 (``top-frame_int8_mixed`` and ``top-queue_late_gaze``), which no other run
-showed, and it had not ended when the session did. On the same tree every
+showed, and it was stopped before its end. On the same tree every
 unit test and every top-level test of the list passed (``make
 test-unit test-top-all``), as did ``make lint``, ``make elab``, ``make
 formal``, ``make mutants-equiv`` and ``make mutants`` (87 rows, 81 killed,
@@ -694,7 +704,7 @@ Coverage
 Coverage was not measured on the trees with INT8 levels or with hints. Their
 runs of ``make coverage``, with the INT8 and hint tests and the hint reader's
 unit test in the set, were stopped before their end, the last at commit
-e2efbce after 18 of its 42 top-level runs, for the session's time. The
+e2efbce after 18 of its 42 top-level runs, for lack of time. The
 figures below are the last complete run.
 
 ``make coverage``, run by ``make regress`` at commit 6a8bb01 on 26
@@ -717,7 +727,10 @@ Formal proofs
 ``make formal``: the ordering, ownership and age rules are proved unbounded,
 by k-induction at the small sizes, for the tag manager (induction length 4),
 the compositor (4), the binner (3) and the ray table (3), each with its
-cover run, in 7 minutes with the eight tasks run six at a time. Each
+cover run. The latest pass is that of the CI run of commit d918599, on the
+RTL with ALPHA_FLOOR and the ray's front. Its task times were not recorded,
+and the 7 minutes of the eight tasks run six at a time were recorded at
+commit 79421be (Foulard-TBR architecture, Formal proofs). Each
 assumption a harness makes of a neighbor is an assertion of that neighbor's
 harness, or is listed in the Foulard-TBR architecture (Formal proofs) with
 its status.
@@ -739,12 +752,20 @@ MLP answers only tags it holds, are assumed and not proved.
 Mutants
 ~~~~~~~
 
-``make mutants`` (the deliberate test bugs of ``dv/mutants/mutants.tsv``),
-in the CI run of commit 6a8bb01: 44 of the 47 rows killed. Rows m36 to m41
-were chosen for foveated ray generation rather than drawn, and m42 to m51
-were drawn later from the ray generator, the writeback and the job block.
-The other three, m12, m24 and m42, survived and were waived as
-equivalent, each proved by ``make mutants-equiv`` (see below).
+The last full run of ``make mutants`` (the deliberate test bugs of
+``dv/mutants/mutants.tsv``) with its counts recorded is that at commit
+a8e6676 (see Run times): 81 of the 87 rows killed, m12 and m24 waived, and
+m42, m61, m73 and m84 surviving as replaced rows. The table now holds 103
+rows. Rows m93 to m110 were added after that run and ran on their own
+(Mutation check, Results), and no count of a full run of the 103 rows is
+recorded.
+
+An earlier full run, in the CI run of commit 6a8bb01, killed 44 of the 47
+rows of the table then. Rows m36 to m41 were chosen for foveated ray
+generation rather than drawn, and m42 to m51 were drawn later from the ray
+generator, the writeback and the job block. The other three, m12, m24 and
+m42, survived and were waived as equivalent, each proved by ``make
+mutants-equiv`` (see below).
 
 Rows m52 to m86 were drawn afterwards, from the camera stage in place of
 m42 and from the files of the encoder, the FP16 units, the exp2 unit, the
@@ -756,7 +777,7 @@ run, which puts a write past the top of a packed array into element 0
 instead of dropping it, and their tests pass in four states. Rows m61, m73
 and m84 survived. Those six and m42 are proved equivalent by ``make
 mutants-equiv`` and are kept in the table as replaced, each by a later row
-drawn from its own file (``dv/mutants/README.rst``, Replaced rows). The
+drawn from its own file (Mutation check, Replaced rows). The
 waivers are m12 and m24, the two that the mutation rule allows. A replaced
 row is a survivor accepted by its proof without a waiver, and if the four
 replaced rows that survive counted as waivers, the check would hold six
@@ -782,7 +803,8 @@ unit's hint read data, which the unit now drives from its read data
 register, so the row differs at that port in cycles without a read valid.
 Its proof now compares that port under its valid (``ftb_equiv_axi.sv``), as
 m12's compares the compositor's read tag, because the hint reader writes its
-beat buffer only under the valid. m24 is proved with the AXI read buffers at
+beat buffer only under the valid, and it passed alone afterwards
+(``dv/mutants/equiv.sh m24``, 529 s). m24 is proved with the AXI read buffers at
 2 beats, because at full size its 607 partitions did not finish in 25
 minutes. The whole run takes about 20 minutes, so it runs in ``make
 regress`` rather than the CI.
@@ -942,8 +964,9 @@ to about 100 ps from run to run.
      - 6,701
      - 4,120
 
-The rows of the ray generator, hint reader, AXI memory unit and job unit
-are of commit 8da7e36, with hint reading, and those of the ray table,
+The marcher, binner, feature store and tag manager rows give no commit of
+their runs. The rows of the ray generator, hint reader, AXI memory unit and
+job unit are of commit 8da7e36, with hint reading, and those of the ray table,
 compositor and writeback of commit 20bcee6, with the alpha floor, the ray's
 front and the hint burst. Each was run with three threads, two runs at a
 time on a machine loaded by other jobs, in 5 s (AXI memory unit) to 75 s
@@ -1537,6 +1560,9 @@ neither layout reached the floorplan. The stock flow's make file has no rule
 for the floorplan's SDC file, which the floorplan step writes, and under the
 shared job slots the flow asked for that file before the step had run. Each
 layout of the table was therefore run by its own ``make layouts`` call.
+Since commit cb47192 the flow of each layout runs serially under a parallel
+make, and no run of several layouts under ``make -j2 layouts`` has been
+recorded since.
 
 The table below gives the layouts of the changed units before and with hint
 reading, and the job and level_engine rows of the RTL with INT8 levels,
