@@ -70,7 +70,7 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
 
 ## Results
 
-Foulard-TBR results gives each figure with its conditions, in the section named in brackets.
+Foulard-TBR results gives each figure with its conditions, in the section named in parentheses.
 
 | figure | target | measured | make target | commit |
 |---|---|---|---|---|
@@ -82,30 +82,32 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | pixels within 2^-8 of the float64 model, content frame (Performance) | at least 99% | 100.0% | `make test` (`test-model`) | 6a8bb01 |
 | pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
 | rays and frame cycles, INT8 content frame beside FP16 (INT8 levels) | none | 65,536 and 180,583, FP16 65,536 and 180,517 | `make top-frame_int8_content`, `make top-frame_content` | d34e9f1, c5fe248 |
-| encoder cells and flops, before and with INT8 levels (Units alone) | none | 629,805 and 112,446, then 694,057 and 122,409 | `make synth SYNTH_TOP=ftb_encoder` | 174d0fd, 328f7b3 |
+| encoder cells and flops, before and with INT8 levels (Units alone) | none | 629,870 and 112,446, then 694,057 and 122,409 | `make synth SYNTH_TOP=ftb_encoder` | 538ee93, 328f7b3 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
-| hinted content frame: cycles, samples composited a ray, rays started late, beside frame 0 (Hints) | none | 180,511, 2.3265, 6,880; frame 0 180,751, 2.3265, 0 | `make top-hint_content` (in `make regress`) | c84ceb5 |
-| encoder issue fraction after fill, hinted content frame (Hints) | 0.90 aimed at | 0.927 | `make top-hint_content` (in `make regress`) | c84ceb5 |
-| pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
-| empty scene with hints, rays a cycle over the frame, beside without (Hints) | 4 | 2.986 and 3.023, missed | `make top-hint_empty_full` (in `make regress`) | d401488 |
-| all-miss frame with hints, ray path rays a cycle (Hints) | 4 | 4.000 | `make test` (`top-hint_miss`) | 522c8b8 |
+| hinted content frame: cycles, samples composited a ray, rays started late, beside frame 0 (Hints from the previous frame) | none | 180,511, 2.3265, 6,880; frame 0 180,751, 2.3265, 0 | `make top-hint_content` (in `make regress`) | c84ceb5 |
+| encoder issue fraction after fill, hinted content frame (Hints from the previous frame) | 0.90 aimed at | 0.927 | `make top-hint_content` (in `make regress`) | c84ceb5 |
+| pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints from the previous frame) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
+| empty scene with hints, rays a cycle over the frame, beside without (Hints from the previous frame) | 4 | 2.986 and 3.023, missed | `make top-hint_empty_full` (in `make regress`) | d401488 |
+| all-miss frame with hints, ray path rays a cycle (Hints from the previous frame) | 4 | 4.000 | `make test` (`top-hint_miss`) | not recorded |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
 | foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make test` (`top-frame_fov_content`) | 6a8bb01 |
 | line and branch coverage, cover points (Coverage) | none | 100.0%, 100.0%, 57 of 59 | `make coverage` (in `make regress`) | 6a8bb01 |
-| mutant rows killed (Mutants) | none | 44 of 47 | `make mutants` (in `make ci`) | 6a8bb01 |
+| mutant rows killed (Mutants) | none | 81 of 87, with m12 and m24 waived and four replaced rows surviving | `make mutants` | a8e6676 |
 | CI time on two cores (Run times) | 30 minutes, at most 60 | 2,572 s, 30 missed, 60 met | `.ci/run` (`make -j8 ci`) | a0ae49c |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
+| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed | `make formal` (in `make ci`) | d918599 |
 | whole design, worst slack before buffering (Whole design) | 0 ps or more | -88.3 ps, missed | `make synth` | e2efbce |
 | whole design, layout estimate (Whole design) | met | met by 31 ps | `make synth` | e2efbce |
-| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 8d2f09a, 328f7b3, 354c2d6, 20bcee6 |
+| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met (the whole ray table at ceb15df, before the ray's front) | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
 | netlist with INT8 levels: `reg_access` and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | 328f7b3 |
 
 ## Running the checks
 
 - `make -j8 ci`: the CI, running `lint`, `test`, `elab`, `formal` and `mutants`.
-- `.ci/run`: installs missing system packages, stops if a tool is missing, runs `make -j8 ci`.
+- `.ci/run`: installs missing system packages, stops if an open tool is missing (the simulator and
+  synthesis are found by make), runs `make -j8 ci`.
 - `make lint`: Verilator and slang lint, the register header check and the Verible format check.
 - `make test`: unit testbenches, model tests, the top-level tests of `dv/tests/ftb_ci_tests.txt`,
   then the figures against their targets.
@@ -119,130 +121,62 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   the Verilator build with one test, the figures of the whole list, `make coverage` and
   `make assert-probes`, which applies each one-line fault of `dv/tests/cases/ftb_assert_probes.tsv`
   to a copy of the tree and passes only when the row's test fails with the row's assertion, and
-  `make mutants-equiv`, which takes longer than the CI's time allows.
+  `make mutants-equiv`, which takes longer than the CI's time allows. Known failures are listed in
+  `dv/tests/ftb_known_failures.txt`, and the regression reports them and runs on.
 - `make top-NAME`, `make unit-NAME`: one top-level test of the list, one unit testbench run.
 - Outside CI: `make synth` (whole design at the slow corner, or `SYNTH_TOP=<unit>`).
 - Outside CI: `make pnr` (every layout of `syn/layouts.txt` and its equivalence), `make pnr-NAME`,
-  `make equiv-NAME`, `make -j2 layouts LAYOUT_SET="job axi"`.
+  `make equiv-NAME`, `make -j2 layouts LAYOUT_SET="job axi"` (not run since the flow was made serial).
 - Outside CI, after `make synth`: `make gate GATE_TEST=NAME` and `make gate-reset`.
-- Tool bindings: `tools/`, with each tool and its version in `tools/README.rst`.
+- Tool bindings: `tools/`, whose Tools document gives each tool, its version and the step it runs.
 
 ## Known issues
 
-- The empty scene renders at 3.02 rays a cycle against four: the 256-bit write port bounds a frame
-  at 3.2 pixels a cycle (Foulard-TBR results, Empty scene). With hints written the bound is 81 beats
-  a tile, and at write response latencies of 240 to 320 cycles the third burst of each tile lowers
-  the empty scene to 2.06 rays a cycle (Foulard-TBR results, Hints from the previous frame).
+- The empty scene renders at 3.02 rays a cycle against four, because the 256-bit write port bounds
+  a frame at 3.2 pixels a cycle (Foulard-TBR results, Empty scene). With hints written the bound is
+  81 beats a tile, and at write response latencies of 250 to 300 cycles the third burst of each tile
+  lowers the empty scene to 2.06 rays a cycle (Foulard-TBR results, Hints from the previous frame).
 - `top-hint_empty` fails: on its 2x2-tile empty frame at a long read latency the frame ends only once
   the hint reader has handed over its last work tiles, which lowers the frame from 2.10 to 1.75 rays
-  a cycle; at 16x16 tiles (`top-hint_empty_full`) the same tail costs 1% (Foulard-TBR results, Hints
+  a cycle. At 16x16 tiles (`top-hint_empty_full`) the same tail costs 1% (Foulard-TBR results, Hints
   from the previous frame).
-- On the content frame and the pose sequences the hints skip no sample, only empty grid points
-  (5.5% of those walked on the content frame, 0.13% of its cycles), because no occupied point of
-  zero alpha lies in front of a ray's front there; only the soft medium with ALPHA_FLOOR above its
-  density shows the saving (1.00 sample a hit ray against 163.12) (Foulard-TBR results, Hints from
-  the previous frame).
-- The hint reader takes 111 cycles a rate-4 work tile at a 256-cycle read latency, where four rays
-  a cycle need 64, because a rate-4 work tile reads about 5.5 bursts within the 16 outstanding
-  reads; misses never wait, and a rate-4 hit waits only behind its own hint.
-- A miss waits for the hint of a hit in its bundle or in an earlier bundle of its lane's queue,
-  though never for its own (Foulard-TBR architecture, Ray generator).
-- The pole sequence agrees with the float64 model on 98.93% of its pixels at rate 1, hinted or not,
-  and its misses were not examined; the float64 model's hint rule was written from the same
-  specification by the same writer as the bit-accurate one.
-- The hint tests run one seed each; a STALE event in the same cycle as its clearing write is tested
-  in the job unit's testbench only, and a hint register race on a queued frame shows MARGIN only
-  through the second frame's counters (Foulard-TBR results, Limits of the hint tests).
+- On the content frame and the pose sequences the hints skip no sample, only empty grid points (5.5%
+  of those walked on the content frame). Only the soft medium under an ALPHA_FLOOR above its density
+  shows the saving (Foulard-TBR results, Hints from the previous frame).
+- The hint reader takes 111 cycles a rate-4 work tile at a 256-cycle read latency, where four rays a
+  cycle need 64, because a rate-4 work tile reads about 5.5 bursts within the 16 outstanding reads
+  (`make unit-hint`; Foulard-TBR results, Hints from the previous frame).
+- The pole sequence agrees with the float64 model on 98.93% of its pixels at rate 1, hinted or not
+  (`make model-hints`), and its misses were not examined. The float64 model's hint rule was written
+  from the same specification as the bit-accurate one, so it is not an independent reading of it.
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
 - Before buffering the whole design reads -88.3 ps in the ray table (a compositor write's slot bit
   driving all four lanes' band decoders through one inverter of 42 loads) and is also negative in
-  the marcher and ray generator; the slab test's path that read -160.0 ps now reads +141.0 ps, and
-  the layout estimate meets the clock by 31 ps, down from 152 ps (Foulard-TBR results, Synthesis).
-- The feature store is laid out at 40% utilization with 10 um halos, as global routing stopped at
-  50% with 2 um halos (Foulard-TBR results, Layouts).
-- The layouts' inputs have ideal edges and outputs drive one port buffer pin with no wire, so the
-  transition limit covers each unit's own wires only (Foulard-TBR results, Flow and constraints).
-- Hold buffers are 15.7% to 39.2% of a layout's cells, and how much of that the 60 ps hold margin
-  accounts for was not measured (Foulard-TBR results, Hold buffers).
-- The whole encoder and the whole marcher were not laid out, only pieces that stand for them
-  (Foulard-TBR results, Pieces laid out).
-- OpenROAD's DRC check of layouts read back from DEF finds markers the router's check does not, from
-  a different reading of the rules (Foulard-TBR results, DRC check of the DEF files).
+  the marcher and ray generator. The slab test's path that read -160.0 ps reads +141.0 ps when timed
+  outside the make targets, and the layout estimate meets the clock by 31 ps (`make synth`), down
+  from 152 ps (Foulard-TBR results, Whole design).
 - The proofs hold at small sizes only, and the ray table proof covers slot ownership and counts, not
   accumulator data (Foulard-TBR results, Formal proofs).
-- The marcher is in no harness, so the rules the proofs assume of it are checked only in simulation
-  (Foulard-TBR results, Formal proofs).
 - Two mutant rows are waived (m12, m24). Seven equivalent rows are kept as replaced by later rows
   of their files and accepted by their proofs without a waiver. Counted as waivers, the four of
   them that survive would make six against the two allowed (Foulard-TBR results, Mutants).
-- The simulator's two-state run puts a write past the top of a packed array into element 0, so
-  m56, m63 and m79 are killed only through it (Foulard-TBR results, Mutants).
-- The mutant draws from the arithmetic hit no FP16 rounding step and no finalize constant
-  (Foulard-TBR results, Mutants).
-- m12 and m24 are proved with Yosys's equivalence passes, not eqy or mcy, m24 only with the AXI read
-  buffers at 2 beats (Foulard-TBR results, Mutants).
-- The constant-sigma ball misses the float64 model by more than 2^-8 on 5 of 1,024 pixels, through
-  rounding at the entry face (Foulard-TBR results, Agreement with the float64 model).
-- The encoder issues on 0.836 of cycles after fill on the second seed and 0.659 on the sparse frame
-  (Foulard-TBR results, Encoder issue on the second seed and the sparse frame).
-- The encoder's output buffer is held as two flop queues (15,872 and 1,891 bits) that push and pop
-  together, because one array of its 31 entries would pass the 16,384 bits that synthesis builds from
-  flops; together they hold more than that limit (Foulard-TBR architecture, encoder).
-- The age-close bound of the bin counter checks is loose on the 16x16 tile frames, where counting
-  early closes as aged would still pass; the 2x2 tile and one-brick frames catch it (Foulard-TBR
-  results, Limits of the INT8 tests).
-- `top-queue_int8_race` catches a queued frame taking a LEVEL register only through the resolution
-  of one level, and places the accept cycle as `top-queue_late_gaze` does (Foulard-TBR results,
-  Limits of the INT8 tests).
-- At a scale exponent field of 1 an INT8 level flushes almost every feature to zero, so the
-  smallest scale tests the flush more than the product, and the scale multiply meets NaN and
-  infinity only in the model's tests (Foulard-TBR results, Limits of the INT8 tests).
-- No INT8 frame has run on a synthesized netlist; the netlist with INT8 levels passed `make gate`
+- m12 and m24 are proved by eqy only with a read port compared under its valid, and m24 only with the
+  AXI read buffers at 2 beats. The last full `make mutants-equiv` (894ac1c) failed m24, which passed
+  alone after its proof was changed. mcy was not tried (Foulard-TBR results, Mutants).
+- No INT8 frame has run on a synthesized netlist. The netlist with INT8 levels passed `make gate`
   (`reg_access`) and `make gate-reset` only (Foulard-TBR results, Gate-level simulation).
-- PERF_SEGMENTS and PERF_EMITTED are exact, and checked, only for frames started with the engine
-  idle (Foulard-TBR results, Limits of the top-level tests).
-- Some outcomes of Foulard-TBR interface specification, Concurrent events, are not tested at the top
-  level, as no port can place their cycle (Foulard-TBR results, Limits of the top-level tests).
-- The cycle sweeps measure the delay to their event once and assume it in every step (Foulard-TBR
-  results, Limits of the top-level tests).
-- Reads of different AXI IDs overlap only while a descriptor fetch runs beside a scene load
-  (Foulard-TBR results, Limits of the top-level tests).
-- `reset_dead` takes a request as one of a terminated ray from the MLP model's own record, not from
-  inside the block.
-- `lane_walk` cannot see lane 0's request queue fill at the ports (Foulard-TBR results, Limits of
-  the top-level tests).
-- The segment policy's reset values were kept, but the ranking of the variants is weak (Foulard-TBR
-  results, Segment policy).
-- The marcher keeps its thread state in flops, and about 13,000 of the ray generator's flops are
-  partial-product stages (Foulard-TBR results, Units alone).
-- The binner's ready depends on the brick at its input, its only port-to-port path (Foulard-TBR
-  architecture, Unit boundaries); its opening-order array uses at most 80 of 128 entries.
-- The AXI read-address readies depend combinationally on the clients' valid and length through the
-  round-robin choice, and the AXI slice data registers are not reset (their valids are).
-- The wake-up bound is tested by the tag manager drain's own testbench, and the tag manager
-  testbench's compositor model holds one slot at a time.
-- The synthesis read warns that a read of the encoder's 31-entry output buffer queues could pass
-  their end; their pointers wrap at 30 and never do.
-- The encoder cause counters count a bin as closed only from the cycle after it fills, ages or
-  closes early, so that cycle counts as OPEN.
 - Coverage was not measured on the tree with INT8 levels or with hints: the INT8 and hint tests and
   the hint reader's unit test joined the coverage set, and three cover points were added (ERR_SCALE,
   INT8 frames from the registers and the queue), but every run on those trees was stopped before its
-  end, so the figures are those of 6a8bb01, and no cover point was added for the hints.
+  end, so the figures are those of 6a8bb01. Thirteen cover points of the hints have since been added
+  to the test plan, which now holds 75, and their hits have not been measured.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
 - `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. With hints it runs over
   the 60 allowed: at a589d3b, on two cores beside other runs, its lint and test stages took 65
   minutes, 30 of them in the model tests, whose long hint sequences have since moved to `make
   regress`, and the whole run was not timed to its end (Foulard-TBR results, Run times).
-- The gate-level tests run outside CI without timing checks or assertions, on four top-level tests
-  (Foulard-TBR results, Gate-level simulation).
-- The foveation tests leave ray positions at 1280x720 unchecked and miss an accept cycle off by one
-  in both compared frames (Foulard-TBR results, Limits of the foveation tests).
-- At the top level only an assertion and the pipeline's latency hold a scene load's end behind the
-  frame (Foulard-TBR results, End of a scene load).
-- The loader models the feature store's copy stage to see its last write land, so a change of that
-  stage would escape the job unit's assertion (Foulard-TBR results, End of a scene load).
-- At descriptor version 0 a queued frame runs with foveation off and its gaze and radii at zero, and
-  below version 2 its levels are FP16 with SCALE at 0x3C00, which the specification leaves free.
+
+The limits of each test group are listed in Foulard-TBR results under Limits of the foveation tests,
+Limits of the INT8 tests, Limits of the hint tests and Limits of the top-level tests.
