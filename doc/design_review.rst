@@ -145,7 +145,8 @@ five.
        (``make synth``) and in each unit layout from the floorplan on
        (``make pnr``). ``ftb_top`` asserts that no valid or ready output is
        high while the logic is in reset or its release cycles
-       (``quiet_in_reset``, shown to fire by ``make assert-probes``).
+       (``quiet_in_reset``, a row of ``make assert-probes``, whose run is
+       not recorded).
    * - A terminated ray's marcher thread is still reading the occupancy RAM
        when the frame is done, and a queued scene load starts writing it.
      - high
@@ -263,7 +264,8 @@ five.
      - Each walker has sixteen threads. An empty cell costs a thread 21
        cycles, so a lane examines at most 32/21 points a cycle in empty
        space. Two walkers of eight measured 0.792 on the content frame
-       against 0.822 for two of sixteen.
+       against 0.822 for two of sixteen (``top-frame_content`` with
+       temporary probes, Foulard-TBR architecture, Occupancy marcher).
      - the encoder issue fraction of ``top-frame_content``
    * - A ray through an empty scene needs four probes and four skips, so the
        threads bound an empty frame well below four rays a cycle.
@@ -377,7 +379,7 @@ five.
        frame, and the specification states when software turns reading off.
      - ``top-hint_pose``, ``top-hint_pose_30`` and ``top-hint_pose_100``
        (turns at about 10, 30 and 100 degrees a second with DILATE 1 and 4
-       and the refresh stripe on), ``make model-hints`` (agreement with the
+       and the refresh stripe on, the last two with no recorded run), ``make model-hints`` (agreement with the
        frames without hints)
    * - Hints from coarse foveation rates hide thin detail after a saccade. A
        2-pixel pole between the centers of two rate-4 rays leaves the wall's
@@ -386,7 +388,8 @@ five.
      - high
      - Each block hint carries the rate it was traced at, and a ray whose
        window holds a block of a coarser rate than its own gets hint 0.
-     - ``top-hint_pole`` (the gaze step onto the pole),
+     - ``top-hint_pole`` (the gaze step onto the pole, passed in the CI run
+       of commit d918599),
        ``top-hint_fov_switch`` (foveated hints read at full rate and the
        reverse), ``unit-hint``
    * - Hint traffic breaks the ray path and write budgets. With one work tile
@@ -398,7 +401,8 @@ five.
      - The hint reader runs up to eight work tiles ahead, misses never wait
        for their hints, and the write response limit is stated beside the
        empty-scene figure.
-     - ``top-hint_empty`` and ``top-hint_miss`` (reading and writing on at
+     - ``top-hint_empty`` (fails, see Foulard-TBR results, Hints from the
+       previous frame) and ``top-hint_miss`` (reading and writing on at
        short and long read and write latencies, rays a cycle printed),
        ``unit-hint`` (cycles a work tile at a 256-cycle latency),
        ``unit-raygen-*`` (misses with late hints)
