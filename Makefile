@@ -9,8 +9,8 @@ VLT_CFG := rtl/lint.vlt
 	test-top test-verilator coverage elab synth pnr equiv layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
-# top-level tests of the CI set, and regress the whole list with the coverage run and
-# the equivalence proofs of the waived and replaced mutant rows
+# top-level tests of the CI set, and regress the whole list with the coverage run, the
+# assertion probes and the equivalence proofs of the waived and replaced mutant rows
 ci:
 	$(MAKE) lint
 	$(MAKE) test
@@ -298,7 +298,7 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_uni
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed
-# and from a random start (see dv/tb/README.rst, where the top-level set is given as well)
+# and from a random start (see Top-level testbench, Coverage, which also gives the top-level set)
 COV_DIR        := $(BUILD)/coverage
 COV_TOP_START  := +verilator+rand+reset+2
 COV_UNIT_START := +verilator+rand+reset+2
