@@ -126,7 +126,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 - `make top-NAME`, `make unit-NAME`: one top-level test of the list, one unit testbench run.
 - Outside CI: `make synth` (whole design at the slow corner, or `SYNTH_TOP=<unit>`).
 - Outside CI: `make pnr` (every layout of `syn/layouts.txt` and its equivalence), `make pnr-NAME`,
-  `make equiv-NAME`, `make -j2 layouts LAYOUT_SET="job axi"` (not run since the flow was made serial).
+  `make equiv-NAME`, `make -j2 layouts LAYOUT_SET="job axi"` (no run recorded since the flow
+  was made serial).
 - Outside CI, after `make synth`: `make gate GATE_TEST=NAME` and `make gate-reset`.
 - Tool bindings: `tools/`, whose Tools document gives each tool, its version and the step it runs.
 
