@@ -651,6 +651,63 @@ module ftb_compositor
                 |=> front_found_q[c] && $stable(front_q[c]))
     // verilog_format: on
   end
+
+`ifndef FTB_NO_ASSERT
+  // each sample's token, t, floor and attenuation carried beside the datapath to the loop's last
+  // stage, counted from the datapath registers rather than from the side line. After the entry
+  // register x_q is four cycles on, the attenuation six and the last loop stage nine.
+  localparam int unsigned TrackDepth = 9;
+  localparam int unsigned FloorDepth = 5;
+  localparam int unsigned AttenDepth = 3;
+
+  token_t [TrackDepth-1:0] track_token_q;
+  logic [TrackDepth-1:0][FIX_W-1:0] track_t_q;
+  logic [FloorDepth-1:0] track_floor_q;
+  logic [AttenDepth-1:0][FIX_W-1:0] track_atten_q;
+  logic track_sample;
+  logic [CtxW-1:0] track_ctx;
+  logic track_visible;
+  logic track_front;
+  logic front_due_q;
+  logic [CtxW-1:0] front_due_ctx_q;
+  logic [HINT_W-1:0] front_due_t_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      track_token_q <= '0;
+      front_due_q   <= 1'b0;
+    end else begin
+      track_token_q <= {track_token_q[TrackDepth-2:0], entry_token_q};
+      front_due_q   <= track_front;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    track_t_q       <= {track_t_q[TrackDepth-2:0], entry_q.t};
+    track_floor_q   <= {track_floor_q[FloorDepth-2:0], x_q < cfg_i.alpha_floor};
+    track_atten_q   <= {track_atten_q[AttenDepth-2:0], attenuation};
+    front_due_ctx_q <= track_ctx;
+    front_due_t_q   <= track_t_q[TrackDepth-1][HINT_T_LSB+:HINT_W];
+  end
+
+  assign track_sample = track_token_q[TrackDepth-1].valid && track_token_q[TrackDepth-1].sample;
+  assign track_ctx = track_token_q[TrackDepth-1].ctx;
+  assign track_visible = !track_floor_q[FloorDepth-1] && track_atten_q[AttenDepth-1] != ONE_Q1_23;
+  assign track_front = track_sample && !term_q[track_ctx] && track_visible && !front_found_q[track_ctx];
+
+  `FTB_ASSERT(front_of_visible, l3_front |-> track_visible)
+  `FTB_ASSERT(
+      front_of_sample,
+      front_due_q |-> front_found_q[front_due_ctx_q] && front_q[front_due_ctx_q] == front_due_t_q)
+  for (genvar c = 0; c < NumContexts; c++) begin : g_front_rise
+    // verilog_format: off
+    `FTB_ASSERT(front_found_by_sample, !front_found_q[c] && !(acc_line_q[ACC_READ_LATENCY-1].valid
+                && acc_line_q[ACC_READ_LATENCY-1].ctx == CtxW'(c))
+                && !(track_front && track_ctx == CtxW'(c)) |=> !front_found_q[c])
+    // verilog_format: on
+  end
+`endif
+
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)
   `FTB_ASSERT_KNOWN(acc_rd_valid_known, acc_rd_valid_o)
   `FTB_ASSERT_KNOWN(handback_valid_known, handback_valid_o)

@@ -394,4 +394,15 @@ module ftb_job
   `FTB_COVER(frame_refused_busy, refuse_busy)
   `FTB_COVER(load_held_pending, load_pending_q && !engine_idle)
 
+`ifndef FTB_NO_ASSERT
+  // a completed write of 1 to STALE, seen at the APB pins
+  logic stale_clear_write;
+
+  assign stale_clear_write = psel_i && penable_i && pready_o && !pslverr_o && pwrite_i
+      && paddr_i[APB_ADDR_W-1:2] == REG_HINT_STATUS[APB_ADDR_W-1:2]
+      && pstrb_i[0] && pwdata_i[HINT_STATUS_STALE];
+
+  `FTB_ASSERT(stale_cleared_by_write, stale_clear_write && !hint_write_error_i |=> !hint_stale_q)
+`endif
+
 endmodule

@@ -670,4 +670,16 @@ module ftb_job_regs
                                     cfg_d.prev_hint_base, width_tiles_q, height_tiles_q))
   `FTB_ASSERT_KNOWN(pready_known, pready_o)
 
+`ifndef FTB_NO_ASSERT
+  // HINT_CTRL.READ of the frame in its accept cycle, from its descriptor or the register
+  logic read_requested_q;
+
+  always_ff @(posedge clk_i) begin
+    read_requested_q <= queue_frame_start_i ? queue_cfg_i.hint_read : hint_read_q;
+  end
+
+  `FTB_ASSERT(hint_read_when_fresh,
+              frame_accept_i && !hint_stale_i |=> cfg_o.hint_read == read_requested_q)
+`endif
+
 endmodule

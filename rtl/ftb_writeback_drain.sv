@@ -562,10 +562,17 @@ module ftb_writeback_drain
     `FTB_ASSERT(
         pair_min_bound,
         ha_valid_q |-> ha_pair[pair] <= ha_hint_q[2*pair] && ha_pair[pair] <= ha_hint_q[2*pair+1])
+    `FTB_ASSERT(
+        pair_min_of_inputs,
+        ha_valid_q |-> ha_pair[pair] == ha_hint_q[2*pair] || ha_pair[pair] == ha_hint_q[2*pair+1])
   end
   `FTB_ASSERT(
       block_min_bound,
       hb_valid_q |-> block_min <= row_min && (hb_row_q == '0 || block_min <= run_q[hb_block_x_q]))
+  `FTB_ASSERT(
+      block_min_of_inputs,
+      hb_valid_q |-> block_min == row_min || (hb_row_q != '0 && block_min == run_q[hb_block_x_q]))
+  `FTB_ASSERT(hint_burst_one_beat, aw_valid_o && aw_state_q == AwHint |-> aw_o.len == '0)
   `FTB_ASSERT(response_index, b_index_q <= b_last)
   `FTB_ASSERT(tile_sent_ctx, tile_sent |-> ctx_out_valid)
   `FTB_ASSERT(aw_ahead_bound, !(aw_take && aw_ahead_q == '1))
@@ -629,6 +636,107 @@ module ftb_writeback_drain
       frame_tiles_all,
       frame_start_i && frame_seen_q |-> 32'(tiles_written_q) == 32'(width_tiles_q) * 32'(height_tiles_q))
   `FTB_ASSERT(no_start_at_frame_start, !(frame_start_i && start))
+
+  // hint burst address from the position of the tile last started, which the address
+  // state machine holds until its hint burst has gone
+  logic [TILES_W-1:0] issue_x_q;
+  logic [TILES_W-1:0] issue_y_q;
+  logic [AXI_ADDR_W-1:0] hint_address;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      issue_x_q <= prep_x_q;
+      issue_y_q <= prep_y_q;
+    end
+  end
+
+  assign hint_address = hint_base_i + AXI_ADDR_W'(HINT_TILE_BYTES)
+      * (AXI_ADDR_W'(width_tiles_i) * AXI_ADDR_W'(issue_y_q) + AXI_ADDR_W'(issue_x_q));
+
+  `FTB_ASSERT(hint_address_of_tile,
+              aw_valid_o && aw_state_q == AwHint |-> aw_o.addr == hint_address)
+
+  // block minima rebuilt from the pixel hints of each color beat, and the rate of the beat
+  localparam int unsigned Blocks = HINT_TILE_BLOCKS * HINT_TILE_BLOCKS;
+
+  logic [HINT_W-1:0] beat_hint_min;
+  logic [DimW-1:0] shadow_row;
+  logic [BlocksW-1:0] shadow_block_x;
+  logic [BlocksW-1:0] shadow_block_y;
+  logic [Blocks-1:0][HINT_W-1:0] shadow_min_q;
+  rate_e pipe_rate_q;
+  logic [Blocks-1:0][HINT_W-1:0] sent_min;
+  logic [Blocks-1:0][1:0] sent_code;
+
+  always_comb begin
+    beat_hint_min = pipe_pixel[0][HintOffset+:HINT_W];
+    for (int m = 1; m < NUM_LANES; m++) begin
+      if (pipe_pixel[m][HintOffset+:HINT_W] < beat_hint_min) begin
+        beat_hint_min = pipe_pixel[m][HintOffset+:HINT_W];
+      end
+    end
+  end
+
+  assign shadow_row = DimW'(pipe_beat_q >> QuadW);
+  assign shadow_block_x = BlocksW'(pipe_beat_q);
+  assign shadow_block_y = BlocksW'(shadow_row >> BlockRowW);
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      pipe_rate_q <= rate_q;
+    end
+    if (pipe_valid_q && pipe_rgba) begin
+      if (shadow_row[BlockRowW-1:0] == '0
+          || beat_hint_min < shadow_min_q[{shadow_block_y, shadow_block_x}]) begin
+        shadow_min_q[{shadow_block_y, shadow_block_x}] <= beat_hint_min;
+      end
+    end
+  end
+
+  for (genvar block = 0; block < Blocks; block++) begin : g_sent
+    assign sent_min[block]  = beat.data[HalfW*block+2+:HINT_W];
+    assign sent_code[block] = beat.data[HalfW*block+:2];
+  end
+
+  `FTB_ASSERT(hint_beat_minima, pipe_valid_q && pipe_hint |-> sent_min == shadow_min_q)
+  `FTB_ASSERT(hint_beat_codes, pipe_valid_q && pipe_hint |-> sent_code == {Blocks{2'(pipe_rate_q)}})
+
+  // kind of every burst in issue order, taken off by the responses, which keep that order
+  localparam int unsigned KindsDepth = 32;
+  localparam int unsigned KindsW = $clog2(KindsDepth);
+
+  logic aw_handshake;
+  logic [KindsDepth-1:0] kind_hint_q;
+  logic [KindsW-1:0] kinds_head_q;
+  logic [KindsW-1:0] kinds_tail_q;
+  logic [KindsW:0] kinds_count_q;
+  logic hint_error_due_q;
+
+  assign aw_handshake = aw_valid_o && aw_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_handshake) begin
+      kind_hint_q[kinds_tail_q] <= aw_state_q == AwHint;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kinds_head_q     <= '0;
+      kinds_tail_q     <= '0;
+      kinds_count_q    <= '0;
+      hint_error_due_q <= 1'b0;
+    end else begin
+      kinds_tail_q <= kinds_tail_q + KindsW'(aw_handshake);
+      kinds_head_q <= kinds_head_q + KindsW'(b_valid_i);
+      kinds_count_q <= kinds_count_q + (KindsW + 1)'(aw_handshake) - (KindsW + 1)'(b_valid_i);
+      hint_error_due_q <= b_valid_i && b_resp_i != AXI_RESP_OKAY && kind_hint_q[kinds_head_q];
+    end
+  end
+
+  // more than KindsDepth bursts awaiting their responses would overwrite the oldest kind
+  `FTB_ASSERT(burst_kinds_room, 32'(kinds_count_q) <= KindsDepth)
+  `FTB_ASSERT(hint_error_of_burst, hint_write_error_o == hint_error_due_q)
 `endif
 
 endmodule
