@@ -245,11 +245,72 @@ module ftb_hint_reader
     end
   end
 
+  // work tiles from the walk to the hand-over, each with the responses of its ring's beats
+  localparam int unsigned FlightDepth = 32;
+  localparam int unsigned FlightW = $clog2(FlightDepth);
+
+  hint_tile_t [FlightDepth-1:0] flight_tile_q;
+  logic [FlightDepth-1:0] flight_error_q;
+  logic [FlightW:0] flight_in_q;
+  logic [FlightW:0] flight_recv_q;
+  logic [FlightW:0] flight_out_q;
+  hint_tile_t recv_tile;
+  int recv_beats_q;
+  int recv_ring;
+
+  function automatic int ring_span(logic [TILES_W-1:0] t, rate_e tile_rate,
+                                   logic [TILES_W-1:0] size);
+    int last;
+    last = int'(t) + (1 << tile_rate);
+    if (last > int'(size) - 1) last = int'(size) - 1;
+    return last - ((t == '0) ? 0 : int'(t) - 1) + 1;
+  endfunction
+
+  assign recv_tile = flight_tile_q[FlightW'(flight_recv_q)];
+  assign recv_ring = ring_span(
+      recv_tile.tx, recv_tile.rate, cfg_i.width_tiles
+  ) * ring_span(
+      recv_tile.ty, recv_tile.rate, cfg_i.height_tiles
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_in_q   <= '0;
+      flight_recv_q <= '0;
+      flight_out_q  <= '0;
+      recv_beats_q  <= 0;
+    end else begin
+      flight_in_q  <= flight_in_q + (FlightW + 1)'(tile_take);
+      flight_out_q <= flight_out_q + (FlightW + 1)'(tile_end);
+      if (r_valid_i && r_ready_o) begin
+        if (recv_beats_q + 1 == recv_ring) begin
+          flight_recv_q <= flight_recv_q + 1'b1;
+          recv_beats_q  <= 0;
+        end else begin
+          recv_beats_q <= recv_beats_q + 1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tile_take) begin
+      flight_tile_q[FlightW'(flight_in_q)]  <= tile;
+      flight_error_q[FlightW'(flight_in_q)] <= 1'b0;
+    end
+    if (r_valid_i && r_ready_o && (r_i.resp != AXI_RESP_OKAY)) begin
+      flight_error_q[FlightW'(flight_recv_q)] <= 1'b1;
+    end
+  end
+
   `FTB_ASSERT(tile_ends_with_last_row, vrow_ready |-> (vrow.last == (ray_row_q == '1)))
   `FTB_ASSERT(handed_after_walked, tiles_handed_q <= tiles_walked_q)
   `FTB_ASSERT(all_tiles_handed, idle_o |-> tiles_handed_q == tiles_walked_q)
   `FTB_ASSERT(nothing_unread, !cfg_i.hint_read |-> !ar_valid_o && !tile_valid)
   `FTB_ASSERT(start_idle, frame_start_i |-> idle_o)
+  `FTB_ASSERT(flight_bound, (flight_in_q - flight_out_q) < (FlightW + 1)'(FlightDepth))
+  `FTB_ASSERT(error_hints_zero,
+              vrow_valid && flight_error_q[FlightW'(flight_out_q)] |-> vrow.hint == '0)
   `FTB_ASSERT(tile_inside,
               tile_take |-> (tile.tx < cfg_i.width_tiles) && (tile.ty < cfg_i.height_tiles))
   `FTB_ASSERT(tile_rate_legal, tile_take |-> tile.rate inside {RATE_1, RATE_2, RATE_4})

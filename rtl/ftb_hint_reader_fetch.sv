@@ -9,7 +9,9 @@ module ftb_hint_reader_fetch
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                        frame_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                        tile_valid_i,
     output logic                        tile_ready_o,
     input  hint_tile_t                  tile_i,
@@ -315,6 +317,89 @@ module ftb_hint_reader_fetch
   assign burst_end = (AXI_ADDR_W + 1)'(ar_o.addr) + (((AXI_ADDR_W + 1)'(ar_o.len) + 1'b1) << BeatShift);
   assign page_end = 13'(ar_o.addr[11:0]) + ((13'(ar_o.len) + 1'b1) << BeatShift);
 
+  // reference bursts of the work tile taken last, from its ring and the 4 KiB page alone
+  hint_tile_t taken_q;
+  logic taken_open_q;
+  logic loaded_q;
+  int ref_row_q;
+  int ref_col_q;
+  int requested_q;
+  int ref_cols;
+  int ref_rows;
+  int ref_beats;
+  int ref_len;
+  int requested;
+  longint ref_addr;
+
+  function automatic int ring_first(logic [TILES_W-1:0] t);
+    return (t == '0) ? 0 : int'(t) - 1;
+  endfunction
+
+  function automatic int ring_span(logic [TILES_W-1:0] t, rate_e tile_rate,
+                                   logic [TILES_W-1:0] size);
+    int last;
+    last = int'(t) + (1 << tile_rate);
+    if (last > int'(size) - 1) last = int'(size) - 1;
+    return last - ring_first(t) + 1;
+  endfunction
+
+  always_comb begin
+    int index;
+    int page_beats;
+    ref_cols = ring_span(taken_q.tx, taken_q.rate, cfg_i.width_tiles);
+    ref_rows = ring_span(taken_q.ty, taken_q.rate, cfg_i.height_tiles);
+    ref_beats = ref_cols * ref_rows;
+    index = int'(cfg_i.width_tiles) * (ring_first(taken_q.ty) + ref_row_q) +
+        ring_first(taken_q.tx) + ref_col_q;
+    ref_addr = longint'(cfg_i.prev_hint_base) + longint'(index) * longint'(HINT_TILE_BYTES);
+    page_beats = (4096 - int'(ref_addr[11:0])) / int'(HINT_TILE_BYTES);
+    ref_len = (ref_cols - ref_col_q < page_beats) ? ref_cols - ref_col_q : page_beats;
+    requested = requested_q + (loaded_q ? int'(ar_o.len) + 1 : 0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_open_q <= 1'b0;
+      loaded_q     <= 1'b0;
+      ref_row_q    <= 0;
+      ref_col_q    <= 0;
+      requested_q  <= 0;
+    end else begin
+      loaded_q <= burst_load;
+      if (tile_valid_i && tile_ready_o) begin
+        taken_open_q <= 1'b1;
+        ref_row_q    <= 0;
+        ref_col_q    <= 0;
+        requested_q  <= 0;
+      end else begin
+        if (state_q == FETCH_IDLE) begin
+          taken_open_q <= 1'b0;
+        end
+        if (loaded_q) begin
+          requested_q <= requested;
+          if (ref_col_q + ref_len >= ref_cols) begin
+            ref_row_q <= ref_row_q + 1;
+            ref_col_q <= 0;
+          end else begin
+            ref_col_q <= ref_col_q + ref_len;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tile_valid_i && tile_ready_o) begin
+      taken_q <= tile_i;
+    end
+  end
+
+  `FTB_ASSERT(beats_of_ring, alloc |-> int'(beats_q) == ref_beats)
+  `FTB_ASSERT(burst_row_of_ring, loaded_q |-> ref_row_q < ref_rows)
+  `FTB_ASSERT(burst_addr_of_ring, loaded_q |-> longint'(ar_o.addr) == ref_addr)
+  `FTB_ASSERT(burst_len_of_ring, loaded_q |-> int'(ar_o.len) + 1 == ref_len)
+  `FTB_ASSERT(beats_requested, taken_open_q && (state_q == FETCH_IDLE) |-> requested == ref_beats)
+
   `FTB_ASSERT(records_bound, (alloc_ptr_q - pop_ptr_q) <= RecPtrW'(HINT_TILES_AHEAD))
   `FTB_ASSERT(records_in_order, (recv_ptr_q - pop_ptr_q) <= (alloc_ptr_q - pop_ptr_q))
   `FTB_ASSERT(buffer_bound, beats_used <= BufPtrW'(HINT_BUF_BEATS))
@@ -326,7 +411,6 @@ module ftb_hint_reader_fetch
       ar_valid_o |-> (AXI_ADDR_W + 1)'(ar_o.addr) >= (AXI_ADDR_W + 1)'(cfg_i.prev_hint_base) && burst_end <= surface_end)
   `FTB_ASSERT(burst_in_row, ar_valid_o |-> 32'(ar_o.len) < HINT_WINDOW_TILES)
   `FTB_ASSERT(bursts_bound, 32'(bursts_q) <= AXI_MAX_READS)
-  `FTB_ASSERT(start_idle, frame_start_i |-> idle_o)
   `FTB_ASSERT(
       span_legal,
       state_q == FETCH_PLAN |-> cols_q != '0 && 32'(cols_q) <= HINT_WINDOW_TILES && rows_q != '0 && 32'(rows_q) <= HINT_WINDOW_TILES)

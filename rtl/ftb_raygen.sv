@@ -822,6 +822,15 @@ module ftb_raygen
   end
 
   `FTB_ASSERT(recip_before_first_ray, join_valid_q && cfg_i.hint_read |-> recip_ready)
+  // R of the frame's own DT whenever a bundle is at the join, so that the start checks, which
+  // hold only for an exact R, cannot be turned off by a stale or wrong one
+  longint frame_step;
+
+  assign frame_step = (cfg_i.dt == '0) ? 64'sd1 : longint'(cfg_i.dt);
+
+  `FTB_ASSERT(
+      recip_of_frame,
+      join_valid_q && recip_ready |-> (longint'(recip) * frame_step <= (64'sd1 <<< FIX_W)) && ((longint'(recip) + 64'sd1) * frame_step > (64'sd1 <<< FIX_W)))
   `FTB_ASSERT(hints_at_start_settled, frame_start_i |-> (hint_count_q == '0) && (debt_q == '0))
   `FTB_ASSERT(frame_starts_empty,
               frame_start_i |-> !join_valid_q && !range_valid_q && (stored_q == '0))
