@@ -207,7 +207,7 @@ MODEL_CASES := content content_b small empty onebrick miss specials segments spa
 	hint_dt_max hint_first_sample
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
 	late_beats late_beats_stale fov_wide small_floor hint_view_a hint_view_b hint_view_a_floor hint_read_fail \
-	hint_view_wide
+	hint_view_wide hint_desc_fields
 
 test-top: $(addprefix $(BUILD)/top/,$(addsuffix .pass,$(CI_TESTS)))
 	@test -z "$(CI_STRAY)" || { echo "not in $(TOP_LIST): $(CI_STRAY)"; exit 1; }

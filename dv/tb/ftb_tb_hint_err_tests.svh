@@ -40,12 +40,12 @@ class ftb_hint_err_tests extends ftb_hint_tests;
 
   virtual function bit owns(string name);
     return name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
-                        "hint_reg_race", "reset_hint_frame"} || super.owns(name);
+                        "hint_reg_race", "reset_hint_frame", "hint_desc_fields"} || super.owns(name);
   endfunction
 
   virtual function longint unsigned watchdog(string name);
     if (name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
-                     "hint_reg_race", "reset_hint_frame"})
+                     "hint_reg_race", "reset_hint_frame", "hint_desc_fields"})
       return 64'd8_000_000;
     return super.watchdog(name);
   endfunction
@@ -60,6 +60,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       "hint_write_error":    test_hint_write_error();
       "hint_reg_race":       test_hint_reg_race();
       "reset_hint_frame":    test_reset_hint_frame();
+      "hint_desc_fields":    test_hint_desc_fields();
       default:               super.hint_dispatch(name, known);
     endcase
   endtask
@@ -173,18 +174,28 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     read_counters(addrs, values);
   endtask
 
-  // a frame start through CTRL that must be refused with exactly the given flag and change nothing else
+  // A frame start through CTRL that must be refused with exactly the given flag and change nothing
+  // else. irq_o must follow the flag through IRQ_ENABLE and drop with the clearing write.
   task automatic expect_refused(int unsigned flag, string what);
     bit [31:0] held[$], after[$];
-    bit [31:0] irq;
+    bit [31:0] irq, enable;
+    bit raised;
     int unsigned reads = env.axi.ar_count, writes = env.axi.aw_count;
     env.apb.read(REG_IRQ_STATUS, irq);
     if (irq != 0) env.apb.write(REG_IRQ_STATUS, irq);
+    env.apb.read(REG_IRQ_ENABLE, enable);
+    raised = (enable & bit_of(flag)) != 0;
     snapshot_state(held);
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high before the start, IRQ_STATUS clear", what));
     env.apb.write(REG_CTRL, 32'h1);
     env.cycles(40);
+    if (env.ctl.irq !== raised)
+      tb_fail($sformatf("%s: irq_o %b after the refused start with IRQ_ENABLE 0x%04h, expected %b", what, env.ctl.irq,
+                        enable, raised));
     env.apb.read_expect(REG_IRQ_STATUS, bit_of(flag), '1, {what, ": IRQ_STATUS after the refused start"});
     env.apb.write(REG_IRQ_STATUS, bit_of(flag));
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high after the clearing write", what));
     snapshot_state(after);
     foreach (held[i])
       if (after[i] != held[i])
@@ -238,9 +249,11 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     hinted_render(c, both, prev - span, prev, 0, "hint surface 32 W H below the one read");
 
     // refused within 32 W H, the counters of the last frame kept
-    env.apb.write(REG_IRQ_ENABLE, 0);
+    env.apb.write(REG_IRQ_ENABLE, bit_of(IRQ_OVERLAP));
     write_hint_regs(both, prev, prev);
-    expect_refused(IRQ_OVERLAP, "one hint surface for reading and writing");
+    expect_refused(IRQ_OVERLAP, "one hint surface for reading and writing, ERR_HINT_OVERLAP enabled");
+    overlap_masked(prev);
+    env.apb.write(REG_IRQ_ENABLE, 0);
     write_hint_regs(both, prev + span - 40'h1000, prev);
     expect_refused(IRQ_OVERLAP, "hint surface one 4 KiB step short above");
     write_hint_regs(both, prev - span + 40'h1000, prev);
@@ -254,6 +267,22 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     env.apb.write(REG_IMG_TILES, 32'h0181);
     write_hint_regs(both, prev + 40'h1000, prev);
     expect_refused(IRQ_OVERLAP, "129x1 tiles, hint surfaces 4 KiB apart");
+
+    // images whose 32 W H needs more than 16 bits
+    begin
+      bit [15:0] sizes[6] = '{16'h4040, 16'h4040, 16'h4040, 16'hFFFF, 16'hFFFF, 16'hFFFF};
+      bit [39:0] writes[6] = '{prev + 40'h1_F000, prev - 40'h1_F000, 40'h01_0000_F000, prev + 40'h1F_C000,
+                               prev - 40'h1F_C000, 40'h01_001F_B000};
+      bit [39:0] reads[6] = '{prev, prev, 40'h00_FFFF_0000, prev, prev, 40'h00_FFFF_F000};
+      foreach (sizes[i]) begin
+        string what = $sformatf("%0dx%0d tiles, hint surface at %s and read surface at %s", sizes[i][7:0],
+                                sizes[i][15:8], hex40(writes[i]), hex40(reads[i]));
+        setup_check(overlap_rule(sizes[i], writes[i], reads[i]), {what, " do not overlap by the rule"});
+        env.apb.write(REG_IMG_TILES, {16'h0, sizes[i]});
+        write_hint_regs(both, writes[i], reads[i]);
+        expect_refused(IRQ_OVERLAP, what);
+      end
+    end
 
     // an image of zero tiles never overlaps and writes nothing
     begin
@@ -323,16 +352,92 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     // the same rule for a version 3 descriptor
     hint_overlap_queue(c, prev, span, entry);
     check_no_stray_hints("overlap checks");
+    large_frame_accepted(c, prev);
+  endtask
+
+  // the overlap of the specification, on 40-bit addresses
+  function automatic bit overlap_rule(bit [15:0] tiles, bit [39:0] write_base, bit [39:0] read_base);
+    longint unsigned size = 64'd32 * tiles[7:0] * tiles[15:8];
+    longint unsigned distance = (write_base > read_base) ? write_base - read_base : read_base - write_base;
+    return distance < size;
+  endfunction
+
+  // ERR_HINT_OVERLAP set while masked leaves irq_o low, and enabling it raises irq_o
+  task automatic overlap_masked(bit [39:0] prev);
+    string what = "refused start with ERR_HINT_OVERLAP masked";
+    bit [31:0] both = CTRL_RESET | CTRL_READ | CTRL_WRITE;
+    write_hint_regs(both, prev, prev);
+    env.apb.write(REG_IRQ_ENABLE, IRQ_ALL & ~bit_of(IRQ_OVERLAP));
+    env.apb.write(REG_CTRL, 32'h1);
+    env.cycles(40);
+    env.apb.read_expect(REG_IRQ_STATUS, bit_of(IRQ_OVERLAP), '1, {what, ": IRQ_STATUS"});
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high", what));
+    env.apb.write(REG_IRQ_ENABLE, bit_of(IRQ_OVERLAP));
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b1) tb_fail($sformatf("%s: irq_o low once the bit was enabled", what));
+    env.apb.write(REG_IRQ_STATUS, bit_of(IRQ_OVERLAP));
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high after the clearing write", what));
+  endtask
+
+  // A frame of 64x64 tiles whose surfaces lie exactly 32 W H (128 KiB) apart must start. It would
+  // take far too long to finish, so it is ended by a reset once its first hint bursts are out.
+  task automatic large_frame_accepted(case_data c, bit [39:0] prev);
+    string what = "64x64 tiles with the hint surfaces 128 KiB apart";
+    bit [31:0] both = CTRL_RESET | CTRL_READ | CTRL_WRITE;
+    bit [39:0] hint_base = prev + 40'h2_0000;
+    bit [31:0] status;
+    int unsigned hint_writes = env.axi.hint_aw_count, hint_reads = env.axi.hint_ar_count, late = 0;
+    longint deadline, released;
+    setup_check(!overlap_rule(16'h4040, hint_base, prev), {what, " overlap by the rule"});
+    env.apb.write(REG_IRQ_ENABLE, 0);
+    env.apb.read_expect(ADDR_HINT_STATUS, 32'h0, '1, {what, ": HINT_STATUS before the start"});
+    env.apb.write(REG_IMG_TILES, 32'h4040);
+    write_hint_regs(both, hint_base, prev);
+    env.clear_surfaces(c);
+    env.axi.guard_off();
+    env.axi.guard_window(c.rgba_base, 64'd4096 * RGBA_TILE_BEATS * 32);
+    env.axi.guard_window(c.depth_base, 64'd4096 * DEPTH_TILE_BEATS * 32);
+    env.axi.guard_window(hint_base, 64'h2_0000);
+    env.axi.hint_windows_off();
+    env.axi.hint_write_window(hint_base, 64'h2_0000);
+    env.axi.hint_read_window(prev, 64'h2_0000);
+    env.apb.write(REG_CTRL, 32'h1);
+
+    deadline = env.now() + 200_000;
+    while ((env.axi.hint_aw_count - hint_writes < 4 || env.axi.hint_ar_count == hint_reads) && env.now() < deadline)
+      env.cycles(1);
+    if (env.axi.hint_aw_count - hint_writes < 4 || env.axi.hint_ar_count == hint_reads)
+      tb_fail($sformatf("%s: %0d hint writes and %0d hint reads in 200000 cycles", what,
+                        env.axi.hint_aw_count - hint_writes, env.axi.hint_ar_count - hint_reads));
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, {what, ": IRQ_STATUS in the frame"});
+    env.apb.read(REG_STATUS, status);
+    if (!status[STATUS_FRAME_BUSY]) tb_fail($sformatf("%s: FRAME_BUSY clear, STATUS 0x%02h", what, status));
+    $display("%s: started, %0d hint writes and %0d hint reads before the reset", what,
+             env.axi.hint_aw_count - hint_writes, env.axi.hint_ar_count - hint_reads);
+
+    env.reset_block(8);
+    released = env.now();
+    env.wait_reset_done();
+    env.cycles(200);
+    env.apb.read_expect(REG_STATUS, 32'h8, '1, {what, ": STATUS after the reset"});
+    env.apb.read_expect(REG_IRQ_STATUS, 32'h0, '1, {what, ": IRQ_STATUS after the reset"});
+    foreach (env.axi.write_log[i]) if (env.axi.write_log[i].cycle > released) late++;
+    foreach (env.axi.read_log[i]) if (env.axi.read_log[i].cycle > released) late++;
+    if (late != 0) tb_fail($sformatf("%s: %0d bursts after the reset", what, late));
   endtask
 
   // A ring at version 3: surfaces 32 W H apart run, one 4 KiB step less halts the queue at that entry
-  // with ERR_DESC_BAD, and the entry fixed to reading alone runs after a restart.
+  // with ERR_DESC_BAD, and the entry fixed to reading alone runs after a restart. The size is the
+  // descriptor's, so the registers hold 1x1 tiles for the refusal and 64x64 tiles for a last frame
+  // 32 W H apart.
   task automatic hint_overlap_queue(case_data c, bit [39:0] prev, bit [39:0] span, ref int unsigned entry);
     string what = "version 3 descriptor with overlapping hint surfaces";
     bit [31:0] both = CTRL_RESET | CTRL_READ | CTRL_WRITE;
-    queued_frame good, bad;
+    queued_frame good, bad, below;
     bit [39:0] good_hint = prev + span;
     setup_ring(entry);
+    env.apb.write(REG_IMG_TILES, 32'h0101);
     env.apb.write(REG_IRQ_ENABLE, IRQ_ALL);
     env.axi.hint_windows_off();
     env.axi.hint_write_window(good_hint, longint'(span));
@@ -371,6 +476,19 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     void'(check_frame(bad, {what, ", fixed to reading alone"}));
     env.apb.write(REG_DQ_CTRL, 0);
     entry = next_entry(entry, 2);
+
+    // 32 W H below the surface read, with registers whose 32 W H is 128 KiB
+    env.apb.write(REG_IMG_TILES, 32'h4040);
+    below = new_frame(c, "descriptor with surfaces 32 W H apart, registers at 64x64 tiles", 0, 0, 1, VERSION_HINT);
+    set_hint_words(below, both, MARGIN_RESET, 0, prev - span, prev);
+    env.axi.hint_windows_off();
+    env.axi.hint_write_window(prev - span, longint'(span));
+    env.axi.hint_read_window(prev, longint'(span));
+    env.axi.clear_range(prev - span, longint'(span));
+    run_queue('{below}, entry, 0, {what, ", registers at 64x64 tiles"});
+    void'(check_hint_surface(prev - span, c, {what, ", registers at 64x64 tiles"}));
+    entry = next_entry(entry);
+    env.apb.write(REG_IMG_TILES, c.reg_value(REG_IMG_TILES, 32'h0101));
   endtask
 
   // every write burst belongs to a queued frame's color or depth surface or is a hint beat inside
@@ -528,6 +646,86 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     env.apb.read_expect(ADDR_MARGIN, MARGIN_RESET, '1, "MARGIN after the rings");
     env.apb.read_expect(ADDR_ALPHA_FLOOR, 0, '1, "ALPHA_FLOOR after the rings");
     check_no_stray("descriptor versions with hint words");
+  endtask
+
+  // hint_desc_fields
+
+  // A view from version 3 descriptors, one ring per frame so that the counters of every frame are
+  // read. The reading frames take DILATE 0 and 4, REFRESH 2 with a PHASE, MARGIN and ALPHA_FLOOR
+  // from their words while the registers hold the case's other values, which the case generator
+  // has shown to change a frame.
+  task automatic test_hint_desc_fields();
+    case_data first = get_case("CASE");
+    case_data v[$];
+    longint unsigned held[string];
+    bit [31:0] held_ctrl, held_margin, held_floor;
+    bit dilate0 = 0, dilate4 = 0;
+    int unsigned entry = 5, tiles;
+    if (first == null) return;
+    if (!first.read_pairs({first.dir, "/held_regs.txt"}, held) || !held.exists("hint_ctrl") || !held.exists("margin") ||
+        !held.exists("alpha_floor")) begin
+      tb_fail($sformatf("case %s: held_regs.txt missing or short", first.dir));
+      return;
+    end
+    held_ctrl = 32'(held["hint_ctrl"]);
+    held_margin = 32'(held["margin"]);
+    held_floor = 32'(held["alpha_floor"]);
+    sequence_of(first, 3, v);
+    setup_check(v.size() == 3 && v[1] != null && v[2] != null, "the case is not a view of three frames");
+    if (fail_count != 0) return;
+    setup_check(v[0].hint_write && !v[0].hint_read, "frame 0 does not write hints alone");
+    setup_check(held_ctrl[1:0] == 0, "the held HINT_CTRL reads or writes hints");
+    foreach (v[k]) begin
+      bit [31:0] ctrl = v[k].reg_value(ADDR_HINT_CTRL, CTRL_RESET);
+      bit [31:0] floor = v[k].reg_value(ADDR_ALPHA_FLOOR, 0);
+      setup_check(floor != 0 && floor != held_floor, $sformatf("frame %0d: ALPHA_FLOOR zero or the held value", k));
+      if (k == 0) continue;
+      setup_check(v[k].hint_read && v[k].hint_write && v[k].prev_hint_base == v[k - 1].hint_base &&
+                  v[k].counts["hinted"] > 0, $sformatf("frame %0d does not read hints of frame %0d", k, k - 1));
+      setup_check(ctrl[6:4] != held_ctrl[6:4] && ctrl[10:8] == 2 && ctrl[22:16] % 4 != held_ctrl[22:16] % 4,
+                  $sformatf("frame %0d: DILATE the held value, REFRESH not 2 or PHASE at the held stripe", k));
+      setup_check(v[k].reg_value(ADDR_MARGIN, MARGIN_RESET) != held_margin &&
+                  v[k].reg_value(ADDR_MARGIN, MARGIN_RESET) != MARGIN_RESET,
+                  $sformatf("frame %0d: MARGIN the held or the reset value", k));
+      if (ctrl[6:4] == 0) dilate0 = 1;
+      if (ctrl[6:4] == 4) dilate4 = 1;
+    end
+    setup_check(dilate0 && dilate4, "no reading frames at DILATE 0 and 4");
+    if (fail_count != 0) return;
+    tiles = first.tiles();
+    prepare_queue(first, entry);
+    env.apb.write(ADDR_HINT_CTRL, held_ctrl);
+    env.apb.write(ADDR_MARGIN, held_margin);
+    env.apb.write(ADDR_ALPHA_FLOOR, held_floor);
+    env.apb.write(ADDR_HINT_LO, SURFACE_COPY[31:0]);
+    env.apb.write(ADDR_HINT_HI, {24'h0, SURFACE_COPY[39:32]});
+    env.apb.write(ADDR_PREV_LO, SURFACE_COPY[31:0]);
+    env.apb.write(ADDR_PREV_HI, {24'h0, SURFACE_COPY[39:32]});
+
+    foreach (v[k]) begin
+      string name = $sformatf("descriptor of frame %0d", k);
+      queued_frame f = view_frame(v[k], v[k], name, v[k].reg_value(ADDR_HINT_CTRL, CTRL_RESET), v[k].hint_base,
+                                  v[k].prev_hint_base);
+      int unsigned log_before = env.axi.read_log.size();
+      bit [39:0] read_from[$];
+      if (v[k].hint_read) read_from.push_back(v[k].prev_hint_base);
+      hint_access('{v[k].hint_base}, read_from, tiles);
+      env.axi.clear_range(v[k].hint_base, longint'(tiles) * 32);
+      env.axi.clear_write_log();
+      guard_with_hints('{f}, '{v[k].hint_base}, tiles);
+      run_queue('{f}, entry, 0, name);
+      entry = next_entry(entry);
+      check_hint_reads(v[k], log_before, name);
+      check_hint_counts(v[k], name, v[k].hint_read);
+      void'(check_hint_surface(v[k].hint_base, v[k], name));
+      env.apb.read_expect(ADDR_HINT_STATUS, 32'h0, '1, {name, ": HINT_STATUS"});
+    end
+
+    // registers keep what software wrote
+    env.apb.read_expect(ADDR_HINT_CTRL, held_ctrl, '1, "HINT_CTRL after the rings");
+    env.apb.read_expect(ADDR_MARGIN, held_margin, '1, "MARGIN after the rings");
+    env.apb.read_expect(ADDR_ALPHA_FLOOR, held_floor, '1, "ALPHA_FLOOR after the rings");
+    check_no_stray_hints("descriptor hint fields");
   endtask
 
   // sequences
@@ -780,7 +978,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       env.axi.hint_rd_resp_at[index] = 2'b10;
       if (run) env.axi.hint_rd_beat_at[index] = expected[index].len;
       env.guard_surfaces(c);
-      env.render(c, what, 0, bit_of(IRQ_HINT_READ));
+      render_read_error(c, run == 1, what);
       env.apb.read_expect(ADDR_HINT_STATUS, 32'h0, '1, {what, ": HINT_STATUS"});
 
       // the bursts in the order of the rule, the failing one where it was planned
@@ -803,6 +1001,54 @@ class ftb_hint_err_tests extends ftb_hint_tests;
                           hex40(expected[index].addr)));
       env.axi.arm_errors();
     end
+  endtask
+
+  // A frame with a failing hint read, ERR_HINT_READ enabled alone or masked behind FRAME_DONE.
+  // irq_o must rise for the error only while it is enabled, and drop with the clearing write.
+  task automatic render_read_error(case_data c, bit masked, string what);
+    bit [31:0] enable = masked ? irq_bit(IRQ_FRAME_DONE) : bit_of(IRQ_HINT_READ);
+    bit [31:0] both = irq_bit(IRQ_FRAME_DONE) | bit_of(IRQ_HINT_READ);
+    bit [31:0] irq;
+    longint deadline;
+    env.apb.write(REG_IRQ_ENABLE, enable);
+    env.clear_surfaces(c);
+    env.hint_windows(c);
+    env.start_frame();
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high at the start", what));
+    deadline = env.frame_start_cycle + longint'(env.frame_timeout(c));
+    while (env.ctl.irq !== 1'b1 && env.now() < deadline) env.cycles(1);
+    if (env.ctl.irq !== 1'b1) begin
+      tb_fail($sformatf("%s: irq_o low %0d cycles after the start, IRQ_ENABLE 0x%04h", what, env.frame_timeout(c),
+                        enable));
+      return;
+    end
+    if (env.axi.hint_rd_err_log.size() == 0)
+      tb_fail($sformatf("%s: irq_o high before the failing hint read was issued", what));
+    env.apb.read(REG_IRQ_STATUS, irq);
+
+    if (!masked) begin
+      if (!irq[IRQ_HINT_READ])
+        tb_fail($sformatf("%s: irq_o high with IRQ_STATUS %s, only ERR_HINT_READ enabled", what, irq_names(irq)));
+    end else begin
+      // both set bits masked, then ERR_HINT_READ enabled alone
+      if (irq != both)
+        tb_fail($sformatf("%s: irq_o rose with IRQ_STATUS %s, expected FRAME_DONE and ERR_HINT_READ", what,
+                          irq_names(irq)));
+      env.apb.write(REG_IRQ_ENABLE, IRQ_ALL & ~both);
+      env.cycles(2);
+      if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high with ERR_HINT_READ set and masked", what));
+      env.apb.write(REG_IRQ_ENABLE, bit_of(IRQ_HINT_READ));
+      env.cycles(2);
+      if (env.ctl.irq !== 1'b1) tb_fail($sformatf("%s: irq_o low once ERR_HINT_READ was enabled", what));
+      env.apb.write(REG_IRQ_ENABLE, enable);
+    end
+
+    env.wait_frame(c, env.frame_timeout(c), bit_of(IRQ_HINT_READ), what);
+    env.cycles(2);
+    if (env.ctl.irq !== 1'b0) tb_fail($sformatf("%s: irq_o high after the clearing write", what));
+    void'(env.sb.compare(c, what));
+    env.report_frame(what);
+    env.apb.read_expect(REG_STATUS, 32'hC, '1, {what, ": STATUS after the frame"});
   endtask
 
   // hint_reg_race

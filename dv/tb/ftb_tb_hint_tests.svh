@@ -559,8 +559,11 @@ class ftb_hint_tests extends ftb_int8_tests;
       if (settings[s] != "long" && kind == "miss" && hint_rate[s] < plain_rate[s] - RATE_SLACK)
         tb_fail($sformatf("%s: ray table takes %0.3f rays a cycle with hints, %0.3f without", name, hint_rate[s],
                           plain_rate[s]));
-      if (settings[s] != "long" && kind == "empty" && plain_bound[s] > 0.0 && hint_bound[s] > 0.0 &&
-          hint_frame[s] / hint_bound[s] < plain_frame[s] / plain_bound[s] - RATE_SLACK)
+      if (settings[s] != "long" && kind == "empty" && (plain_bound[s] <= 0.0 || hint_bound[s] <= 0.0))
+        tb_fail($sformatf("%s: write bound %0.3f without hints and %0.3f with them, the rate check needs both above zero",
+                          name, plain_bound[s], hint_bound[s]));
+      else if (settings[s] != "long" && kind == "empty" &&
+               hint_frame[s] / hint_bound[s] < plain_frame[s] / plain_bound[s] - RATE_SLACK)
         tb_fail($sformatf("%s: %0.3f rays a cycle over the frame at a write bound of %0.3f, without hints %0.3f at %0.3f",
                           name, hint_frame[s], hint_bound[s], plain_frame[s], plain_bound[s]));
     end

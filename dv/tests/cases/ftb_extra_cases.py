@@ -267,6 +267,67 @@ def write_read_fail(out, seed):
                 hint_skipped=frame.counts["hint_skipped"])
 
 
+# Hint fields that only version 3 descriptors carry, in a view of the scene of view A. Frame 0
+# writes hints, and frames 1 and 2 read them at DILATE 0 and 4, REFRESH 2 with a PHASE, a MARGIN
+# above bit 15 and an ALPHA_FLOOR. Frame 2 raises ALPHA_FLOOR above bit 15, which a reading frame
+# may do. The registers hold FIELDS_HELD meanwhile, and each field taken from them, from its reset
+# value or from its low 16 bits must change a frame.
+FIELDS_FIRST_FLOOR = 0x1000
+FIELDS_READING = (
+    dict(dilate=0, refresh=2, phase=1, margin=0x01_0400, floor=0x1000),
+    dict(dilate=4, refresh=2, phase=6, margin=0x00_1800, floor=0x1_1000),
+)
+FIELDS_HELD = dict(dilate=2, refresh=1, phase=0x47, margin=0xC000, floor=0x2_0000)
+FIELDS_RESET = dict(dilate=1, refresh=0, phase=0, margin=scene.HINT_MARGIN_RESET, floor=0)
+
+
+def fields_view(seed, reading=FIELDS_READING, first_floor=FIELDS_FIRST_FLOOR):
+    image, regs = view_scene(seed)
+    frames = [regs + [("HINT_CTRL", scene.hint_ctrl(read=False)), ("ALPHA_FLOOR", first_floor)] +
+              scene.hint_surfaces(0)]
+    for k, fields in enumerate(reading, 1):
+        ctrl = scene.hint_ctrl(dilate=fields["dilate"], refresh=fields["refresh"], phase=fields["phase"])
+        frames.append([("HINT_CTRL", ctrl), ("MARGIN", fields["margin"]), ("ALPHA_FLOOR", fields["floor"])] +
+                      scene.hint_surfaces(k))
+    return scene.Sequence(image, frames)
+
+
+def fields_outcome(seed, reading, first_floor):
+    scene.SEQUENCES["hint_desc_fields"] = lambda _rng: fields_view(seed, reading, first_floor)
+    _found, _base, frames = run_case.run_sequence("hint_desc_fields", seed)
+    return [(frame.rgba_surface(), frame.depth_surface(), frame.hint_surface(), frame.counts["composited"],
+             frame.counts["hinted"], frame.counts["hint_skipped"]) for _writes, frame in frames]
+
+
+def check_fields(seed):
+    expected = fields_outcome(seed, FIELDS_READING, FIELDS_FIRST_FLOOR)
+    if any(frame[4] == 0 for frame in expected[1:]):
+        raise ValueError("a reading frame hints no ray")
+    sources = [(name, lambda fields, field, values=values: values[field])
+               for name, values in (("registers", FIELDS_HELD), ("reset", FIELDS_RESET))]
+    sources.append(("low 16 bits", lambda fields, field: fields[field] & 0xFFFF))
+    for name, value_of in sources:
+        for field in ("dilate", "refresh", "phase", "margin", "floor"):
+            if name == "low 16 bits" and field not in ("margin", "floor"):
+                continue
+            reading = [dict(fields, **{field: value_of(fields, field)}) for fields in FIELDS_READING]
+            first_floor = value_of(dict(floor=FIELDS_FIRST_FLOOR), field) if field == "floor" else FIELDS_FIRST_FLOOR
+            if fields_outcome(seed, reading, first_floor) == expected:
+                raise ValueError(f"{field} at its {name} value changes no frame")
+
+
+def write_desc_fields(out, seed):
+    check_fields(seed)
+    scene.SEQUENCES["hint_desc_fields"] = lambda _rng: fields_view(seed)
+    summary = run_case.write_case("hint_desc_fields", out, seed)
+    held = scene.hint_ctrl(read=False, write=False, dilate=FIELDS_HELD["dilate"], refresh=FIELDS_HELD["refresh"],
+                           phase=FIELDS_HELD["phase"])
+    run_case.write_pairs(os.path.join(out, "held_regs.txt"),
+                         [("hint_ctrl", held), ("margin", FIELDS_HELD["margin"]),
+                          ("alpha_floor", FIELDS_HELD["floor"])])
+    return summary
+
+
 SEQUENCES = {
     "hint_view_a": view_a,
     "hint_view_b": view_b,
@@ -296,7 +357,7 @@ EXTRA = {
 
 def main():
     parser = argparse.ArgumentParser(description="write an extra testbench case")
-    names = list(EXTRA) + list(SEQUENCES) + ["hint_read_fail"]
+    names = list(EXTRA) + list(SEQUENCES) + ["hint_read_fail", "hint_desc_fields"]
     parser.add_argument("--case", required=True, choices=sorted(names))
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=scene.SEED)
@@ -304,6 +365,8 @@ def main():
     scene.CASES.update(EXTRA)
     if args.case == "hint_read_fail":
         summary = write_read_fail(args.out, args.seed)
+    elif args.case == "hint_desc_fields":
+        summary = write_desc_fields(args.out, args.seed)
     elif args.case in SEQUENCES:
         # the views share one scene, so their builders take the seed, not a case's generator
         scene.SEQUENCES[args.case] = lambda _rng, build=SEQUENCES[args.case]: build(args.seed)
