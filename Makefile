@@ -222,6 +222,11 @@ $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(MODEL_CASES))): $(BUILD)/c
 $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(EXTRA_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_extra_cases.py
 	$(PYTHON) dv/tests/cases/ftb_extra_cases.py --case $* --out $(@D)
 
+RACE_CASES := hint_split_fail hint_stale_read hint_stale_plain
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(RACE_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_hint_race_cases.py
+	$(PYTHON) dv/tests/cases/ftb_hint_race_cases.py --case $* --out $(@D)
+
 top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))
 top_seed = $(word 2,$(call top_line,$(1)))
 top_cases = $(foreach arg,$(wordlist 3,99,$(call top_line,$(1))),$(lastword $(subst =, ,$(arg))))

@@ -65,5 +65,6 @@ package ftb_tb_pkg;
   `include "ftb_tb_int8_tests.svh"
   `include "ftb_tb_hint_tests.svh"
   `include "ftb_tb_hint_err_tests.svh"
+  `include "ftb_tb_hint_race_tests.svh"
 
 endpackage

@@ -108,6 +108,7 @@ module tb_top;
   ftb_env            env;
   ftb_tests          tests;
   ftb_hint_err_tests hint_tests;
+  ftb_hint_race_tests race_tests;
 
   initial begin
     string test_name;
@@ -116,6 +117,8 @@ module tb_top;
     env = new(ctl_if, apb_if, axi_if, mlp_if);
     tests = new(env);
     hint_tests = new(env);
+    race_tests = new(env);
+    if (race_tests.owns(test_name)) hint_tests = race_tests;
     if (hint_tests.owns(test_name)) env.watchdog_cycles = hint_tests.watchdog(test_name);
     else if (test_name == "fov_r1all") env.watchdog_cycles = 64'd12_000_000;
     else if (test_name == "frame_content" || test_name == "frame_content_b" || test_name == "frame_fov_content" ||
