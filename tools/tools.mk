@@ -4,8 +4,12 @@ SIM_BIN    ?= poppy
 SYNTH_BIN  ?= gatesyn
 
 # compile and run one simulation: $(call sim_run,files,top,seed,extra)
-# a random two-state start is given to the design under test
-sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --stop-after-errors 20 $(4)
+# a random two-state start is given to the design under test. One thread a run, because make's
+# jobs give the parallelism: in runs whose threads outnumbered the cores the simulator restarted
+# tests "at level 5, behind an internal fault", and two such tests of the CI had not ended an hour on
+SIM_THREADS ?= 1
+sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --threads $(SIM_THREADS) --two-state=random:$(3) \
+	--stop-after-errors 20 $(4)
 
 # random start state for the unit named in $(1)
 sim_random_start = --two-state-module $(1)
