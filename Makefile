@@ -2,6 +2,7 @@ include tools/tools.mk
 
 BUILD   ?= build
 PYTHON  ?= python3
+NPROC   := $(shell nproc)
 RTL_F   := rtl/ftb_rtl.f
 VLT_CFG := rtl/lint.vlt
 
@@ -360,7 +361,7 @@ coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) $(COV_UNIT_DAT
 
 # deliberate test bugs, each applied to a copy of the tree
 mutants:
-	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/run.sh
+	BUILD=$(BUILD) JOBS=$(or $(JOBS),$(NPROC)) dv/mutants/run.sh
 
 # equivalence proofs of the waived and the replaced rows
 mutants-equiv:
@@ -369,7 +370,7 @@ mutants-equiv:
 # one-line faults of dv/tests/cases/ftb_assert_probes.tsv, each applied to a copy of the tree,
 # whose test must fail with the row's assertion message
 assert-probes:
-	BUILD=$(BUILD) JOBS=$(or $(JOBS),4) dv/mutants/probes.sh
+	BUILD=$(BUILD) JOBS=$(or $(JOBS),$(NPROC)) dv/mutants/probes.sh
 
 # proofs at the small sizes; only a check that sby reports as passed counts
 FORMAL_DIR    := $(BUILD)/formal
