@@ -479,7 +479,7 @@ starts.
      - PERF_TILES
      - RO
      - 0
-     - output tiles whose color and depth write responses have both returned
+     - output tiles whose write responses have all returned (color, depth and, with HINT_CTRL.WRITE, hint)
    * - 0x15C
      - PERF_BINS_EARLY
      - RO
@@ -613,8 +613,9 @@ changes that segment's n but not the count.
 
 PERF_RAYS, PERF_COMPOSITED, PERF_TERMINATED and PERF_SEGMENTS depend only
 on the registers and the scene, PERF_SEGMENTS for a frame started with the
-engine idle. The other event counters also depend on MLP latency, AXI
-timing and the segment policy.
+engine idle. PERF_HINTED and PERF_HINT_SKIPPED depend only on the
+registers, the scene and the hint surface that is read. The other event
+counters also depend on MLP latency, AXI timing and the segment policy.
 
 Interrupts
 ~~~~~~~~~~
@@ -1090,7 +1091,9 @@ window means that detail between its rays was never traced, so the ray
 starts at t_near. The blocks of the refresh stripe are traced from t_near,
 so that content that appears in front of a hint is found within
 ``2^REFRESH`` frames while reading stays on. Rays outside the image need no
-hint, and rays that miss the box never wait for one.
+hint, and a ray that misses the box never waits for a hint of its own,
+though it can leave with the rays generated beside it, which wait for
+theirs.
 
 A hit ray with hint h starts at grid point k0 of its own grid (see Marching):
 
