@@ -8,8 +8,9 @@ SYNTH_BIN  ?= gatesyn
 # jobs give the parallelism: in runs whose threads outnumbered the cores the simulator restarted
 # tests "at level 5, behind an internal fault", and two such tests of the CI had not ended an hour on
 SIM_THREADS ?= 1
+# --two-state-fast draws the same start values as the plain form and took a third less time
 sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --threads $(SIM_THREADS) --two-state=random:$(3) \
-	--stop-after-errors 20 $(4)
+	--two-state-fast --stop-after-errors 20 $(4)
 
 # random start state for the unit named in $(1)
 sim_random_start = --two-state-module $(1)
