@@ -206,9 +206,11 @@ asynchronous drop on the clock edge instead. These modules include the
 header just before their checks. ``ftb_top`` checks the port rules of the
 specification (reset, APB wait states, AXI bursts and outstanding counts,
 held requests). ``make assert-probes`` applies a one-line fault for each
-port rule and for at least one check of every other module to a copy of the
+port rule and for checks of many of the other modules to a copy of the
 tree, and passes when each fails its test with that check's message
-(``dv/tests/cases/ftb_assert_probes.tsv``).
+(``dv/tests/cases/ftb_assert_probes.tsv``, which names the check of each
+row). Modules of the ray table, marcher, binner, encoder and job block have
+checks that no row shows firing (Foulard-TBR results, Assertion probes).
 
 Units as built
 --------------

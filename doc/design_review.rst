@@ -145,8 +145,8 @@ five.
        (``make synth``) and in each unit layout from the floorplan on
        (``make pnr``). ``ftb_top`` asserts that no valid or ready output is
        high while the logic is in reset or its release cycles
-       (``quiet_in_reset``, a row of ``make assert-probes``, whose run is
-       not recorded).
+       (``quiet_in_reset``, fired by row p01 of ``make assert-probes``,
+       Foulard-TBR results, Assertion probes).
    * - A terminated ray's marcher thread is still reading the occupancy RAM
        when the frame is done, and a queued scene load starts writing it.
      - high

@@ -809,6 +809,31 @@ beat buffer only under the valid, and it passed alone afterwards
 minutes. The whole run takes about 20 minutes, so it runs in ``make
 regress`` rather than the CI.
 
+Assertion probes
+~~~~~~~~~~~~~~~~
+
+``make assert-probes`` (the deliberate test bugs of
+``dv/tests/cases/ftb_assert_probes.tsv``) at commit 323bf0d, two at a time
+on two cores: 72 rows, each test passing unchanged, 71 fired their
+assertion, among them the 17 port rules of ``ftb_top`` (p01 to p17). p18,
+a reset synchronizer that never releases its flop chain, made
+``top-reset_frame`` fail on 20 other assertions, which stop the run, before
+``low_in_release`` fired, so the make target failed. Rows p90 to p115, for
+the older checks of the hint reader, the start stage and the step divider,
+were added afterwards and fired when run on their own
+(``dv/mutants/probes.sh p90 ... p115``, commit 4cf5e99).
+
+The rows p12, p22, p25, p39, p40, p42, p43 and p47 name a check that
+several modules share, and the script takes the name from any of them. The
+``*_known`` checks of the hint reader cannot fire in the simulator's
+two-state start, in which the module under test holds no X, and
+``nothing_unread`` of the reader has no row, because no one-line fault
+reaches it. Of the 58 RTL files with checks, the faults of the table lie in
+33. No row places its fault in the marcher, binner, encoder, feature store,
+exp2 unit, FIFO, ray table and its lanes and finalize, tag manager's drain
+and slots, job loader, queue and counters, or the AXI buffers, and no run
+has been made to find which of their checks the other rows fire.
+
 Limits of the top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
