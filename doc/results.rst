@@ -831,7 +831,9 @@ two-state start, in which the module under test holds no X, and
 reaches it. Of the 58 RTL files with checks, the faults of the table lie in
 33. No row places its fault in the marcher, binner, encoder, feature store,
 exp2 unit, FIFO, ray table and its lanes and finalize, tag manager's drain
-and slots, job loader, queue and counters, or the AXI buffers, and no run
+and slots, the job unit and its loader, queue and counters, the writeback's
+top, the ray generator's rate unit, ``ftb_top`` itself (its port rules are
+fired by faults in the units) or the AXI buffers, and no run
 has been made to find which of their checks the other rows fire.
 
 Limits of the top-level tests
