@@ -10,18 +10,19 @@ VLT_CFG := rtl/lint.vlt
 	test-top test-verilator coverage elab synth pnr equiv layouts gate gate-reset clean
 
 # one step after another, each running its own parts in parallel; the CI runs the
-# top-level tests of the CI set, and regress the whole list with the coverage run, the
-# assertion probes and the equivalence proofs of the waived and replaced mutant rows
+# top-level tests of the CI set and the proofs beside the synthesis read, and regress the
+# whole list with the proofs' cover runs, the coverage run, the assertion probes and the
+# equivalence proofs of the waived and replaced mutant rows
 ci:
 	$(MAKE) lint
 	$(MAKE) test
-	$(MAKE) elab
-	$(MAKE) formal
+	$(MAKE) elab formal-prove
 	$(MAKE) mutants
 
 regress:
 	$(MAKE) FTB_MODEL_LONG=1 test-unit test-model test-top-all test-verilator
 	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
+	$(MAKE) formal
 	$(MAKE) coverage
 	$(MAKE) assert-probes
 	$(MAKE) mutants-equiv
