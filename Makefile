@@ -309,12 +309,14 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_uni
 COV_DIR        := $(BUILD)/coverage
 COV_TOP_START  := +verilator+rand+reset+2
 COV_UNIT_START := +verilator+rand+reset+2
+# hint_reg_race is left out: under coverage its twelve accept-cycle races had run a fifth of
+# their way after 68 minutes
 COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
 	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
 	queue_reset bin_stall load_after_done queue_stop_race fov_cases fov_odd queue_fov_toggle queue_late_gaze \
 	reset_fov_drain err_axi_write_fov start_after_load frame_int8_mixed int8_scale queue_versions queue_int8_race \
 	reset_int8_frame hint_pole hint_miss hint_fov_switch hint_edges_size hint_overlap hint_read_error hint_malformed \
-	hint_write_error reset_hint_frame queue_versions_hint hint_reg_race
+	hint_write_error reset_hint_frame queue_versions_hint
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
 	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1 binner_small-1 hint-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
