@@ -481,6 +481,25 @@ in the CI set, and they passed in the CI run of commit d918599, as did
 ``top-hint_pole`` and ``top-hint_miss``. ``top-hint_pose_30`` and
 ``top-hint_pose_100`` have no recorded run.
 
+``top-hint_overlap`` and ``top-hint_read_error`` were then extended with
+``irq_o`` for ERR_HINT_OVERLAP and ERR_HINT_READ, refused overlaps of 64x64
+and 255x255-tile surfaces, an accepted 64x64-tile frame ended by a reset,
+and a descriptor whose image size differs from the registers', and
+``top-hint_desc_fields`` (CI set) runs version 3 frames whose descriptors
+set DILATE 0 and 4, REFRESH 2 with a PHASE, MARGIN and ALPHA_FLOOR while the
+registers hold other values. With ``top-hint_malformed`` and
+``top-queue_versions_hint`` they passed on the tree of commit e4c397b with
+these tests added, each run alone, and the five CI hint tests with
+``top-hint_desc_fields`` passed in the CI run of commit 6cc1ac3 (Run
+times). The regression tests ``top-hint_base_shadow`` (HINT_BASE and
+PREV_HINT_BASE written just after an accept go to the next frame),
+``top-hint_stale_mid_read`` (STALE set by the first hint write of a reading
+frame, 720 of whose 736 hint reads follow it), ``top-hint_read_error_wide``
+(failing reads on a burst split at 4 KiB and on two work tiles, from the
+registers and in a queued frame) and ``top-hint_perf_tiles`` (no tile in
+PERF_TILES before its hint write response) passed at commit 19ae31a, each
+run alone.
+
 Limits of the hint tests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -495,14 +514,21 @@ than the specification's. ``top-hint_reg_race`` sees a queued frame's MARGIN
 only in the second frame of each pair, whose counters are the last read, and
 cannot place a STALE event exactly in an accept cycle. A STALE event in the
 same cycle as its clearing write is tested by the job unit's testbench
-(``unit-job_queue-1``) and not at the top level. ``top-hint_read_error``
-reads a small aligned surface, so none of its failing bursts is split at a
-4 KiB boundary. ``top-hint_overlap`` runs on the empty scene, where hints
+(``unit-job_queue-1``) and not at the top level. ``top-hint_overlap`` runs on the empty scene, where hints
 cannot change the image, and its expected hint surface of zeros follows
 from the specification rather than from a model file. ``top-reset_hint_frame``
 slows its hint reads to 1,000 to 1,200 cycles, because at 250 to 300 cycles
 the reader had fetched every hint of its 4x4-tile frame before the first MLP
 request.
+
+No test asserts that content appearing in front of a hint is found within
+``4 D`` pixels of motion and ``2^REFRESH`` frames: the pose sequences are
+compared with the model only. ALPHA_FLOOR at exactly a sample's x is tested
+in the model alone. The cycles a work tile of ``unit-hint-rates`` are
+printed and have no limit. ``top-hint_perf_tiles`` bounds PERF_TILES from
+above while the frame runs, because the specification gives no counting
+latency. The hint reader and the ray generator walk the work tiles with
+copies of one walk, and no check compares their orders.
 
 Segment round trip
 ------------------
@@ -633,6 +659,21 @@ Run times
      - two (``taskset -c 0,1``)
      - over 60 minutes: the lint and test stages 3,917 s (the model tests 1,786 s of them), the rest not timed to its end
      - a589d3b
+   * - CI with hints, the same, six other cores busy with the coverage run and simulations
+     - ``.ci/run`` (``make -j8 ci``)
+     - two (``taskset -c 0,1``)
+     - stopped after 79 minutes: lint and unit tests done at 7 minutes, model tests at 25, then two top-level tests (``term_inf``, ``term_last``) restarted by the simulator at a slower level after an internal fault and had not ended after 50 minutes at a quarter of a core each
+     - d918599
+   * - CI, one job a core and one thread a simulation, five foveation tests moved to the regression, four other cores busy
+     - ``.ci/run`` (``make -j2 ci``)
+     - two (``taskset -c 0,1``)
+     - stopped after 66 minutes in the mutant stage (64 of its 103 rows done): lint 3.5 minutes, unit tests 3.5, top-level tests 39, synthesis read 3, the eight formal tasks 7
+     - 0068353
+   * - CI, the same, with the fast form of the random two-state start and the proofs beside the synthesis read, four other cores busy with the coverage run
+     - ``.ci/run`` (``make -j2 ci``)
+     - two (``taskset -c 0,1``)
+     - 4,440 s (74 minutes), passed: lint 4 minutes, unit tests 4, top-level tests 43, synthesis read and proofs 1.5, mutants 24.5 (97 of the 103 rows killed)
+     - 6cc1ac3
    * - regression, from a clean clone
      - ``taskset -c 0,1 make -j2 regress``
      - two
@@ -753,12 +794,12 @@ Mutants
 ~~~~~~~
 
 The last full run of ``make mutants`` (the deliberate test bugs of
-``dv/mutants/mutants.tsv``) with its counts recorded is that at commit
-a8e6676 (see Run times): 81 of the 87 rows killed, m12 and m24 waived, and
-m42, m61, m73 and m84 surviving as replaced rows. The table now holds 103
-rows. Rows m93 to m110 were added after that run and ran on their own
-(Mutation check, Results), and no count of a full run of the 103 rows is
-recorded.
+``dv/mutants/mutants.tsv``), in the CI run of commit 6cc1ac3 (see Run
+times), killed 97 of the 103 rows. m12 and m24 survived and are waived, and
+m42, m61, m73 and m84 survived as replaced rows, each proved by ``make
+mutants-equiv``. m56, m63 and m79, also replaced, were killed as before.
+Every unmutated test passed. The run before it with its counts recorded,
+at commit a8e6676, killed 81 of the 87 rows of the table then.
 
 An earlier full run, in the CI run of commit 6a8bb01, killed 44 of the 47
 rows of the table then. Rows m36 to m41 were chosen for foveated ray

@@ -91,12 +91,12 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | all-miss frame with hints, ray path rays a cycle (Hints from the previous frame) | 4 | 4.000 | `make test` (`top-hint_miss`) | not recorded |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
-| foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make test` (`top-frame_fov_content`) | 6a8bb01 |
+| foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
 | line and branch coverage, cover points (Coverage) | none | 100.0%, 100.0%, 57 of 59 | `make coverage` (in `make regress`) | 6a8bb01 |
-| mutant rows killed (Mutants) | none | 81 of 87, with m12 and m24 waived and four replaced rows surviving | `make mutants` | a8e6676 |
-| CI time on two cores (Run times) | 30 minutes, at most 60 | 2,572 s, 30 missed, 60 met | `.ci/run` (`make -j8 ci`) | a0ae49c |
+| mutant rows killed (Mutants) | none | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
+| CI time on two cores (Run times) | 30 minutes, at most 60 | 4,440 s with four other cores busy, both missed | `.ci/run` (`make -j2 ci`) | 6cc1ac3 |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
-| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed | `make formal` (in `make ci`) | d918599 |
+| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed; with their cover runs at d918599 | `make formal-prove` (in `make ci`), `make formal` | 6cc1ac3 |
 | whole design, worst slack before buffering (Whole design) | 0 ps or more | -88.3 ps, missed | `make synth` | e2efbce |
 | whole design, layout estimate (Whole design) | met | met by 31 ps | `make synth` | e2efbce |
 | unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met (the whole ray table at ceb15df, before the ray's front) | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6 |
@@ -105,9 +105,10 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 
 ## Running the checks
 
-- `make -j8 ci`: the CI, running `lint`, `test`, `elab`, `formal` and `mutants`.
+- `make -j$(nproc) ci`: the CI, running `lint`, `test`, `elab` beside `formal-prove`, and
+  `mutants`. Each simulation runs on one thread, so one job a core keeps the cores busy.
 - `.ci/run`: installs missing system packages, stops if an open tool is missing (the simulator and
-  synthesis are found by make), runs `make -j8 ci`.
+  synthesis are found by make), runs `make -j$(nproc) ci`.
 - `make lint`: Verilator and slang lint, the register header check and the Verible format check.
 - `make test`: unit testbenches, model tests, the top-level tests of `dv/tests/ftb_ci_tests.txt`,
   then the figures against their targets.
@@ -118,7 +119,8 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   `make mutants-equiv` proves the waived and replaced rows equivalent.
 - `make -j8 regress`: every top-level test of `dv/tests/ftb_tests.txt`, the unit and model tests
   with the model's long hint sequences, which the CI skips,
-  the Verilator build with one test, the figures of the whole list, `make coverage` and
+  the Verilator build with one test, the figures of the whole list, `make formal` with the cover
+  runs, `make coverage` and
   `make assert-probes`, which applies each one-line fault of `dv/tests/cases/ftb_assert_probes.tsv`
   to a copy of the tree and passes only when the row's test fails with the row's assertion, and
   `make mutants-equiv`, which takes longer than the CI's time allows. Known failures are listed in
@@ -174,10 +176,13 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   to the test plan, which now holds 75, and their hits have not been measured.
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` on two cores took 43 minutes at a0ae49c against the 30 aimed at. With hints it runs over
-  the 60 allowed: at a589d3b, on two cores beside other runs, its lint and test stages took 65
-  minutes, 30 of them in the model tests, whose long hint sequences have since moved to `make
-  regress`, and the whole run was not timed to its end (Foulard-TBR results, Run times).
+- `.ci/run` misses its 60 minutes on two cores: 4,440 s at 6cc1ac3 with four other cores busy with
+  the coverage run, 43 minutes of it in the top-level tests and 24.5 in the mutants. It runs one job a
+  core and one thread a simulation, five foveation tests and the proofs' cover runs moved to the
+  regression, and it was not timed on a quiet machine (Foulard-TBR results, Run times).
+- `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
+  `top-reset_frame` on 20 other assertions before its own fires. The other 71 rows of that run and
+  the 26 rows added after it fired (Foulard-TBR results, Assertion probes).
 
 The limits of each test group are listed in Foulard-TBR results under Limits of the foveation tests,
 Limits of the INT8 tests, Limits of the hint tests and Limits of the top-level tests.
