@@ -742,25 +742,39 @@ the two that the CI runs.
 Coverage
 ~~~~~~~~
 
-Coverage was not measured on the trees with INT8 levels or with hints. Their
-runs of ``make coverage``, with the INT8 and hint tests and the hint reader's
-unit test in the set, were stopped before their end, the last at commit
-e2efbce after 18 of its 42 top-level runs, for lack of time. The
-figures below are the last complete run.
+``make coverage`` on the tree of commit 19ae31a, whose RTL is that of the
+final tree, from a random start, four runs at a time, with its report
+(``dv/coverage/report.py`` with the target's arguments) taken once the runs
+below had ended:
+lines 99.9% (4,664 of 4,667) and branches 99.8% (1,798 of 1,801) after the
+exclusions of ``dv/coverage/exclusions.txt``, each with its reason, and all
+75 test plan cover points hit, the thirteen of the hints among them, so
+``dv/coverage/known_misses.txt`` is now empty. The report passed on the data
+of 39 of the 41 top-level runs of the final set and all 17 unit runs. ``hint_fov_switch`` had
+not ended after 66 minutes and ``reset_hint_frame``, whose first run had
+passed but whose data a second make deleted when it started the test again,
+after 30, and neither is in the figures. Every run that ended passed.
 
-``make coverage``, run by ``make regress`` at commit 6a8bb01 on 26
-top-level tests from a random start and 16 unit test runs (the Top-level
-testbench document lists them under Coverage): lines 100.0% (3,607 of
-3,607), branches 100.0% (1,343 of 1,343) after the exclusions of
-``dv/coverage/exclusions.txt``, each with its reason, and 57 of the 59 test
-plan cover points hit. The other two, ``limit_bin_full_and_aged`` and
-``limit_mlp_credits``, are listed with their reasons in
-``dv/coverage/known_misses.txt``.
+The lines not reached are two ``sequence`` declarations in the checks of the
+FP16 adder and multiplier, which Verilator counts as lines, and the default
+arm of the hint fetch's state case. The branches not reached are DT = 0 in
+the reciprocal step and in the start stage's check, which only the
+regression's ``top-hint_edges`` reaches. Of the design units' own cover
+points, ``ftb_axi.both_readers_wait``, ``ftb_axi.three_readers_wait``,
+``ftb_hint_reader_fetch.buffer_wait`` and
+``ftb_raygen.partial_outside_bundle`` were not reached. They are reported
+only.
 
-Each top-level run under coverage takes 100 to 330 s of processor time,
-most of it in the scene load, so the coverage set does not fit the CI time
-(Top-level testbench, Coverage), and coverage is measured by
-``make regress``, not by the CI.
+A run under coverage takes 5 to 70 minutes on a loaded machine, most of it
+in the scene load and, for the hint tests, in their sweeps, so the coverage
+set does not fit the CI time (Top-level testbench, Coverage), and coverage
+is measured by ``make regress``, not by the CI. ``hint_reg_race`` is left
+out of the set, because its twelve accept-cycle races had run a fifth of
+their way after 68 minutes.
+
+The run before, at commit 6a8bb01 on 26 top-level tests and 16 unit runs,
+gave 100.0% of 3,607 lines and 100.0% of 1,343 branches, with 57 of the 59
+cover points of the plan then.
 
 Formal proofs
 ~~~~~~~~~~~~~
