@@ -750,10 +750,9 @@ lines 99.9% (4,664 of 4,667) and branches 99.8% (1,798 of 1,801) after the
 exclusions of ``dv/coverage/exclusions.txt``, each with its reason, and all
 75 test plan cover points hit, the thirteen of the hints among them, so
 ``dv/coverage/known_misses.txt`` is now empty. The report passed on the data
-of 39 of the 41 top-level runs of the final set and all 17 unit runs. ``hint_fov_switch`` had
-not ended after 66 minutes and ``reset_hint_frame``, whose first run had
-passed but whose data a second make deleted when it started the test again,
-after 30, and neither is in the figures. Every run that ended passed.
+of 40 of the 41 top-level runs of the final set and all 17 unit runs.
+``hint_fov_switch`` had not ended after 73 minutes and is not in the
+figures. Every run that ended passed.
 
 The lines not reached are two ``sequence`` declarations in the checks of the
 FP16 adder and multiplier, which Verilator counts as lines, and the default

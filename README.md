@@ -92,7 +92,7 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
 | foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
-| line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 39 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
+| line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
 | mutant rows killed (Mutants) | none | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
 | CI time on two cores (Run times) | 30 minutes, at most 60 | 4,440 s with four other cores busy, both missed | `.ci/run` (`make -j2 ci`) | 6cc1ac3 |
 | regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
@@ -169,9 +169,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   alone after its proof was changed. mcy was not tried (Foulard-TBR results, Mutants).
 - No INT8 frame has run on a synthesized netlist. The netlist with INT8 levels passed `make gate`
   (`reg_access`) and `make gate-reset` only (Foulard-TBR results, Gate-level simulation).
-- Coverage was taken on 39 of its 41 top-level runs: `hint_fov_switch` and `reset_hint_frame` had
-  not ended after 66 and 30 minutes under coverage, and `hint_reg_race` is left out of the set for its
-  run time (Foulard-TBR results, Coverage).
+- Coverage was taken on 40 of its 41 top-level runs: `hint_fov_switch` had not ended after 73
+  minutes under coverage, and `hint_reg_race` is left out of the set for its run time (Foulard-TBR
+  results, Coverage).
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
 - `.ci/run` misses its 60 minutes on two cores: 4,440 s at 6cc1ac3 with four other cores busy with
