@@ -56,4 +56,18 @@ package ftb_hint_pkg;
     logic                                    last;
   } hint_vrow_t;
 
+  // first output tile and number of tiles of a work tile's ring along one axis, clipped to the
+  // image, as the reference of the hint reader's checks
+  function automatic int hint_ring_first(logic [TILES_W-1:0] tile);
+    return (tile == '0) ? 0 : int'(tile) - 1;
+  endfunction
+
+  function automatic int hint_ring_span(logic [TILES_W-1:0] tile, rate_e tile_rate,
+                                        logic [TILES_W-1:0] size);
+    int last;
+    last = int'(tile) + (1 << tile_rate);
+    if (last > int'(size) - 1) last = int'(size) - 1;
+    return last - hint_ring_first(tile) + 1;
+  endfunction
+
 endpackage

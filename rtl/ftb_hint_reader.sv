@@ -258,18 +258,10 @@ module ftb_hint_reader
   int recv_beats_q;
   int recv_ring;
 
-  function automatic int ring_span(logic [TILES_W-1:0] t, rate_e tile_rate,
-                                   logic [TILES_W-1:0] size);
-    int last;
-    last = int'(t) + (1 << tile_rate);
-    if (last > int'(size) - 1) last = int'(size) - 1;
-    return last - ((t == '0) ? 0 : int'(t) - 1) + 1;
-  endfunction
-
   assign recv_tile = flight_tile_q[FlightW'(flight_recv_q)];
-  assign recv_ring = ring_span(
+  assign recv_ring = hint_ring_span(
       recv_tile.tx, recv_tile.rate, cfg_i.width_tiles
-  ) * ring_span(
+  ) * hint_ring_span(
       recv_tile.ty, recv_tile.rate, cfg_i.height_tiles
   );
 

@@ -331,26 +331,14 @@ module ftb_hint_reader_fetch
   int requested;
   longint ref_addr;
 
-  function automatic int ring_first(logic [TILES_W-1:0] t);
-    return (t == '0) ? 0 : int'(t) - 1;
-  endfunction
-
-  function automatic int ring_span(logic [TILES_W-1:0] t, rate_e tile_rate,
-                                   logic [TILES_W-1:0] size);
-    int last;
-    last = int'(t) + (1 << tile_rate);
-    if (last > int'(size) - 1) last = int'(size) - 1;
-    return last - ring_first(t) + 1;
-  endfunction
-
   always_comb begin
     int index;
     int page_beats;
-    ref_cols = ring_span(taken_q.tx, taken_q.rate, cfg_i.width_tiles);
-    ref_rows = ring_span(taken_q.ty, taken_q.rate, cfg_i.height_tiles);
+    ref_cols = hint_ring_span(taken_q.tx, taken_q.rate, cfg_i.width_tiles);
+    ref_rows = hint_ring_span(taken_q.ty, taken_q.rate, cfg_i.height_tiles);
     ref_beats = ref_cols * ref_rows;
-    index = int'(cfg_i.width_tiles) * (ring_first(taken_q.ty) + ref_row_q) +
-        ring_first(taken_q.tx) + ref_col_q;
+    index = int'(cfg_i.width_tiles) * (hint_ring_first(taken_q.ty) + ref_row_q) +
+        hint_ring_first(taken_q.tx) + ref_col_q;
     ref_addr = longint'(cfg_i.prev_hint_base) + longint'(index) * longint'(HINT_TILE_BYTES);
     page_beats = (4096 - int'(ref_addr[11:0])) / int'(HINT_TILE_BYTES);
     ref_len = (ref_cols - ref_col_q < page_beats) ? ref_cols - ref_col_q : page_beats;

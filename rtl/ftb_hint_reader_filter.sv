@@ -413,20 +413,8 @@ module ftb_hint_reader_filter
   int job_rows;
   logic job_end;
 
-  function automatic int ring_first(logic [TILES_W-1:0] t);
-    return (t == '0) ? 0 : int'(t) - 1;
-  endfunction
-
-  function automatic int ring_span(logic [TILES_W-1:0] t, rate_e tile_rate,
-                                   logic [TILES_W-1:0] size);
-    int last;
-    last = int'(t) + (1 << tile_rate);
-    if (last > int'(size) - 1) last = int'(size) - 1;
-    return last - ring_first(t) + 1;
-  endfunction
-
-  assign job_cols = ring_span(job_i.tile.tx, job_i.tile.rate, cfg_i.width_tiles);
-  assign job_rows = ring_span(job_i.tile.ty, job_i.tile.rate, cfg_i.height_tiles);
+  assign job_cols = hint_ring_span(job_i.tile.tx, job_i.tile.rate, cfg_i.width_tiles);
+  assign job_rows = hint_ring_span(job_i.tile.ty, job_i.tile.rate, cfg_i.height_tiles);
   assign job_end  = job_active_q && row_done && (wrow_q == wrow_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,8 +436,8 @@ module ftb_hint_reader_filter
       job_take |-> (int'(job_i.cols) == job_cols) && (int'(job_i.rows) == job_rows) && (job_i.col_first == (job_i.tile.tx == '0)) && (job_i.row_first == (job_i.tile.ty == '0)))
   `FTB_ASSERT(job_base_in_order, job_take |-> job_i.base == next_base_q)
   `FTB_ASSERT(read_addr_in_order, read_o |-> read_addr_o == job_q.base + HINT_BUF_W'(reads_q))
-  `FTB_ASSERT(reads_of_ring, job_end |-> reads_q + int'(read_o) == ring_span(
-                             job_q.tile.tx, job_q.tile.rate, cfg_i.width_tiles) * ring_span(
+  `FTB_ASSERT(reads_of_ring, job_end |-> reads_q + int'(read_o) == hint_ring_span(
+                             job_q.tile.tx, job_q.tile.rate, cfg_i.width_tiles) * hint_ring_span(
                              job_q.tile.ty, job_q.tile.rate, cfg_i.height_tiles))
   `FTB_ASSERT(rows_in_order, e_valid_q |-> e_meta_q.row == next_row_q)
   `FTB_ASSERT(vrow_has_room, v2_valid_q |-> fifo_ready)
