@@ -6,9 +6,11 @@ SYNTH_BIN  ?= gatesyn
 # compile and run one simulation: $(call sim_run,files,top,seed,extra)
 # a random two-state start is given to the design under test. One thread a run, because make's
 # jobs give the parallelism: in runs whose threads outnumbered the cores the simulator restarted
-# tests "at level 5, behind an internal fault", and two such tests of the CI had not ended an hour on
+# tests "at level 5, behind an internal fault", and two such tests of the CI had not ended 55
+# minutes on
 SIM_THREADS ?= 1
-# --two-state-fast draws the same start values as the plain form and took a third less time
+# --two-state-fast draws the same start values as the plain form; alone, top-reg_access took 19 s
+# with it against 33 s, while in the loaded CI runs its gain could not be told from the load
 sim_run = $(SIM_BIN) sim $(1) --top $(2) --seed $(3) --threads $(SIM_THREADS) --two-state=random:$(3) \
 	--two-state-fast --stop-after-errors 20 $(4)
 
