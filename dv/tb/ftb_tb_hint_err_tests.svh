@@ -155,9 +155,11 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     return count;
   endfunction
 
-  function automatic int unsigned hint_reads_since(int unsigned log_before);
+  // hint reads logged from entry log_before on, issued after the cycle given
+  function automatic int unsigned hint_reads_since(int unsigned log_before, longint after = -1);
     int unsigned count = 0;
-    foreach (env.axi.read_log[i]) if (i >= log_before && env.axi.read_log[i].id == AXI_ID_HINT) count++;
+    foreach (env.axi.read_log[i])
+      if (i >= log_before && env.axi.read_log[i].id == AXI_ID_HINT && env.axi.read_log[i].cycle > after) count++;
     return count;
   endfunction
 

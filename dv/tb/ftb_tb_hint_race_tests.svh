@@ -37,13 +37,6 @@ class ftb_hint_race_tests extends ftb_hint_err_tests;
     endcase
   endtask
 
-  function automatic int unsigned hint_reads_after(int unsigned log_before, longint cycle);
-    int unsigned count = 0;
-    foreach (env.axi.read_log[i])
-      if (i >= log_before && env.axi.read_log[i].id == AXI_ID_HINT && env.axi.read_log[i].cycle > cycle) count++;
-    return count;
-  endfunction
-
   function automatic int unsigned hint_writes_after(longint cycle);
     int unsigned count = 0;
     foreach (env.axi.write_log[i]) if (env.axi.write_log[i].len == 0 && env.axi.write_log[i].cycle > cycle) count++;
@@ -90,10 +83,10 @@ class ftb_hint_race_tests extends ftb_hint_err_tests;
     void'(env.sb.compare(a[1], what));
     check_hint_reads(a[1], log_before, what);
     env.apb.read_expect(ADDR_HINT_STATUS, 32'h0, '1, {what, ": HINT_STATUS"});
-    setup_check(hint_reads_after(log_before, moved) > 0, "no hint read issued after the surfaces moved");
+    setup_check(hint_reads_since(log_before, moved) > 0, "no hint read issued after the surfaces moved");
     setup_check(hint_writes_after(moved) == tiles, "a hint write issued before the surfaces moved");
     $display("%s: %0d hint reads and %0d hint writes after the last register write", what,
-             hint_reads_after(log_before, moved), hint_writes_after(moved));
+             hint_reads_since(log_before, moved), hint_writes_after(moved));
     env.apb.read_expect(ADDR_HINT_LO, MOVED_WRITE[31:0], '1, {what, ": HINT_BASE_LO"});
     env.apb.read_expect(ADDR_HINT_HI, {24'h0, MOVED_WRITE[39:32]}, '1, {what, ": HINT_BASE_HI"});
     env.apb.read_expect(ADDR_PREV_LO, SURFACE_A0[31:0], '1, {what, ": PREV_HINT_BASE_LO"});
@@ -168,7 +161,7 @@ class ftb_hint_race_tests extends ftb_hint_err_tests;
                     "an error response outside the hint surface");
       end
     setup_check(env.axi.hint_wr_err_log.size() == 1 && stale_at >= 0, "the planned hint write error was not sent");
-    setup_check(hint_reads_after(log_before, stale_at) > 0, "no hint read issued after STALE was set");
+    setup_check(hint_reads_since(log_before, stale_at) > 0, "no hint read issued after STALE was set");
 
     // work tiles whose every read came after STALE, and whose image shows the hints
     expected_hint_reads(c, expected);
@@ -190,7 +183,7 @@ class ftb_hint_race_tests extends ftb_hint_err_tests;
         end
     end
     $display("%s: STALE set at cycle %0d, %0d hint reads after it, %0d work tiles read after it with hinted pixels", what,
-             stale_at, hint_reads_after(log_before, stale_at), late);
+             stale_at, hint_reads_since(log_before, stale_at), late);
     setup_check(late > 0, "no work tile read after STALE was set has an image that hints change");
     env.axi.arm_errors();
 
