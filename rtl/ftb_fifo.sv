@@ -54,9 +54,19 @@ module ftb_fifo #(
       end
     end
 
+    // a pointer never passes the last entry, but the read is a mux over the entries so that it
+    // is defined for every pointer value, where an indexed read past the end would give any value
+    always_comb begin
+      out_o = mem_q[0];
+      for (int unsigned entry = 1; entry < Depth; entry++) begin
+        if (32'(rd_ptr_q) == entry) begin
+          out_o = mem_q[entry];
+        end
+      end
+    end
+
     assign in_ready_o  = 32'(count_q) < Depth;
     assign out_valid_o = count_q != '0;
-    assign out_o       = mem_q[rd_ptr_q];
     assign count_o     = count_q;
   end else begin : g_ram
     // the array sits behind a two-entry output buffer that hides the read latency
