@@ -85,6 +85,10 @@ Every port belongs to the ``clk_i`` domain.
      - out
      - 512
      - 32 FP16 features, feature j in bits ``16j+15:16j``
+   * - ``mlp_req_head_o``
+     - out
+     - 1
+     - MLP head, 1 for a proposal sample, see Proposal pass
    * - ``mlp_rsp_valid_i``
      - in
      - 1
@@ -176,7 +180,7 @@ starts.
    * - 0x000
      - ID
      - RO
-     - 0x46544204
+     - 0x46544205
      - block identifier
    * - 0x004
      - CTRL
@@ -318,7 +322,9 @@ starts.
      - CONTACT
      - RW S
      - 0x7
-     - bits 3:0, samples a segment takes from its first contact sample, 0 disables the early close
+     - bits 3:0 CONTACT, samples a segment takes from its first contact sample, 0 disables the early
+       close; bit 4 PROPOSAL, bits 6:5 P, bits 31:16 WMIN, an unsigned 16-bit fraction, see
+       Proposal pass
    * - 0x0A0
      - HASH_K0
      - RW S
@@ -495,6 +501,16 @@ starts.
      - RO
      - 0
      - grid points skipped by hints, the sum of k0 over the hit rays
+   * - 0x168
+     - PERF_PROPOSAL
+     - RO
+     - 0
+     - MLP request handshakes of proposal samples
+   * - 0x16C
+     - PERF_MAIN
+     - RO
+     - 0
+     - MLP request handshakes of main samples
    * - 0x200 + 0x20 k
      - PERF_LANE_ISSUE[k]
      - RO
@@ -529,7 +545,7 @@ starts.
      - DQ_CTRL
      - RW
      - 0
-     - bit 0 ENABLE of the descriptor queue, bits 2:1 FORMAT, the descriptor version of the ring,
+     - bit 0 ENABLE of the descriptor queue, bits 3:1 FORMAT, the descriptor version of the ring,
        see Descriptor queue
    * - 0x184
      - DQ_BASE_LO
@@ -780,8 +796,11 @@ an earlier version of the block may hold anything there.
      - adds bit 15 INT8 and bits 31:17 SCALE of the LEVEL words 48 to 63
    * - 3
      - adds the hint words 5, 6, 7, 14, 15, 43 and 47
+   * - 4 to 7
+     - adds bits 31:4 of word 39, PROPOSAL, P and WMIN of CONTACT
 
-Below version 3 the frame runs with HINT_CTRL, MARGIN, ALPHA_FLOOR,
+Below version 4 the frame runs with PROPOSAL, P and WMIN at zero, so every
+sample is a main sample. Below version 3 the frame runs with HINT_CTRL, MARGIN, ALPHA_FLOOR,
 HINT_BASE and PREV_HINT_BASE at their reset values, so it neither reads nor
 writes hints and composites as release 1.0 did.
 Below version 1 the frame runs with foveation off. From version 1 the frame
@@ -833,7 +852,7 @@ translation entry of its POSE lies outside [-8, 9) as for ERR_ORIGIN, when
 bits 11:0 of its color or depth surface address are not zero, or when it
 asks for a scene load and bits 11:0 of its scene address are not zero, or,
 from version 2, when a LEVEL word with INT8 set has a SCALE exponent field
-(bits 31:27) of 0 or 31, or, at version 3, when bits 11:0 of either hint
+(bits 31:27) of 0 or 31, or, from version 3, when bits 11:0 of either hint
 surface address are not zero, or when its HINT_CTRL has READ and WRITE set
 and its surfaces overlap as for ERR_HINT_OVERLAP.
 
@@ -1111,7 +1130,9 @@ Because R rounds down, ``k0 dt'`` never exceeds d, so the ray starts at
 least MARGIN in front of the hinted depth, and with MARGIN at 0xFFFFFF every
 k0 is 0. The ray keeps the grid points of the ray without a hint, and grid
 point k0 counts as a contact sample. PERF_HINTED counts the hit rays with k0
-above zero and PERF_HINT_SKIPPED adds their k0.
+above zero and PERF_HINT_SKIPPED adds their k0. With CONTACT.PROPOSAL set, k0
+is rounded down to a multiple of S after the last of these steps (see
+Proposal pass).
 
 Software must turn reading off for the first frame of a view, after a scene
 load, after lowering ALPHA_FLOOR, and when the screen motion between the two
@@ -1121,6 +1142,150 @@ place. Such a frame can still write fresh hints. The two surfaces must not
 overlap while a frame reads and writes hints, because neighbor beats are read
 after other tiles of the frame may have been written. A frame start that
 would do so is refused (see Frames and scene loads, Descriptor queue).
+
+
+Proposal pass
+-------------
+
+With CONTACT.PROPOSAL set, each ray is sampled in two passes. A proposal
+pass samples every occupied stretch of the ray once, at a coarse spacing,
+through the MLP's proposal head, and a main pass then samples each stretch
+at a density that follows the proposal weight found there. Only main samples
+give the ray's color, depth and termination. With PROPOSAL clear every
+sample is a main sample and the ray is sampled as Marching states.
+
+Intervals
+~~~~~~~~~
+
+With ``S = 2^P`` (P from CONTACT.P, 0 to 3), interval j of a ray is its grid
+points ``j S`` to ``j S + S - 1`` (see Marching), those with ``t_k <= t_far``.
+An interval is occupied when any of its grid points is occupied, and its
+anchor f_j is its first occupied grid point. Interval j is a contact
+interval when it is occupied and j is 0 or interval j - 1 is not occupied.
+A ray started by a hint (see Hints) starts at a multiple of S, so its
+intervals are those of the ray without a hint, and its first interval counts
+as interval 0 for the contact rule.
+
+Proposal samples
+~~~~~~~~~~~~~~~~
+
+The proposal pass emits one proposal sample for each occupied interval, in
+increasing j, at the anchor:
+
+.. code-block:: text
+
+   t     = t of grid point f_j
+   pos   = position of grid point f_j
+   delta = min(S dt, 2^24 - 1)
+   head  = 1
+
+A proposal sample is a contact sample when its interval is a contact
+interval. The proposal pass is composited with a transmittance T_P of its
+own, which starts at 0x800000, through the alpha steps of Compositing with
+the proposal sample's sigma and delta, ALPHA_FLOOR included. RGB is ignored.
+For each proposal sample, in order:
+
+.. code-block:: text
+
+   w    = (T_P * alpha) >> 23                  # before T_P is updated
+   W    = WMIN << 7                            # Q1.23
+   code = 0                        when w < W
+   code = m + 1                    otherwise, for the largest m in 0 .. P with w >= W 2^m
+   n_j  = 0 when code = 0, else 2^(code - 1)
+   T_P  = (T_P * a) >> 23
+
+The compares are made at full width, so ``W 2^m`` never wraps. With WMIN
+zero every code is P + 1 and every n_j is S. A proposal sample changes no T,
+C, D or front, except as stated under Front, and never terminates the ray.
+
+Main samples
+~~~~~~~~~~~~
+
+The main pass samples each occupied interval whose n_j is above zero at the
+grid points ``f_j + i S / n_j``, for i from 0 to n_j - 1, that lie in the
+interval, have ``t_k <= t_far`` and are occupied, in increasing i:
+
+.. code-block:: text
+
+   t     = t of the grid point
+   pos   = its position
+   delta = min((S / n_j) dt, 2^24 - 1)
+   head  = 0
+
+Main samples are composited as Compositing states, with T, C, D, the front
+and termination. An interval of high weight is therefore sampled at every
+occupied grid point and one of weight near WMIN at least at its anchor. With
+WMIN zero the main samples are exactly the samples of the ray without the
+proposal pass, so the frame equals the frame with PROPOSAL clear bit for bit
+(color, depth and hints). A main sample is a contact sample when it is the
+first main sample of a contact interval.
+
+Segments
+~~~~~~~~
+
+A ray holds one segment in flight, a proposal segment or a main segment.
+Its first segment is a proposal segment. A proposal segment of length L
+emits the ray's next proposal samples, at most L of them, and is not closed
+early by CONTACT. Its segment end reports its count n, whether it emitted a
+contact sample, and whether the ray has ended, which is the case when no
+occupied interval of the ray is left. A proposal segment with n = 0 also
+ends the ray.
+
+The main samples of a proposal segment are those of its n intervals, with
+the codes its compositing gave. Once the proposal segment's end and the
+hand-back of its last sample have both arrived, the ray's main segments over
+those intervals follow, one at a time, unless every code is zero. A main
+segment of length L emits the next main samples of the proposal segment, at
+most L of them, closed early by CONTACT as Marching states for a segment.
+Its segment end reports n, whether it emitted a contact sample, and whether
+the proposal segment's main samples are done. They are done when no grid
+point of the main pass is left to test after the segment's last sample: no
+later interval of the proposal segment has a code above zero, and no grid
+point ``f_j + i S / n_j`` of the current interval with a larger i lies in the
+interval with ``t_k <= t_far``. A main segment can therefore end with n = 0
+when the grid points left to test are not occupied. A main segment with
+n = 0 does not end the ray.
+
+After the last main segment of a proposal segment (or after the proposal
+segment, when every code is zero), the ray takes its next proposal segment,
+unless the proposal segment ended the ray or T_P is below W. In either case
+the ray is finalized from its accumulators. Because w never exceeds T_P, no
+interval after T_P falls below W can get a code above zero. A ray terminates
+only in a main segment, and its remaining samples are squashed as
+Compositing states.
+
+Segment lengths come from the segment table as Marching states, with the
+bands and the counts of segments since contact kept per pass: a proposal
+segment takes band from T_P and since from the ray's proposal segments, and
+a main segment takes band from T and since from the ray's main segments. The
+first segment of each pass has band 0 and since 3.
+
+Front
+~~~~~
+
+With WMIN above zero the front of a ray, and so its hint, is the t of its
+first proposal sample with nonzero alpha. A main sample needs a code above
+zero, so it never lies in front of that sample, and every interval that a
+hinted ray skips had proposal alpha exactly zero and code zero in the frame
+that wrote the hint. T_P and every code are then unchanged, and a hinted
+frame at a fixed pose equals the unhinted frame bit for bit. With WMIN zero
+the codes do not depend on T_P, and the front is that of the main samples,
+as Compositing states.
+
+With PROPOSAL set, a hinted ray starts at grid point ``k0 & ~(S - 1)``, k0
+rounded down to a multiple of S, in place of k0 (see Hints), and
+PERF_HINTED and PERF_HINT_SKIPPED count the rounded value. Software must turn
+hint reading off when PROPOSAL, P or WMIN differs from that of the frame
+that wrote the hints.
+
+MLP head
+~~~~~~~~
+
+Every request carries ``mlp_req_head_o``: 1 for a proposal sample, which
+the neighbor evaluates with its proposal head, and 0 for a main sample. The
+response format is unchanged, and the RGB of a proposal sample's response is
+ignored. PERF_PROPOSAL and PERF_MAIN count the request handshakes with head
+1 and 0, so their sum equals PERF_ISSUED.
 
 
 AXI manager
@@ -1159,7 +1324,7 @@ MLP streams
 -----------
 
 The request stream is a valid/ready stream. Once ``mlp_req_valid_o`` is high,
-it stays high with its tag and features unchanged until
+it stays high with its tag, features and head unchanged until
 ``mlp_req_ready_i`` is high. At most 256 requests are outstanding, counted
 from the request handshake to the response with the same tag. A response
 returns its credit in the cycle after its own, once its tag has been
@@ -1332,7 +1497,8 @@ depend only on the ray, DT and the scene image. An emitted sample is a
 contact sample when it is grid point 0 or when grid point k - 1 was not
 occupied. A ray started by a hint at grid point k0 (see Hints) has the same
 grid points from k0 on, and grid point k0 counts as a contact sample in place
-of grid point 0.
+of grid point 0. With CONTACT.PROPOSAL set, the samples are those of the two
+passes that Proposal pass describes.
 
 Because ``inv[i]`` only approximates ``1 / d[i]`` and t_near is rounded up,
 the positions of grid points differ from exact ones by a few units, and a
@@ -1459,7 +1625,9 @@ segment:
    if T < T_THRESH: the ray terminates
 
 ALPHA_FLOOR makes samples of low density fully transparent, and its reset
-value of zero leaves every sample as it is. The front is kept with the
+value of zero leaves every sample as it is. With CONTACT.PROPOSAL set, these
+steps apply to main samples, and proposal samples are composited as Proposal
+pass states. The front is kept with the
 accumulators and gives the pixel's hint (see Hints).
 
 A terminated ray composites no further sample. Its pixel is finalized from
@@ -1577,6 +1745,25 @@ and the scene image, never on MLP latency or return order or on AXI timing.
      - the pixel is finalized at the termination and no further segment is
        requested; the slot is freed only after both the accounting and the
        marcher's segment end
+   * - hand-back of a proposal segment's last sample and that segment's end,
+       in either order or in one cycle
+     - the ray table takes both; the ray's next segment, or its finalize, is
+       decided only once both have arrived, from the codes and T_P of the
+       hand-back and the ended flag of the segment end
+   * - termination on the last main sample of a proposal segment while the
+       segment end that reports its main samples done arrives
+     - as for any termination on a segment's last sample: the pixel is
+       finalized at the termination, no further segment of either pass is
+       requested, and the slot is freed only after the accounting and the
+       segment end
+   * - pick-up of a slot in either pass after admission
+     - the first pick-up of a slot after its admission returns the initial
+       record (T and T_P 0x800000, C, D, front and codes zero), whatever pass
+       its segment is in, and every hand-back writes the whole record, so no
+       field of a slot's previous ray reaches the new ray
+   * - reset with proposal and main samples outstanding at the MLP
+     - as for any sample: no request is made in the quiet window after
+       reset, and responses in it are dropped silently
    * - a ray ready to composite, or with a finished segment, while other rays
        keep completing
      - it is queued for compositing, or its segment is accounted, at most
@@ -1600,7 +1787,7 @@ and the scene image, never on MLP latency or return order or on AXI timing.
        by a transfer that completes in or around a frame's accept cycle
      - as for every shadowed register, a write that completes before the
        accept cycle is taken and one that completes in it is not. A queued
-       frame takes these values from its descriptor at version 3 and their
+       frame takes these values from its descriptor from version 3 and their
        reset values below it, never from the registers
    * - HINT_STATUS.STALE set by a hint write error, or cleared by software,
        in a frame's accept cycle

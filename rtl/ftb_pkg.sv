@@ -59,6 +59,13 @@ package ftb_pkg;
   parameter int unsigned FLOOR_W = 22;
   parameter int unsigned SKIP_W = FIX_W + LANE_W + 1;
 
+  // proposal pass: intervals of S = 2^P grid points, one count code per proposal sample
+  parameter int unsigned PROP_P_W = 2;
+  parameter int unsigned PROP_P_MAX = 3;
+  parameter int unsigned WMIN_W = 16;
+  parameter int unsigned WMIN_SHIFT = 7;
+  parameter int unsigned PROP_COUNT_W = 3;
+
   // buses
   parameter int unsigned APB_ADDR_W = 12;
   parameter int unsigned APB_DATA_W = 32;
@@ -176,7 +183,9 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_BINS_EARLY = 12'h15C;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_HINTED = 12'h160;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_HINT_SKIPPED = 12'h164;
-  parameter int unsigned NUM_PERF = 26;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_PROPOSAL = 12'h168;
+  parameter logic [APB_ADDR_W-1:0] REG_PERF_MAIN = 12'h16C;
+  parameter int unsigned NUM_PERF = 28;
   parameter logic [APB_ADDR_W-1:0] REG_PERF_LANE_BASE = 12'h200;
   parameter int unsigned PERF_LANE_STRIDE = 32;
   parameter int unsigned PERF_LANE_ISSUE = 0;
@@ -194,7 +203,7 @@ package ftb_pkg;
   parameter logic [APB_ADDR_W-1:0] REG_DQ_CONS = 12'h194;
   parameter logic [APB_ADDR_W-1:0] REG_HINT_STATUS = 12'h198;
 
-  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4204;
+  parameter logic [APB_DATA_W-1:0] FTB_ID_VALUE = 32'h4654_4205;
 
   // control and status bits
   typedef enum int unsigned {
@@ -238,13 +247,14 @@ package ftb_pkg;
     DQ_CTRL_FORMAT = 1
   } dq_ctrl_bit_e;
 
-  // DQ_CTRL.FORMAT, bits 2:1, the descriptor version of the ring
-  parameter int unsigned DQ_FORMAT_W = 2;
+  // DQ_CTRL.FORMAT, bits 3:1, the descriptor version of the ring; 5 to 7 read as version 4
+  parameter int unsigned DQ_FORMAT_W = 3;
   typedef enum logic [DQ_FORMAT_W-1:0] {
-    DESC_VERSION_BASE = 2'd0,
-    DESC_VERSION_FOV  = 2'd1,
-    DESC_VERSION_INT8 = 2'd2,
-    DESC_VERSION_HINT = 2'd3
+    DESC_VERSION_BASE     = 3'd0,
+    DESC_VERSION_FOV      = 3'd1,
+    DESC_VERSION_INT8     = 3'd2,
+    DESC_VERSION_HINT     = 3'd3,
+    DESC_VERSION_PROPOSAL = 3'd4
   } desc_version_e;
 
   typedef enum int unsigned {FOV_CTRL_ENABLE = 0} fov_ctrl_bit_e;
@@ -259,6 +269,20 @@ package ftb_pkg;
   parameter logic [FIX_W-1:0] MARGIN_RESET = 24'h00_8000;
 
   typedef enum int unsigned {HINT_STATUS_STALE = 0} hint_status_bit_e;
+
+  // CONTACT fields beside the contact count: the proposal pass enable, P and WMIN
+  parameter int unsigned CONTACT_W = 4;
+  parameter int unsigned CONTACT_PROPOSAL_BIT = 4;
+  parameter int unsigned CONTACT_P_LSB = 5;
+  parameter int unsigned CONTACT_WMIN_LSB = 16;
+
+  // a count code c gives no main sample for c = 0 and 2^(c-1) main samples otherwise
+  typedef logic [PROP_COUNT_W-1:0] prop_count_t;
+  typedef prop_count_t [SEG_MAX-1:0] prop_counts_t;
+
+  function automatic logic [CNT_W-1:0] prop_count_samples(prop_count_t code);
+    return (code == '0) ? '0 : CNT_W'(1) << (code - 1'b1);
+  endfunction
 
   // a work tile's rate as its log2: one ray per 1x1, 2x2 or 4x4 pixel block
   typedef enum logic [1:0] {
@@ -295,7 +319,10 @@ package ftb_pkg;
     logic [2:0][FIX_W-1:0]             trans;
     logic [FIX_W-1:0]                  dt;
     logic [SEG_TABLE_ENTRIES-1:0][3:0] seg_table;
-    logic [3:0]                        contact;
+    logic [CONTACT_W-1:0]              contact;
+    logic                              proposal;
+    logic [PROP_P_W-1:0]               prop_p;
+    logic [WMIN_W-1:0]                 wmin;
     logic [FIX_W-1:0]                  t_thresh;
     logic [DEPTH_W-1:0]                depth_scale;
     logic [2:0][15:0]                  bg;
@@ -355,28 +382,36 @@ package ftb_pkg;
     rate_e              rate;
   } tile_open_t;
 
-  // ray table to marcher, one per lane
+  // ray table to marcher, one per lane; first writes the geometry, proposal selects the pass,
+  // and the first main segment after a proposal segment carries that segment's count codes
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              first;
+    logic              proposal;
+    logic              main_first;
+    prop_counts_t      counts;
     logic [CNT_W-1:0]  len;
     logic [FIX_W-1:0]  t_start;
     geom_t             geom;
   } march_req_t;
 
-  // marcher to ray table, one per lane
+  // marcher to ray table, one per lane; ended is the ray's end (a segment without proposals or
+  // a proposal segment), done the end of a proposal segment's main samples (a main segment)
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
+    logic              proposal;
     logic [CNT_W-1:0]  count;
     logic [FIX_W-1:0]  next_t;
     logic              ended;
+    logic              done;
     logic              contact;
   } seg_end_t;
 
-  // one sample position
+  // one sample position; head is set for a proposal sample
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
     logic [IDX_W-1:0]      idx;
+    logic                  head;
     logic [2:0][FIX_W-1:0] pos;
     logic [FIX_W-1:0]      t;
     logic [FIX_W-1:0]      delta;
@@ -390,6 +425,7 @@ package ftb_pkg;
   // encoder to tag manager
   typedef struct packed {
     tag_t                                tag;
+    logic                                head;
     logic [FIX_W-1:0]                    t;
     logic [FIX_W-1:0]                    delta;
     logic [NUM_FEATURES-1:0][FP16_W-1:0] feat;
@@ -435,6 +471,7 @@ package ftb_pkg;
   typedef struct packed {
     logic             valid;
     logic             next_valid;
+    logic             head;
     mlp_result_t      result;
     logic [FIX_W-1:0] t;
     logic [FIX_W-1:0] delta;
@@ -448,13 +485,18 @@ package ftb_pkg;
     logic              terminate;
   } handback_t;
 
-  // per-ray accumulators, with bits 23:10 of the t of the first sample of nonzero alpha
+  // per-ray record, with bits 23:10 of the t of the first sample of nonzero alpha, the
+  // proposal transmittance and the count codes of the last proposal segment; proposal is the
+  // pass of the segment in flight, given by the ray table with every read and not stored
   typedef struct packed {
+    logic                  proposal;
     logic [FIX_W-1:0]      trans;
     logic [2:0][FIX_W-1:0] color;
     logic [FIX_W-1:0]      depth;
     logic                  front_found;
     logic [HINT_W-1:0]     front;
+    logic [FIX_W-1:0]      trans_p;
+    prop_counts_t          counts;
   } acc_t;
 
   typedef struct packed {
@@ -533,6 +575,7 @@ package ftb_pkg;
     logic                           emitted;
     logic                           enc_issue;
     logic                           mlp_issue;
+    logic                           mlp_issue_proposal;
     logic                           mlp_stall;
     logic                           composited;
     logic [SQUASH_CNT_W-1:0]        squashed;
