@@ -166,6 +166,7 @@ module ftb_raytable
   logic [NUM_LANES-1:0] count_stop;
   logic [NUM_LANES-1:0] done_valid;
   logic [NUM_LANES-1:0] done_stop;
+  logic [NUM_LANES-1:0] done_fin;
   logic [NUM_LANES-1:0] done_term;
   logic [NUM_LANES-1:0] done_free;
   logic [NUM_LANES-1:0] term_read;
@@ -237,6 +238,8 @@ module ftb_raytable
         .rst_ni           (rst_ni),
         .seg_table_i      (cfg_i.seg_table),
         .bg_rgba_i        (bg_rgba_q),
+        .proposal_i       (cfg_i.proposal),
+        .wmin_i           (cfg_i.wmin),
         .admit_i          (admit),
         .ray_i            (ray_i[k]),
         .hit_ok_o         (lane_hit_ok[k]),
@@ -256,6 +259,7 @@ module ftb_raytable
         .done_valid_i     (done_valid[k]),
         .done_index_i     (index_of(done_slot_q)),
         .done_stop_o      (done_stop[k]),
+        .done_fin_o       (done_fin[k]),
         .done_term_o      (done_term[k]),
         .done_free_o      (done_free[k]),
         .term_read_i      (term_read[k]),
@@ -367,9 +371,14 @@ module ftb_raytable
     end
   end
 
-  // a terminated ray is already queued for finalize, so its reservation lapses
+  // a terminated ray is already queued for finalize, and a ray that takes another segment
+  // needs none, so their reservations lapse
   assign fin_release = done_valid_q && done_stop[lane_of(done_slot_q)];
-  assign fin_push = fin_release && !done_term[lane_of(done_slot_q)];
+  assign fin_push = done_valid_q && done_fin[lane_of(
+      done_slot_q
+  )] && !done_term[lane_of(
+      done_slot_q
+  )];
 
   // finalize queues; terminated rays wait in their own queue, which holds every slot
   logic fin_valid;

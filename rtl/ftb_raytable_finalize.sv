@@ -13,7 +13,9 @@ module ftb_raytable_finalize
     input  logic issue_i,
 
     input logic             in_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input acc_t             in_acc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [CTX_W-1:0] in_ctx_i,
     input logic [PIX_W-1:0] in_pix_i,
 

@@ -13,6 +13,8 @@ module ftb_raytable_lane
     input logic                                     rst_ni,
     input logic [SEG_TABLE_ENTRIES-1:0][       3:0] seg_table_i,
     input logic [                  3:0][FP16_W-1:0] bg_rgba_i,
+    input logic                                     proposal_i,
+    input logic [           WMIN_W-1:0]             wmin_i,
 
     // admission
     input  logic              admit_i,
@@ -40,6 +42,7 @@ module ftb_raytable_lane
     input  logic              done_valid_i,
     input  logic [IndexW-1:0] done_index_i,
     output logic              done_stop_o,
+    output logic              done_fin_o,
     output logic              done_term_o,
     output logic              done_free_o,
 
@@ -158,37 +161,96 @@ module ftb_raytable_lane
 
   assign allocated_o = used_q - free_count;
 
-  // per-slot state
+  // per-slot state; band_q and since_q serve main segments and every segment without proposals
   logic [LaneSlots-1:0] fresh_q;
   logic [LaneSlots-1:0][1:0] band_q;
   logic [LaneSlots-1:0][1:0] since_q;
+  logic [LaneSlots-1:0][1:0] band_p_q;
+  logic [LaneSlots-1:0][1:0] since_p_q;
   logic [LaneSlots-1:0] stop_q;
+  logic [LaneSlots-1:0] pass_q;
+  logic [LaneSlots-1:0] main_first_q;
+  logic [LaneSlots-1:0] prop_end_q;
+  logic [LaneSlots-1:0] codes_any_q;
+  logic [LaneSlots-1:0] trans_p_low_q;
+  logic [LaneSlots-1:0] main_done_q;
+  logic [FIX_W-1:0] wmin_fix;
   logic seg_end_take;
   logic seg_stop;
+  logic seg_reserve;
   logic [IndexW-1:0] seg_end_index;
+  logic cont_push;
+  logic cont_pass;
+  logic cont_main_first;
 
+  assign wmin_fix = FIX_W'(wmin_i) << WMIN_SHIFT;
   assign seg_stop = seg_end_i.ended || (seg_end_i.count == '0);
   assign seg_end_index = IndexW'(seg_end_i.slot >> LaneW);
 
+  // a finalize entry is reserved for every segment whose end may finalize the ray; with
+  // proposals that is every proposal segment, because T_P and the codes may come later
+  always_comb begin
+    if (!proposal_i) begin
+      seg_reserve = seg_stop;
+    end else if (seg_end_i.proposal) begin
+      seg_reserve = 1'b1;
+    end else begin
+      seg_reserve = seg_end_i.done;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fresh_q <= '0;
-      band_q  <= '0;
-      since_q <= '0;
-      stop_q  <= '0;
+      fresh_q       <= '0;
+      band_q        <= '0;
+      since_q       <= '0;
+      band_p_q      <= '0;
+      since_p_q     <= '0;
+      stop_q        <= '0;
+      pass_q        <= '0;
+      main_first_q  <= '0;
+      prop_end_q    <= '0;
+      codes_any_q   <= '0;
+      trans_p_low_q <= '0;
+      main_done_q   <= '0;
     end else begin
       if (wr_valid_i) begin
-        fresh_q[wr_index_i] <= 1'b0;
-        band_q[wr_index_i]  <= trans_band(wr_acc_i.trans);
+        fresh_q[wr_index_i]       <= 1'b0;
+        band_q[wr_index_i]        <= trans_band(wr_acc_i.trans);
+        band_p_q[wr_index_i]      <= trans_band(wr_acc_i.trans_p);
+        codes_any_q[wr_index_i]   <= wr_acc_i.counts != '0;
+        trans_p_low_q[wr_index_i] <= wr_acc_i.trans_p < wmin_fix;
       end
       if (admit_hit) begin
-        fresh_q[alloc_index_o] <= 1'b1;
-        band_q[alloc_index_o]  <= 2'd0;
-        since_q[alloc_index_o] <= 2'(SEG_SINCE_MAX);
+        fresh_q[alloc_index_o]       <= 1'b1;
+        band_q[alloc_index_o]        <= 2'd0;
+        since_q[alloc_index_o]       <= 2'(SEG_SINCE_MAX);
+        band_p_q[alloc_index_o]      <= 2'd0;
+        since_p_q[alloc_index_o]     <= 2'(SEG_SINCE_MAX);
+        pass_q[alloc_index_o]        <= proposal_i;
+        main_first_q[alloc_index_o]  <= 1'b0;
+        prop_end_q[alloc_index_o]    <= 1'b0;
+        codes_any_q[alloc_index_o]   <= 1'b0;
+        trans_p_low_q[alloc_index_o] <= 1'b0;
+        main_done_q[alloc_index_o]   <= 1'b0;
       end
       if (seg_end_take) begin
-        stop_q[seg_end_index]  <= seg_stop;
-        since_q[seg_end_index] <= next_since(since_q[seg_end_index], seg_end_i.contact);
+        stop_q[seg_end_index] <= seg_reserve;
+        if (seg_end_i.proposal) begin
+          since_p_q[seg_end_index]  <= next_since(since_p_q[seg_end_index], seg_end_i.contact);
+          prop_end_q[seg_end_index] <= seg_stop;
+          // no hand-back follows a proposal segment of no samples
+          if (seg_end_i.count == '0) begin
+            codes_any_q[seg_end_index] <= 1'b0;
+          end
+        end else begin
+          since_q[seg_end_index]     <= next_since(since_q[seg_end_index], seg_end_i.contact);
+          main_done_q[seg_end_index] <= seg_end_i.done;
+        end
+      end
+      if (cont_push) begin
+        pass_q[done_index_i]       <= cont_pass;
+        main_first_q[done_index_i] <= cont_main_first;
       end
     end
   end
@@ -243,7 +305,7 @@ module ftb_raytable_lane
       .rst_ni     (rst_ni),
       .in_valid_i (seg_end_valid_i),
       .in_ready_o (seg_fifo_ready),
-      .in_i       ({seg_end_index, seg_end_i.count, seg_stop}),
+      .in_i       ({seg_end_index, seg_end_i.count, seg_reserve}),
       .out_valid_o(count_valid_o),
       .out_ready_i(count_ready_i),
       .out_o      (seg_fifo_out),
@@ -265,19 +327,42 @@ module ftb_raytable_lane
       .re_i   (cont_take),
       .raddr_i(cont_index),
       .rdata_o(next_t_rdata),
-      .we_i   (seg_end_take),
+      .we_i   (seg_end_take && (seg_end_i.proposal || !proposal_i)),
       .waddr_i(seg_end_index),
       .wdata_i(seg_end_i.next_t)
   );
 
-  // accounted segments that continue; every slot holds at most one entry
+  // accounted segments: the next segment of the slot, or its finalize; every slot holds at
+  // most one entry
   logic cont_valid;
-  logic cont_push;
   logic cont_in_ready;
   logic [UsedW-1:0] cont_count;
+  logic done_pass;
+  logic done_main_next;
+  logic done_prop_left;
+
+  assign done_pass      = pass_q[done_index_i];
+  assign done_main_next = codes_any_q[done_index_i];
+  assign done_prop_left = !prop_end_q[done_index_i] && !trans_p_low_q[done_index_i];
+
+  always_comb begin
+    cont_pass       = 1'b0;
+    cont_main_first = 1'b0;
+    done_fin_o      = stop_q[done_index_i];
+    if (proposal_i) begin
+      if (done_pass) begin
+        cont_pass       = !done_main_next;
+        cont_main_first = done_main_next;
+        done_fin_o      = !done_main_next && !done_prop_left;
+      end else begin
+        cont_pass  = main_done_q[done_index_i];
+        done_fin_o = main_done_q[done_index_i] && !done_prop_left;
+      end
+    end
+  end
 
   assign done_stop_o = stop_q[done_index_i];
-  assign cont_push   = done_valid_i && !done_stop_o && !done_term_o;
+  assign cont_push   = done_valid_i && !done_fin_o && !done_term_o;
 
   ftb_fifo #(
       .Width(IndexW),
@@ -332,8 +417,12 @@ module ftb_raytable_lane
   logic out_credit;
   logic stage_valid_q;
   logic stage_first_q;
+  logic stage_main_q;
   march_req_t stage_q;
   march_req_t stage_req;
+  logic [1:0] cont_band;
+  logic [1:0] cont_since;
+  prop_counts_t counts_rdata;
 
   // every table entry is limited ahead of the lookup, which keeps the limit off the path from
   // the continuation queue through the slot state
@@ -349,39 +438,67 @@ module ftb_raytable_lane
   assign cont_take  = cont_valid && out_credit;
   assign first_take = first_valid && out_credit && !cont_valid;
   assign hit_ok_o   = slot_available;
+  assign cont_band  = pass_q[cont_index] ? band_p_q[cont_index] : band_q[cont_index];
+  assign cont_since = pass_q[cont_index] ? since_p_q[cont_index] : since_q[cont_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       stage_first_q <= 1'b0;
+      stage_main_q  <= 1'b0;
     end else begin
       stage_valid_q <= cont_take || first_take;
       stage_first_q <= first_take;
+      stage_main_q  <= cont_take && proposal_i && !pass_q[cont_index];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (first_take) begin
-      stage_q.slot    <= global_slot(first_head.index);
-      stage_q.first   <= 1'b1;
-      stage_q.len     <= seg_lengths[SEG_SINCE_MAX];
-      stage_q.t_start <= first_head.t_near;
-      stage_q.geom    <= first_head.geom;
+      stage_q.slot       <= global_slot(first_head.index);
+      stage_q.first      <= 1'b1;
+      stage_q.proposal   <= proposal_i;
+      stage_q.main_first <= 1'b0;
+      stage_q.counts     <= '0;
+      stage_q.len        <= seg_lengths[SEG_SINCE_MAX];
+      stage_q.t_start    <= first_head.t_near;
+      stage_q.geom       <= first_head.geom;
     end else if (cont_take) begin
-      stage_q.slot    <= global_slot(cont_index);
-      stage_q.first   <= 1'b0;
-      stage_q.len     <= seg_lengths[{band_q[cont_index], since_q[cont_index]}];
-      stage_q.t_start <= '0;
-      stage_q.geom    <= '0;
+      stage_q.slot       <= global_slot(cont_index);
+      stage_q.first      <= 1'b0;
+      stage_q.proposal   <= pass_q[cont_index];
+      stage_q.main_first <= main_first_q[cont_index];
+      stage_q.counts     <= '0;
+      stage_q.len        <= seg_lengths[{cont_band, cont_since}];
+      stage_q.t_start    <= '0;
+      stage_q.geom       <= '0;
     end
   end
 
+  // the next t and the codes come from their RAMs in the stage cycle
   always_comb begin
     stage_req = stage_q;
-    if (!stage_first_q) begin
+    if (!stage_first_q && !stage_main_q) begin
       stage_req.t_start = next_t_rdata;
     end
+    if (stage_q.main_first) begin
+      stage_req.counts = counts_rdata;
+    end
   end
+
+  // count codes of each slot's last proposal segment, held until its first main request
+  ftb_ram_1r1w #(
+      .Depth(LaneSlots),
+      .Width($bits(prop_counts_t))
+  ) u_counts_ram (
+      .clk_i  (clk_i),
+      .re_i   (cont_take),
+      .raddr_i(cont_index),
+      .rdata_o(counts_rdata),
+      .we_i   (wr_valid_i && pass_q[wr_index_i]),
+      .waddr_i(wr_index_i),
+      .wdata_i(wr_acc_i.counts)
+  );
 
   ftb_fifo #(
       .Width($bits(march_req_t)),
@@ -423,11 +540,13 @@ module ftb_raytable_lane
   logic [IndexW-1:0] wr_index_q;
   logic [IndexW-1:0] rd_index_q;
   logic fresh_read_q;
+  logic rd_pass_q;
   logic forward;
 
   always_comb begin
     fresh_acc = '0;
     fresh_acc.trans = ONE_Q1_23;
+    fresh_acc.trans_p = ONE_Q1_23;
   end
 
   ftb_ram_1r1w #(
@@ -447,10 +566,12 @@ module ftb_raytable_lane
     if (!rst_ni) begin
       wr_valid_q   <= 1'b0;
       fresh_read_q <= 1'b0;
+      rd_pass_q    <= 1'b0;
     end else begin
       wr_valid_q <= wr_valid_i;
       if (rd_valid_i) begin
         fresh_read_q <= fresh_q[rd_index_i];
+        rd_pass_q    <= pass_q[rd_index_i];
       end
     end
   end
@@ -467,6 +588,7 @@ module ftb_raytable_lane
 
   assign forward = wr_valid_q && (wr_index_q == rd_index_q);
 
+  // the pass is not stored with the record but given with every read, forwarded ones included
   always_comb begin
     if (forward) begin
       rd_acc_o = wr_acc_q;
@@ -475,6 +597,7 @@ module ftb_raytable_lane
     end else begin
       rd_acc_o = acc_rdata;
     end
+    rd_acc_o.proposal = rd_pass_q;
   end
 
   // constant pixels
@@ -532,7 +655,84 @@ module ftb_raytable_lane
               term_read_i |-> term_q[term_read_index_i] && !term_read_q[term_read_index_i])
   `FTB_ASSERT(term_done_once, done_valid_i && term_q[done_index_i] |-> !accounted_q[done_index_i])
   `FTB_ASSERT(free_not_twice, !(done_free_o && term_read_i && term_read_free_o))
+  `FTB_ASSERT(fin_reserved, done_valid_i && done_fin_o |-> done_stop_o)
+  `FTB_ASSERT(seg_end_pass, seg_end_valid_i |-> seg_end_i.proposal == pass_q[seg_end_index])
+  `FTB_ASSERT(main_not_ended,
+              seg_end_valid_i && proposal_i && !seg_end_i.proposal |-> !seg_end_i.ended)
+  `FTB_ASSERT(term_in_main, wr_valid_i && wr_terminate_i |-> !pass_q[wr_index_i])
   `FTB_ASSERT_KNOWN(march_req_valid_known, march_req_valid_o)
   `FTB_ASSERT_KNOWN(const_px_valid_known, const_px_valid_o)
+
+`ifndef FTB_NO_ASSERT
+  // pass order per slot, kept for the checks only
+  logic [LaneSlots-1:0] check_flight_q;
+  logic [LaneSlots-1:0] check_asked_q;
+  logic [LaneSlots-1:0] check_last_pass_q;
+  logic [LaneSlots-1:0] check_last_done_q;
+  logic [LaneSlots-1:0] check_codes_q;
+  prop_counts_t [LaneSlots-1:0] check_counts_q;
+  logic req_take;
+  logic [IndexW-1:0] req_index;
+  logic req_order;
+
+  assign req_take  = march_req_valid_o && march_req_ready_i;
+  assign req_index = IndexW'(march_req_o.slot >> LaneW);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_flight_q    <= '0;
+      check_asked_q     <= '0;
+      check_last_pass_q <= '0;
+      check_last_done_q <= '0;
+      check_codes_q     <= '0;
+    end else begin
+      if (wr_valid_i && pass_q[wr_index_i]) begin
+        check_codes_q[wr_index_i]  <= wr_acc_i.counts != '0;
+        check_counts_q[wr_index_i] <= wr_acc_i.counts;
+      end
+      if (seg_end_take) begin
+        check_last_pass_q[seg_end_index] <= seg_end_i.proposal;
+        check_last_done_q[seg_end_index] <= seg_end_i.done;
+      end
+      if (done_valid_i) begin
+        check_flight_q[done_index_i] <= 1'b0;
+      end
+      if (req_take) begin
+        check_flight_q[req_index] <= 1'b1;
+        check_asked_q[req_index]  <= 1'b1;
+        if (march_req_o.proposal) begin
+          check_codes_q[req_index] <= 1'b0;
+        end
+      end
+      if (admit_hit) begin
+        check_asked_q[alloc_index_o] <= 1'b0;
+        check_codes_q[alloc_index_o] <= 1'b0;
+      end
+    end
+  end
+
+  // a proposal segment follows the ray's start, a proposal segment without codes or a main
+  // segment that reported done; main segments follow a proposal segment with a code above zero
+  always_comb begin
+    if (!proposal_i) begin
+      req_order = !march_req_o.proposal && !march_req_o.main_first && march_req_o.counts == '0;
+    end else if (march_req_o.first) begin
+      req_order = march_req_o.proposal && !march_req_o.main_first;
+    end else if (march_req_o.proposal) begin
+      req_order = !march_req_o.main_first && (check_last_pass_q[req_index]
+          ? !check_codes_q[req_index] : check_last_done_q[req_index]);
+    end else if (march_req_o.main_first) begin
+      req_order = check_last_pass_q[req_index] && check_codes_q[req_index]
+          && march_req_o.counts == check_counts_q[req_index];
+    end else begin
+      req_order = !check_last_pass_q[req_index] && !check_last_done_q[req_index]
+          && check_codes_q[req_index];
+    end
+  end
+
+  `FTB_ASSERT(req_one_in_flight, req_take |-> !check_flight_q[req_index])
+  `FTB_ASSERT(req_first_once, req_take |-> march_req_o.first == !check_asked_q[req_index])
+  `FTB_ASSERT(req_pass_order, req_take |-> req_order)
+`endif
 
 endmodule

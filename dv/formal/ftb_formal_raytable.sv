@@ -201,6 +201,19 @@ module ftb_formal_raytable
     end
   end
 
+  // frames without proposals only: the helpers below model a ray that ends with the segment
+  // that reports its end, which a ray with proposals does not
+  always_comb begin
+    assume (!cfg_i.proposal);
+  end
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_no_proposal
+    always_comb begin
+      if (seg_end_valid_i[k]) begin
+        assume (!seg_end_i[k].proposal && !seg_end_i[k].done);
+      end
+    end
+  end
+
   // segment table entries of one or two samples, since any other entry means eight
   for (genvar e = 0; e < SEG_TABLE_ENTRIES; e++) begin : g_table
     always_comb begin

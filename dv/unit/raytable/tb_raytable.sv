@@ -179,6 +179,34 @@ module tb_raytable;
   int slot_since[Slots];
   int slot_len[Slots];
 
+  // proposal pass: the pass of the segment in flight, the proposal pass's since, what the last
+  // proposal segment reported, and the segment expected next
+  typedef enum int {
+    NEXT_PROPOSAL,
+    NEXT_MAIN_FIRST,
+    NEXT_MAIN
+  } next_kind_e;
+  bit slot_pass[Slots];
+  int slot_since_p[Slots];
+  bit slot_prop_end[Slots];
+  bit slot_main_done[Slots];
+  next_kind_e slot_next_kind[Slots];
+  prop_counts_t slot_codes[Slots];
+  prop_counts_t slot_expect_codes[Slots];
+  int slot_ops_total[Slots];
+  bit slot_prev_term[Slots];
+  int prop_requests = 0;
+  int main_first_requests = 0;
+  int main_requests = 0;
+  int fin_trans_p_low = 0;
+  int fin_prop_end = 0;
+  int fin_after_main = 0;
+  int skip_main = 0;
+  int main_empty = 0;
+  int main_reads_reused = 0;
+  int since_p_zero = 0;
+  int band_p_high = 0;
+
   // marcher stand-in
   typedef struct {
     longint   due;
@@ -218,7 +246,12 @@ module tb_raytable;
     acc_t a;
     a = '0;
     a.trans = 24'h800000;
+    a.trans_p = 24'h800000;
     return a;
+  endfunction
+
+  function automatic bit trans_p_low(acc_t a);
+    return longint'(a.trans_p) < (longint'(cfg.wmin) << 7);
   endfunction
 
   function automatic logic [23:0] rand_fix(int unsigned limit);
@@ -317,7 +350,8 @@ module tb_raytable;
       write_item_t w = write_at[cyc];
       bit terminate;
       write_at.delete(cyc);
-      terminate = ($urandom % 100) < term_percent;
+      // termination only in a main segment
+      terminate = ($urandom % 100) < term_percent && !slot_pass[w.slot];
       acc_wr_valid = 1;
       acc_wr.slot = SLOT_W'(w.slot);
       acc_wr.terminate = terminate;
@@ -368,10 +402,14 @@ module tb_raytable;
         if (!slot_held[s] && (first_pick >= 0 || ($urandom % 4) != 0)) begin
           longint w;
           acc_t   next;
+          acc_t   expected;
           job_queue.delete(j);
           acc_rd_valid = 1;
           acc_rd_slot  = SLOT_W'(s);
-          read_queue.push_back('{due: cyc + ACC_READ_LATENCY, slot: s, expected: slot_acc[s],
+          expected = slot_acc[s];
+          expected.proposal = slot_pass[s];
+          if (!slot_pass[s] && slot_prev_term[s] && cfg.proposal) main_reads_reused++;
+          read_queue.push_back('{due: cyc + ACC_READ_LATENCY, slot: s, expected: expected,
                                forwarded_same: slot_last_write[s] == cyc,
                                forwarded_next: slot_last_write[s] == cyc - 1, fresh: slot_fresh[s]
                                });
@@ -379,19 +417,60 @@ module tb_raytable;
           slot_ops_left[s]--;
           w = cyc + ACC_READ_LATENCY + $urandom_range(2);
           while (write_at.exists(w)) w++;
-          next.trans = 24'((longint'(slot_acc[s].trans) * $urandom_range(256)) >> 8);
-          for (int ch = 0; ch < 3; ch++) begin
-            next.color[ch] = ($urandom % 8 == 0) ? rand_fix(24'hFFFFFF) : rand_fix(24'h800000);
+          if (slot_pass[s]) begin
+            // a proposal hand-back: T_P and the codes composited so far, the rest as read
+            int done_ops;
+            next = slot_acc[s];
+            next.trans_p = 24'((longint'(slot_acc[s].trans_p) * $urandom_range(256)) >> 8);
+            done_ops = slot_ops_total[s] - slot_ops_left[s];
+            next.counts = slot_codes[s];
+            for (int i = done_ops; i < SEG_MAX; i++) next.counts[i] = '0;
+          end else begin
+            next = slot_acc[s];
+            next.trans = 24'((longint'(slot_acc[s].trans) * $urandom_range(256)) >> 8);
+            for (int ch = 0; ch < 3; ch++) begin
+              next.color[ch] = ($urandom % 8 == 0) ? rand_fix(24'hFFFFFF) : rand_fix(24'h800000);
+            end
+            next.depth  = rand_fix(24'hFFFFFF);
+            next.front_found = ($urandom % 4) != 0;
+            next.front = HINT_W'($urandom);
           end
-          next.depth  = rand_fix(24'hFFFFFF);
-          next.front_found = ($urandom % 4) != 0;
-          next.front = HINT_W'($urandom);
+          next.proposal = slot_pass[s];
           write_at[w] = '{slot: s, data: next};
           break;
         end
       end
     end
   endtask
+
+  // the next segment after an accounted segment with proposals, from the Segments rules; returns
+  // whether the ray is finalized instead
+  function automatic bit proposal_done(int s);
+    bit codes_any;
+    bit prop_left;
+    prop_left = !slot_prop_end[s] && !trans_p_low(slot_acc[s]);
+    if (slot_pass[s]) begin
+      // a proposal segment of no samples has no hand-back and so no codes
+      codes_any = slot_ops_total[s] != 0 && slot_acc[s].counts != '0;
+      if (codes_any) begin
+        slot_next_kind[s] = NEXT_MAIN_FIRST;
+        slot_expect_codes[s] = slot_acc[s].counts;
+        return 1'b0;
+      end
+      skip_main++;
+    end else if (!slot_main_done[s]) begin
+      slot_next_kind[s] = NEXT_MAIN;
+      return 1'b0;
+    end
+    if (prop_left) begin
+      slot_next_kind[s] = NEXT_PROPOSAL;
+      return 1'b0;
+    end
+    if (slot_prop_end[s]) fin_prop_end++;
+    else fin_trans_p_low++;
+    if (!slot_pass[s]) fin_after_main++;
+    return 1'b1;
+  endfunction
 
   // tag manager accounting
   task automatic drive_seg_done();
@@ -409,7 +488,7 @@ module tb_raytable;
           // no further segment; the slot may return once its finalize read is done
           slot_busy[s] = 0;
           slot_was_term[s] = 1;
-        end else if (slot_stop[s]) begin
+        end else if (cfg.proposal ? proposal_done(s) : slot_stop[s]) begin
           key_expect[key] = ref_rgba(slot_acc[s], cfg.bg);
           key_expect_depth[key] = ref_depth(slot_acc[s], cfg.depth_scale);
           key_expect_hint[key] = ref_hint(slot_acc[s]);
@@ -424,6 +503,46 @@ module tb_raytable;
   endtask
 
   // marcher requests
+  // a continuation with proposals against the segment the rules call for
+  task automatic check_pass_request(int s, march_req_t r);
+    int band;
+    int since;
+    case (slot_next_kind[s])
+      NEXT_PROPOSAL: begin
+        prop_requests++;
+        if (r.proposal !== 1'b1 || r.main_first !== 1'b0 || r.counts !== '0) begin
+          fail($sformatf("slot %0d expected a proposal segment, got proposal %b main_first %b", s,
+                         r.proposal, r.main_first));
+        end
+        if (r.t_start !== slot_next_t[s]) fail("proposal continuation t_start is not the next t");
+        band  = trans_band(slot_acc[s].trans_p);
+        since = slot_since_p[s];
+        if (since == 0) since_p_zero++;
+        if (band == 3) band_p_high++;
+      end
+      NEXT_MAIN_FIRST, NEXT_MAIN: begin
+        bit first_main = slot_next_kind[s] == NEXT_MAIN_FIRST;
+        if (first_main) main_first_requests++;
+        else main_requests++;
+        if (r.proposal !== 1'b0 || r.main_first !== first_main
+            || r.counts !== (first_main ? slot_expect_codes[s] : '0)) begin
+          fail($sformatf("slot %0d expected main segment (first %b codes %h), got proposal %b main_first %b codes %h",
+                         s, first_main, slot_expect_codes[s], r.proposal, r.main_first, r.counts));
+        end
+        if (r.t_start !== '0) fail("main continuation t_start is not zero");
+        band  = trans_band(slot_acc[s].trans);
+        since = slot_since[s];
+        if (since == 0) since_zero++;
+        if (band == 3) band_high++;
+      end
+      default: fail("no continuation expected");
+    endcase
+    if (int'(r.len) != seg_length(cfg.seg_table[4*band+since])) begin
+      fail($sformatf("continuation len %0d slot %0d proposal %b band %0d since %0d", r.len, s,
+                     r.proposal, band, since));
+    end
+  endtask
+
   task automatic take_request(int lane, march_req_t r);
     int s = int'(r.slot);
     int count;
@@ -445,6 +564,15 @@ module tb_raytable;
       if (int'(r.len) != seg_length(cfg.seg_table[SEG_SINCE_MAX])) begin
         fail($sformatf("first request len %0d", r.len));
       end
+      if (r.proposal !== cfg.proposal || r.main_first !== 1'b0 || r.counts !== '0) begin
+        fail($sformatf("first request slot %0d proposal %b main_first %b", s, r.proposal,
+                       r.main_first));
+      end
+      slot_pass[s] = cfg.proposal;
+      slot_since_p[s] = SEG_SINCE_MAX;
+      slot_prop_end[s] = 0;
+      slot_main_done[s] = 0;
+      slot_prev_term[s] = slot_was_term[s];
       if (slot_ever_used[s]) slot_reuses++;
       if (slot_was_term[s]) term_reused++;
       slot_was_term[s] = 0;
@@ -462,23 +590,47 @@ module tb_raytable;
         fail($sformatf("continuation for slot %0d that is not waiting", s));
         return;
       end
-      if (r.t_start !== slot_next_t[s]) fail("continuation t_start is not the next t");
-      if (int'(r.len) != seg_length(cfg.seg_table[4*trans_band(slot_acc[s].trans)+slot_since[s]]))
-          begin
-        fail($sformatf("continuation len %0d slot %0d band %0d since %0d", r.len, s,
-                       trans_band(slot_acc[s].trans), slot_since[s]));
+      if (cfg.proposal) begin
+        check_pass_request(s, r);
+      end else begin
+        if (r.proposal !== 1'b0 || r.main_first !== 1'b0 || r.counts !== '0) begin
+          fail($sformatf("continuation slot %0d without proposals carries proposal fields", s));
+        end
+        if (r.t_start !== slot_next_t[s]) fail("continuation t_start is not the next t");
+        if (int'(r.len) != seg_length(cfg.seg_table[4*trans_band(slot_acc[s].trans)+slot_since[s]]))
+            begin
+          fail($sformatf("continuation len %0d slot %0d band %0d since %0d", r.len, s,
+                         trans_band(slot_acc[s].trans), slot_since[s]));
+        end
+        if (slot_since[s] == 0) since_zero++;
+        if (trans_band(slot_acc[s].trans) == 3) band_high++;
       end
-      if (slot_since[s] == 0) since_zero++;
-      if (trans_band(slot_acc[s].trans) == 3) band_high++;
+      slot_pass[s] = r.proposal;
       slot_req_wait[s] = 0;
     end
     slot_segments[s]++;
     count = ($urandom % 8 == 0) ? 0 : $urandom_range(int'(r.len));
+    e = '0;
     e.slot = r.slot;
+    e.proposal = r.proposal;
     e.count = CNT_W'(count);
     e.next_t = rand_fix(24'hFFFFFF);
-    e.ended = ($urandom % 3 == 0) || slot_segments[s] >= 6;
     e.contact = ($urandom % 3) == 0;
+    if (cfg.proposal && !r.proposal) begin
+      // a main segment never ends the ray, and reports when its proposal segment's samples are done
+      e.done = ($urandom % 2 == 0) || slot_segments[s] >= 12;
+      if (count == 0) main_empty++;
+    end else begin
+      e.ended = ($urandom % 3 == 0) || slot_segments[s] >= 6;
+    end
+    if (r.proposal) begin
+      // codes of the segment's samples, at times all zero
+      slot_codes[s] = '0;
+      if ($urandom % 3 != 0) begin
+        for (int i = 0; i < count; i++) slot_codes[s][i] = prop_count_t'($urandom_range(PROP_P_MAX + 1));
+      end
+    end
+    slot_ops_total[s] = count;
     // the compositor may take the samples before the count is known
     slot_counted[s] = 0;
     slot_ops_left[s] = count;
@@ -523,10 +675,18 @@ module tb_raytable;
         int s = int'(end_cur[k].slot);
         slot_end_pending[s] = 1;
         slot_count[s] = int'(end_cur[k].count);
-        slot_next_t[s] = end_cur[k].next_t;
         slot_stop[s] = end_cur[k].ended || end_cur[k].count == 0;
-        slot_since[s] = end_cur[k].contact ? 0 :
-            ((slot_since[s] == SEG_SINCE_MAX) ? SEG_SINCE_MAX : slot_since[s] + 1);
+        if (cfg.proposal && end_cur[k].proposal) begin
+          slot_next_t[s] = end_cur[k].next_t;
+          slot_prop_end[s] = slot_stop[s];
+          slot_since_p[s] = end_cur[k].contact ? 0 :
+              ((slot_since_p[s] == SEG_SINCE_MAX) ? SEG_SINCE_MAX : slot_since_p[s] + 1);
+        end else begin
+          if (!cfg.proposal) slot_next_t[s] = end_cur[k].next_t;
+          slot_main_done[s] = end_cur[k].done;
+          slot_since[s] = end_cur[k].contact ? 0 :
+              ((slot_since[s] == SEG_SINCE_MAX) ? SEG_SINCE_MAX : slot_since[s] + 1);
+        end
         end_cur_valid[k] = 0;
       end
     end
@@ -812,6 +972,39 @@ module tb_raytable;
     end
     hold_lane = 0;
     drain("held lane");
+
+    // random traffic with proposals, T_P falling below W in some rays
+    cfg.proposal = 1'b1;
+    cfg.prop_p = PROP_P_W'($urandom);
+    cfg.wmin = 16'h1000 + 16'($urandom % 'h3000);
+    term_percent = 10;
+    hit_percent = 90;
+    outside_percent = 5;
+    offer_percent = 90;
+    generate_rays = 1;
+    for (int i = 0; i < TrafficCycles; i++) begin
+      if (i % 2000 == 0) begin
+        req_ready_percent = 30 + $urandom_range(70);
+        end_percent = $urandom_range(30);
+        px_ready_percent = 20 + $urandom_range(80);
+        read_percent = 30 + $urandom_range(70);
+        term_percent = ($urandom % 3 == 0) ? 0 : $urandom_range(30);
+      end
+      step();
+    end
+    drain("proposal traffic");
+    cfg.proposal = 1'b0;
+    $display("tb_raytable: proposal requests %0d, first main %0d, later main %0d, main skipped %0d, empty main %0d",
+             prop_requests, main_first_requests, main_requests, skip_main, main_empty);
+    $display("tb_raytable: finalized after the ray ended %0d, with T_P below W %0d, after a main segment %0d",
+             fin_prop_end, fin_trans_p_low, fin_after_main);
+    $display("tb_raytable: main reads in slots of terminated rays %0d, proposal since zero %0d, band 3 %0d",
+             main_reads_reused, since_p_zero, band_p_high);
+    if (prop_requests == 0 || main_first_requests == 0 || main_requests == 0 || skip_main == 0
+        || main_empty == 0 || fin_prop_end == 0 || fin_trans_p_low == 0 || fin_after_main == 0
+        || main_reads_reused == 0 || since_p_zero == 0 || band_p_high == 0) begin
+      fail("proposal traffic did not reach every case");
+    end
 
     if (perf_sum != rays_inside) fail($sformatf("perf rays %0d of %0d inside", perf_sum, rays_inside));
     if (rays_outside == 0) fail("no outside ray admitted");
