@@ -55,16 +55,18 @@ module ftb_compositor
   localparam int unsigned SideAtW = 9;
 
   typedef struct packed {
-    logic            valid;
-    logic [CtxW-1:0] ctx;
-    logic            read;
+    logic             valid;
+    logic [CtxW-1:0]  ctx;
+    logic             read;
+    logic [IDX_W-1:0] idx;
   } issue_t;
 
   typedef struct packed {
-    logic            valid;
-    logic [CtxW-1:0] ctx;
+    logic             valid;
+    logic [CtxW-1:0]  ctx;
     logic sample;
-    logic            handback;
+    logic             handback;
+    logic [IDX_W-1:0] idx;
   } token_t;
 
   typedef struct packed {
@@ -79,6 +81,21 @@ module ftb_compositor
     logic            valid;
     logic [CtxW-1:0] ctx;
   } acc_load_t;
+
+  // code of a proposal weight against W 2^m, m from 0 to P, at full width
+  function automatic prop_count_t count_code(logic [FIX_W-1:0] weight, logic [WMIN_W-1:0] wmin,
+                                             logic [PROP_P_W-1:0] p);
+    logic [FIX_W+PROP_P_MAX-1:0] bound;
+    prop_count_t code;
+    code = '0;
+    for (int m = 0; m <= PROP_P_MAX; m++) begin
+      bound = (FIX_W + PROP_P_MAX)'(wmin) << (WMIN_SHIFT + m);
+      if (32'(m) <= 32'(p) && (FIX_W + PROP_P_MAX)'(weight) >= bound) begin
+        code = prop_count_t'(m + 1);
+      end
+    end
+    return code;
+  endfunction
 
   function automatic logic [FIX_W-1:0] color_fix(logic [FP16_W-1:0] value);
     logic [SigmaExpW-1:0] exponent;
@@ -215,6 +232,25 @@ module ftb_compositor
   assign pick_ready_o = !(&busy_q);
   assign alloc = pick_valid_i && pick_ready_o;
 
+  // proposal pass: the pass of each context's segment, the transmittance the loop does not run
+  // on, and the codes, with the weight's code on its way to the accumulator stage
+  logic         [NumContexts-1:0]            prop_q;
+  logic         [NumContexts-1:0][FIX_W-1:0] hold_q;
+  prop_counts_t [NumContexts-1:0]            counts_q;
+  logic         [      FIX_W-1:0]            trans_loaded;
+  logic         [      FIX_W-1:0]            hold_loaded;
+  prop_counts_t                              counts_loaded;
+  logic                                      prop_front;
+  logic                                      l3_prop;
+  logic                                      l3_front_pass;
+  logic                                      w_propose_q;
+  logic                                      m1_propose_q;
+  logic                                      m2_propose_q;
+  prop_count_t                               m2_code_q;
+  logic                                      acc_propose_q;
+  prop_count_t                               acc_code_q;
+  prop_counts_t                              counts_final;
+
   // entry read returning this cycle
   assign returned = issue_line_q[RB_READ_LATENCY-1];
   assign returned_sample = returned.valid && returned.read && rb_rd_entry_i.valid
@@ -326,6 +362,7 @@ module ftb_compositor
       issue_q.valid   <= grant_valid;
       issue_q.ctx     <= grant_ctx;
       issue_q.read    <= grant_read;
+      issue_q.idx     <= IDX_W'(read_idx_q[grant_ctx]);
       issue_line_q[0] <= issue_q;
       for (int s = 1; s < RB_READ_LATENCY; s++) begin
         issue_line_q[s] <= issue_line_q[s-1];
@@ -370,6 +407,7 @@ module ftb_compositor
       entry_token_q.ctx      <= returned.ctx;
       entry_token_q.sample   <= returned_sample;
       entry_token_q.handback <= !returned_sample || returned_last;
+      entry_token_q.idx      <= returned.idx;
     end
   end
 
@@ -485,14 +523,21 @@ module ftb_compositor
   // transmittance loop, write back and threshold
   assign l3_ctx = side_q[SideAtL3].token.ctx;
   assign l3_composite = side_q[SideAtL3].token.valid && side_q[SideAtL3].token.sample && !term_q[l3_ctx];
-  assign l3_terminate = l3_composite && (l3_trans_next_q < cfg_i.t_thresh);
-  assign l3_front = l3_composite && l3_visible_q && !front_found_q[l3_ctx];
+  assign l3_prop = prop_q[l3_ctx];
+  assign l3_terminate = l3_composite && !l3_prop && (l3_trans_next_q < cfg_i.t_thresh);
+  // with proposals and WMIN above zero the first proposal sample of nonzero alpha is the front,
+  // otherwise the first main sample
+  assign prop_front = cfg_i.proposal && cfg_i.wmin != '0;
+  assign l3_front_pass = l3_prop == prop_front;
+  assign l3_front = l3_composite && l3_front_pass && l3_visible_q && !front_found_q[l3_ctx];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_composite_q <= 1'b0;
+      w_propose_q   <= 1'b0;
     end else begin
-      w_composite_q <= l3_composite;
+      w_composite_q <= l3_composite && !l3_prop;
+      w_propose_q   <= l3_composite && l3_prop;
     end
   end
 
@@ -510,17 +555,23 @@ module ftb_compositor
     if (!rst_ni) begin
       m1_token_q      <= '0;
       m1_composite_q  <= 1'b0;
+      m1_propose_q    <= 1'b0;
       m2_token_q      <= '0;
       m2_composite_q  <= 1'b0;
+      m2_propose_q    <= 1'b0;
       acc_token_q     <= '0;
       acc_composite_q <= 1'b0;
+      acc_propose_q   <= 1'b0;
     end else begin
       m1_token_q      <= w_side.token;
       m1_composite_q  <= w_composite_q;
+      m1_propose_q    <= w_propose_q;
       m2_token_q      <= m1_token_q;
       m2_composite_q  <= m1_composite_q;
+      m2_propose_q    <= m1_propose_q;
       acc_token_q     <= m2_token_q;
       acc_composite_q <= m2_composite_q;
+      acc_propose_q   <= m2_propose_q;
     end
   end
 
@@ -530,6 +581,12 @@ module ftb_compositor
     m1_color_q[1] <= color_fix(w_side.green);
     m1_color_q[2] <= color_fix(w_side.blue);
     m1_t_q        <= w_side.t;
+  end
+
+  // count code of a proposal weight, then its way to the accumulator stage
+  always_ff @(posedge clk_i) begin
+    m2_code_q  <= count_code(m1_weight_q, cfg_i.wmin, cfg_i.prop_p);
+    acc_code_q <= m2_code_q;
   end
 
   // color and depth products
@@ -551,11 +608,27 @@ module ftb_compositor
         + FullW'(m2_depth_low_q)) >> FracBits);
   end
 
+  // the loop runs on the transmittance of the segment's pass and holds the other one; a
+  // proposal segment's codes from its pick index on are its own and start at zero
+  always_comb begin
+    trans_loaded  = acc_rd_data_i.proposal ? acc_rd_data_i.trans_p : acc_rd_data_i.trans;
+    hold_loaded   = acc_rd_data_i.proposal ? acc_rd_data_i.trans : acc_rd_data_i.trans_p;
+    counts_loaded = acc_rd_data_i.counts;
+    for (int i = 0; i < SegMax; i++) begin
+      if (acc_rd_data_i.proposal && 32'(i) >= 32'(start_q[acc_load.ctx])) begin
+        counts_loaded[i] = '0;
+      end
+    end
+  end
+
   // accumulators, loaded at pick and updated per sample
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumContexts; c++) begin
       if (acc_load.valid && acc_load.ctx == CtxW'(c)) begin
-        trans_q[c]       <= acc_rd_data_i.trans;
+        trans_q[c]       <= trans_loaded;
+        hold_q[c]        <= hold_loaded;
+        prop_q[c]        <= acc_rd_data_i.proposal;
+        counts_q[c]      <= counts_loaded;
         color_q[c]       <= acc_rd_data_i.color;
         depth_q[c]       <= acc_rd_data_i.depth;
         front_found_q[c] <= acc_rd_data_i.front_found;
@@ -574,6 +647,9 @@ module ftb_compositor
         end
         depth_q[c] <= depth_q[c] + acc_depth_add_q;
       end
+      if (acc_propose_q && acc_token_q.ctx == CtxW'(c)) begin
+        counts_q[c][acc_token_q.idx] <= acc_code_q;
+      end
     end
   end
 
@@ -582,7 +658,11 @@ module ftb_compositor
     for (int ch = 0; ch < Channels; ch++) begin
       color_final[ch] = color_q[acc_token_q.ctx][ch] + (acc_composite_q ? acc_color_add_q[ch] : '0);
     end
-    depth_final = depth_q[acc_token_q.ctx] + (acc_composite_q ? acc_depth_add_q : '0);
+    depth_final  = depth_q[acc_token_q.ctx] + (acc_composite_q ? acc_depth_add_q : '0);
+    counts_final = counts_q[acc_token_q.ctx];
+    if (acc_propose_q) begin
+      counts_final[acc_token_q.idx] = acc_code_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -597,17 +677,20 @@ module ftb_compositor
       handback_valid_q  <= acc_token_q.valid && acc_token_q.handback;
       perf_composited_q <= l3_composite;
       if (acc_token_q.valid && acc_token_q.handback) begin
-        acc_wr_q.slot            <= slot_q[acc_token_q.ctx];
-        acc_wr_q.terminate       <= term_q[acc_token_q.ctx];
-        acc_wr_q.acc.trans       <= trans_q[acc_token_q.ctx];
-        acc_wr_q.acc.color       <= color_final;
-        acc_wr_q.acc.depth       <= depth_final;
+        acc_wr_q.slot <= slot_q[acc_token_q.ctx];
+        acc_wr_q.terminate <= term_q[acc_token_q.ctx];
+        acc_wr_q.acc.proposal <= prop_q[acc_token_q.ctx];
+        acc_wr_q.acc.trans       <= prop_q[acc_token_q.ctx] ? hold_q[acc_token_q.ctx] : trans_q[acc_token_q.ctx];
+        acc_wr_q.acc.trans_p     <= prop_q[acc_token_q.ctx] ? trans_q[acc_token_q.ctx] : hold_q[acc_token_q.ctx];
+        acc_wr_q.acc.counts <= counts_final;
+        acc_wr_q.acc.color <= color_final;
+        acc_wr_q.acc.depth <= depth_final;
         acc_wr_q.acc.front_found <= front_found_q[acc_token_q.ctx];
-        acc_wr_q.acc.front       <= front_q[acc_token_q.ctx];
-        handback_q.slot          <= slot_q[acc_token_q.ctx];
-        handback_q.next_idx      <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
-        handback_q.composited    <= count_q[acc_token_q.ctx];
-        handback_q.terminate     <= term_q[acc_token_q.ctx];
+        acc_wr_q.acc.front <= front_q[acc_token_q.ctx];
+        handback_q.slot <= slot_q[acc_token_q.ctx];
+        handback_q.next_idx <= start_q[acc_token_q.ctx] + count_q[acc_token_q.ctx];
+        handback_q.composited <= count_q[acc_token_q.ctx];
+        handback_q.terminate <= term_q[acc_token_q.ctx];
       end
     end
   end
@@ -637,6 +720,8 @@ module ftb_compositor
   `FTB_ASSERT(handback_index_range, handback_valid_o |-> 32'(handback_o.next_idx) <= SegMax)
   `FTB_ASSERT(handback_with_write, handback_valid_o == acc_wr_valid_o)
   `FTB_ASSERT(trans_bound, acc_wr_valid_o |-> acc_wr_o.acc.trans <= ONE_Q1_23)
+  `FTB_ASSERT(trans_p_bound, acc_wr_valid_o |-> acc_wr_o.acc.trans_p <= ONE_Q1_23)
+  `FTB_ASSERT(no_proposal_terminate, l3_terminate |-> !l3_prop)
   `FTB_ASSERT(terminate_after_sample,
               handback_valid_o && handback_o.terminate |-> handback_o.composited != '0)
   `FTB_ASSERT(terminate_with_write, handback_valid_o |-> handback_o.terminate == acc_wr_o.terminate)
@@ -693,7 +778,8 @@ module ftb_compositor
   assign track_sample = track_token_q[TrackDepth-1].valid && track_token_q[TrackDepth-1].sample;
   assign track_ctx = track_token_q[TrackDepth-1].ctx;
   assign track_visible = !track_floor_q[FloorDepth-1] && track_atten_q[AttenDepth-1] != ONE_Q1_23;
-  assign track_front = track_sample && !term_q[track_ctx] && track_visible && !front_found_q[track_ctx];
+  assign track_front = track_sample && !term_q[track_ctx] && track_visible && !front_found_q[track_ctx]
+      && (prop_q[track_ctx] == prop_front);
 
   `FTB_ASSERT(front_of_visible, l3_front |-> track_visible)
   `FTB_ASSERT(
@@ -706,6 +792,48 @@ module ftb_compositor
                 && !(track_front && track_ctx == CtxW'(c)) |=> !front_found_q[c])
     // verilog_format: on
   end
+
+  // the record as loaded, against which each pass's hand-back is checked
+  logic [NumContexts-1:0][FIX_W-1:0] check_trans_q;
+  logic [NumContexts-1:0][FIX_W-1:0] check_trans_p_q;
+  logic [NumContexts-1:0][Channels-1:0][FIX_W-1:0] check_color_q;
+  logic [NumContexts-1:0][FIX_W-1:0] check_depth_q;
+  logic [NumContexts-1:0] check_found_q;
+  logic [NumContexts-1:0][HINT_W-1:0] check_front_q;
+  prop_counts_t [NumContexts-1:0] check_counts_q;
+  logic handback_now;
+  logic [CtxW-1:0] handback_ctx;
+  logic proposal_kept;
+  logic main_kept;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumContexts; c++) begin
+      if (acc_load.valid && acc_load.ctx == CtxW'(c)) begin
+        check_trans_q[c]   <= acc_rd_data_i.trans;
+        check_trans_p_q[c] <= acc_rd_data_i.trans_p;
+        check_color_q[c]   <= acc_rd_data_i.color;
+        check_depth_q[c]   <= acc_rd_data_i.depth;
+        check_found_q[c]   <= acc_rd_data_i.front_found;
+        check_front_q[c]   <= acc_rd_data_i.front;
+        check_counts_q[c]  <= acc_rd_data_i.counts;
+      end
+    end
+  end
+
+  assign handback_now = acc_token_q.valid && acc_token_q.handback;
+  assign handback_ctx = acc_token_q.ctx;
+  assign proposal_kept = hold_q[handback_ctx] == check_trans_q[handback_ctx]
+      && color_final == check_color_q[handback_ctx] && depth_final == check_depth_q[handback_ctx]
+      && !term_q[handback_ctx] && (prop_front || (front_found_q[handback_ctx] == check_found_q[handback_ctx]
+      && front_q[handback_ctx] == check_front_q[handback_ctx]));
+  assign main_kept = hold_q[handback_ctx] == check_trans_p_q[handback_ctx]
+      && counts_final == check_counts_q[handback_ctx];
+
+  `FTB_ASSERT(proposal_keeps_main, handback_now && prop_q[handback_ctx] |-> proposal_kept)
+  `FTB_ASSERT(main_keeps_proposal, handback_now && !prop_q[handback_ctx] |-> main_kept)
+  `FTB_ASSERT(
+      head_of_pass,
+      entry_token_q.valid && entry_token_q.sample |-> entry_q.head == prop_q[entry_token_q.ctx])
 `endif
 
   `FTB_ASSERT_KNOWN(rb_rd_valid_known, rb_rd_valid_o)

@@ -375,11 +375,40 @@ module ftb_formal_compositor
       !pick_valid_q || (32'(pick_q.slot) < NumSlots && !held_q[SlotW'(pick_q.slot)]
       && 32'(pick_q.idx) <= SegMax));
 
+  // a proposal segment never terminates, so the hand-back that carries the pass never does
+  proposal_no_terminate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !acc_wr_valid || !acc_wr.acc.proposal || !acc_wr.terminate);
+  for (genvar c = 0; c < NumContexts; c++) begin : g_pass
+    logic load_read;
+    logic load_early;
+    logic load_late;
+
+    // a record load is under way from the pick to the load, before any sample of the context
+    // reaches the entry register
+    assign load_read = u_compositor.acc_rd_valid_q && u_compositor.acc_rd_ctx_q == CtxW'(c);
+    assign load_early = u_compositor.acc_line_q[0].valid && u_compositor.acc_line_q[0].ctx == CtxW'(c);
+    assign load_late = u_compositor.acc_line_q[1].valid && u_compositor.acc_line_q[1].ctx == CtxW'(c);
+
+    ctx_load_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(load_read || load_early || load_late) || (ctx_busy[c] && ctx_tokens[c] == 0
+        && !u_compositor.term_q[c] && !(issue_valid[2] && issue_ctx[2] == CtxW'(c))
+        && (!load_read || ctx_issues[c] == 0)
+        && (!load_early || !(issue_valid[1] && issue_ctx[1] == CtxW'(c)))));
+    ctx_proposal_live :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !ctx_busy[c] || !u_compositor.prop_q[c] || !u_compositor.term_q[c]);
+  end
+
   reach_full_segment :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       handback_valid && 32'(handback.composited) == SegMax);
   reach_terminate :
   cover property (@(posedge clk_i) disable iff (!rst_ni) handback_valid && handback.terminate);
+  reach_proposal_handback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      handback_valid && acc_wr.acc.proposal && 32'(handback.composited) == SegMax);
   reach_resume :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       handback_valid && handback_start == 1 && handback.composited == 1);

@@ -107,12 +107,21 @@ module tb_compositor;
   int fronts_later_segment = 0;
   int fronts_later_sample = 0;
 
-  // one composited sample; x below the frame's alpha floor gives alpha zero, and the first
-  // sample of nonzero alpha records the front, bits 23:10 of its t
-  task automatic ref_step(inout longint tr, inout longint col[3], inout longint dep,
-                          inout bit found, inout int front, input smp_t s, input int segment,
-                          input int index);
-    longint a, alpha, w, x;
+  int codes_seen[4][5];
+  int codes_after_stop = 0;
+  int prop_fronts = 0;
+  int prop_trans_low = 0;
+  int prop_partial = 0;
+
+  // the front is set by proposal samples with proposals on and WMIN above zero, by main
+  // samples otherwise
+  function automatic bit front_of_proposals();
+    return cfg.proposal && cfg.wmin != 0;
+  endfunction
+
+  // attenuation of one sample; x below the frame's alpha floor gives alpha zero
+  function automatic longint atten_of(smp_t s);
+    longint a, x;
     if (opaque_ref(s.sigma)) a = 0;
     else if (zero_ref(s.sigma)) a = 1 << 23;
     else begin
@@ -127,8 +136,18 @@ module tb_compositor;
       if (cfg.alpha_floor != 0 && x == longint'(cfg.alpha_floor) - 1) floor_below++;
       if (cfg.alpha_floor != 0 && x == longint'(cfg.alpha_floor)) floor_at++;
     end
+    return a;
+  endfunction
+
+  // one composited main sample; the first sample of nonzero alpha records the front, bits 23:10
+  // of its t
+  task automatic ref_step(inout longint tr, inout longint col[3], inout longint dep,
+                          inout bit found, inout int front, input smp_t s, input int segment,
+                          input int index);
+    longint a, alpha, w;
+    a = atten_of(s);
     alpha = (1 << 23) - a;
-    if (alpha != 0 && !found) begin
+    if (alpha != 0 && !found && !front_of_proposals()) begin
       found = 1'b1;
       front = int'(s.t >> 10);
       if (opaque_ref(s.sigma)) fronts_opaque++;
@@ -139,6 +158,30 @@ module tb_compositor;
     tr = (tr * a) >>> 23;
     for (int ch = 0; ch < 3; ch++) col[ch] = col[ch] + ((w * color_ref(s.rgb[ch])) >>> 23);
     dep = dep + ((w * longint'(s.t)) >>> 23);
+  endtask
+
+  // one composited proposal sample: its weight against W = WMIN << 7 gives the count code,
+  // then T_P takes the attenuation
+  task automatic ref_prop_step(inout longint trp, output int code, inout bit found,
+                               inout int front, input smp_t s);
+    longint a, alpha, w, bound;
+    a = atten_of(s);
+    alpha = (1 << 23) - a;
+    if (alpha != 0 && !found && front_of_proposals()) begin
+      found = 1'b1;
+      front = int'(s.t >> 10);
+      prop_fronts++;
+    end
+    bound = longint'(cfg.wmin) << 7;
+    if (trp < bound) prop_trans_low++;
+    w = (trp * alpha) >>> 23;
+    code = 0;
+    for (int m = 0; m <= int'(cfg.prop_p); m++) begin
+      if (w >= (bound << m)) code = m + 1;
+    end
+    if (trp < bound && code != 0) codes_after_stop++;
+    codes_seen[cfg.prop_p][code]++;
+    trp = (trp * a) >>> 23;
   endtask
 
   // stimulus state
@@ -163,6 +206,9 @@ module tb_compositor;
   int        rays_front = 0;
   int        rays_no_front = 0;
   acc_t      acc_mem              [TbSlots];
+  bit        seg_prop             [TbSlots];
+  longint    ref_trp              [TbSlots];
+  int        ref_codes            [TbSlots] [8];
   int        ready_q              [      $];
 
   acc_t      acc_s1;
@@ -305,6 +351,11 @@ module tb_compositor;
     n = (phase == 0) ? 1 : (phase == 2 || phase == 4) ? 8 : 1 + $urandom % 8;
     seg_n[slot] = n;
     seg_next[slot] = 0;
+    // a proposal segment comes first, then either pass, since the order is the ray table's
+    seg_prop[slot] = cfg.proposal && (segs_done[slot] == 0 || $urandom % 2 == 0);
+    if (seg_prop[slot]) begin
+      for (int i = 0; i < 8; i++) ref_codes[slot][i] = 0;
+    end
     for (int i = 0; i < 8; i++) begin
       ent_valid[slot][i] = 1'b0;
       arrive[slot][i] = -1;
@@ -341,6 +392,11 @@ module tb_compositor;
     acc_mem[slot].depth = '0;
     acc_mem[slot].front_found = 1'b0;
     acc_mem[slot].front = '0;
+    acc_mem[slot].proposal = 1'b0;
+    acc_mem[slot].trans_p = ONE_Q1_23;
+    acc_mem[slot].counts = '0;
+    ref_trp[slot] = 1 << 23;
+    for (int i = 0; i < 8; i++) ref_codes[slot][i] = 0;
     segs_done[slot] = 0;
     new_segment(slot);
     // first sample of the ray from a chosen sigma
@@ -395,7 +451,15 @@ module tb_compositor;
           // which T is below the threshold
           exp_comp = 0;
           exp_term = 1'b0;
-          for (int i = seg_next[slot]; i < pick_idx[slot] + read_good[slot] && i < seg_n[slot]; i++) begin
+          if (seg_prop[slot]) begin
+            // a proposal segment composites every sample read valid and never terminates
+            for (int i = seg_next[slot]; i < pick_idx[slot] + read_good[slot] && i < seg_n[slot]; i++) begin
+              ref_prop_step(ref_trp[slot], ref_codes[slot][i], ref_found[slot], ref_front[slot],
+                            smp[slot][i]);
+              exp_comp++;
+            end
+          end
+          for (int i = seg_next[slot]; !seg_prop[slot] && i < pick_idx[slot] + read_good[slot] && i < seg_n[slot]; i++) begin
             ref_step(ref_tr[slot], ref_col[slot], ref_dep[slot], ref_found[slot], ref_front[slot],
                      smp[slot][i], segs_done[slot], i);
             exp_comp++;
@@ -446,6 +510,18 @@ module tb_compositor;
                    acc_wr.acc.front_found, acc_wr.acc.front, ref_found[slot], ref_front[slot]);
             errors++;
           end
+          if (acc_wr.acc.trans_p != ref_trp[slot]) begin
+            $error("slot %0d T_P %h, reference %h", slot, acc_wr.acc.trans_p, ref_trp[slot]);
+            errors++;
+          end
+          for (int i = 0; i < 8; i++) begin
+            if (int'(acc_wr.acc.counts[i]) != ref_codes[slot][i]) begin
+              $error("slot %0d code %0d is %0d, reference %0d (proposal %b)", slot, i,
+                     acc_wr.acc.counts[i], ref_codes[slot][i], seg_prop[slot]);
+              errors++;
+            end
+          end
+          if (seg_prop[slot] && pick_idx[slot] > 0) prop_partial++;
           held[slot] = 1'b0;
           seg_next[slot] = handback.next_idx;
           acc_mem[slot] = acc_wr.acc;
@@ -455,8 +531,13 @@ module tb_compositor;
       end
 
       // accumulator read, forwarding a write of the same cycle
-      acc_s1 <= (acc_wr_valid && acc_wr.slot == acc_rd_slot) ? acc_wr.acc
-          : acc_mem[acc_rd_slot % TbSlots];
+      begin
+        acc_t read_acc;
+        read_acc = (acc_wr_valid && acc_wr.slot == acc_rd_slot) ? acc_wr.acc
+            : acc_mem[acc_rd_slot % TbSlots];
+        read_acc.proposal = seg_prop[acc_rd_slot % TbSlots];
+        acc_s1 <= read_acc;
+      end
       acc_rd_data <= acc_s1;
       if (acc_rd_valid && (acc_rd_slot >= TbSlots || !held[acc_rd_slot])) begin
         $error("accumulator read of slot %0d not held", acc_rd_slot);
@@ -475,6 +556,7 @@ module tb_compositor;
           errors++;
         end else begin
           e.valid = ent_valid[slot][idx];
+          e.head = seg_prop[slot];
           e.next_valid = idx + 1 < 8 && ent_valid[slot][idx+1];
           e.result.sigma = smp[slot][idx].sigma;
           e.result.red = smp[slot][idx].rgb[0];
@@ -693,6 +775,49 @@ module tb_compositor;
     if (rays_front == 0 || rays_no_front == 0 || fronts_opaque == 0 || fronts_later_segment == 0
         || fronts_later_sample == 0) begin
       $error("front cases not all reached");
+      errors++;
+    end
+
+    // proposal and main segments at every P, with WMIN zero, in the middle and at its largest
+    begin
+      logic [WMIN_W-1:0] wmin_values[3];
+      wmin_values = '{16'h0000, 16'h0400 + 16'($urandom % 'h400), 16'hFFFF};
+      cfg.proposal = 1'b1;
+      for (int p = 0; p <= PROP_P_MAX; p++) begin
+        foreach (wmin_values[v]) begin
+          cfg.prop_p = PROP_P_W'(p);
+          cfg.wmin = wmin_values[v];
+          run_phase(6, 200, 1'b0);
+        end
+      end
+      cfg.proposal = 1'b0;
+      cfg.prop_p = '0;
+      cfg.wmin = '0;
+    end
+    for (int p = 0; p <= PROP_P_MAX; p++) begin
+      $display("codes at P = %0d: %0d %0d %0d %0d %0d", p, codes_seen[p][0], codes_seen[p][1],
+               codes_seen[p][2], codes_seen[p][3], codes_seen[p][4]);
+      for (int c = 0; c <= p + 1; c++) begin
+        if (codes_seen[p][c] == 0) begin
+          $error("code %0d not reached at P = %0d", c, p);
+          errors++;
+        end
+      end
+      for (int c = p + 2; c <= 4; c++) begin
+        if (codes_seen[p][c] != 0) begin
+          $error("code %0d above P + 1 at P = %0d", c, p);
+          errors++;
+        end
+      end
+    end
+    $display("proposal: %0d samples with T_P below W, %0d fronts, %0d later pick-ups of a segment",
+             prop_trans_low, prop_fronts, prop_partial);
+    if (codes_after_stop != 0) begin
+      $error("%0d codes above zero after T_P fell below W", codes_after_stop);
+      errors++;
+    end
+    if (prop_trans_low == 0 || prop_fronts == 0 || prop_partial == 0) begin
+      $error("proposal cases not all reached");
       errors++;
     end
 
