@@ -9,8 +9,8 @@ and the review of occupancy skipping, termination, the binner and the
 descriptor queue added the rows after them. The review of the marcher's two
 walkers a lane added the four after those, the review of foveated ray
 generation the five after those, the review of INT8 feature tables the
-three after those, and the review of hints from the previous frame the last
-five.
+three after those, the review of hints from the previous frame the five
+after those, and the review of the proposal pass the last six.
 
 .. list-table::
    :header-rows: 1
@@ -414,3 +414,70 @@ five.
        and no frame reads hints while it is set.
      - ``top-hint_write_error`` (two views in the queue, the frames after the
        error checked against frames without hints), ``unit-job_queue-*``
+   * - The first main segment reads the previous ray's accumulators. Slot 37
+       last held a ray that terminated at T = 0x000300. A new ray admitted
+       to it hands back T_P and codes from its first proposal segment, and
+       if that write clears the fresh flag the first main segment reads the
+       old T and color and terminates after one sample; if it does not, the
+       next proposal segment restarts T_P at 1.0. Which slot a ray gets
+       depends on MLP latency, so the image does too.
+     - high
+     - The fresh flag applies to the whole record at the read, so the first
+       pick-up of a slot returns the initial value of every field whatever
+       its pass, and every hand-back writes the whole record.
+     - ``top-proposal_profiles`` (frames with proposals after frames whose
+       rays terminated, under the short, in-order, random and fixed
+       256-cycle MLP latencies and slow AXI responses), ``unit-raytable-*``
+   * - An interval whose weight passes WMIN can get no main sample. At
+       P = 2 and WMIN 0.05 a thin sheet at grid points 4j + 1 and 4j + 2
+       gives the proposal sample at 4j a weight of 0.08 and a count of 1,
+       and the main pass samples only 4j, which is empty, so the sheet
+       disappears.
+     - high
+     - Both passes anchor on the interval's first occupied grid point, the
+       proposal sample at the anchor and the main samples at the anchor plus
+       multiples of S / n inside the interval, so a count above zero always
+       gives a sample.
+     - ``top-proposal_sheets`` (sheets at every offset within an interval
+       for each P), ``unit-marcher-*``, the model's own tests
+   * - A main segment cut inside an interval pairs counts with the wrong
+       intervals, and the end of the main pass is not reported. At S = 8
+       with counts 8, 8 and 1, an eight-sample main segment that ends at
+       grid point 10 resends the remaining counts and pairs count 8 with
+       interval 2.
+     - high
+     - The main cursor holds the codes, the current interval's index and
+       anchor and the next sample within it, and each main segment end
+       reports whether the proposal segment's main samples are done. The
+       next proposal segment is requested only then.
+     - ``unit-marcher-*`` (main segments cut at every sample position inside
+       intervals, against the reference), the marcher's assertions of one
+       proposal sample an interval and increasing t within each pass
+   * - Hinted frames with proposals differ from unhinted frames at a fixed
+       pose. Haze in front of a soft surface has proposal alpha 0.034 and
+       code zero but lowers T_P to 0.708, so the surface gets a count of 2;
+       a hinted ray skips the haze, sees T_P = 1 and gets a count of 4.
+     - high
+     - With WMIN above zero the front, and so the hint, is the first
+       proposal sample of nonzero alpha, a hinted ray starts at a multiple of
+       S, and software turns hint reading off when the proposal settings
+       change.
+     - ``top-proposal_hints`` (ten hinted frames in a row at a fixed pose
+       with proposals on, at WMIN zero and above, each equal to the
+       unhinted frame)
+   * - Main segments of eight samples squash most of a segment at a hard
+       surface, so frames with proposals miss the squash target.
+     - medium
+     - Main segments take their length from the segment table by the band of
+       T and the main segments since contact, and CONTACT closes them early.
+     - the squash share printed for every frame with proposals on
+       (``make model-proposal`` and the proposal figures of Foulard-TBR
+       results)
+   * - The main pass walks each segment's leading empty stretch again, about
+       38 steps a ray instead of 24, which lowers admission in the
+       transitions between light and heavy tiles.
+     - medium
+     - The main cursor is written as the walk state at the proposal
+       segment's first occupied interval.
+     - the lane counters of the content frame with proposals on, printed
+       beside the frame without
