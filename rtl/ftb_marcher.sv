@@ -33,14 +33,20 @@ module ftb_marcher
   localparam int unsigned RecipW = RecipExp + 1;
   localparam int unsigned RecipCountW = $clog2(RecipW + 1);
 
-  // sample spacing, a zero DT marches at 1
+  // sample spacing, a zero DT marches at 1, and the proposal pass
   logic [FIX_W-1:0] dt_q;
+  logic proposal_q;
+  logic [PROP_P_W-1:0] prop_p_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dt_q <= FIX_W'(1);
+      dt_q       <= FIX_W'(1);
+      proposal_q <= 1'b0;
+      prop_p_q   <= '0;
     end else begin
-      dt_q <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
+      dt_q       <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
+      proposal_q <= cfg_i.proposal;
+      prop_p_q   <= cfg_i.prop_p;
     end
   end
 
@@ -104,6 +110,8 @@ module ftb_marcher
         .dt_i           (dt_q),
         .recip_i        (recip),
         .contact_i      (cfg_i.contact),
+        .proposal_i     (proposal_q),
+        .prop_p_i       (prop_p_q),
         .slot_dead_i    (slot_dead_i),
         .occ_wr_valid_i (occ_wr_valid_i),
         .occ_wr_i       (occ_wr_i),

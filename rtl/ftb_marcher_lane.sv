@@ -2,6 +2,7 @@
 
 module ftb_marcher_lane
   import ftb_pkg::*;
+  import ftb_marcher_pkg::*;
 #(
     parameter int unsigned Lane = 0,
     parameter int unsigned NumWalkers = 2,
@@ -18,6 +19,8 @@ module ftb_marcher_lane
     input logic [    FIX_W-1:0] dt_i,
     input logic [   RecipW-1:0] recip_i,
     input logic [          3:0] contact_i,
+    input logic                 proposal_i,
+    input logic [ PROP_P_W-1:0] prop_p_i,
     input logic [NUM_SLOTS-1:0] slot_dead_i,
 
     input logic    occ_wr_valid_i,
@@ -49,6 +52,7 @@ module ftb_marcher_lane
 
   typedef struct packed {
     logic             prev_occupied;
+    interval_t        walk;
     logic [FIX_W-1:0] t;
   } resume_t;
 
@@ -68,6 +72,11 @@ module ftb_marcher_lane
   logic [NumWalkers-1:0] walk_retire_ended;
   logic [NumWalkers-1:0] walk_retire_contact;
   logic [NumWalkers-1:0] walk_retire_prev_occ;
+  logic [NumWalkers-1:0] walk_retire_proposal;
+  logic [NumWalkers-1:0] walk_retire_main;
+  logic [NumWalkers-1:0] walk_retire_done;
+  interval_t [NumWalkers-1:0] walk_retire_walk;
+  cursor_t [NumWalkers-1:0] walk_retire_cursor;
   logic [NumWalkers-1:0] walk_sample_valid;
   logic [NumWalkers-1:0] walk_sample_ready;
   sample_t [NumWalkers-1:0] walk_sample;
@@ -106,11 +115,15 @@ module ftb_marcher_lane
 
   assign free_thread = walk_free[intake_walker];
 
-  // ray geometry and resume state
+  // ray geometry, resume state and main cursor
   geom_t geom_rdata;
   resume_t resume_rdata;
   resume_t resume_wdata;
+  cursor_t cursor_rdata;
+  cursor_t cursor_wdata;
   logic retire;
+  logic retire_main;
+  logic retire_proposal;
   logic [SLOT_W-1:0] retire_slot;
 
   ftb_ram_1r1w #(
@@ -134,9 +147,22 @@ module ftb_marcher_lane
       .re_i   (accept && !req_i.first),
       .raddr_i(req_addr),
       .rdata_o(resume_rdata),
-      .we_i   (retire),
+      .we_i   (retire && !retire_main),
       .waddr_i(retire_slot[SLOT_W-1:LANE_W]),
       .wdata_i(resume_wdata)
+  );
+
+  ftb_ram_1r1w #(
+      .Depth(RayDepth),
+      .Width($bits(cursor_t))
+  ) u_cursor_ram (
+      .clk_i  (clk_i),
+      .re_i   (accept && !req_i.first),
+      .raddr_i(req_addr),
+      .rdata_o(cursor_rdata),
+      .we_i   (retire && (retire_main || retire_proposal)),
+      .waddr_i(retire_slot[SLOT_W-1:LANE_W]),
+      .wdata_i(cursor_wdata)
   );
 
   // geometry select, one cycle after the accept
@@ -145,6 +171,10 @@ module ftb_marcher_lane
   logic [NumThreads-1:0] fetch_thread_q;
   logic [SLOT_W-1:0] fetch_slot_q;
   logic fetch_first_q;
+  logic fetch_proposal_q;
+  logic fetch_main_q;
+  logic fetch_main_first_q;
+  prop_counts_t fetch_counts_q;
   logic [CNT_W-1:0] fetch_len_q;
   logic [FIX_W-1:0] fetch_t_q;
   geom_t fetch_geom_q;
@@ -159,13 +189,17 @@ module ftb_marcher_lane
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      fetch_walker_q <= intake_walker;
-      fetch_thread_q <= free_thread;
-      fetch_slot_q   <= req_i.slot;
-      fetch_first_q  <= req_i.first;
-      fetch_len_q    <= req_i.len;
-      fetch_t_q      <= req_i.t_start;
-      fetch_geom_q   <= req_i.geom;
+      fetch_walker_q     <= intake_walker;
+      fetch_thread_q     <= free_thread;
+      fetch_slot_q       <= req_i.slot;
+      fetch_first_q      <= req_i.first;
+      fetch_proposal_q   <= proposal_i && req_i.proposal;
+      fetch_main_q       <= proposal_i && !req_i.proposal;
+      fetch_main_first_q <= req_i.main_first;
+      fetch_counts_q     <= req_i.counts;
+      fetch_len_q        <= req_i.len;
+      fetch_t_q          <= req_i.t_start;
+      fetch_geom_q       <= req_i.geom;
     end
   end
 
@@ -177,6 +211,12 @@ module ftb_marcher_lane
   logic [CNT_W-1:0] load_len_q;
   logic [FIX_W-1:0] load_t_q;
   logic load_prev_occ_q;
+  logic load_proposal_q;
+  logic load_main_q;
+  interval_t load_walk_q;
+  logic [SEEN_W-1:0] load_seen_q;
+  logic [GRID_PHASE_W-1:0] load_anchor_q;
+  prop_counts_t load_codes_q;
   logic [2:0][FIX_W-1:0] load_org_q;
   logic [2:0][FIX_W-1:0] load_dir_q;
   logic [2:0] load_parallel_q;
@@ -191,6 +231,24 @@ module ftb_marcher_lane
     end
   end
 
+  // codes of the first main segment
+  prop_counts_t fetch_codes;
+  logic fetch_code_high;
+
+  always_comb begin
+    fetch_code_high = 1'b0;
+    for (int index = 0; index < SEG_MAX; index++) begin
+      if (SEEN_W'(index) >= cursor_rdata.prop_n) begin
+        fetch_codes[index] = '0;
+      end else if (fetch_counts_q[index] > PROP_COUNT_W'(prop_p_i) + 1'b1) begin
+        fetch_codes[index] = PROP_COUNT_W'(prop_p_i) + 1'b1;
+        fetch_code_high = 1'b1;
+      end else begin
+        fetch_codes[index] = fetch_counts_q[index];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (fetch_valid_q) begin
       geom_t geom;
@@ -199,8 +257,20 @@ module ftb_marcher_lane
       load_thread_q   <= fetch_thread_q;
       load_slot_q     <= fetch_slot_q;
       load_len_q      <= fetch_len_q;
-      load_t_q        <= fetch_t_q;
+      load_t_q        <= fetch_main_q ? cursor_rdata.t : fetch_t_q;
       load_prev_occ_q <= !fetch_first_q && resume_rdata.prev_occupied;
+      load_proposal_q <= fetch_proposal_q;
+      load_main_q     <= fetch_main_q;
+      if (fetch_first_q) begin
+        load_walk_q <= INTERVAL_START;
+      end else if (fetch_main_q) begin
+        load_walk_q <= cursor_rdata.walk;
+      end else begin
+        load_walk_q <= resume_rdata.walk;
+      end
+      load_seen_q     <= cursor_rdata.seen;
+      load_anchor_q   <= cursor_rdata.anchor;
+      load_codes_q    <= fetch_main_first_q ? fetch_codes : cursor_rdata.codes;
       load_org_q      <= geom.org;
       load_dir_q      <= geom.dir;
       load_parallel_q <= geom.parallel;
@@ -256,13 +326,21 @@ module ftb_marcher_lane
   assign retire_t = walk_retire_t[retire_walker];
   assign retire_count = walk_retire_count[retire_walker];
 
+  assign retire_main = walk_retire_main[retire_walker];
+  assign retire_proposal = walk_retire_proposal[retire_walker];
+  assign cursor_wdata = walk_retire_cursor[retire_walker];
+
   always_comb begin
     resume_wdata.prev_occupied = walk_retire_prev_occ[retire_walker];
+    resume_wdata.walk = walk_retire_walk[retire_walker];
     resume_wdata.t = retire_t[FIX_W] ? TMax : retire_t[FIX_W-1:0];
     retire_seg_end.slot = retire_slot;
+    retire_seg_end.proposal = retire_proposal;
     retire_seg_end.count = retire_count;
-    retire_seg_end.next_t = resume_wdata.t;
-    retire_seg_end.ended = walk_retire_ended[retire_walker] || (retire_count == '0);
+    retire_seg_end.next_t = retire_main ? cursor_wdata.t : resume_wdata.t;
+    retire_seg_end.ended = !retire_main
+        && (walk_retire_ended[retire_walker] || (retire_count == '0));
+    retire_seg_end.done = retire_main && walk_retire_done[retire_walker];
     retire_seg_end.contact = walk_retire_contact[retire_walker];
   end
 
@@ -297,6 +375,7 @@ module ftb_marcher_lane
         .dt_i             (dt_i),
         .recip_i          (recip_i),
         .contact_i        (contact_i),
+        .prop_p_i         (prop_p_i),
         .slot_dead_i      (slot_dead_i),
         .occ_wr_valid_i   (occ_wr_valid_i),
         .occ_wr_i         (occ_wr_i),
@@ -313,6 +392,12 @@ module ftb_marcher_lane
         .load_bound_i     (load_bound),
         .load_far_i       (load_far_q),
         .load_far_less_i  (load_far_less),
+        .load_proposal_i  (load_proposal_q),
+        .load_main_i      (load_main_q),
+        .load_walk_i      (load_walk_q),
+        .load_seen_i      (load_seen_q),
+        .load_anchor_i    (load_anchor_q),
+        .load_codes_i     (load_codes_q),
         .retire_valid_o   (walk_retire_valid[walker]),
         .retire_ready_i   (walk_retire_ready[walker]),
         .retire_slot_o    (walk_retire_slot[walker]),
@@ -321,6 +406,11 @@ module ftb_marcher_lane
         .retire_ended_o   (walk_retire_ended[walker]),
         .retire_contact_o (walk_retire_contact[walker]),
         .retire_prev_occ_o(walk_retire_prev_occ[walker]),
+        .retire_proposal_o(walk_retire_proposal[walker]),
+        .retire_main_o    (walk_retire_main[walker]),
+        .retire_done_o    (walk_retire_done[walker]),
+        .retire_walk_o    (walk_retire_walk[walker]),
+        .retire_cursor_o  (walk_retire_cursor[walker]),
         .sample_valid_o   (walk_sample_valid[walker]),
         .sample_ready_i   (walk_sample_ready[walker]),
         .sample_o         (walk_sample[walker]),
@@ -358,6 +448,7 @@ module ftb_marcher_lane
   always_comb begin
     sample_o.slot  = queue_out.slot;
     sample_o.idx   = queue_out.idx;
+    sample_o.head  = queue_out.head;
     sample_o.pos   = queue_out.pos;
     sample_o.t     = queue_out.t;
     sample_o.delta = queue_out.delta;
@@ -429,11 +520,42 @@ module ftb_marcher_lane
     end
   end
 
+  // t order per pass
+  logic [RayDepth-1:0][1:0] pass_seen_q;
+  logic [RayDepth-1:0][1:0][FIX_W-1:0] pass_t_q;
+  logic [RayAddrW-1:0] pop_addr;
+
+  assign pop_addr = sample_o.slot[SLOT_W-1:LANE_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_seen_q <= '0;
+    end else begin
+      if (queue_pop) begin
+        pass_seen_q[pop_addr][sample_o.head] <= 1'b1;
+        pass_t_q[pop_addr][sample_o.head] <= sample_o.t;
+      end
+      if (accept && req_i.first) begin
+        pass_seen_q[req_addr] <= '0;
+      end
+    end
+  end
+
+  logic pass_after;
+
+  assign pass_after = sample_o.t > pass_t_q[pop_addr][sample_o.head];
+
+  `FTB_ASSERT(pass_t_increasing, queue_pop && pass_seen_q[pop_addr][sample_o.head] |-> pass_after)
   `FTB_ASSERT(req_no_queued_sample, accept |-> queued_q[req_addr] == '0)
   `FTB_ASSERT(req_lane, req_valid_i |-> (32'(req_i.slot[LANE_W-1:0]) == Lane))
   `FTB_ASSERT(req_len_range, req_valid_i |-> (req_i.len != '0) && (32'(req_i.len) <= SEG_MAX))
   `FTB_ASSERT(req_one_per_slot, accept |-> !in_flight_q[req_addr])
-  `FTB_ASSERT(req_resume_match, fetch_valid_q && !fetch_first_q |-> resume_rdata.t == fetch_t_q)
+  `FTB_ASSERT(req_resume_match,
+              fetch_valid_q && !fetch_first_q && !fetch_main_q |-> resume_rdata.t == fetch_t_q)
+  `FTB_ASSERT(req_first_proposal, req_valid_i && proposal_i && req_i.first |-> req_i.proposal)
+  `FTB_ASSERT(req_proposal_frame, req_valid_i && req_i.proposal |-> proposal_i)
+  `FTB_ASSERT(req_code_range,
+              fetch_valid_q && fetch_main_q && fetch_main_first_q |-> !fetch_code_high)
   `FTB_ASSERT(seg_end_after_resume, retire |-> seg_fifo_ready)
   `FTB_ASSERT_HS(req_stable, req_valid_i, req_ready_o, req_i)
   `FTB_ASSERT_HS(seg_end_stable, seg_end_valid_o, seg_end_ready_i, seg_end_o)

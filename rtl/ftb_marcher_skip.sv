@@ -8,7 +8,8 @@ module ftb_marcher_skip
     parameter  int unsigned RecipExp = 26,
     localparam int unsigned TW       = FIX_W + 1,
     localparam int unsigned BoundW   = 29,
-    localparam int unsigned Latency  = 12
+    localparam int unsigned Latency  = 12,
+    localparam int unsigned CountW   = 4
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -23,7 +24,9 @@ module ftb_marcher_skip
     input  logic [       2:0][BoundW-1:0] in_bound_i,
     output logic                          out_valid_o,
     output logic [  TagW-1:0]             out_tag_o,
-    output logic [    TW-1:0]             out_t_o
+    output logic [    TW-1:0]             out_t_o,
+    output logic [CountW-1:0]             out_count_o,
+    output logic                          out_long_o
 );
 
   localparam int unsigned CellShift = 20;
@@ -186,6 +189,19 @@ module ftb_marcher_skip
     reach_q6 <= SumW'(reach_q5);
   end
 
+  // grid points passed, modulo 16
+  logic [CountW-1:0] steps_low_q7;
+  logic [CountW-1:0] steps_low_q8;
+  logic steps_high_q7;
+  logic steps_high_q8;
+
+  always_ff @(posedge clk_i) begin
+    steps_low_q7  <= steps_q[CountW-1:0];
+    steps_high_q7 <= steps_q[TW-1:CountW] != '0;
+    steps_low_q8  <= steps_low_q7;
+    steps_high_q8 <= steps_high_q7;
+  end
+
   // the counted steps as a t offset
   logic [TW+DtHiW-1:0] span_hi;
   logic [TW+DtLoW-1:0] span_lo;
@@ -213,33 +229,45 @@ module ftb_marcher_skip
 
   logic [SumW-1:0] span_q;
   logic [SumW-1:0] reach_less_q8;
+  logic [CountW-1:0] steps_low_q9;
+  logic steps_high_q9;
 
   always_ff @(posedge clk_i) begin
     logic [TW+FIX_W:0] full;
     full = ((TW + FIX_W + 1)'(span_hi) << DtLoW) + (TW + FIX_W + 1)'(span_lo);
     span_q        <= (full >= (TW + FIX_W + 1)'(TMax)) ? SumW'(TMax) : SumW'(full);
     reach_less_q8 <= reach_less_q;
+    steps_low_q9  <= steps_low_q8;
+    steps_high_q9 <= steps_high_q8;
   end
 
   // the point after the counted ones is inside the cell, the one after it too when the
   // count came out low; reach_less is negative when dt alone passes the reach. Both sums are
   // formed beside the compare, so only a select follows it.
   logic [SumW-1:0] landing_q;
+  logic [CountW-1:0] count_q;
+  logic count_long_q;
 
   always_ff @(posedge clk_i) begin
     logic extra;
     logic [SumW-1:0] landing_one;
     logic [SumW-1:0] landing_two;
+    logic [CountW:0] count;
     extra = !reach_less_q8[SumW-1] && (span_q <= reach_less_q8);
     landing_one = span_q + SumW'(dt_i);
     landing_two = span_q + SumW'({dt_i, 1'b0});
     landing_q <= extra ? landing_two : landing_one;
+    count = (CountW + 1)'(steps_low_q9) + (extra ? (CountW + 1)'(2) : (CountW + 1)'(1));
+    count_q      <= count[CountW-1:0];
+    count_long_q <= steps_high_q9 || count[CountW];
   end
 
   // new t
   logic out_valid_q;
   logic [TagW-1:0] out_tag_q;
   logic [TW-1:0] out_t_q;
+  logic [CountW-1:0] out_count_q;
+  logic out_long_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,15 +280,35 @@ module ftb_marcher_skip
   always_ff @(posedge clk_i) begin
     logic [SumW-1:0] sum;
     sum = SumW'(t_q[Latency-1]) + landing_q;
-    out_tag_q <= tag_q[Latency-1];
-    out_t_q   <= (sum > SumW'(TMax)) ? TMax : sum[TW-1:0];
+    out_tag_q   <= tag_q[Latency-1];
+    out_t_q     <= (sum > SumW'(TMax)) ? TMax : sum[TW-1:0];
+    out_count_q <= count_q;
+    out_long_q  <= count_long_q;
   end
 
   assign out_valid_o = out_valid_q;
   assign out_tag_o   = out_tag_q;
   assign out_t_o     = out_t_q;
+  assign out_count_o = out_count_q;
+  assign out_long_o  = out_long_q;
 
+`ifndef FTB_NO_ASSERT
+  logic [TW-1:0] base_t_q;
+
+  always_ff @(posedge clk_i) begin
+    base_t_q <= t_q[Latency-1];
+  end
+`endif
+
+  // landing count
+`ifndef FTB_NO_ASSERT
+  logic count_exact;
+
+  assign count_exact = 64'(out_t_o) == 64'(base_t_q) + 64'(out_count_o) * 64'(dt_i);
+`endif
+
+  `FTB_ASSERT(out_count_exact, out_valid_o && !out_long_o && (out_t_o != TMax) |-> count_exact)
   `FTB_ASSERT_KNOWN(out_valid_known, out_valid_o)
-  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_tag_o, out_t_o}))
+  `FTB_ASSERT(out_known, out_valid_o |-> !$isunknown({out_tag_o, out_t_o, out_count_o, out_long_o}))
 
 endmodule

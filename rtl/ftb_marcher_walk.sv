@@ -2,6 +2,7 @@
 
 module ftb_marcher_walk
   import ftb_pkg::*;
+  import ftb_marcher_pkg::*;
 #(
     parameter  int unsigned NumThreads = 16,
     parameter  int unsigned QueueDepth = 16,
@@ -16,6 +17,7 @@ module ftb_marcher_walk
     input logic [    FIX_W-1:0] dt_i,
     input logic [   RecipW-1:0] recip_i,
     input logic [          3:0] contact_i,
+    input logic [ PROP_P_W-1:0] prop_p_i,
     input logic [NUM_SLOTS-1:0] slot_dead_i,
 
     input logic    occ_wr_valid_i,
@@ -24,26 +26,37 @@ module ftb_marcher_walk
     output logic [NumThreads-1:0] free_o,
     input  logic                  alloc_i,
 
-    input logic                              load_valid_i,
-    input logic [NumThreads-1:0]             load_thread_i,
-    input logic [    SLOT_W-1:0]             load_slot_i,
-    input logic [     CNT_W-1:0]             load_len_i,
-    input logic [     FIX_W-1:0]             load_t_i,
-    input logic                              load_prev_occ_i,
-    input logic [           2:0][ FIX_W-1:0] load_org_i,
-    input logic [           2:0][ FIX_W-1:0] load_dir_i,
-    input logic [           2:0][BoundW-1:0] load_bound_i,
-    input logic [     FIX_W-1:0]             load_far_i,
-    input logic [          TW:0]             load_far_less_i,
+    input logic                                        load_valid_i,
+    input logic         [  NumThreads-1:0]             load_thread_i,
+    input logic         [      SLOT_W-1:0]             load_slot_i,
+    input logic         [       CNT_W-1:0]             load_len_i,
+    input logic         [       FIX_W-1:0]             load_t_i,
+    input logic                                        load_prev_occ_i,
+    input logic         [             2:0][ FIX_W-1:0] load_org_i,
+    input logic         [             2:0][ FIX_W-1:0] load_dir_i,
+    input logic         [             2:0][BoundW-1:0] load_bound_i,
+    input logic         [       FIX_W-1:0]             load_far_i,
+    input logic         [            TW:0]             load_far_less_i,
+    input logic                                        load_proposal_i,
+    input logic                                        load_main_i,
+    input interval_t                                   load_walk_i,
+    input logic         [      SEEN_W-1:0]             load_seen_i,
+    input logic         [GRID_PHASE_W-1:0]             load_anchor_i,
+    input prop_counts_t                                load_codes_i,
 
-    output logic              retire_valid_o,
-    input  logic              retire_ready_i,
-    output logic [SLOT_W-1:0] retire_slot_o,
-    output logic [    TW-1:0] retire_t_o,
-    output logic [ CNT_W-1:0] retire_count_o,
-    output logic              retire_ended_o,
-    output logic              retire_contact_o,
-    output logic              retire_prev_occ_o,
+    output logic                   retire_valid_o,
+    input  logic                   retire_ready_i,
+    output logic      [SLOT_W-1:0] retire_slot_o,
+    output logic      [    TW-1:0] retire_t_o,
+    output logic      [ CNT_W-1:0] retire_count_o,
+    output logic                   retire_ended_o,
+    output logic                   retire_contact_o,
+    output logic                   retire_prev_occ_o,
+    output logic                   retire_proposal_o,
+    output logic                   retire_main_o,
+    output logic                   retire_done_o,
+    output interval_t              retire_walk_o,
+    output cursor_t                retire_cursor_o,
 
     output logic    sample_valid_o,
     input  logic    sample_ready_i,
@@ -62,15 +75,20 @@ module ftb_marcher_walk
   localparam int unsigned SpecAhead = 2;
 
   typedef struct packed {
-    logic [ThreadW-1:0] thread;
-    logic               beyond;
-    logic               last;
-    logic [TW-1:0]      t_next;
+    logic [ThreadW-1:0]      thread;
+    logic                    beyond;
+    logic                    last;
+    logic [TW-1:0]           t_next;
+    logic [GRID_PHASE_W-1:0] phase;
+    logic                    enter;
+    logic                    gap;
   } point_tag_t;
 
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
     logic [IDX_W-1:0]      idx;
+    logic                  head;
+    logic [PROP_P_W-1:0]   shift;
     logic [2:0][FIX_W-1:0] pos;
     logic [FIX_W-1:0]      t;
   } queue_entry_t;
@@ -117,6 +135,23 @@ module ftb_marcher_walk
   logic [NumThreads-1:0][2:0][FIX_W-1:0] dir_q;
   logic [NumThreads-1:0][2:0][BoundW-1:0] bound_q;
 
+  // proposal intervals
+  logic [NumThreads-1:0] proposal_q;
+  logic [NumThreads-1:0] main_q;
+  logic [NumThreads-1:0][GRID_PHASE_W-1:0] phase_q;
+  logic [NumThreads-1:0] enter_q;
+  logic [NumThreads-1:0] gap_q;
+  logic [NumThreads-1:0] anchored_q;
+  logic [NumThreads-1:0] prev_iv_q;
+  logic [NumThreads-1:0][SEEN_W-1:0] seen_q;
+  logic [NumThreads-1:0][GRID_PHASE_W-1:0] anchor_q;
+  prop_counts_t [NumThreads-1:0] codes_q;
+  logic [NumThreads-1:0][GRID_PHASE_W-1:0] skip_phase_q;
+
+  // main pass start
+  logic [NumThreads-1:0][FIX_W-1:0] first_t_q;
+  interval_t [NumThreads-1:0] first_walk_q;
+
   // segment progress
   logic [NumThreads-1:0][CNT_W-1:0] count_q;
   logic [NumThreads-1:0][CNT_W-1:0] len_q;
@@ -125,6 +160,15 @@ module ftb_marcher_walk
   logic [NumThreads-1:0] prev_occ_q;
   logic [NumThreads-1:0][TW-1:0] end_t_q;
   logic [NumThreads-1:0] end_ended_q;
+  logic [NumThreads-1:0] end_done_q;
+  logic [NumThreads-1:0][GRID_PHASE_W-1:0] end_phase_q;
+  logic [NumThreads-1:0] end_enter_q;
+  logic [NumThreads-1:0] end_gap_q;
+
+  // interval size
+  logic [GRID_PHASE_W-1:0] iv_mask;
+
+  assign iv_mask = GRID_PHASE_W'((1 << prop_p_i) - 1);
 
   // allocation
   logic [NumThreads-1:0] free_thread;
@@ -148,6 +192,9 @@ module ftb_marcher_walk
   logic [TW-1:0] step_t_next;
   logic step_beyond;
   logic step_last;
+  logic [GRID_PHASE_W-1:0] step_phase;
+  logic step_enter;
+  logic step_gap;
   logic [FIX_W-1:0] step_far;
   logic [TW:0] step_far_less;
   logic [2:0][FIX_W-1:0] step_org;
@@ -186,6 +233,9 @@ module ftb_marcher_walk
     step_t_next   = '0;
     step_beyond   = 1'b0;
     step_last     = 1'b0;
+    step_phase    = '0;
+    step_enter    = 1'b0;
+    step_gap      = 1'b0;
     step_far      = '0;
     step_far_less = '0;
     step_org      = '0;
@@ -197,6 +247,9 @@ module ftb_marcher_walk
         step_t_next |= t_next_q[th];
         step_beyond |= beyond_q[th];
         step_last |= last_q[th];
+        step_phase |= phase_q[th];
+        step_enter |= enter_q[th];
+        step_gap |= gap_q[th];
         step_far |= far_q[th];
         step_far_less |= far_less_q[th];
         step_org |= org_q[th];
@@ -210,12 +263,16 @@ module ftb_marcher_walk
   assign step_tag.beyond = step_beyond;
   assign step_tag.last   = step_last;
   assign step_tag.t_next = step_t_next;
+  assign step_tag.phase  = step_phase;
+  assign step_tag.enter  = step_enter;
+  assign step_tag.gap    = step_gap;
 
   // step write-back, one cycle after the issue
   logic step_valid_q;
   logic [NumThreads-1:0] step_thread_q;
   logic [TW-1:0] step_t_q;
   logic step_beyond_q;
+  logic [GRID_PHASE_W-1:0] step_phase_q;
   logic [FIX_W-1:0] step_far_q;
   logic [TW:0] step_far_less_q;
 
@@ -236,6 +293,7 @@ module ftb_marcher_walk
       step_thread_q   <= step_thread;
       step_t_q        <= step_tag.t_next;
       step_beyond_q   <= step_tag.beyond;
+      step_phase_q    <= step_tag.phase + 1'b1;
       step_far_q      <= step_far;
       step_far_less_q <= step_far_less;
     end
@@ -345,6 +403,13 @@ module ftb_marcher_walk
   logic dec_contact_seen;
   logic dec_prev_occ;
   logic dec_scouting;
+  logic dec_proposal;
+  logic dec_main;
+  logic dec_anchored;
+  logic dec_prev_iv;
+  logic [SEEN_W-1:0] dec_seen;
+  logic [GRID_PHASE_W-1:0] dec_anchor;
+  prop_counts_t dec_codes;
   logic dec_found;
   logic dec_is_contact;
   logic [CNT_W:0] dec_contact_limit;
@@ -369,6 +434,13 @@ module ftb_marcher_walk
     dec_prev_occ     = 1'b0;
     dec_scouting     = 1'b0;
     dec_live         = 1'b0;
+    dec_proposal     = 1'b0;
+    dec_main         = 1'b0;
+    dec_anchored     = 1'b0;
+    dec_prev_iv      = 1'b0;
+    dec_seen         = '0;
+    dec_anchor       = '0;
+    dec_codes        = '0;
     dec_bound        = '0;
     dec_negative     = '0;
     for (int th = 0; th < NumThreads; th++) begin
@@ -380,6 +452,13 @@ module ftb_marcher_walk
         dec_prev_occ |= prev_occ_q[th];
         dec_scouting |= scouting_q[th];
         dec_live |= !closed_q[th] && !skipping_q[th];
+        dec_proposal |= proposal_q[th];
+        dec_main |= main_q[th];
+        dec_anchored |= anchored_q[th];
+        dec_prev_iv |= prev_iv_q[th];
+        dec_seen |= seen_q[th];
+        dec_anchor |= anchor_q[th];
+        dec_codes |= codes_q[th];
         dec_bound |= bound_q[th];
         for (int axis = 0; axis < 3; axis++) begin
           dec_negative[axis] |= dir_q[th][axis][FIX_W-1];
@@ -388,31 +467,139 @@ module ftb_marcher_walk
     end
   end
 
-  // only the first contact sample of a segment shortens it; a full segment goes on looking for
-  // the ray's next occupied point, which becomes the resume point, so that a ray with none
-  // left reports ended now instead of in a segment of its own
-  assign dec_emit = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && !dec_scouting;
-  assign dec_found = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_occupied_q && dec_scouting;
-  assign dec_is_contact = !dec_prev_occ;
+  // interval of the point
+  logic dec_walked;
+  logic [GRID_PHASE_W-1:0] dec_phase;
+  logic dec_iv_anchored;
+  logic dec_iv_prev;
+  logic dec_is_anchor;
+
+  assign dec_walked = dec_live && !dec_dead_q && !dec_tag_q.beyond;
+  assign dec_phase = dec_tag_q.phase & iv_mask;
+  assign dec_iv_prev = dec_tag_q.enter ? (dec_anchored && !dec_tag_q.gap) : dec_prev_iv;
+  assign dec_iv_anchored = dec_occupied_q || (dec_anchored && !dec_tag_q.enter);
+  assign dec_is_anchor = dec_walked && dec_occupied_q && (dec_tag_q.enter || !dec_anchored);
+
+  // main pass points
+  logic [SEEN_W-1:0] dec_seen_new;
+  logic [GRID_PHASE_W-1:0] dec_anchor_new;
+  prop_count_t dec_code;
+  logic [PROP_P_W-1:0] dec_shift;
+  logic [GRID_PHASE_W-1:0] dec_step_mask;
+  logic [GRID_PHASE_W-1:0] dec_last_point;
+  logic dec_later;
+  logic dec_candidate;
+  logic dec_more_here;
+  logic dec_left;
+  logic dec_main_done;
+
+  assign dec_seen_new   = dec_seen + SEEN_W'(dec_is_anchor);
+  assign dec_anchor_new = dec_is_anchor ? dec_phase : dec_anchor;
+
+  always_comb begin
+    dec_code = '0;
+    for (int index = 0; index < SEG_MAX; index++) begin
+      if (dec_seen_new == SEEN_W'(index + 1)) begin
+        dec_code = dec_codes[index];
+      end
+    end
+    if (!dec_iv_anchored) begin
+      dec_code = '0;
+    end
+  end
+
+  always_comb begin
+    dec_later = 1'b0;
+    for (int index = 0; index < SEG_MAX; index++) begin
+      if ((SEEN_W'(index) >= dec_seen_new) && (dec_codes[index] != '0)) begin
+        dec_later = 1'b1;
+      end
+    end
+  end
+
+  assign dec_shift = PROP_P_W'(prop_p_i + 1'b1 - PROP_P_W'(dec_code));
+  assign dec_step_mask = GRID_PHASE_W'((1 << dec_shift) - 1);
+  assign dec_last_point = (dec_anchor_new & dec_step_mask) | (iv_mask & ~dec_step_mask);
+  assign dec_candidate = (dec_code != '0) && (((dec_phase ^ dec_anchor_new) & dec_step_mask) == '0);
+  assign dec_more_here = (dec_code != '0) && (dec_last_point > dec_phase);
+  assign dec_left = dec_later || dec_more_here;
+
+  // a full main segment with no later count walks on to its interval's next point, because done
+  // depends on whether that point lies before t_far
+  logic dec_full_wait;
+
+  assign dec_full_wait = dec_main && !dec_later && dec_more_here && !dec_tag_q.last;
+
+  // only the first contact sample of a segment shortens it, and never in a proposal segment. A
+  // full segment goes on to the ray's next occupied point or interval, which becomes the resume
+  // point, so that a ray with none left reports ended now instead of in a segment of its own.
+  always_comb begin
+    logic takes;
+    if (dec_main) begin
+      takes = dec_candidate && dec_occupied_q;
+    end else if (dec_proposal) begin
+      takes = dec_is_anchor;
+    end else begin
+      takes = dec_occupied_q;
+    end
+    dec_emit = dec_walked && takes && !dec_scouting;
+    if (dec_main) begin
+      dec_found = dec_walked && dec_scouting && dec_candidate;
+    end else begin
+      dec_found = dec_walked && dec_scouting && takes;
+    end
+  end
+
+  always_comb begin
+    if (dec_main) begin
+      dec_is_contact = dec_is_anchor && (dec_code != '0) && !dec_iv_prev;
+    end else if (dec_proposal) begin
+      dec_is_contact = !dec_iv_prev;
+    end else begin
+      dec_is_contact = !dec_prev_occ;
+    end
+  end
+
   assign dec_contact_limit = (CNT_W + 1)'(dec_count) + (CNT_W + 1)'(contact_i);
 
   always_comb begin
     dec_new_limit = dec_limit;
-    if (dec_is_contact && !dec_contact_seen && (contact_i != '0)
+    if (dec_is_contact && !dec_contact_seen && (contact_i != '0) && !dec_proposal
         && (dec_contact_limit < (CNT_W + 1)'(dec_limit))) begin
       dec_new_limit = CNT_W'(dec_contact_limit);
     end
   end
 
   assign dec_full = dec_emit && ((dec_count + 1'b1) == dec_new_limit);
-  assign dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || (dec_full && dec_tag_q.last)
-      || dec_found);
-  assign dec_skip = dec_live && !dec_dead_q && !dec_tag_q.beyond && dec_empty_q;
+
+  logic dec_close_full;
+  logic dec_none_left;
+
+  assign dec_close_full = dec_main ? !dec_full_wait : dec_tag_q.last;
+  assign dec_none_left  = dec_main && dec_walked && !dec_found && !dec_left;
+
+  always_comb begin
+    dec_close = dec_live && (dec_dead_q || dec_tag_q.beyond || (dec_full && dec_close_full)
+        || dec_found || dec_none_left);
+    if (dec_tag_q.beyond || dec_none_left) begin
+      dec_main_done = 1'b1;
+    end else if (dec_full && dec_close_full) begin
+      dec_main_done = !dec_later && (!dec_more_here || dec_tag_q.last);
+    end else begin
+      dec_main_done = 1'b0;
+    end
+  end
+
+  // a closing point starts no skip, whose landing would reach the thread's next segment. A full
+  // main segment takes no skip, which could pass the point that decides done unseen.
+  assign dec_skip = dec_walked && dec_empty_q && !dec_close && !(dec_main && dec_scouting);
 
   // empty coarse cell skip
   logic skip_valid;
   logic [ThreadW-1:0] skip_thread;
   logic [TW-1:0] skip_t;
+  logic [3:0] skip_count;
+  logic skip_long;
 
   ftb_marcher_skip #(
       .TagW    (ThreadW),
@@ -432,7 +619,9 @@ module ftb_marcher_walk
       .in_bound_i   (dec_bound),
       .out_valid_o  (skip_valid),
       .out_tag_o    (skip_thread),
-      .out_t_o      (skip_t)
+      .out_t_o      (skip_t),
+      .out_count_o  (skip_count),
+      .out_long_o   (skip_long)
   );
 
   // samples into the queue
@@ -443,10 +632,12 @@ module ftb_marcher_walk
   logic [CreditW-1:0] queue_count;
 
   always_comb begin
-    queue_in.slot = dec_slot_q;
-    queue_in.idx  = dec_count[IDX_W-1:0];
-    queue_in.pos  = dec_pos_q;
-    queue_in.t    = dec_t_q;
+    queue_in.slot  = dec_slot_q;
+    queue_in.idx   = dec_count[IDX_W-1:0];
+    queue_in.head  = dec_proposal;
+    queue_in.shift = dec_proposal ? prop_p_i : (dec_main ? dec_shift : '0);
+    queue_in.pos   = dec_pos_q;
+    queue_in.t     = dec_t_q;
   end
 
   ftb_fifo #(
@@ -476,12 +667,18 @@ module ftb_marcher_walk
     end
   end
 
+  // sample delta
+  logic [FIX_W+PROP_P_MAX-1:0] queue_delta;
+
+  assign queue_delta = (FIX_W + PROP_P_MAX)'(dt_i) << queue_head.shift;
+
   always_comb begin
     sample_o.slot  = queue_head.slot;
     sample_o.idx   = queue_head.idx;
+    sample_o.head  = queue_head.head;
     sample_o.pos   = queue_head.pos;
     sample_o.t     = queue_head.t;
-    sample_o.delta = dt_i;
+    sample_o.delta = (queue_delta[FIX_W+PROP_P_MAX-1:FIX_W] != '0) ? '1 : queue_delta[FIX_W-1:0];
   end
 
   // retirement, once every point of the thread has passed the decision
@@ -502,6 +699,11 @@ module ftb_marcher_walk
     retire_ended_o    = 1'b0;
     retire_contact_o  = 1'b0;
     retire_prev_occ_o = 1'b0;
+    retire_proposal_o = 1'b0;
+    retire_main_o     = 1'b0;
+    retire_done_o     = 1'b0;
+    retire_walk_o     = '0;
+    retire_cursor_o   = '0;
     for (int th = 0; th < NumThreads; th++) begin
       if (retire_thread[th]) begin
         retire_slot_o |= slot_q[th];
@@ -510,7 +712,31 @@ module ftb_marcher_walk
         retire_ended_o |= end_ended_q[th];
         retire_contact_o |= contact_q[th];
         retire_prev_occ_o |= prev_occ_q[th];
+        retire_proposal_o |= proposal_q[th];
+        retire_main_o |= main_q[th];
+        retire_done_o |= end_done_q[th];
+        retire_walk_o.phase |= end_phase_q[th];
+        retire_walk_o.enter |= end_enter_q[th];
+        retire_walk_o.gap |= end_gap_q[th];
+        retire_walk_o.anchored |= anchored_q[th];
+        retire_walk_o.prev |= prev_iv_q[th];
+        retire_cursor_o.seen |= seen_q[th];
+        retire_cursor_o.anchor |= anchor_q[th];
+        retire_cursor_o.codes |= codes_q[th];
+        retire_cursor_o.prop_n |= SEEN_W'(count_q[th]);
+        retire_cursor_o.t |= first_t_q[th];
+        retire_cursor_o.walk |= first_walk_q[th];
       end
+    end
+    // main cursor
+    if (retire_main_o) begin
+      retire_cursor_o.t = retire_t_o[TW-1] ? '1 : retire_t_o[FIX_W-1:0];
+      retire_cursor_o.walk = retire_walk_o;
+      retire_cursor_o.prop_n = SEEN_W'(SEG_MAX);
+    end else begin
+      retire_cursor_o.seen   = '0;
+      retire_cursor_o.anchor = '0;
+      retire_cursor_o.codes  = '0;
     end
   end
 
@@ -551,6 +777,28 @@ module ftb_marcher_walk
   assign skip_beyond = skip_t > TW'(skip_far);
   assign skip_last   = $signed({1'b0, skip_t}) > $signed(skip_far_less);
 
+  // landing point phase
+  logic [GRID_PHASE_W-1:0] skip_base;
+  logic [GRID_PHASE_W-1:0] skip_phase;
+  logic skip_enter;
+  logic skip_gap;
+
+  always_comb begin
+    logic [4:0] reach;
+    logic [4:0] crossed;
+    skip_base = '0;
+    for (int th = 0; th < NumThreads; th++) begin
+      if (skip_thread == ThreadW'(th)) begin
+        skip_base |= skip_phase_q[th];
+      end
+    end
+    skip_phase = skip_base + GRID_PHASE_W'(skip_count);
+    reach = 5'(skip_base & iv_mask) + 5'(skip_count);
+    crossed = reach >> prop_p_i;
+    skip_enter = skip_long || (crossed != '0);
+    skip_gap = skip_long || (crossed > 5'd1);
+  end
+
   // thread state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -577,7 +825,7 @@ module ftb_marcher_walk
           walking_q[th]   <= 1'b0;
           scouting_q[th]  <= 1'b0;
         end
-        if (dec_thread[th] && dec_full && !dec_tag_q.last) begin
+        if (dec_thread[th] && dec_full && !dec_close_full) begin
           scouting_q[th] <= 1'b1;
         end
         if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_empty_q) begin
@@ -632,18 +880,57 @@ module ftb_marcher_walk
         prev_occ_q[th]  <= load_prev_occ_i;
         end_t_q[th]     <= TW'(load_t_i);
         end_ended_q[th] <= 1'b0;
+        end_done_q[th]  <= 1'b0;
+        proposal_q[th]  <= load_proposal_i;
+        main_q[th]      <= load_main_i;
+        phase_q[th]     <= load_walk_i.phase;
+        enter_q[th]     <= load_walk_i.enter;
+        gap_q[th]       <= load_walk_i.gap;
+        anchored_q[th]  <= load_walk_i.anchored;
+        prev_iv_q[th]   <= load_walk_i.prev;
+        seen_q[th]      <= load_seen_i;
+        anchor_q[th]    <= load_anchor_i;
+        codes_q[th]     <= load_codes_i;
+        end_phase_q[th] <= load_walk_i.phase;
+        end_enter_q[th] <= load_walk_i.enter;
+        end_gap_q[th]   <= load_walk_i.gap;
       end
       if (step_valid_q && step_thread_q[th]) begin
         t_q[th]      <= step_t_q;
         t_next_q[th] <= back_t_next;
         beyond_q[th] <= back_beyond;
         last_q[th]   <= back_last;
+        phase_q[th]  <= step_phase_q;
+        enter_q[th]  <= (step_phase_q & iv_mask) == '0;
+        gap_q[th]    <= 1'b0;
       end
       if (skip_valid && (skip_thread == ThreadW'(th))) begin
         t_q[th]      <= skip_t;
         t_next_q[th] <= skip_t_next;
         beyond_q[th] <= skip_beyond;
         last_q[th]   <= skip_last;
+        phase_q[th]  <= skip_phase;
+        enter_q[th]  <= skip_enter;
+        gap_q[th]    <= skip_gap;
+      end
+      if (dec_skip && dec_thread[th]) begin
+        skip_phase_q[th] <= dec_tag_q.phase;
+      end
+      if (dec_emit && dec_thread[th] && (dec_count == '0)) begin
+        first_t_q[th] <= dec_t_q;
+        first_walk_q[th] <= '{
+            phase: dec_tag_q.phase,
+            enter: dec_tag_q.enter,
+            gap: dec_tag_q.gap,
+            anchored: anchored_q[th],
+            prev: prev_iv_q[th]
+        };
+      end
+      if (dec_thread[th] && dec_walked && !dec_found) begin
+        anchored_q[th] <= dec_iv_anchored;
+        prev_iv_q[th]  <= dec_iv_prev;
+        seen_q[th]     <= dec_seen_new;
+        anchor_q[th]   <= dec_anchor_new;
       end
       if (dec_thread[th] && dec_live && !dec_dead_q && !dec_tag_q.beyond && !dec_found) begin
         prev_occ_q[th] <= dec_occupied_q;
@@ -658,6 +945,16 @@ module ftb_marcher_walk
       if (dec_close && dec_thread[th]) begin
         end_t_q[th]     <= (dec_tag_q.beyond || dec_found) ? TW'(dec_t_q) : dec_tag_q.t_next;
         end_ended_q[th] <= dec_tag_q.beyond || dec_full;
+        end_done_q[th]  <= dec_main_done;
+        if (dec_tag_q.beyond || dec_found) begin
+          end_phase_q[th] <= dec_tag_q.phase;
+          end_enter_q[th] <= dec_tag_q.enter;
+          end_gap_q[th]   <= dec_tag_q.gap;
+        end else begin
+          end_phase_q[th] <= dec_tag_q.phase + 1'b1;
+          end_enter_q[th] <= ((dec_tag_q.phase + 1'b1) & iv_mask) == '0;
+          end_gap_q[th]   <= 1'b0;
+        end
       end
     end
   end
@@ -679,6 +976,86 @@ module ftb_marcher_walk
   assign perf_skip_o   = dec_skip;
   assign perf_credit_o = eligible != '0;
   assign perf_held_o   = alloc_q != '0;
+
+`ifndef FTB_NO_ASSERT
+  // interval checks
+  logic [NumThreads-1:0] prop_seen_q;
+  logic [NumThreads-1:0][FIX_W-1:0] prop_t_q;
+  logic [NumThreads-1:0][GRID_PHASE_W-1:0] prop_phase_q;
+  logic [NumThreads-1:0] main_known_q;
+  logic [NumThreads-1:0][FIX_W-1:0] main_anchor_t_q;
+  logic [NumThreads-1:0][CNT_W:0] main_taken_q;
+  logic [FIX_W-1:0] check_prop_t;
+  logic [GRID_PHASE_W-1:0] check_prop_phase;
+  logic [FIX_W-1:0] check_anchor_t;
+  logic [CNT_W:0] check_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_seen_q  <= '0;
+      main_known_q <= '0;
+    end else begin
+      for (int th = 0; th < NumThreads; th++) begin
+        if (load_valid_i && load_thread_i[th]) begin
+          prop_seen_q[th]  <= 1'b0;
+          main_known_q[th] <= 1'b0;
+        end
+        if (dec_emit && dec_thread[th] && dec_proposal) begin
+          prop_seen_q[th]  <= 1'b1;
+          prop_t_q[th]     <= dec_t_q;
+          prop_phase_q[th] <= dec_phase;
+        end
+        if (dec_thread[th] && dec_walked && !dec_found && dec_main && dec_is_anchor) begin
+          main_known_q[th]    <= 1'b1;
+          main_anchor_t_q[th] <= dec_t_q;
+          main_taken_q[th]    <= (CNT_W + 1)'(dec_emit);
+        end else if (dec_emit && dec_thread[th] && dec_main) begin
+          main_taken_q[th] <= main_taken_q[th] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_prop_t = '0;
+    check_prop_phase = '0;
+    check_anchor_t = '0;
+    check_taken = '0;
+    for (int th = 0; th < NumThreads; th++) begin
+      if (dec_thread[th]) begin
+        check_prop_t |= prop_t_q[th];
+        check_prop_phase |= prop_phase_q[th];
+        check_anchor_t |= main_anchor_t_q[th];
+        check_taken |= main_taken_q[th];
+      end
+    end
+  end
+
+  logic check_later_interval;
+  logic check_main_prior;
+  logic [63:0] check_offset;
+  logic check_on_step;
+  logic check_inside;
+
+  assign check_later_interval = 64'(dec_t_q) - 64'(check_prop_t)
+      >= (64'(iv_mask) + 64'd1 - 64'(check_prop_phase)) * 64'(dt_i);
+  assign check_main_prior = dec_emit && dec_main && !dec_is_anchor && |(dec_thread & main_known_q);
+  assign check_offset = 64'(dec_t_q) - 64'(check_anchor_t);
+  assign check_on_step = check_offset % (64'(dt_i) << dec_shift) == 0;
+  assign check_inside = check_offset < (64'(iv_mask) + 64'd1 - 64'(dec_anchor_new)) * 64'(dt_i);
+
+  // one proposal sample per interval
+  `FTB_ASSERT(prop_one_per_interval,
+              dec_emit && dec_proposal && |(dec_thread & prop_seen_q) |-> check_later_interval)
+  `FTB_ASSERT(prop_is_anchor, dec_emit && dec_proposal |-> dec_is_anchor)
+  // main samples at f + i S / n
+  `FTB_ASSERT(main_code_set, dec_emit && dec_main |-> dec_code != '0)
+  `FTB_ASSERT(main_within_count,
+              check_main_prior |-> check_taken < (CNT_W + 1)'(prop_count_samples(dec_code)))
+  `FTB_ASSERT(main_on_step, check_main_prior |-> check_on_step && check_inside)
+  `FTB_ASSERT(main_none_past_far,
+              dec_valid_q && dec_main && dec_tag_q.beyond && dec_live |-> !dec_later)
+`endif
 
   `FTB_ASSERT(thread_loaded_allocated, (loaded_q & ~alloc_q) == '0)
   `FTB_ASSERT(thread_one_stepping, $countones(stepping_q) <= 1)

@@ -2,6 +2,7 @@
 rtl/ftb_pkg.sv
 rtl/ftb_raygen_pkg.sv
 rtl/ftb_hint_pkg.sv
+rtl/ftb_marcher_pkg.sv
 rtl/ftb_axi_slice.sv
 rtl/ftb_axi.sv
 rtl/ftb_axi_rbuf.sv

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/ftb_pkg.sv
+rtl/ftb_marcher_pkg.sv
 rtl/ftb_ram_1r1w.sv
 rtl/ftb_ram_sp.sv
 rtl/ftb_fifo.sv

@@ -156,6 +156,7 @@ package marcher_ref_pkg;
         end
         s.slot = slot;
         s.idx = IDX_W'(n);
+        s.head = 1'b0;
         s.t = FIX_W'(t);
         s.delta = FIX_W'(dt);
         s.pos = pos;
@@ -179,8 +180,10 @@ package marcher_ref_pkg;
         t += dt;
       end
     end
-    seg.seg_end.slot    = slot;
-    seg.seg_end.count   = CNT_W'(n);
+    seg.seg_end.slot     = slot;
+    seg.seg_end.proposal = 1'b0;
+    seg.seg_end.done     = 1'b0;
+    seg.seg_end.count    = CNT_W'(n);
     seg.seg_end.next_t  = (t > TLimit) ? FIX_W'(TLimit) : FIX_W'(t);
     seg.seg_end.ended   = (t > far) || (n == 0);
     seg.seg_end.contact = contact_seen;
@@ -197,6 +200,144 @@ package marcher_ref_pkg;
       return 0;
     end
     return int'((longint'(geom.t_far) - longint'(t_start)) / dt + 1);
+  endfunction
+
+  // a ray with the proposal pass: its occupied intervals of S = 2^P grid points
+  class ref_interval;
+    longint first_k;
+    longint anchor_k;
+    bit contact;
+    bit occupied[$];
+  endclass
+
+  class ref_proposal_ray;
+    logic [SLOT_W-1:0] slot;
+    geom_t geom;
+    longint t_start;
+    longint dt;
+    int p;
+    ref_interval intervals[$];
+
+    function logic [2:0][FIX_W-1:0] position(longint k);
+      logic [2:0][FIX_W-1:0] pos;
+      for (int axis = 0; axis < 3; axis++) begin
+        pos[axis] = ref_position(geom.org[axis], geom.dir[axis], t_start + k * dt);
+      end
+      return pos;
+    endfunction
+
+    function longint t_of(longint k);
+      return t_start + k * dt;
+    endfunction
+
+    function sample_t proposal_sample(int index, int idx);
+      sample_t s;
+      longint delta;
+      delta = dt << p;
+      s.slot = slot;
+      s.idx = IDX_W'(idx);
+      s.head = 1'b1;
+      s.t = FIX_W'(t_of(intervals[index].anchor_k));
+      s.pos = position(intervals[index].anchor_k);
+      s.delta = (delta > TLimit) ? FIX_W'(TLimit) : FIX_W'(delta);
+      return s;
+    endfunction
+  endclass
+
+  // every grid point of the ray in order, grouped into intervals from grid point 0
+  function automatic ref_proposal_ray ref_proposal_walk(ref_grid grid, logic [SLOT_W-1:0] slot,
+                                                        geom_t geom, logic [FIX_W-1:0] t_start,
+                                                        int p, logic [FIX_W-1:0] dt_reg);
+    ref_proposal_ray ray;
+    ref_interval current;
+    longint size;
+    longint k;
+    bit prev_occupied;
+    ray = new();
+    ray.slot = slot;
+    ray.geom = geom;
+    ray.t_start = longint'(t_start);
+    ray.dt = (dt_reg == '0) ? 1 : longint'(dt_reg);
+    ray.p = p;
+    size = longint'(1) << p;
+    prev_occupied = 1'b0;
+    k = 0;
+    while (ray.t_of(k) <= longint'(geom.t_far)) begin
+      bit occupied;
+      if (k % size == 0) begin
+        if (current != null) begin
+          prev_occupied = current.anchor_k >= 0;
+          if (prev_occupied) begin
+            ray.intervals.push_back(current);
+          end
+        end
+        current = new();
+        current.first_k = k;
+        current.anchor_k = -1;
+        current.contact = 1'b0;
+      end
+      occupied = grid.occupied(ray.position(k));
+      current.occupied.push_back(occupied);
+      if (occupied && (current.anchor_k < 0)) begin
+        current.anchor_k = k;
+        current.contact = !prev_occupied;
+      end
+      k++;
+    end
+    if ((current != null) && (current.anchor_k >= 0)) begin
+      ray.intervals.push_back(current);
+    end
+    return ray;
+  endfunction
+
+  // a grid point the main pass tests: f + i S / n inside the interval and not past t_far
+  typedef struct {
+    longint k;
+    bit occupied;
+    int code;
+    int i;
+    bit contact;
+  } ref_main_point_t;
+
+  function automatic void ref_main_points(ref_proposal_ray ray, int index, int code,
+                                          ref ref_main_point_t points[$]);
+    ref_interval iv;
+    int count;
+    int step;
+    iv = ray.intervals[index];
+    if (code == 0) begin
+      return;
+    end
+    count = 1 << (code - 1);
+    step = (1 << ray.p) / count;
+    for (int i = 0; i < count; i++) begin
+      ref_main_point_t point;
+      longint k;
+      k = iv.anchor_k + i * step;
+      if ((k - iv.first_k >= (1 << ray.p)) || (k - iv.first_k >= iv.occupied.size())) begin
+        break;
+      end
+      point.k = k;
+      point.occupied = iv.occupied[k-iv.first_k];
+      point.code = code;
+      point.i = i;
+      point.contact = iv.contact && (i == 0);
+      points.push_back(point);
+    end
+  endfunction
+
+  function automatic sample_t ref_main_sample(ref_proposal_ray ray, ref_main_point_t point,
+                                              int idx);
+    sample_t s;
+    longint delta;
+    delta = ray.dt * ((1 << ray.p) >> (point.code - 1));
+    s.slot = ray.slot;
+    s.idx = IDX_W'(idx);
+    s.head = 1'b0;
+    s.t = FIX_W'(ray.t_of(point.k));
+    s.pos = ray.position(point.k);
+    s.delta = (delta > TLimit) ? FIX_W'(TLimit) : FIX_W'(delta);
+    return s;
   endfunction
 
 endpackage

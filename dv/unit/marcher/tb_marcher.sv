@@ -88,6 +88,26 @@ module tb_marcher;
   bit ray_prev_occ[NUM_SLOTS];
   march_req_t held_req[NUM_LANES];
 
+  // ray table model of the proposal pass: the ray's intervals, the next one to propose, the
+  // codes of the last proposal segment and the main pass points left over its intervals
+  ref_proposal_ray prop_ray[NUM_SLOTS];
+  int prop_next[NUM_SLOTS];
+  bit prop_ended[NUM_SLOTS];
+  bit in_main[NUM_SLOTS];
+  bit main_first_due[NUM_SLOTS];
+  prop_counts_t prop_codes[NUM_SLOTS];
+  int prop_n[NUM_SLOTS];
+  ref_main_point_t main_points[NUM_SLOTS][$];
+  int main_next[NUM_SLOTS];
+  int unsigned code_mode;
+  int unsigned stop_percent;
+
+  // the same rays again, for the lane counters with and without proposals
+  geom_t replay_geom[$];
+  logic [FIX_W-1:0] replay_near[$];
+  int replay_next;
+  bit replay_on;
+
   // scene and dead slots
   ref_grid grid;
   bit full_grid;
@@ -148,6 +168,16 @@ module tb_marcher;
   longint phase_points[NUM_LANES];
   longint phase_samples[NUM_LANES];
   longint total_points;
+  longint phase_issue_cycles;
+  longint prop_samples;
+  longint main_samples;
+  longint prop_ends_full_next;
+  longint main_ends_empty;
+  longint main_ends_contact_cut;
+  longint main_skipped;
+  longint rays_stopped;
+  longint delta_saturated;
+  bit cut_seen[4][5][8];
 
   function automatic logic [FIX_W-1:0] rand_fix();
     return FIX_W'($urandom());
@@ -290,6 +320,19 @@ module tb_marcher;
   endfunction
 
   function automatic void gen_ray(output geom_t geom, output logic [FIX_W-1:0] t_near);
+    if (replay_on) begin
+      if (replay_next < replay_geom.size()) begin
+        geom   = replay_geom[replay_next];
+        t_near = replay_near[replay_next];
+      end else begin
+        gen_ray_box(geom, t_near);
+        fill_recip(geom);
+        replay_geom.push_back(geom);
+        replay_near.push_back(t_near);
+      end
+      replay_next++;
+      return;
+    end
     if (ray_mode == 0) begin
       gen_ray_t(geom, t_near);
     end else if (ray_mode == 2) begin
@@ -316,6 +359,8 @@ module tb_marcher;
       seg_base[slot] = 0;
       ray_active[slot] = 1'b0;
       ray_waiting[slot] = 1'b0;
+      in_main[slot] = 1'b0;
+      main_first_due[slot] = 1'b0;
     end
     outstanding = 0;
     dead_model  = '0;
@@ -333,15 +378,17 @@ module tb_marcher;
     outstanding--;
     if (got !== want) begin
       error_msg($sformatf(
-                "sample slot %0d: got idx %0d t %0h delta %0h pos %0h %0h %0h, want idx %0d t %0h delta %0h pos %0h %0h %0h",
+                "sample slot %0d: got idx %0d head %0b t %0h delta %0h pos %0h %0h %0h, want idx %0d head %0b t %0h delta %0h pos %0h %0h %0h",
                 got.slot,
                 got.idx,
+                got.head,
                 got.t,
                 got.delta,
                 got.pos[0],
                 got.pos[1],
                 got.pos[2],
                 want.idx,
+                want.head,
                 want.t,
                 want.delta,
                 want.pos[0],
@@ -349,6 +396,9 @@ module tb_marcher;
                 want.pos[2]
                 ));
     end
+    if (want.head) prop_samples++;
+    else if (cfg.proposal) main_samples++;
+    if (want.delta == '1) delta_saturated++;
     if ((ray_mode == 3) && (want.pos[0][19:0] == '0)) face_samples++;
     if ((ray_mode == 2) && (corner < 8)) corner_samples[corner]++;
     for (int axis = 0; axis < 3; axis++) begin
@@ -392,23 +442,31 @@ module tb_marcher;
       dead_model[got.slot] = 1'b0;
       return;
     end
-    // the next t of a ray that has ended is not used
-    if (want.ended) begin
+    // the next t of a ray that has ended, and the cursor t of a main segment, are not used
+    if (want.ended || (cfg.proposal && !want.proposal)) begin
       got.next_t = want.next_t;
     end
     if (got !== want) begin
       error_msg($sformatf(
-                "segment end slot %0d: got n %0d next %0h ended %0b contact %0b, want n %0d next %0h ended %0b contact %0b",
+                "segment end slot %0d: got proposal %0b n %0d next %0h ended %0b done %0b contact %0b, want proposal %0b n %0d next %0h ended %0b done %0b contact %0b",
                 got.slot,
+                got.proposal,
                 got.count,
                 got.next_t,
                 got.ended,
+                got.done,
                 got.contact,
+                want.proposal,
                 want.count,
                 want.next_t,
                 want.ended,
+                want.done,
                 want.contact
                 ));
+    end
+    if (cfg.proposal) begin
+      next_pass(int'(got.slot), want);
+      return;
     end
     if (want.count == '0) ends_empty++;
     if (want.ended) ends_ended++;
@@ -428,6 +486,10 @@ module tb_marcher;
     slot = int'(taken.slot);
     if (exp_end_valid[slot]) begin
       error_msg($sformatf("second segment of slot %0d accepted", slot));
+    end
+    if (cfg.proposal) begin
+      accept_pass(taken);
+      return;
     end
     if (taken.first) begin
       ray_prev_occ[slot] = 1'b0;
@@ -471,6 +533,138 @@ module tb_marcher;
     outstanding += seg.samples.size() + 1;
   endtask
 
+  // codes of the proposal segment, with anything above its count, which the marcher ignores
+  function automatic prop_counts_t main_counts(int slot);
+    prop_counts_t counts;
+    counts = prop_codes[slot];
+    if ($urandom_range(0, 3) == 0) begin
+      for (int index = prop_n[slot]; index < SEG_MAX; index++) begin
+        counts[index] = PROP_COUNT_W'($urandom_range(0, 7));
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic int pick_code();
+    int top;
+    top = int'(cfg.prop_p) + 1;
+    case (code_mode)
+      0: return top;
+      1: return ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, top);
+      default: begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0: return 0;
+          1: return top;
+          default: return $urandom_range(0, top);
+        endcase
+      end
+    endcase
+  endfunction
+
+  // the samples and end of a segment with the proposal pass on, from the model's intervals
+  task automatic accept_pass(march_req_t taken);
+    int slot;
+    int n;
+    int limit;
+    bit contact;
+    seg_end_t want;
+    slot = int'(taken.slot);
+    want = '0;
+    want.slot = taken.slot;
+    n = 0;
+    contact = 1'b0;
+    if (taken.proposal) begin
+      if (taken.first) begin
+        prop_ray[slot] = ref_proposal_walk(grid, taken.slot, ray_geom[slot], taken.t_start,
+                                           int'(cfg.prop_p), cfg.dt);
+        prop_next[slot] = 0;
+      end
+      while ((n < int'(taken.len)) && (prop_next[slot] < prop_ray[slot].intervals.size())) begin
+        exp_samples[slot].push_back(prop_ray[slot].proposal_sample(prop_next[slot], n));
+        contact |= prop_ray[slot].intervals[prop_next[slot]].contact;
+        prop_next[slot]++;
+        n++;
+      end
+      prop_n[slot] = n;
+      want.proposal = 1'b1;
+      want.ended = prop_next[slot] == prop_ray[slot].intervals.size();
+      prop_ended[slot] = want.ended;
+      if (!want.ended) begin
+        want.next_t =
+            FIX_W'(prop_ray[slot].t_of(prop_ray[slot].intervals[prop_next[slot]].anchor_k));
+        if (n == int'(taken.len)) prop_ends_full_next++;
+      end
+    end else begin
+      ref_main_point_t last;
+      limit = int'(taken.len);
+      while ((n < limit) && (main_next[slot] < main_points[slot].size())) begin
+        ref_main_point_t point;
+        point = main_points[slot][main_next[slot]];
+        main_next[slot]++;
+        if (!point.occupied) begin
+          continue;
+        end
+        if (point.contact && !contact) begin
+          contact = 1'b1;
+          if ((cfg.contact != 0) && (n + int'(cfg.contact) < limit)) begin
+            limit = n + int'(cfg.contact);
+            main_ends_contact_cut++;
+          end
+        end
+        exp_samples[slot].push_back(ref_main_sample(prop_ray[slot], point, n));
+        last = point;
+        n++;
+      end
+      want.done = main_next[slot] == main_points[slot].size();
+      if (!want.done && (n > 0)) begin
+        cut_seen[cfg.prop_p][last.code][last.i] = 1'b1;
+      end
+      if (n == 0) main_ends_empty++;
+    end
+    want.count = CNT_W'(n);
+    want.contact = contact;
+    seg_base[slot] = total_pushed[slot];
+    total_pushed[slot] += n;
+    exp_end[slot] = want;
+    exp_end_valid[slot] = 1'b1;
+    outstanding += n + 1;
+  endtask
+
+  // the ray table's choice of the slot's next segment, once its end has arrived
+  task automatic next_pass(int slot, seg_end_t got);
+    bit any;
+    if (got.proposal) begin
+      ray_next_t[slot] = got.next_t;
+      any = 1'b0;
+      prop_codes[slot] = '0;
+      main_points[slot].delete();
+      main_next[slot] = 0;
+      for (int index = 0; index < prop_n[slot]; index++) begin
+        prop_codes[slot][index] = PROP_COUNT_W'(pick_code());
+        ref_main_points(prop_ray[slot], prop_next[slot] - prop_n[slot] + index,
+                        int'(prop_codes[slot][index]), main_points[slot]);
+        any |= prop_codes[slot][index] != '0;
+      end
+      if (any) begin
+        in_main[slot] = 1'b1;
+        main_first_due[slot] = 1'b1;
+        return;
+      end
+      if (prop_n[slot] != 0) main_skipped++;
+    end else if (!got.done) begin
+      return;
+    end
+    in_main[slot] = 1'b0;
+    if (prop_ended[slot]) begin
+      ray_active[slot] = 1'b0;
+    end else if ($urandom_range(0, 99) < stop_percent) begin
+      ray_active[slot] = 1'b0;
+      rays_stopped++;
+    end
+  endtask
+
   // pick a slot of the lane and build its next request; like the ray table, a slot is continued
   // or reused only once every sample of its last segment has arrived, because a segment end may
   // leave the marcher ahead of its samples
@@ -484,12 +678,24 @@ module tb_marcher;
       built.slot = SLOT_W'(slot);
       built.len = (fixed_len != 0) ? CNT_W'(fixed_len) :
           full_len ? CNT_W'(SEG_MAX) : CNT_W'($urandom_range(1, SEG_MAX));
+      built.proposal = cfg.proposal;
+      built.main_first = 1'b0;
+      built.counts = cfg.proposal ? prop_counts_t'({$urandom()}) : '0;
       if (ray_active[slot] && !ray_waiting[slot]) begin
         built.first = 1'b0;
         if (dead_model[slot]) begin
           continue;
         end
         built.t_start = ray_next_t[slot];
+        if (cfg.proposal && in_main[slot]) begin
+          built.proposal = 1'b0;
+          built.t_start  = '0;
+          if (main_first_due[slot]) begin
+            built.main_first = 1'b1;
+            built.counts = main_counts(slot);
+            main_first_due[slot] = 1'b0;
+          end
+        end
         built.geom = {
           $urandom(),
           $urandom(),
@@ -507,6 +713,7 @@ module tb_marcher;
       if (!ray_active[slot] && (rays_left[lane] != 0)) begin
         gen_ray(built.geom, built.t_start);
         built.first = 1'b1;
+        in_main[slot] = 1'b0;
         ray_geom[slot] = built.geom;
         ray_active[slot] = 1'b1;
         ray_waiting[slot] = 1'b1;
@@ -555,6 +762,7 @@ module tb_marcher;
                     ));
         end
         phase_points[lane] += longint'(perf_lane[lane].points);
+        if (perf_lane[lane].cycle == LANE_CYCLE_ISSUE) phase_issue_cycles++;
         total_points += longint'(perf_lane[lane].points);
       end
       if (sample_valid && sample_ready) begin
@@ -702,6 +910,13 @@ module tb_marcher;
     return outstanding == 0;
   endfunction
 
+  task automatic set_proposal(bit on, int p);
+    @(negedge clk);
+    cfg.proposal = on;
+    cfg.prop_p   = PROP_P_W'(p);
+    repeat (2) @(negedge clk);
+  endtask
+
   task automatic set_dt(logic [FIX_W-1:0] dt);
     @(negedge clk);
     cfg.dt = dt;
@@ -720,6 +935,7 @@ module tb_marcher;
       phase_points[lane] = 0;
       phase_samples[lane] = 0;
     end
+    phase_issue_cycles = 0;
     traffic_on = 1'b1;
   endtask
 
@@ -980,6 +1196,20 @@ module tb_marcher;
     phase_points = '{default: 0};
     phase_samples = '{default: 0};
     total_points = 0;
+    prop_samples = 0;
+    main_samples = 0;
+    prop_ends_full_next = 0;
+    main_ends_empty = 0;
+    main_ends_contact_cut = 0;
+    main_skipped = 0;
+    rays_stopped = 0;
+    delta_saturated = 0;
+    cut_seen = '{default: 1'b0};
+    code_mode = 0;
+    stop_percent = 0;
+    replay_on = 1'b0;
+    replay_next = 0;
+    phase_issue_cycles = 0;
     kill_percent = 0;
     ray_mode = 0;
     fixed_len = 0;
@@ -1190,6 +1420,90 @@ module tb_marcher;
       random_phase(100 + round);
     end
 
+    // proposal pass at every P, with main segments cut at every point of an interval
+    for (int p = 0; p < 4; p++) begin
+      set_proposal(1'b1, p);
+      stop_percent = 10;
+      occupancy_load(GridFull);
+      ray_mode  = 1;
+      code_mode = 2;
+      set_dt(FIX_W'($urandom_range(256, 4096)));
+      cfg.contact = 4'($urandom_range(0, 3));
+      start_phase(40, 32, 100, 80, 80);
+      finish_phase($sformatf("proposal P %0d, full grid, contact %0d", p, cfg.contact));
+      for (int round = 0; round < 6; round++) begin
+        occupancy_load(
+            (round % 3 == 2) ? GridChecker : ((round % 3 == 1) ? GridBlocks : GridSparse));
+        ray_mode  = (round % 2 == 0) ? 1 : 0;
+        code_mode = round % 3;
+        set_dt((ray_mode != 0) ? FIX_W'($urandom_range(64, 8192)) : pick_dt());
+        fixed_len   = (round == 3) ? 1 : 0;
+        cfg.contact = 4'($urandom_range(0, 9));
+        start_phase($urandom_range(30, 60), $urandom_range(1, 64), $urandom_range(30, 100),
+                    $urandom_range(20, 100), $urandom_range(20, 100));
+        finish_phase(
+            $sformatf(
+            "proposal P %0d, round %0d, codes %0d, contact %0d", p, round, code_mode, cfg.contact));
+      end
+      fixed_len = 0;
+      occupancy_load(GridOneFine);
+      ray_mode  = 2;
+      code_mode = 1;
+      set_dt(FIX_W'($urandom_range(256, 2048)));
+      cfg.contact = 4'($urandom_range(0, 8));
+      start_phase(40, 32, 100, 100, 100);
+      finish_phase($sformatf("proposal P %0d, one fine cell", p));
+    end
+    set_proposal(1'b0, 0);
+
+    // lane counters on the same kind of scene without and with proposals
+    occupancy_load(GridBlocks);
+    ray_mode = 1;
+    cfg.contact = '0;
+    set_dt(FIX_W'(12'h400));
+    stop_percent = 0;
+    replay_on = 1'b1;
+    for (int run = 0; run < 3; run++) begin
+      longint start_cycle;
+      longint points;
+      longint samples;
+      set_proposal(run != 0, 2);
+      code_mode = (run == 1) ? 0 : 1;
+      full_len = 1'b1;
+      replay_next = 0;
+      start_phase(60, 64, 100, 100, 100);
+      start_cycle = cycle;
+      finish_phase($sformatf("lane counters, run %0d", run));
+      points  = 0;
+      samples = 0;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        points += phase_points[lane];
+        samples += phase_samples[lane];
+      end
+      $display(
+          "lane counters %s: %0d cycles, %0d lane cycles issuing, %0d grid points issued, %0d samples",
+          (run == 0) ? "without proposals" : ((run == 1) ? "with proposals, P 2, every code 3" : "with proposals, P 2, random codes"),
+          cycle - start_cycle, phase_issue_cycles, points, samples);
+      full_len = 1'b0;
+    end
+    replay_on = 1'b0;
+    set_proposal(1'b0, 0);
+
+    for (int p = 0; p < 4; p++) begin
+      for (int code = 1; code <= p + 1; code++) begin
+        for (int i = 0; i < (1 << (code - 1)); i++) begin
+          corner_check($sformatf("main segment cut after point %0d of code %0d at P %0d", i, code, p
+                       ), longint'(cut_seen[p][code][i]));
+        end
+      end
+    end
+    corner_check("proposal segment resumed at the next interval", prop_ends_full_next);
+    corner_check("main segment with no sample", main_ends_empty);
+    corner_check("main segment closed by contact", main_ends_contact_cut);
+    corner_check("proposal segment with every code zero", main_skipped);
+    corner_check("ray stopped after a main pass", rays_stopped);
+    corner_check("delta saturated", delta_saturated);
+    $display("proposal samples %0d, main samples %0d", prop_samples, main_samples);
     corner_check("segment with no sample", ends_empty);
     corner_check("full segment", ends_full);
     corner_check("next t clamped", ends_clamped);
