@@ -69,6 +69,7 @@ module ftb_encoder
   // stage valids and sample fields
   typedef struct packed {
     tag_t             tag;
+    logic             head;
     logic [FIX_W-1:0] t;
     logic [FIX_W-1:0] delta;
   } side_t;
@@ -86,7 +87,12 @@ module ftb_encoder
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      side_q[1] <= '{tag: '{slot: in_i.slot, idx: in_i.idx}, t: in_i.t, delta: in_i.delta};
+      side_q[1] <= '{
+          tag: '{slot: in_i.slot, idx: in_i.idx},
+          head: in_i.head,
+          t: in_i.t,
+          delta: in_i.delta
+      };
     end
   end
 
@@ -161,7 +167,13 @@ module ftb_encoder
       .count_o    (side_buf_count)
   );
 
-  assign out_o = '{tag: out_side.tag, t: out_side.t, delta: out_side.delta, feat: out_feat};
+  assign out_o = '{
+          tag: out_side.tag,
+          head: out_side.head,
+          t: out_side.t,
+          delta: out_side.delta,
+          feat: out_feat
+      };
 
   assign out_fire = out_valid_o && out_ready_i;
 

@@ -22,6 +22,7 @@ module ftb_tagmgr
     input  logic                        mlp_req_ready_i,
     output logic       [     TAG_W-1:0] mlp_req_tag_o,
     output logic       [MLP_FEAT_W-1:0] mlp_req_feat_o,
+    output logic                        mlp_req_head_o,
     input  logic                        mlp_rsp_valid_i,
     input  logic       [     TAG_W-1:0] mlp_rsp_tag_i,
     input  logic       [ MLP_RSP_W-1:0] mlp_rsp_data_i,
@@ -40,6 +41,7 @@ module ftb_tagmgr
     output logic                        tag_error_o,
     output logic                        idle_o,
     output logic                        perf_issue_o,
+    output logic                        perf_issue_proposal_o,
     output logic                        perf_stall_o,
     output logic       [   SquashW-1:0] perf_squashed_o,
     output logic                        perf_terminated_o,
@@ -55,7 +57,7 @@ module ftb_tagmgr
   localparam int unsigned CountW = OutW + 2;
   localparam logic signed [CountW-1:0] MaxCount = CountW'(MaxOut);
   localparam int unsigned QuietW = $clog2(QuietCycles + 1);
-  localparam int unsigned SideW = 2 * FIX_W;
+  localparam int unsigned SideW = 2 * FIX_W + 1;
   localparam int unsigned SideBankW = (Entries >= 8192) ? 3 : 0;
   localparam int unsigned SideBanks = 2 ** SideBankW;
   localparam int unsigned SideAddrW = LocalTagW - SideBankW;
@@ -79,6 +81,7 @@ module ftb_tagmgr
   // request register and credits
   logic                                     req_valid_q;
   tag_t                                     req_tag_q;
+  logic                                     req_head_q;
   logic        [MLP_FEAT_W-1:0]             req_feat_q;
   logic        [ SideBanks-1:0][ SideW-1:0] side_wdata_q;
   logic signed [    CountW-1:0]             outstanding_q;
@@ -158,6 +161,7 @@ module ftb_tagmgr
   logic                                     tag_error_q;
   logic                                     idle_q;
   logic                                     perf_issue_q;
+  logic                                     perf_issue_proposal_q;
   logic                                     perf_stall_q;
   logic        [   SquashW-1:0]             perf_squashed_q;
   logic        [   SquashW-1:0]             squashed_now;
@@ -246,12 +250,14 @@ module ftb_tagmgr
     if (!rst_ni) begin
       req_valid_q   <= 1'b0;
       req_tag_q     <= '0;
+      req_head_q    <= 1'b0;
       outstanding_q <= '0;
     end else begin
       outstanding_q <= outstanding_next;
       if (load) begin
         req_valid_q <= 1'b1;
         req_tag_q   <= enc_held.tag;
+        req_head_q  <= enc_held.head;
       end else if (issue) begin
         req_valid_q <= 1'b0;
       end
@@ -266,16 +272,17 @@ module ftb_tagmgr
 
   assign mlp_req_tag_o  = req_tag_q;
   assign mlp_req_feat_o = req_feat_q;
+  assign mlp_req_head_o = req_head_q;
 
-  // t and delta at issue, results at response. The side RAM is split into banks, each
-  // written from its own copy of t and delta loaded with the request, because one write
+  // head, t and delta at issue, results at response. The side RAM is split into banks, each
+  // written from its own copy of the fields loaded with the request, because one write
   // register would drive the data pins of all 64 macros.
   logic [SideBanks-1:0][SideW-1:0] side_bank_rdata;
 
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < SideBanks; b++) begin
       if (load && side_bank(enc_held.tag) == b) begin
-        side_wdata_q[b] <= {enc_held.t, enc_held.delta};
+        side_wdata_q[b] <= {enc_held.head, enc_held.t, enc_held.delta};
       end
     end
   end
@@ -499,6 +506,7 @@ module ftb_tagmgr
   always_comb begin
     rb_rd_entry_o.valid      = rb_entry_valid_q;
     rb_rd_entry_o.next_valid = rb_entry_next_q;
+    rb_rd_entry_o.head       = rb_entry_side_q[2*FIX_W];
     rb_rd_entry_o.result     = rb_entry_result_q;
     rb_rd_entry_o.t          = rb_entry_side_q[FIX_W+:FIX_W];
     rb_rd_entry_o.delta      = rb_entry_side_q[FIX_W-1:0];
@@ -520,17 +528,19 @@ module ftb_tagmgr
   // status and counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_error_q       <= 1'b0;
-      idle_q            <= 1'b1;
-      perf_issue_q      <= 1'b0;
-      perf_stall_q      <= 1'b0;
-      perf_squashed_q   <= '0;
-      perf_terminated_q <= 1'b0;
-      perf_term_last_q  <= 1'b0;
+      tag_error_q           <= 1'b0;
+      idle_q                <= 1'b1;
+      perf_issue_q          <= 1'b0;
+      perf_issue_proposal_q <= 1'b0;
+      perf_stall_q          <= 1'b0;
+      perf_squashed_q       <= '0;
+      perf_terminated_q     <= 1'b0;
+      perf_term_last_q      <= 1'b0;
     end else begin
       tag_error_q <= rsp_bad;
       idle_q <= (outstanding_q == '0) && !rsp_valid_q && !enc_held_valid && !req_valid_q && !(|slot_open) && !wake_busy && !done_busy;
       perf_issue_q <= issue;
+      perf_issue_proposal_q <= issue && req_head_q;
       perf_stall_q <= req_valid_q && !mlp_req_ready_i;
       perf_squashed_q <= squashed_now;
       perf_terminated_q <= handback_valid_q && handback_terminate_q;
@@ -538,16 +548,18 @@ module ftb_tagmgr
     end
   end
 
-  assign tag_error_o       = tag_error_q;
-  assign idle_o            = idle_q;
-  assign perf_issue_o      = perf_issue_q;
-  assign perf_stall_o      = perf_stall_q;
-  assign perf_squashed_o   = perf_squashed_q;
-  assign perf_terminated_o = perf_terminated_q;
-  assign perf_term_last_o  = perf_term_last_q;
+  assign tag_error_o           = tag_error_q;
+  assign idle_o                = idle_q;
+  assign perf_issue_o          = perf_issue_q;
+  assign perf_issue_proposal_o = perf_issue_proposal_q;
+  assign perf_stall_o          = perf_stall_q;
+  assign perf_squashed_o       = perf_squashed_q;
+  assign perf_terminated_o     = perf_terminated_q;
+  assign perf_term_last_o      = perf_term_last_q;
 
   // invariants
-  `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o})
+  `FTB_ASSERT_HS(mlp_req_hold, mlp_req_valid_o, mlp_req_ready_i, {mlp_req_tag_o, mlp_req_feat_o,
+                                                                  mlp_req_head_o})
   `FTB_ASSERT_HS(pick_hold, pick_valid_o, pick_ready_i, pick_o)
   `FTB_ASSERT(outstanding_limit, outstanding_q <= MaxCount && outstanding_q >= 0)
   `FTB_ASSERT(issue_with_credit, issue |-> outstanding_q < MaxCount)

@@ -10,7 +10,8 @@ module ftb_formal_binner
     input logic                  in_valid_i,
     input sample_t               in_i,
     input logic                  out_ready_i,
-    input logic    [BRICK_W-1:0] watch_i
+    input logic    [BRICK_W-1:0] watch_i,
+    input sample_t               mask_i
 );
 
   localparam int unsigned AgeW = $clog2(AgeLimit + 2);
@@ -166,6 +167,72 @@ module ftb_formal_binner
   // every bin flushes within its age bound
   bin_age :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !watch_open || 32'(age_q) <= AgeLimit);
+
+  // The head bit stays with its sample. Every sample's head is the parity of its other fields
+  // under a mask chosen at reset, so a head that is lost or moved to another sample breaks the
+  // relation for some mask. Words of the store and the output queue that were never written
+  // are taken to hold it too, so a read of such a word is not caught here.
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned RamDepth = NumBins * (2 ** $clog2(BinDepth));
+
+  sample_t mask_q;
+  sample_t mask;
+  sample_t ram_word  [RamDepth];
+  sample_t out_word  [OutDepth];
+  logic    words_related;
+
+  function automatic logic related(sample_t word, sample_t key);
+    sample_t fields;
+    fields      = word;
+    fields.head = 1'b0;
+    return word.head == ^(fields & key);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!started_q) begin
+      mask_q <= mask_i;
+    end
+  end
+
+  assign mask = started_q ? mask_q : mask_i;
+
+  for (genvar i = 0; i < RamDepth; i++) begin : g_ram_word
+    assign ram_word[i] = u_binner.u_store.g_array.mem[i];
+  end
+
+  for (genvar i = 0; i < OutDepth; i++) begin : g_out_word
+    assign out_word[i] = sample_t'(u_binner.u_out.g_flops.mem_q[i]);
+  end
+
+  always_comb begin
+    words_related = related(u_binner.u_store.g_array.rdata_q, mask)
+        && related(u_binner.u_store.g_out_reg.out_q, mask);
+    for (int i = 0; i < RamDepth; i++) begin
+      words_related &= related(ram_word[i], mask);
+    end
+    for (int i = 0; i < OutDepth; i++) begin
+      words_related &= related(out_word[i], mask);
+    end
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (words_related);
+    end
+    if (in_valid_i) begin
+      assume (related(in_i, mask));
+    end
+  end
+
+  head_with_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !out_valid || related(out_sample, mask));
+  head_words :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) words_related);
+  head_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_binner.wr_valid_q || related(u_binner.wr_data_q, mask));
+  reach_head :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) out_valid && out_sample.head);
 
   reach_age_close :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

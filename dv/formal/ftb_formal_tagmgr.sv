@@ -14,6 +14,7 @@ module ftb_formal_tagmgr
     input logic                 sample_valid_i,
     input tag_t                 sample_tag_i,
     input logic [    FIX_W-1:0] sample_t_i,
+    input logic                 sample_head_i,
     input logic                 token_valid_i,
     input tag_t                 token_tag_i,
     input logic                 count_valid_i,
@@ -26,7 +27,9 @@ module ftb_formal_tagmgr
     input logic                 back_valid_i,
     input logic [   SLOT_W-1:0] back_slot_i,
     input logic [    CNT_W-1:0] back_count_i,
-    input logic                 back_terminate_i
+    input logic                 back_terminate_i,
+    input logic                 rb_valid_i,
+    input tag_t                 rb_tag_i
 );
 
   localparam int unsigned SlotW = $clog2(NumSlots);
@@ -42,6 +45,9 @@ module ftb_formal_tagmgr
   logic       [NumSlots-1:0] slot_dead;
   logic                      mlp_req_valid;
   logic       [   TAG_W-1:0] mlp_req_tag;
+  logic                      mlp_req_head;
+  logic                      rb_rd_valid;
+  rb_entry_t                 rb_entry;
   logic                      seg_count_valid;
   seg_count_t                seg_count;
   logic                      seg_done_valid;
@@ -70,6 +76,7 @@ module ftb_formal_tagmgr
       .mlp_req_ready_i  (mlp_req_ready_i),
       .mlp_req_tag_o    (mlp_req_tag),
       .mlp_req_feat_o   (),
+      .mlp_req_head_o   (mlp_req_head),
       .mlp_rsp_valid_i  (mlp_rsp_valid_i),
       .mlp_rsp_tag_i    (mlp_rsp_tag_i),
       .mlp_rsp_data_i   (mlp_rsp_data_i),
@@ -80,14 +87,15 @@ module ftb_formal_tagmgr
       .pick_valid_o     (pick_valid),
       .pick_ready_i     (pick_ready),
       .pick_o           (pick),
-      .rb_rd_valid_i    (1'b0),
-      .rb_rd_tag_i      ('0),
-      .rb_rd_entry_o    (),
+      .rb_rd_valid_i    (rb_rd_valid),
+      .rb_rd_tag_i      (rb_tag_i),
+      .rb_rd_entry_o    (rb_entry),
       .handback_valid_i (handback_valid),
       .handback_i       (handback),
       .tag_error_o      (),
       .idle_o           (),
       .perf_issue_o     (),
+      .perf_issue_proposal_o(),
       .perf_stall_o     (),
       .perf_squashed_o  (),
       .perf_terminated_o(),
@@ -180,6 +188,8 @@ module ftb_formal_tagmgr
   logic                            hold_valid_q;
   tag_t                            hold_tag_q;
   logic [   FIX_W-1:0]             hold_t_q;
+  logic                            hold_head_q;
+  logic [NumSlots-1:0][SegMax-1:0] head_q;
 
   function automatic logic sample_free(logic [NumSlots-1:0] open, logic [NumSlots-1:0][CntW-1:0] n,
                                        logic [NumSlots-1:0][SegMax-1:0] sent, tag_t tag);
@@ -204,6 +214,7 @@ module ftb_formal_tagmgr
     enc       = '0;
     enc.tag   = hold_tag_q;
     enc.t     = hold_t_q;
+    enc.head  = hold_head_q;
     enc_valid = hold_valid_q;
   end
 
@@ -270,6 +281,7 @@ module ftb_formal_tagmgr
       hold_valid_q <= 1'b0;
       hold_tag_q   <= '0;
       hold_t_q     <= '0;
+      hold_head_q  <= 1'b0;
       seg_open_q   <= '0;
       seg_n_q      <= '0;
       seg_known_q  <= '0;
@@ -283,6 +295,7 @@ module ftb_formal_tagmgr
         hold_valid_q                                               <= 1'b1;
         hold_tag_q                                                 <= sample_tag_i;
         hold_t_q                                                   <= sample_t_i;
+        hold_head_q                                                <= sample_head_i;
         sent_q[SlotW'(sample_tag_i.slot)][IdxW'(sample_tag_i.idx)] <= 1'b1;
       end else if (enc_ready) begin
         hold_valid_q <= 1'b0;
@@ -316,6 +329,12 @@ module ftb_formal_tagmgr
         seg_open_q[SlotW'(open_slot_i)] <= 1'b1;
         seg_n_q[SlotW'(open_slot_i)]    <= CntW'(open_count_i);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sample_load) begin
+      head_q[SlotW'(sample_tag_i.slot)][IdxW'(sample_tag_i.idx)] <= sample_head_i;
     end
   end
 
@@ -628,6 +647,68 @@ module ftb_formal_tagmgr
         && settled_q[s] == '0 && at_mlp_q[s] == '0 && in_flight[s] == '0 && rsp_pending[s] == '0
         && next_q[s] == '0));
   end
+
+  // the head bit stays with its sample, on the request, in the return sideband and back out
+  // of it; the reads are free, and a read of an issued tag is checked two cycles on
+  localparam int unsigned SideHead = 2 * FIX_W;
+  localparam int unsigned SideW = 2 * FIX_W + 1;
+
+  logic [           3:0]            flight_head;
+  logic [  NumSlots-1:0][SegMax-1:0][SideW-1:0] side_word;
+  logic [           1:0]            rb_checked_q;
+  logic [           1:0]            rb_head_q;
+  logic                             rb_issued;
+
+  assign flight_head[0] = hold_head_q;
+  assign flight_head[1] = enc_out_entry.head;
+  assign flight_head[2] = enc_skid_entry.head;
+  assign flight_head[3] = u_tagmgr.req_head_q;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_side_word
+    for (genvar i = 0; i < SegMax; i++) begin : g_index
+      assign side_word[s][i] = u_tagmgr.g_side_bank[0].u_side_ram.g_array.mem[s*(2**IdxW)+i];
+    end
+  end
+
+  assign rb_rd_valid = rb_valid_i && 32'(rb_tag_i.slot) < NumSlots && 32'(rb_tag_i.idx) < SegMax;
+  assign rb_issued = at_mlp_q[SlotW'(rb_tag_i.slot)][IdxW'(rb_tag_i.idx)]
+      || returned_q[SlotW'(rb_tag_i.slot)][IdxW'(rb_tag_i.idx)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_checked_q <= '0;
+      rb_head_q    <= '0;
+    end else begin
+      rb_checked_q <= {rb_checked_q[0], rb_rd_valid && rb_issued};
+      rb_head_q    <= {rb_head_q[0], head_q[SlotW'(rb_tag_i.slot)][IdxW'(rb_tag_i.idx)]};
+    end
+  end
+
+  head_at_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !issue || mlp_req_head == head_q[SlotW'(issue_tag.slot)][IdxW'(issue_tag.idx)]);
+  head_returned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rb_checked_q[1] || rb_entry.head == rb_head_q[1]);
+  for (genvar k = 0; k < 4; k++) begin : g_flight_head
+    flight_head_match :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !flight_valid[k] || flight_head[k] == head_q[SlotW'(flight_tag[k].slot)][IdxW'(flight_tag[k].idx)]);
+  end
+  side_write_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !u_tagmgr.req_valid_q || u_tagmgr.side_wdata_q[0][SideHead] == u_tagmgr.req_head_q);
+  for (genvar s = 0; s < NumSlots; s++) begin : g_side_head
+    for (genvar i = 0; i < SegMax; i++) begin : g_index
+      side_head_stored :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(at_mlp_q[s][i] || returned_q[s][i]) || side_word[s][i][SideHead] == head_q[s][i]);
+    end
+    returned_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (returned_q[s] & ~sent_q[s]) == '0);
+  end
+  reach_head_returned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rb_checked_q[1] && rb_entry.head);
 
   // reachability of the cases above
   logic [NumSlots-1:0] any_drop;

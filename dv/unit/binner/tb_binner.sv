@@ -214,6 +214,7 @@ module tb_binner;
     if (serial >= (1 << 20)) $fatal(1, "tb_binner: sample serials used up");
     s.slot  = SLOT_W'(slot);
     s.idx   = IDX_W'($urandom);
+    s.head  = 1'($urandom);
     s.pos   = position_in(brick);
     s.t     = next_t[slot];
     s.delta = {4'(epoch), 20'(serial)};
@@ -262,6 +263,7 @@ module tb_binner;
     sample_t s;
     s.slot  = SLOT_W'($urandom);
     s.idx   = IDX_W'($urandom);
+    s.head  = 1'($urandom);
     s.pos   = position_in($urandom_range(NUM_BRICKS - 1));
     s.t     = FIX_W'($urandom);
     s.delta = FIX_W'($urandom);
@@ -317,7 +319,8 @@ module tb_binner;
       end
       bin = model.drain_queue[0];
       if (out_sample !== model.head_sample()) begin
-        fail($sformatf("out_o is %s, expected %s", describe(out_sample), describe(model.head_sample())));
+        fail($sformatf("out_o is %s with head %b, expected %s with head %b", describe(out_sample),
+                       out_sample.head, describe(model.head_sample()), model.head_sample().head));
         $fatal(1, "tb_binner: output out of step with the reference");
       end
       if (bin.sent == 0 && bin.first_shown < 0) begin

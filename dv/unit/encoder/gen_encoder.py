@@ -152,6 +152,7 @@ def make_sample(rng, pos, dead_slots, force_live=False):
     return {
         "slot": slot,
         "idx": rng.getrandbits(3),
+        "head": rng.getrandbits(1),
         "pos": pos,
         "t": rng.getrandbits(24),
         "delta": rng.getrandbits(24),
@@ -301,7 +302,7 @@ def main():
             open(os.path.join(args.out, "enc_expect.hex"), "w") as expect_file:
         for number, phase in enumerate(phases):
             for sample in phase["samples"]:
-                word = (sample["slot"] << 3) | sample["idx"]
+                word = (((sample["slot"] << 3) | sample["idx"]) << 1) | sample["head"]
                 for axis in (2, 1, 0):
                     word = (word << 24) | sample["pos"][axis]
                 word = (word << 24) | sample["t"]

@@ -178,16 +178,18 @@ module tb_encoder;
           sent  = samples[index][$bits(sample_t)-1:0];
           if (out.tag !== tag_t
 '{slot: sent.slot, idx: sent.idx}
-              || out.t !== sent.t || out.delta !== sent.delta) begin
+              || out.head !== sent.head || out.t !== sent.t || out.delta !== sent.delta) begin
             fail($sformatf(
-                 "sample %0d: tag %h t %h delta %h, expected %h %h %h",
+                 "sample %0d: tag %h head %b t %h delta %h, expected %h %b %h %h",
                  index,
                  out.tag,
+                 out.head,
                  out.t,
                  out.delta,
                  {
                    sent.slot, sent.idx
                  },
+                 sent.head,
                  sent.t,
                  sent.delta
                  ));

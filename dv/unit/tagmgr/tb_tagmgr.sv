@@ -25,6 +25,7 @@ module tb_tagmgr;
   logic                        req_ready;
   logic       [     TAG_W-1:0] req_tag;
   logic       [MLP_FEAT_W-1:0] req_feat;
+  logic                        req_head;
   logic                        rsp_valid;
   logic       [     TAG_W-1:0] rsp_tag;
   logic       [ MLP_RSP_W-1:0] rsp_data;
@@ -43,6 +44,7 @@ module tb_tagmgr;
   logic                        tag_error;
   logic                        idle;
   logic                        perf_issue;
+  logic                        perf_issue_proposal;
   logic                        perf_stall;
   logic       [           3:0] perf_squashed;
   logic                        perf_terminated;
@@ -61,6 +63,7 @@ module tb_tagmgr;
       .mlp_req_ready_i  (req_ready),
       .mlp_req_tag_o    (req_tag),
       .mlp_req_feat_o   (req_feat),
+      .mlp_req_head_o   (req_head),
       .mlp_rsp_valid_i  (rsp_valid),
       .mlp_rsp_tag_i    (rsp_tag),
       .mlp_rsp_data_i   (rsp_data),
@@ -79,6 +82,7 @@ module tb_tagmgr;
       .tag_error_o      (tag_error),
       .idle_o           (idle),
       .perf_issue_o     (perf_issue),
+      .perf_issue_proposal_o(perf_issue_proposal),
       .perf_stall_o     (perf_stall),
       .perf_squashed_o  (perf_squashed),
       .perf_terminated_o(perf_terminated),
@@ -114,6 +118,7 @@ module tb_tagmgr;
   logic       [     63:0] ret_data                [ Tags];
   logic       [     23:0] smp_t                   [ Tags];
   logic       [     23:0] smp_delta               [ Tags];
+  logic                   smp_head                [ Tags];
   longint                 release_at              [ Tags];
   bit                     hold                    [ Tags];
 
@@ -159,6 +164,10 @@ module tb_tagmgr;
   int                     squashed = 0;
   int                     perf_squash_total = 0;
   int                     perf_issue_total = 0;
+  int                     perf_proposal_total = 0;
+  int                     issued_proposal = 0;
+  bit                     stalled_prev = 1'b0;
+  logic       [TAG_W:0]   stalled_request;
   int                     tag_errors_seen = 0;
   int                     tag_errors_expected = 0;
   int                     segments_done = 0;
@@ -216,6 +225,7 @@ module tb_tagmgr;
       release_at[tag_of(slot, i)] = -1;
       smp_t[tag_of(slot, i)] = 24'($urandom);
       smp_delta[tag_of(slot, i)] = 24'($urandom);
+      smp_head[tag_of(slot, i)] = 1'($urandom);
     end
     // n before, with or after the samples
     if (count_now) count_at[slot] = cycle;
@@ -271,6 +281,13 @@ module tb_tagmgr;
       end
 
       if (perf_issue) perf_issue_total++;
+      if (perf_issue_proposal) perf_proposal_total++;
+
+      // a stalled request keeps its tag and head
+      if (stalled_prev && !(req_valid && {req_tag, req_head} == stalled_request))
+        fail("stalled request changed");
+      stalled_prev = req_valid && !req_ready;
+      stalled_request = {req_tag, req_head};
       if (perf_terminated) perf_terminated_total++;
       if (perf_term_last) perf_term_last_total++;
 
@@ -308,6 +325,9 @@ module tb_tagmgr;
         if (outstanding > MLP_MAX_OUT) fail($sformatf("%0d outstanding", outstanding));
         if (outstanding > max_outstanding) max_outstanding = outstanding;
         if (tstate[t] != Queued) fail($sformatf("tag %0d issued in state %0d", t, tstate[t]));
+        if (req_head !== smp_head[t])
+          fail($sformatf("tag %0d issued with head %b, sample head %b", t, req_head, smp_head[t]));
+        if (req_head) issued_proposal++;
         tstate[t] = InFlight;
         if (!hold[t]) begin
           longint at;
@@ -392,6 +412,7 @@ module tb_tagmgr;
               enc.tag.idx <= IDX_W'(idx);
               enc.t <= smp_t[tag_of(s, idx)];
               enc.delta <= smp_delta[tag_of(s, idx)];
+              enc.head <= smp_head[tag_of(s, idx)];
               enc.feat <= {16{$urandom}};
               tstate[tag_of(s, idx)] = Queued;
               seg_sent[s]++;
@@ -453,7 +474,7 @@ module tb_tagmgr;
                ));
         end
         if (rb_entry.valid && (rb_entry.result !== ret_data[t] || rb_entry.t !== smp_t[t]
-            || rb_entry.delta !== smp_delta[t])) begin
+            || rb_entry.delta !== smp_delta[t] || rb_entry.head !== smp_head[t])) begin
           fail($sformatf("entry %0d.%0d data", rt.slot, rt.idx));
         end
         c_pending--;
@@ -781,6 +802,12 @@ module tb_tagmgr;
     end
     if (perf_issue_total != issued)
       fail($sformatf("perf issue %0d, issued %0d", perf_issue_total, issued));
+    $display("issued with head 1: %0d of %0d (perf %0d)", issued_proposal, issued,
+             perf_proposal_total);
+    if (perf_proposal_total != issued_proposal)
+      fail($sformatf("perf proposal %0d, issued with head 1 %0d", perf_proposal_total,
+                     issued_proposal));
+    if (issued_proposal == 0 || issued_proposal == issued) fail("head coverage");
     if (perf_squash_total != squashed)
       fail($sformatf("perf squashed %0d, expected %0d", perf_squash_total, squashed));
     if (tag_errors_seen != tag_errors_expected) fail("tag error count");
