@@ -41,7 +41,9 @@ module ftb_job_perf
     PerfTiles       = 22,
     PerfBinsEarly   = 23,
     PerfHinted      = 24,
-    PerfHintSkipped = 25
+    PerfHintSkipped = 25,
+    PerfProposal    = 26,
+    PerfMain        = 27
   } perf_index_e;
 
   typedef enum int unsigned {
@@ -103,6 +105,8 @@ module ftb_job_perf
     increment[PerfTiles]       = APB_DATA_W'(event_q.tile_written);
     increment[PerfHinted]      = APB_DATA_W'(event_q.hinted);
     increment[PerfHintSkipped] = APB_DATA_W'(event_q.hint_skipped);
+    increment[PerfProposal]    = APB_DATA_W'(event_q.mlp_issue_proposal);
+    increment[PerfMain]        = APB_DATA_W'(event_q.mlp_issue && !event_q.mlp_issue_proposal);
   end
 
   always_comb begin
@@ -229,6 +233,7 @@ module ftb_job_perf
   `FTB_ASSERT(
       skipped_per_ray,
       (event_i.hint_skipped >= SKIP_W'(event_i.hinted)) && (event_i.hint_skipped <= SKIP_W'(event_i.hinted) * SKIP_W'((1 << FIX_W) - 1)))
+  `FTB_ASSERT(proposal_is_issue, event_i.mlp_issue_proposal |-> event_i.mlp_issue)
   `FTB_ASSERT(hint_counts_clear,
               clear_i |=> (count_q[PerfHinted] == '0) && (count_q[PerfHintSkipped] == '0))
   `FTB_ASSERT_KNOWN(event_known, event_i)

@@ -339,7 +339,10 @@ module ftb_job_queue
         desc_q.seg_table <= {
           beat_words[lane_of(REG_SEG_TABLE1)], beat_words[lane_of(REG_SEG_TABLE0)]
         };
-        desc_q.contact <= beat_words[lane_of(REG_CONTACT)][3:0];
+        desc_q.contact <= beat_words[lane_of(REG_CONTACT)][CONTACT_W-1:0];
+        desc_q.proposal <= beat_words[lane_of(REG_CONTACT)][CONTACT_PROPOSAL_BIT];
+        desc_q.prop_p <= beat_words[lane_of(REG_CONTACT)][CONTACT_P_LSB+:PROP_P_W];
+        desc_q.wmin <= beat_words[lane_of(REG_CONTACT)][CONTACT_WMIN_LSB+:WMIN_W];
       end
       for (int k = 0; k < 3; k++) begin
         if (beat_q == beat_of(REG_HASH_K0 + APB_ADDR_W'(4 * k))) begin
@@ -425,7 +428,7 @@ module ftb_job_queue
   assign hint_bad = hint_address_bad_q || hint_overlap;
   assign hint_bad_next = (state_q == QueueCheck) ? hint_bad : hint_bad_q;
 
-  // The scale check counts from version 2 and the hint checks at version 3, as FORMAT stands in
+  // The scale check counts from version 2 and the hint checks from version 3, as FORMAT stands in
   // the cycle the frame would be accepted. They are combined with the version from the next
   // values of each, so that the start decision reads one flop as it did before the checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -440,7 +443,7 @@ module ftb_job_queue
       scale_bad_q <= scale_bad_next;
       hint_bad_q <= hint_bad_next;
       malformed_q <= bad_next || (scale_bad_next && (format_next >= DESC_VERSION_INT8))
-          || (hint_bad_next && (format_next == DESC_VERSION_HINT));
+          || (hint_bad_next && (format_next >= DESC_VERSION_HINT));
       if (state_q == QueueCheck) begin
         tiles_q <= tiles_product_q;
       end
@@ -531,11 +534,17 @@ module ftb_job_queue
     end
   end
 
-  // words and bits beyond the ring's version are dropped as FORMAT stands in the accept cycle,
-  // so stale ring contents written for an older block cannot turn foveation, INT8 or hints on
+  // words and bits beyond the ring's version are dropped as FORMAT stands in the accept cycle, so
+  // stale ring contents written for an older block cannot turn foveation, INT8, hints or
+  // proposals on
   always_comb begin
     cfg_o = desc_q;
-    if (format_q != DESC_VERSION_HINT) begin
+    if (format_q < DESC_VERSION_PROPOSAL) begin
+      cfg_o.proposal = 1'b0;
+      cfg_o.prop_p   = '0;
+      cfg_o.wmin     = '0;
+    end
+    if (format_q < DESC_VERSION_HINT) begin
       cfg_o.hint_read      = 1'b0;
       cfg_o.hint_write     = 1'b0;
       cfg_o.dilate         = DILATE_RESET;
@@ -586,7 +595,7 @@ module ftb_job_queue
   `FTB_ASSERT(halt_implies_enable, halted_q |-> enable_q)
   `FTB_ASSERT(
       malformed_at_version,
-      malformed_q == (bad_q || (scale_bad_q && (format_q >= DESC_VERSION_INT8)) || (hint_bad_q && (format_q == DESC_VERSION_HINT))))
+      malformed_q == (bad_q || (scale_bad_q && (format_q >= DESC_VERSION_INT8)) || (hint_bad_q && (format_q >= DESC_VERSION_HINT))))
   `FTB_ASSERT(
       hint_check_settled,
       state_q == QueueCheck |-> hint_overlap == hint_overlap_of(
@@ -595,7 +604,10 @@ module ftb_job_queue
       ) && (tiles_product_q == TILE_COUNT_W'(desc_q.width_tiles) * TILE_COUNT_W'(desc_q.height_tiles)) && hint_address_bad_q == |{desc_q.hint_base[11:0], desc_q.prev_hint_base[11:0]})
   `FTB_ASSERT(
       no_hints_below_version_3,
-      frame_start_o && (format_q != DESC_VERSION_HINT) |-> !cfg_o.hint_read && !cfg_o.hint_write)
+      frame_start_o && (format_q < DESC_VERSION_HINT) |-> !cfg_o.hint_read && !cfg_o.hint_write)
+  `FTB_ASSERT(
+      no_proposal_below_version_4,
+      frame_start_o && (format_q < DESC_VERSION_PROPOSAL) |-> !cfg_o.proposal && cfg_o.prop_p == '0 && cfg_o.wmin == '0)
   `FTB_ASSERT(indices_in_ring, (prod_q <= size_q) && (cons_q <= size_q))
   `FTB_ASSERT(halt_between_frames, halt |-> !queue_frame_q)
   `FTB_ASSERT(cons_only_on_queue_done,

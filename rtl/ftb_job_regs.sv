@@ -98,7 +98,7 @@ module ftb_job_regs
   // segment policy reset values, open to tuning
   localparam logic [APB_DATA_W-1:0] SEG_TABLE0_RESET = 32'h1357_8882;
   localparam logic [APB_DATA_W-1:0] SEG_TABLE1_RESET = 32'h8642_8318;
-  localparam logic [3:0] CONTACT_RESET = 4'd7;
+  localparam logic [CONTACT_W-1:0] CONTACT_RESET = CONTACT_W'(7);
   localparam logic [FIX_W-1:0] POSE_DIAG_RESET = 24'h40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_MIN = -25'sh40_0000;
   localparam logic signed [FIX_W:0] ORIGIN_LIMIT = 25'sh48_0000;
@@ -187,7 +187,10 @@ module ftb_job_regs
   logic [NUM_POSE-1:0][FIX_W-1:0] pose_q;
   logic [FIX_W-1:0] dt_q;
   logic [1:0][APB_DATA_W-1:0] seg_table_q;
-  logic [3:0] contact_q;
+  logic [CONTACT_W-1:0] contact_q;
+  logic proposal_q;
+  logic [PROP_P_W-1:0] prop_p_q;
+  logic [WMIN_W-1:0] wmin_q;
   logic [FIX_W-1:0] t_thresh_q;
   logic [DEPTH_W-1:0] depth_scale_q;
   logic [APB_DATA_W-1:0] bg_rg_q;
@@ -329,7 +332,12 @@ module ftb_job_regs
         W_DT:                read_word = APB_DATA_W'(dt_q);
         W_SEG_TABLE0:        read_word = seg_table_q[0];
         W_SEG_TABLE1:        read_word = seg_table_q[1];
-        W_CONTACT:           read_word = APB_DATA_W'(contact_q);
+        W_CONTACT: begin
+          read_word[CONTACT_W-1:0]            = contact_q;
+          read_word[CONTACT_PROPOSAL_BIT]     = proposal_q;
+          read_word[CONTACT_P_LSB+:PROP_P_W]  = prop_p_q;
+          read_word[CONTACT_WMIN_LSB+:WMIN_W] = wmin_q;
+        end
         W_T_THRESH:          read_word = APB_DATA_W'(t_thresh_q);
         W_DEPTH_SCALE:       read_word = APB_DATA_W'(depth_scale_q);
         W_BG_RG:             read_word = bg_rg_q;
@@ -418,6 +426,9 @@ module ftb_job_regs
       seg_table_q[0] <= SEG_TABLE0_RESET;
       seg_table_q[1] <= SEG_TABLE1_RESET;
       contact_q      <= CONTACT_RESET;
+      proposal_q     <= 1'b0;
+      prop_p_q       <= '0;
+      wmin_q         <= '0;
       t_thresh_q     <= 24'h00_0347;
       depth_scale_q  <= 16'h0800;
       bg_rg_q        <= '0;
@@ -479,7 +490,12 @@ module ftb_job_regs
         W_DT:                dt_q <= merged[FIX_W-1:0];
         W_SEG_TABLE0:        seg_table_q[0] <= merged;
         W_SEG_TABLE1:        seg_table_q[1] <= merged;
-        W_CONTACT:           contact_q <= merged[3:0];
+        W_CONTACT: begin
+          contact_q  <= merged[CONTACT_W-1:0];
+          proposal_q <= merged[CONTACT_PROPOSAL_BIT];
+          prop_p_q   <= merged[CONTACT_P_LSB+:PROP_P_W];
+          wmin_q     <= merged[CONTACT_WMIN_LSB+:WMIN_W];
+        end
         W_T_THRESH:          t_thresh_q <= merged[FIX_W-1:0];
         W_DEPTH_SCALE:       depth_scale_q <= merged[DEPTH_W-1:0];
         W_BG_RG:             bg_rg_q <= merged;
@@ -596,6 +612,9 @@ module ftb_job_regs
     cfg_d.dt             = dt_q;
     cfg_d.seg_table      = seg_table_q;
     cfg_d.contact        = contact_q;
+    cfg_d.proposal       = proposal_q;
+    cfg_d.prop_p         = prop_p_q;
+    cfg_d.wmin           = wmin_q;
     cfg_d.t_thresh       = t_thresh_q;
     cfg_d.depth_scale    = depth_scale_q;
     cfg_d.bg[0]          = bg_rg_q[15:0];

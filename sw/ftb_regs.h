@@ -2,7 +2,7 @@
 #ifndef FTB_REGS_H
 #define FTB_REGS_H
 
-#define FTB_ID_VALUE 0x46544204u
+#define FTB_ID_VALUE 0x46544205u
 
 #define FTB_REG_ID 0x000u
 #define FTB_REG_CTRL 0x004u
@@ -68,6 +68,8 @@
 #define FTB_REG_PERF_BINS_EARLY 0x15Cu
 #define FTB_REG_PERF_HINTED 0x160u
 #define FTB_REG_PERF_HINT_SKIPPED 0x164u
+#define FTB_REG_PERF_PROPOSAL 0x168u
+#define FTB_REG_PERF_MAIN 0x16Cu
 #define FTB_REG_PERF_LANE_BASE 0x200u
 #define FTB_REG_DQ_CTRL 0x180u
 #define FTB_REG_DQ_BASE_LO 0x184u
@@ -127,15 +129,19 @@
 #define FTB_LEVEL_DENSE (1u << 16)
 #define FTB_LEVEL_SCALE(fp16_bits) (((unsigned)(fp16_bits) & 0x7FFFu) << 17)
 #define FTB_DQ_CTRL_FORMAT_SHIFT 1u
-#define FTB_DQ_CTRL_FORMAT_MASK (3u << FTB_DQ_CTRL_FORMAT_SHIFT)
-#define FTB_DQ_VERSION(v) (((unsigned)(v) & 3u) << FTB_DQ_CTRL_FORMAT_SHIFT)
+#define FTB_DQ_CTRL_FORMAT_MASK (7u << FTB_DQ_CTRL_FORMAT_SHIFT)
+#define FTB_DQ_VERSION(v) (((unsigned)(v) & 7u) << FTB_DQ_CTRL_FORMAT_SHIFT)
 #define FTB_DQ_VERSION_BASE 0u
 #define FTB_DQ_VERSION_FOV 1u
 #define FTB_DQ_VERSION_INT8 2u
 #define FTB_DQ_VERSION_HINT 3u
+#define FTB_DQ_VERSION_PROPOSAL 4u
 #define FTB_SEG_TABLE_SHIFT(k) (4u * ((k) & 7u))
 #define FTB_SEG_TABLE_ENTRY_MASK 0xFu
 #define FTB_CONTACT_MASK 0xFu
+#define FTB_CONTACT_PROPOSAL (1u << 4)
+#define FTB_CONTACT_P(value) (((unsigned)(value) & 0x3u) << 5)
+#define FTB_CONTACT_WMIN(value) (((unsigned)(value) & 0xFFFFu) << 16)
 #define FTB_FOV_GAZE_X(value) ((unsigned)(value) & 0xFFFFu)
 #define FTB_FOV_GAZE_Y(value) (((unsigned)(value) & 0xFFFFu) << 16)
 #define FTB_FOV_RADIUS1(value) ((unsigned)(value) & 0xFFFFu)

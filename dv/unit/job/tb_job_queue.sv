@@ -50,11 +50,15 @@ module tb_job_queue;
   perf_event_t perf_in;
   logic [LANE_W:0] hinted_in = '0;
   logic [SKIP_W-1:0] skipped_in = '0;
+  logic issue_in = 1'b0;
+  logic head_in = 1'b0;
   always_comb begin
     perf_in = '0;
     perf_in.enc_cycle = ENC_CYCLE_EMPTY;
     perf_in.hinted = hinted_in;
     perf_in.hint_skipped = skipped_in;
+    perf_in.mlp_issue = issue_in;
+    perf_in.mlp_issue_proposal = issue_in && head_in;
   end
 
   // hint reader and writeback stand-ins
@@ -288,6 +292,13 @@ module tb_job_queue;
     if (err) fail($sformatf("read of 0x%03h refused", addr));
   endtask
 
+  task automatic read_refused(logic [11:0] addr, string what);
+    logic [31:0] data;
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    if (!err) fail($sformatf("%s: read of 0x%03h accepted", what, addr));
+  endtask
+
   task automatic expect_reg(logic [11:0] addr, logic [31:0] want, logic [31:0] mask, string what);
     logic [31:0] data;
     read(addr, data);
@@ -464,7 +475,7 @@ module tb_job_queue;
     hold_on_start = 1'b0;
   endtask
 
-  localparam logic [31:0] IdValue = 32'h4654_4204;
+  localparam logic [31:0] IdValue = 32'h4654_4205;
 
   // LEVEL: res 11:0, INT8 15, DENSE 16, SCALE 31:17, reset to FP16 with a scale of 1.0
   localparam logic [31:0] LevelMask = 32'hFFFF_8FFF;
@@ -553,6 +564,9 @@ module tb_job_queue;
     expect_reg(REG_PERF_TILES, 0, '1, "PERF_TILES reset");
     expect_reg(REG_PERF_BINS_EARLY, 0, '1, "PERF_BINS_EARLY reset");
     expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL reset");
+    expect_reg(REG_CONTACT, ContactReset, '1, "CONTACT reset");
+    expect_reg(REG_PERF_PROPOSAL, 0, '1, "PERF_PROPOSAL reset");
+    expect_reg(REG_PERF_MAIN, 0, '1, "PERF_MAIN reset");
     for (int l = 0; l < 16; l++)
       expect_reg(REG_LEVEL_BASE + 12'(4 * l), level_reset(l), '1, $sformatf("LEVEL[%0d] reset", l));
   endtask
@@ -582,12 +596,12 @@ module tb_job_queue;
     write(REG_IRQ_ENABLE, bit_of(IRQ_SCENE_DONE));
   endtask
 
-  // DQ_CTRL.FORMAT takes every version 0 to 3
+  // DQ_CTRL.FORMAT holds every value 0 to 7
   task automatic format_register();
     logic [31:0] rdata;
     bit err;
-    for (int version = 0; version < 4; version++) begin
-      write(REG_DQ_CTRL, ($urandom & ~32'h7) | dq_ctrl(version, 1'b0));
+    for (int version = 0; version < 8; version++) begin
+      write(REG_DQ_CTRL, ($urandom & ~32'hF) | dq_ctrl(version, 1'b0));
       expect_reg(REG_DQ_CTRL, dq_ctrl(version, 1'b0), '1, $sformatf("DQ_CTRL version %0d", version));
       apb(1'b1, REG_DQ_CTRL, '1, 4'hE, rdata, err);
       if (err) fail("DQ_CTRL write without byte 0 refused");
@@ -597,6 +611,8 @@ module tb_job_queue;
     write(REG_DQ_CTRL, dq_ctrl(3, 1'b1));
     expect_reg(REG_DQ_CTRL, dq_ctrl(3, 1'b1), '1, "DQ_CTRL version 3 with the queue enabled");
     expect_reg(REG_STATUS, StatusRunning, StatusRunning | StatusHalted, "queue at version 3");
+    write(REG_DQ_CTRL, dq_ctrl(4, 1'b1));
+    expect_reg(REG_DQ_CTRL, dq_ctrl(4, 1'b1), '1, "DQ_CTRL version 4 with the queue enabled");
     write(REG_DQ_CTRL, 0);
     expect_reg(REG_DQ_CTRL, 0, '1, "DQ_CTRL cleared");
   endtask
@@ -697,10 +713,12 @@ module tb_job_queue;
     end
   endfunction
 
-  // descriptors with random foveation words, flags and levels, each part taken from its version on
+  // descriptors with random foveation words, flags, levels, hint words and CONTACT, each part
+  // taken from its version on; FORMAT 5 to 7 read as version 4
   task automatic queue_versions(int unsigned version);
     logic [31:0] words[RingSize][3];
     logic [31:0] levels[RingSize][16];
+    logic [31:0] contact[RingSize];
     hint_words_t hints[RingSize];
     bit late[RingSize];
     logic [31:0] live_gaze = $urandom;
@@ -726,9 +744,11 @@ module tb_job_queue;
         levels[e][l] = (version >= 2) ? level_legal() : $urandom;
         ring[e][REG_LEVEL_BASE/4+l] = levels[e][l];
       end
-      if (version == 3) hints[e] = hint_legal();
+      if (version >= 3) hints[e] = hint_legal();
       else for (int i = 0; i < 7; i++) hints[e][i] = $urandom;
       foreach (HintAddr[i]) ring[e][HintAddr[i]/4] = hints[e][i];
+      contact[e] = $urandom;
+      ring[e][REG_CONTACT/4] = contact[e];
     end
     write(REG_DQ_PROD, RingSize);
     write(REG_DQ_CTRL, dq_ctrl(version, 1'b1));
@@ -742,7 +762,9 @@ module tb_job_queue;
       else if (late[e]) expect_fov(started_cfg[e], words[e][0][0], live_gaze, live_radii, what);
       else expect_fov(started_cfg[e], words[e][0][0], words[e][1], words[e][2], what);
       expect_levels(started_cfg[e], levels[e], version, what);
-      expect_hints(started_cfg[e], (version == 3) ? hints[e] : HintReset, 1'b0, what);
+      expect_hints(started_cfg[e], (version >= 3) ? hints[e] : HintReset, 1'b0, what);
+      expect_contact(started_cfg[e], (version >= 4) ? contact[e] : {28'h0, contact[e][3:0]},
+                     $sformatf("%s, CONTACT word 0x%08h", what, contact[e]));
     end
     write(REG_DQ_CTRL, 0);
     write(REG_FOV_CTRL, 0);
@@ -790,7 +812,7 @@ module tb_job_queue;
 
   // FORMAT written around the accept cycle of a descriptor that is malformed at some versions
   // only: an INT8 level with a scale exponent field of 0 (from version 2) or, with hint_fault, a
-  // hint surface address with bits 11:0 set (version 3). The frame is judged with the version as
+  // hint surface address with bits 11:0 set (from version 3). The frame is judged with the version as
   // it stands in the accept cycle, so it starts or the queue halts there.
   task automatic format_at_accept(int unsigned from_version, int unsigned to_version,
                                   bit hint_fault);
@@ -798,8 +820,8 @@ module tb_job_queue;
     int unsigned accept;
     bit seen[int];
     bit taken, want_start, started_b;
-    bit from_bad = hint_fault ? from_version == 3 : from_version >= 2;
-    bit to_bad = hint_fault ? to_version == 3 : to_version >= 2;
+    bit from_bad = hint_fault ? from_version >= 3 : from_version >= 2;
+    bit to_bad = hint_fault ? to_version >= 3 : to_version >= 2;
     int unsigned legal_version = from_bad ? to_version : from_version;
     steady = 1'b1;
     hold_on_start = 1'b1;
@@ -1473,7 +1495,7 @@ module tb_job_queue;
     logic [39:0] prev_base = base + 40'(pages * 4096);
     logic [40:0] distance = 41'(((pages < 0) ? -pages : pages) * 4096);
     bit overlap = (flags == (HintRead | HintWrite)) && (distance < 41'(32 * width * height));
-    bit refused = (version == 3) && ((which < 2) || overlap);
+    bit refused = (version >= 3) && ((which < 2) || overlap);
     string what = $sformatf("version %0d, hint fault %0d, flags %0d, %0d x %0d tiles, %0d pages",
                             version, which, flags, width, height, pages);
     wait_idle_frames();
@@ -1517,7 +1539,7 @@ module tb_job_queue;
   endtask
 
   task automatic queue_hint_faults();
-    for (int version = 2; version < 4; version++) begin
+    for (int version = 2; version < 8; version += (version < 4) ? 1 : 3) begin
       for (int which = 0; which < 2; which++) begin
         queue_hint_fault(version, which, 0, 1, 2, 64);
         queue_hint_fault(version, which, HintRead | HintWrite, 1, 2, 64);
@@ -1608,6 +1630,106 @@ module tb_job_queue;
     wait_started(2, "frame clearing the hint counters");
     expect_reg(REG_PERF_HINTED, 0, '1, "PERF_HINTED after the next start");
     expect_reg(REG_PERF_HINT_SKIPPED, 0, '1, "PERF_HINT_SKIPPED after the next start");
+    wait_idle_frames();
+    clear_irq();
+  endtask
+
+  // CONTACT with its proposal fields: bits 3:0 CONTACT, bit 4 PROPOSAL, bits 6:5 P, bits 31:16
+  // WMIN, reset 0x7
+  localparam logic [31:0] ContactReset = 32'h7;
+  localparam logic [31:0] ContactMask = 32'hFFFF_007F;
+
+  function automatic void expect_contact(frame_cfg_t got, logic [31:0] word, string what);
+    if (got.contact !== word[3:0] || got.proposal !== word[4] || got.prop_p !== word[6:5]
+        || got.wmin !== word[31:16])
+      fail($sformatf("%s: contact %0d proposal %0b P %0d WMIN 0x%04h, expected from 0x%08h", what,
+                     got.contact, got.proposal, got.prop_p, got.wmin, word));
+  endfunction
+
+  // the new words decode, and the words up to DQ_CTRL stay unlisted
+  task automatic contact_registers();
+    logic [31:0] rdata, data, mask, model;
+    logic [3:0] strobe;
+    bit err;
+    write_refused(REG_PERF_PROPOSAL, '1, "PERF_PROPOSAL read-only");
+    write_refused(REG_PERF_MAIN, '1, "PERF_MAIN read-only");
+    for (logic [11:0] addr = 12'h170; addr < 12'h180; addr += 4) begin
+      read_refused(addr, "unlisted word after PERF_MAIN");
+      write_refused(addr, '1, "unlisted word after PERF_MAIN");
+    end
+    model = ContactReset;
+    for (int k = 0; k < 16; k++) begin
+      data   = (k == 1) ? '1 : $urandom;
+      strobe = (k < 2) ? 4'hF : 4'($urandom);
+      for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strobe[b]}};
+      apb(1'b1, REG_CONTACT, data, strobe, rdata, err);
+      if (err) fail("write to CONTACT refused");
+      model = ((model & ~mask) | (data & mask)) & ContactMask;
+      expect_reg(REG_CONTACT, model, '1, $sformatf("CONTACT after strobe %h", strobe));
+    end
+    write(REG_CONTACT, ContactReset);
+    expect_reg(REG_CONTACT, ContactReset, '1, "CONTACT restored");
+  endtask
+
+  // a register frame shadows CONTACT at its start, and a write during the frame waits for the next
+  task automatic register_frame_proposal();
+    logic [31:0] word[2];
+    wait_idle_frames();
+    started.delete();
+    started_cfg.delete();
+    hold_on_start = 1'b1;
+    foreach (word[k]) word[k] = $urandom & ContactMask;
+    word[0][4] = 1'b1;
+    word[1][4] = 1'b0;
+    write(REG_CONTACT, word[0]);
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "register frame with proposals");
+    write(REG_CONTACT, word[1]);
+    idle(5);
+    expect_contact(cfg, word[0], "register frame after a CONTACT write in the frame");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(2, "second register frame");
+    expect_contact(started_cfg[0], word[0], "first register frame");
+    expect_contact(started_cfg[1], word[1], "second register frame");
+    wait_idle_frames();
+    write(REG_CONTACT, ContactReset);
+    clear_irq();
+  endtask
+
+  // PERF_PROPOSAL and PERF_MAIN count the request handshakes by head, cleared at the next start
+  task automatic proposal_counters();
+    int unsigned cycles = $urandom_range(200, 400);
+    int unsigned proposals = 0;
+    int unsigned mains = 0;
+    wait_idle_frames();
+    hold_on_start = 1'b1;
+    started.delete();
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(1, "frame for the proposal counters");
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      issue_in = $urandom % 3 != 0;
+      head_in  = $urandom % 2;
+      if (issue_in && head_in) proposals++;
+      if (issue_in && !head_in) mains++;
+    end
+    @(negedge clk);
+    issue_in = 1'b0;
+    head_in  = 1'b0;
+    idle(4);
+    $display("request handshakes %0d with head 1 and %0d with head 0", proposals, mains);
+    expect_reg(REG_PERF_PROPOSAL, proposals, '1, "PERF_PROPOSAL");
+    expect_reg(REG_PERF_MAIN, mains, '1, "PERF_MAIN");
+    expect_reg(REG_PERF_ISSUED, proposals + mains, '1, "PERF_ISSUED beside the split");
+    hold_on_start = 1'b0;
+    wait_idle_frames();
+    expect_reg(REG_PERF_PROPOSAL, proposals, '1, "PERF_PROPOSAL after the frame");
+    write(REG_CTRL, bit_of(CTRL_FRAME_START));
+    wait_started(2, "frame clearing the proposal counters");
+    expect_reg(REG_PERF_PROPOSAL, 0, '1, "PERF_PROPOSAL after the next start");
+    expect_reg(REG_PERF_MAIN, 0, '1, "PERF_MAIN after the next start");
     wait_idle_frames();
     clear_irq();
   endtask
@@ -1817,7 +1939,7 @@ module tb_job_queue;
     fov_registers();
     register_frame_fov();
     for (int k = 0; k < 2; k++)
-      for (int version = 0; version < 4; version++) queue_versions(version);
+      for (int version = 0; version < 8; version++) queue_versions(version);
     for (int which = 0; which < 3; which++) late_write_at_start(which);
     register_scale();
     for (int version = 0; version < 4; version++)
@@ -1834,6 +1956,8 @@ module tb_job_queue;
     format_at_accept(3, 1, 1'b0);
     format_at_accept(3, 2, 1'b1);
     format_at_accept(2, 3, 1'b1);
+    format_at_accept(4, 2, 1'b1);
+    format_at_accept(2, 7, 1'b1);
 
     register_frame_hints();
     register_overlap();
@@ -1844,6 +1968,10 @@ module tb_job_queue;
     frame_end_waits_for_hints(1'b0);
     frame_end_waits_for_hints(1'b1);
     hint_counters();
+
+    contact_registers();
+    register_frame_proposal();
+    proposal_counters();
 
     $display("scene loads ended %0d, tightest frame start %0d cycles and SCENE_DONE %0d cycles after the last feature write",
              loads_ended, start_margin, done_margin);
