@@ -490,10 +490,11 @@ module ftb_raygen
   end
 
   // the frame's reciprocal of DT', formed at the start in the cycles before the first ray
-  logic             recip_ready;
-  logic [  FIX_W:0] recip;
-  logic [FIX_W-1:0] step_q;
-  logic [FIX_W-1:0] margin_q;
+  logic                  recip_ready;
+  logic [       FIX_W:0] recip;
+  logic [     FIX_W-1:0] step_q;
+  logic [     FIX_W-1:0] margin_q;
+  logic [PROP_P_MAX-1:0] interval_mask_q;
 
   ftb_raygen_recip_step u_recip_step (
       .clk_i  (clk_i),
@@ -505,8 +506,9 @@ module ftb_raygen
   );
 
   always_ff @(posedge clk_i) begin
-    step_q   <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
+    step_q <= (cfg_i.dt == '0) ? FIX_W'(1) : cfg_i.dt;
     margin_q <= cfg_i.margin;
+    interval_mask_q <= cfg_i.proposal ? PROP_P_MAX'((1 << cfg_i.prop_p) - 1) : '0;
   end
 
   // hints, two per lane held, taken by every ray of the lane in order; a ray that needs none and
@@ -595,18 +597,19 @@ module ftb_raygen
 
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_start
     ftb_raygen_start u_start (
-        .clk_i    (clk_i),
-        .hint_i   (lane_hint[k]),
-        .hit_i    (join_q.lane[k].hit),
-        .t_near_i (join_q.lane[k].t_near),
-        .t_far_i  (join_q.lane[k].t_far),
-        .margin_i (margin_q),
-        .recip_i  (recip),
-        .step_i   (step_q),
-        .hit_o    (start_hit[k]),
-        .t_start_o(start_t[k]),
-        .t_far_o  (start_far[k]),
-        .skip_o   (start_skip[k])
+        .clk_i          (clk_i),
+        .hint_i         (lane_hint[k]),
+        .hit_i          (join_q.lane[k].hit),
+        .t_near_i       (join_q.lane[k].t_near),
+        .t_far_i        (join_q.lane[k].t_far),
+        .margin_i       (margin_q),
+        .recip_i        (recip),
+        .step_i         (step_q),
+        .interval_mask_i(interval_mask_q),
+        .hit_o          (start_hit[k]),
+        .t_start_o      (start_t[k]),
+        .t_far_o        (start_far[k]),
+        .skip_o         (start_skip[k])
     );
   end
 

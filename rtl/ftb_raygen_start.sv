@@ -1,7 +1,9 @@
 module ftb_raygen_start
   import ftb_pkg::*;
   import ftb_raygen_pkg::*;
-(
+#(
+    localparam int unsigned MaskW = PROP_P_MAX
+) (
     input  logic              clk_i,
     input  logic [HINT_W-1:0] hint_i,
     input  logic              hit_i,
@@ -10,6 +12,7 @@ module ftb_raygen_start
     input  logic [ FIX_W-1:0] margin_i,
     input  logic [   FIX_W:0] recip_i,
     input  logic [ FIX_W-1:0] step_i,
+    input  logic [ MaskW-1:0] interval_mask_i,
     output logic              hit_o,
     output logic [ FIX_W-1:0] t_start_o,
     output logic [ FIX_W-1:0] t_far_o,
@@ -30,6 +33,13 @@ module ftb_raygen_start
   logic [       FIX_W:0] recip_q;
   logic [       FIX_W:0] recip_flip_q;
   logic [     FIX_W-1:0] step_q;
+  logic [     MaskW-1:0] mask_q;
+  logic [     MaskW-1:0] step_mask_q;
+  logic [     MaskW-1:0] cross_mask_q;
+  logic [     MaskW-1:0] sum_mask_q;
+  logic [     FIX_W-1:0] rest_step_q;
+  logic [     FIX_W-1:0] cross_rest_q;
+  logic [     FIX_W-1:0] sum_rest_q;
   logic [     FIX_W-1:0] gap_q;
   logic [ GapPieceW-1:0] gap_piece_q       [2] [RecipPieces];
   logic [  GapPartW-1:0] gap_part_q        [2];
@@ -58,6 +68,7 @@ module ftb_raygen_start
     recip_q      <= recip_i;
     recip_flip_q <= ~recip_i;
     step_q       <= step_i;
+    mask_q       <= interval_mask_i;
   end
 
   // d = (h << 10) - MARGIN - t_near, held as zero when not positive
@@ -132,11 +143,20 @@ module ftb_raygen_start
     step_skip_q <= skip_q;
   end
 
+  // with proposals k0 is rounded down to a multiple of S, which takes (k0 & (S - 1)) DT' off the
+  // start; the part taken off is at most 7 steps
+  always_ff @(posedge clk_i) begin
+    rest_step_q <= FIX_W'(skip_q[MaskW-1:0] & mask_q) * step_q;
+    step_mask_q <= mask_q;
+  end
+
   always_ff @(posedge clk_i) begin
     step_low_q <= FIX_W'(step_low_piece_q[0]) + (FIX_W'(step_low_piece_q[1]) << PieceW);
     step_cross_q <= step_cross_piece_q[0] + (step_cross_piece_q[1] << PieceW)
         + step_cross_piece_q[2] + (step_cross_piece_q[3] << PieceW);
     cross_skip_q <= step_skip_q;
+    cross_rest_q <= rest_step_q;
+    cross_mask_q <= step_mask_q;
   end
 
   // ts = t_near + k0 DT', the ray's range carried alongside
@@ -155,9 +175,11 @@ module ftb_raygen_start
     sum_hit_q  <= ray_late[RayW-1];
     sum_near_q <= ray_late[2*FIX_W-1:FIX_W];
     sum_far_q  <= ray_late[FIX_W-1:0];
+    sum_rest_q <= cross_rest_q;
+    sum_mask_q <= cross_mask_q;
   end
 
-  // a start past t_far falls back to grid point 0
+  // a start past t_far falls back to grid point 0, and the rounding follows that check
   always_ff @(posedge clk_i) begin
     hit_q   <= sum_hit_q;
     t_far_q <= sum_far_q;
@@ -165,8 +187,8 @@ module ftb_raygen_start
       t_start_q  <= sum_near_q;
       skip_out_q <= '0;
     end else begin
-      t_start_q  <= sum_q;
-      skip_out_q <= sum_skip_q;
+      t_start_q  <= sum_q - sum_rest_q;
+      skip_out_q <= sum_skip_q & ~FIX_W'(sum_mask_q);
     end
   end
 
@@ -176,8 +198,9 @@ module ftb_raygen_start
   assign skip_o    = skip_out_q;
 
   // checks against the start of the specification, with R = floor(2^24 / DT') by division, of the
-  // ray, reciprocal and DT' of START_LATENCY edges before and MARGIN of one more, while DT' holds
-  // until the k0 DT' stage: k0 and ts as specified, k0 DT' <= d and t_near <= ts <= t_far
+  // ray, reciprocal, DT' and mask of START_LATENCY edges before and MARGIN of one more, while DT'
+  // and the mask hold until the k0 DT' stage: k0 and ts as specified, k0 DT' <= d and
+  // t_near <= ts <= t_far
   `include "ftb_assert.svh"
 `ifndef FTB_NO_ASSERT
   localparam int unsigned StepLag = START_LATENCY - 3;
@@ -203,14 +226,18 @@ module ftb_raygen_start
     skip_ref = ((hint_i == '0) || (gap_ref <= 0)) ? 64'sd0 :
         ((gap_ref * ((64'sd1 <<< FIX_W) / step_ref)) >>> FIX_W);
     start_ref = longint'(t_near_i) + skip_ref * step_ref;
-    skip_final_ref = (start_ref > longint'(t_far_i)) ? 64'sd0 : skip_ref;
-    start_final_ref = (start_ref > longint'(t_far_i)) ? longint'(t_near_i) : start_ref;
+    skip_final_ref = (start_ref > longint'(t_far_i)) ? 64'sd0 :
+        (skip_ref & ~longint'(interval_mask_i));
+    start_final_ref = longint'(t_near_i) + skip_final_ref * step_ref;
   end
 
-  assign in_known = !$isunknown({hint_i, t_near_i, t_far_i, margin_prev, recip_i, step_i});
+  assign in_known = !$isunknown(
+      {hint_i, t_near_i, t_far_i, margin_prev, recip_i, step_i, interval_mask_i}
+  );
 `endif
   `FTB_ASSERT_NORST(start_of_spec, ##START_LATENCY $past(in_known && recip_exact, START_LATENCY)
-                                   && ($past(step_i, StepLag) == $past(step_i, START_LATENCY)
+                                   && ($past({step_i, interval_mask_i}, StepLag) == $past
+                                   ({step_i, interval_mask_i}, START_LATENCY)
                                    ) |-> (longint'(skip_o) == $past(skip_final_ref, START_LATENCY)
                                    ) && (longint'(t_start_o) == $past
                                    (start_final_ref, START_LATENCY)))

@@ -7,14 +7,16 @@ and grant percentages of the testbench, the full-rate flag, the occupied box
 as the empty flag, the three low and the three high coarse bounds, the
 foveation enable, gaze X and Y (16-bit two's complement), R1 and R2, the
 number of work tiles, the hint read flag, MARGIN, DT, the percentage of
-cycles in which the testbench offers a lane's next hint, and the late flag,
+cycles in which the testbench offers a lane's next hint, the late flag,
 under which the hint of a ray that misses is offered only once that ray has
-been handed over. The tiles file holds the work tiles in walk order, one
-word each with the top-left tile X in bits 23:16, Y in bits 15:8 and log2 of
-the rate in bits 1:0. The rays file holds the rays in emission order as
-packed ray_t words with a zero context, t_near being the start of the ray.
+been handed over, and CONTACT.PROPOSAL and P. The tiles file holds the work
+tiles in walk order, one word each with the top-left tile X in bits 23:16, Y
+in bits 15:8 and log2 of the rate in bits 1:0. The rays file holds the rays
+in emission order as packed ray_t words with a zero context, t_near being the
+start of the ray.
 The hints file holds, for the same rays, the hint h in bits 13:0 and the k0
-of the start in bits 39:16, taken from the start of the system model.
+of the start in bits 39:16, taken from the start of the system model and,
+with PROPOSAL set, rounded down to a multiple of 2^P.
 """
 
 import argparse
@@ -127,7 +129,7 @@ def frame(width, height, cx, cy, inv_fx, inv_fy, rot, trans, ready=100, grant=10
             "box": dict(box or model.WHOLE_GRID),
             "fov_enable": 0, "gaze": [0, 0], "radii": [0, 0],
             "hint_read": 0, "margin": MARGIN_RESET, "dt": DT_RESET, "hint_pct": 100,
-            "hint_late": 0}
+            "hint_late": 0, "proposal": 0, "p": 0}
 
 
 def hinted(f, margin, dt, pct=100, late=0, read=1):
@@ -344,6 +346,16 @@ def hinted_frames(rng):
     out.append(hinted(f, 0, 1, pct=50, late=1))
     for f in out[-3:]:
         f["full_rate"] = 1
+    # proposals at every P, the starts rounded down to a multiple of 2^P, and P set with
+    # proposals off, which leaves them as they are
+    for p in range(4):
+        f = hinted(viewing_frame(rng, 2, 2, inside=p % 2 == 1), rng.randint(0, 0x20000),
+                   rng.randint(1, 0x800), pct=rng.choice((100, 60)))
+        f.update(proposal=1, p=p)
+        out.append(f)
+    f = hinted(viewing_frame(rng, 2, 1), rng.randint(0, 0x20000), rng.randint(1, 0x800))
+    f.update(proposal=0, p=3)
+    out.append(f)
     # reading off with MARGIN and DT set and hints offered by nothing: unchanged rays
     out.append(hinted(viewing_frame(rng, 2, 2), rng.randint(0, 0x1000), rng.randint(1, 0x1000),
                       read=0))
@@ -377,7 +389,8 @@ def ray_hint(rng, f, result):
 
 def hinted_rays(rng, f, counts):
     """Rays of the frame in emission order as (ray word, hint word). counts gathers the hit rays
-    that start after grid point 0 and those whose start fell past t_far."""
+    that start after grid point 0, those whose start fell past t_far and those whose start the
+    proposal rounding moved."""
     config = types.SimpleNamespace(margin=f["margin"], dt=f["dt"])
     out = []
     for tx, ty, r in model.work_tiles(f):
@@ -390,6 +403,11 @@ def hinted_rays(rng, f, counts):
                 counts["started"] += k0 > 0
                 counts["past"] += unbounded > 0 and k0 == 0
                 counts["at_far"] += k0 > 0 and start == result["t_far"]
+                rounded, start = model.proposal_start(k0, result["t_near"], f["dt"],
+                                                      f["proposal"], f["p"])
+                counts["rounded"] += rounded != k0
+                counts["rounded_zero"] += rounded == 0 and k0 > 0
+                k0 = rounded
                 result = dict(result, t_near=start)
             # MARGIN at 0xFFFFFF and DT at its largest leave every ray at grid point 0
             assert k0 == 0 or (f["margin"] != MASK24 and f["dt"] != MASK24)
@@ -519,6 +537,7 @@ def frame_words(f):
     words += [f["fov_enable"], f["gaze"][0] & 0xFFFF, f["gaze"][1] & 0xFFFF]
     words += f["radii"] + [len(model.work_tiles(f))]
     words += [f["hint_read"], f["margin"], f["dt"], f["hint_pct"], f["hint_late"]]
+    words += [f["proposal"], f["p"]]
     return words
 
 
@@ -544,7 +563,7 @@ def main():
     digits = (model.RAY_BITS + 3) // 4
     rates = {1: 0, 2: 0, 4: 0}
     outside = 0
-    counts = {"started": 0, "past": 0, "at_far": 0}
+    counts = {"started": 0, "past": 0, "at_far": 0, "rounded": 0, "rounded_zero": 0}
     with open(os.path.join(args.out, "frames.hex"), "w", encoding="ascii") as fh, \
             open(os.path.join(args.out, "tiles.hex"), "w", encoding="ascii") as th, \
             open(os.path.join(args.out, "rays.hex"), "w", encoding="ascii") as rh, \
@@ -563,8 +582,11 @@ def main():
     print(f"{len(all_frames)} frames, {total} rays, {hits} hits, {outside} outside, "
           f"work tiles at rate 1, 2, 4: {rates[1]}, {rates[2]}, {rates[3 + 1]}, "
           f"{counts['started']} hit rays started after grid point 0, {counts['past']} fell back "
-          f"from a start past t_far, {counts['at_far']} started exactly at t_far")
+          f"from a start past t_far, {counts['at_far']} started exactly at t_far, "
+          f"{counts['rounded']} moved by the proposal rounding, {counts['rounded_zero']} of them "
+          f"to grid point 0")
     assert counts["started"] > 0 and counts["past"] > 0 and counts["at_far"] > 0
+    assert counts["rounded"] > 0 and counts["rounded_zero"] > 0
 
 
 if __name__ == "__main__":

@@ -198,3 +198,11 @@ def pack_ray(r, ctx, pix):
 
 
 RAY_BITS = 3 + 8 + 1 + 1 + FIX_W + 3 * FIX_W + 3 * FIX_W + 3 * INV_W + 3 + FIX_W
+
+
+def proposal_start(k0, t_near, dt, proposal, p):
+    """(k0, t_start) of a hinted start with CONTACT.PROPOSAL and P: with PROPOSAL set, k0 is
+    rounded down to a multiple of S = 2^P after the t_far check, and t_start follows it"""
+    if proposal:
+        k0 &= ~((1 << p) - 1)
+    return k0, t_near + k0 * max(dt, 1)

@@ -1,7 +1,7 @@
 module tb_raygen;
   import ftb_pkg::*;
 
-  localparam int unsigned FrameWords = 39;
+  localparam int unsigned FrameWords = 41;
   localparam int unsigned MaxRays = 1 << 19;
   localparam int unsigned MaxTiles = 1 << 12;
   localparam int unsigned FrameCycleLimit = 400_000;
@@ -342,6 +342,8 @@ module tb_raygen;
       cfg.dt = FIX_W'(words[36]);
       hint_pct = words[37];
       hint_late = words[38] != 0;
+      cfg.proposal = words[39] != 0;
+      cfg.prop_p = PROP_P_W'(words[40]);
       // other fields are not read by the ray generator and carry noise
       cfg.seg_table = $urandom;
       cfg.rgba_base = {$urandom, $urandom};
