@@ -66,6 +66,7 @@ module ftb_top
     input  logic                  mlp_req_ready_i,
     output logic [     TAG_W-1:0] mlp_req_tag_o,
     output logic [MLP_FEAT_W-1:0] mlp_req_feat_o,
+    output logic                  mlp_req_head_o,
 
     // mlp response stream, always accepted
     input logic                 mlp_rsp_valid_i,
@@ -209,6 +210,7 @@ module ftb_top
   logic                                              perf_emitted;
   logic                                              perf_enc_issue;
   logic                                              perf_mlp_issue;
+  logic                                              perf_mlp_issue_proposal;
   logic                                              perf_mlp_stall;
   logic                                              perf_composited;
   logic        [       SQUASH_CNT_W-1:0]             perf_squashed;
@@ -489,40 +491,42 @@ module ftb_top
   );
 
   ftb_tagmgr u_tagmgr (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .enc_valid_i      (enc_valid),
-      .enc_ready_o      (enc_ready),
-      .enc_i            (enc),
-      .squash_valid_i   (squash_valid),
-      .squash_i         (squash),
-      .slot_dead_o      (slot_dead),
-      .mlp_req_valid_o  (mlp_req_valid_o),
-      .mlp_req_ready_i  (mlp_req_ready_i),
-      .mlp_req_tag_o    (mlp_req_tag_o),
-      .mlp_req_feat_o   (mlp_req_feat_o),
-      .mlp_rsp_valid_i  (mlp_rsp_valid_i),
-      .mlp_rsp_tag_i    (mlp_rsp_tag_i),
-      .mlp_rsp_data_i   (mlp_rsp_data_i),
-      .seg_count_valid_i(seg_count_valid),
-      .seg_count_i      (seg_count),
-      .seg_done_valid_o (seg_done_valid),
-      .seg_done_slot_o  (seg_done_slot),
-      .pick_valid_o     (pick_valid),
-      .pick_ready_i     (pick_ready),
-      .pick_o           (pick),
-      .rb_rd_valid_i    (rb_rd_valid),
-      .rb_rd_tag_i      (rb_rd_tag),
-      .rb_rd_entry_o    (rb_rd_entry),
-      .handback_valid_i (handback_valid),
-      .handback_i       (handback),
-      .tag_error_o      (mlp_tag_error),
-      .idle_o           (tagmgr_idle),
-      .perf_issue_o     (perf_mlp_issue),
-      .perf_stall_o     (perf_mlp_stall),
-      .perf_squashed_o  (perf_squashed),
-      .perf_terminated_o(perf_terminated),
-      .perf_term_last_o (perf_term_last)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_sync_n),
+      .enc_valid_i          (enc_valid),
+      .enc_ready_o          (enc_ready),
+      .enc_i                (enc),
+      .squash_valid_i       (squash_valid),
+      .squash_i             (squash),
+      .slot_dead_o          (slot_dead),
+      .mlp_req_valid_o      (mlp_req_valid_o),
+      .mlp_req_ready_i      (mlp_req_ready_i),
+      .mlp_req_tag_o        (mlp_req_tag_o),
+      .mlp_req_feat_o       (mlp_req_feat_o),
+      .mlp_req_head_o       (mlp_req_head_o),
+      .mlp_rsp_valid_i      (mlp_rsp_valid_i),
+      .mlp_rsp_tag_i        (mlp_rsp_tag_i),
+      .mlp_rsp_data_i       (mlp_rsp_data_i),
+      .seg_count_valid_i    (seg_count_valid),
+      .seg_count_i          (seg_count),
+      .seg_done_valid_o     (seg_done_valid),
+      .seg_done_slot_o      (seg_done_slot),
+      .pick_valid_o         (pick_valid),
+      .pick_ready_i         (pick_ready),
+      .pick_o               (pick),
+      .rb_rd_valid_i        (rb_rd_valid),
+      .rb_rd_tag_i          (rb_rd_tag),
+      .rb_rd_entry_o        (rb_rd_entry),
+      .handback_valid_i     (handback_valid),
+      .handback_i           (handback),
+      .tag_error_o          (mlp_tag_error),
+      .idle_o               (tagmgr_idle),
+      .perf_issue_o         (perf_mlp_issue),
+      .perf_issue_proposal_o(perf_mlp_issue_proposal),
+      .perf_stall_o         (perf_mlp_stall),
+      .perf_squashed_o      (perf_squashed),
+      .perf_terminated_o    (perf_terminated),
+      .perf_term_last_o     (perf_term_last)
   );
 
   ftb_compositor u_compositor (
@@ -576,26 +580,27 @@ module ftb_top
 
   // perf strobes
   always_comb begin
-    perf_event.rays           = perf_rays;
-    perf_event.emitted        = perf_emitted;
-    perf_event.enc_issue      = perf_enc_issue;
-    perf_event.mlp_issue      = perf_mlp_issue;
-    perf_event.mlp_stall      = perf_mlp_stall;
-    perf_event.composited     = perf_composited;
-    perf_event.squashed       = perf_squashed;
-    perf_event.segment        = perf_segment;
-    perf_event.slots_in_use   = perf_slots_in_use;
-    perf_event.bin_full       = perf_bin_full;
-    perf_event.bin_aged       = perf_bin_aged;
-    perf_event.bin_early      = perf_bin_early;
-    perf_event.bin_aged_count = perf_bin_aged_count;
-    perf_event.terminated     = perf_terminated;
-    perf_event.term_last      = perf_term_last;
-    perf_event.enc_cycle      = perf_enc_cycle;
-    perf_event.lane           = perf_lane;
-    perf_event.tile_written   = tile_done;
-    perf_event.hinted         = perf_hinted;
-    perf_event.hint_skipped   = perf_hint_skipped;
+    perf_event.rays               = perf_rays;
+    perf_event.emitted            = perf_emitted;
+    perf_event.enc_issue          = perf_enc_issue;
+    perf_event.mlp_issue          = perf_mlp_issue;
+    perf_event.mlp_issue_proposal = perf_mlp_issue_proposal;
+    perf_event.mlp_stall          = perf_mlp_stall;
+    perf_event.composited         = perf_composited;
+    perf_event.squashed           = perf_squashed;
+    perf_event.segment            = perf_segment;
+    perf_event.slots_in_use       = perf_slots_in_use;
+    perf_event.bin_full           = perf_bin_full;
+    perf_event.bin_aged           = perf_bin_aged;
+    perf_event.bin_early          = perf_bin_early;
+    perf_event.bin_aged_count     = perf_bin_aged_count;
+    perf_event.terminated         = perf_terminated;
+    perf_event.term_last          = perf_term_last;
+    perf_event.enc_cycle          = perf_enc_cycle;
+    perf_event.lane               = perf_lane;
+    perf_event.tile_written       = tile_done;
+    perf_event.hinted             = perf_hinted;
+    perf_event.hint_skipped       = perf_hint_skipped;
   end
 
   // encoder input, one cause a cycle
@@ -642,7 +647,7 @@ module ftb_top
   // id, address, length, size, burst, lock, cache and prot
   localparam int unsigned AwRequestW = AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + 3 + 2 + 1 + 4 + 3;
   localparam int unsigned WRequestW = AXI_DATA_W + AXI_STRB_W + 1;
-  localparam int unsigned MlpReqW = TAG_W + MLP_FEAT_W;
+  localparam int unsigned MlpReqW = TAG_W + MLP_FEAT_W + 1;
 
   logic [           1:0] rst_seen_q;
   logic                  in_reset;
@@ -689,7 +694,7 @@ module ftb_top
   assign w_stall = m_axi_wvalid_o && !m_axi_wready_i;
   assign ar_stall = m_axi_arvalid_o && !m_axi_arready_i;
   assign mlp_stall = mlp_req_valid_o && !mlp_req_ready_i;
-  assign mlp_req = {mlp_req_tag_o, mlp_req_feat_o};
+  assign mlp_req = {mlp_req_tag_o, mlp_req_feat_o, mlp_req_head_o};
   assign aw_request = {
     m_axi_awid_o,
     m_axi_awaddr_o,

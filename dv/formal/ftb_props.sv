@@ -5,6 +5,7 @@ module ftb_props
 (
     input logic                       clk_i,
     input logic                       rst_sync_n,
+    input frame_cfg_t                 cfg,
     input logic                       march_sample_valid,
     input logic                       march_sample_ready,
     input sample_t                    march_sample,
@@ -13,6 +14,7 @@ module ftb_props
     input logic                       mlp_req_valid_o,
     input logic                       mlp_req_ready_i,
     input logic       [    TAG_W-1:0] mlp_req_tag_o,
+    input logic                       mlp_req_head_o,
     input logic                       mlp_rsp_valid_i,
     input logic       [    TAG_W-1:0] mlp_rsp_tag_i,
     input logic                       seg_count_valid,
@@ -42,10 +44,11 @@ module ftb_props
   logic [NUM_SLOTS-1:0][SEG_MAX-1:0]            settled_q;
   logic [NUM_SLOTS-1:0][SEG_MAX-1:0]            at_mlp_q;
   logic [NUM_SLOTS-1:0][SEG_MAX-1:0][FIX_W-1:0] t_q;
+  logic [NUM_SLOTS-1:0][SEG_MAX-1:0]            head_q;
   logic [NUM_SLOTS-1:0][  CNT_W-1:0]            count_q;
   logic [NUM_SLOTS-1:0]                         known_q;
-  logic [NUM_SLOTS-1:0][  FIX_W-1:0]            last_t_q;
-  logic [NUM_SLOTS-1:0]                         last_valid_q;
+  logic [NUM_SLOTS-1:0][1:0][FIX_W-1:0]         last_t_q;
+  logic [NUM_SLOTS-1:0][1:0]                    last_valid_q;
 
   logic                                         sample_take;
   tag_t                                         sample_tag;
@@ -57,6 +60,7 @@ module ftb_props
   logic [    CNT_W-1:0]                         handback_last;
   logic [    FIX_W-1:0]                         handback_first_t;
   logic [    FIX_W-1:0]                         handback_last_t;
+  logic                                         handback_head;
   logic [NUM_LANES-1:0]                         first_take;
   logic [NUM_SLOTS-1:0][SEG_MAX-1:0]            settle;
 
@@ -74,6 +78,7 @@ module ftb_props
   assign handback_last = handback.next_idx - 1'b1;
   assign handback_first_t = t_q[handback.slot][IDX_W'(handback_start)];
   assign handback_last_t = t_q[handback.slot][IDX_W'(handback_last)];
+  assign handback_head = head_q[handback.slot][IDX_W'(handback_start)];
 
   always_comb begin
     for (int i = 0; i < SEG_MAX; i++) begin
@@ -112,6 +117,7 @@ module ftb_props
       if (sample_take) begin
         sent_q[sample_tag.slot][sample_tag.idx] <= 1'b1;
         t_q[sample_tag.slot][sample_tag.idx]    <= march_sample.t;
+        head_q[sample_tag.slot][sample_tag.idx] <= march_sample.head;
       end
       if (mlp_req_valid_o && mlp_req_ready_i) begin
         at_mlp_q[issue_tag.slot][issue_tag.idx] <= 1'b1;
@@ -126,8 +132,8 @@ module ftb_props
       settled_q <= settled_q | settle;
       if (handback_valid) begin
         if (handback.composited != '0) begin
-          last_t_q[handback.slot]     <= handback_last_t;
-          last_valid_q[handback.slot] <= 1'b1;
+          last_t_q[handback.slot][handback_head]     <= handback_last_t;
+          last_valid_q[handback.slot][handback_head] <= 1'b1;
         end
       end
       if (seg_done_valid) begin
@@ -137,7 +143,7 @@ module ftb_props
       end
       for (int k = 0; k < NUM_LANES; k++) begin
         if (first_take[k]) begin
-          last_valid_q[march_req[k].slot] <= 1'b0;
+          last_valid_q[march_req[k].slot] <= '0;
         end
       end
     end
@@ -172,15 +178,24 @@ module ftb_props
     end
   end
 
-  // each ray's samples are composited in increasing t
+  // the head of a request is that of the sample that holds its tag
+  `FTB_ASSERT(
+      head_of_sample,
+      mlp_req_valid_o && mlp_req_ready_i |-> mlp_req_head_o == head_q[issue_tag.slot][issue_tag.idx])
+
+  // each ray's samples are composited in increasing t within each pass, and a hand-back holds
+  // the samples of one pass
   `FTB_ASSERT(composite_from_next, handback_valid |-> handback_start <= handback.next_idx)
   `FTB_ASSERT(
       composite_after_last,
-      handback_valid && handback.composited != '0 && last_valid_q[handback.slot] |-> handback_first_t > last_t_q[handback.slot])
+      handback_valid && handback.composited != '0 && last_valid_q[handback.slot][handback_head] |-> handback_first_t > last_t_q[handback.slot][handback_head])
   for (genvar i = 1; i < SEG_MAX; i++) begin : g_order
     `FTB_ASSERT(composite_increasing,
                 handback_valid && handback_range[i] && handback_range[i-1]
                 |-> t_q[handback.slot][i] > t_q[handback.slot][i-1])
+    `FTB_ASSERT(composite_one_pass,
+                handback_valid && handback_range[i] && handback_range[i-1]
+                |-> head_q[handback.slot][i] == head_q[handback.slot][i-1])
   end
 
   // cycles since each brick's bin opened, counted while it stays open
@@ -216,6 +231,7 @@ module ftb_props
   logic [NUM_SLOTS-1:0]             rt_asked_q;
   logic [NUM_SLOTS-1:0]             rt_term_q;
   logic [NUM_SLOTS-1:0]             rt_ended_q;
+  logic [NUM_SLOTS-1:0]             rt_proposal_q;
   logic [NUM_SLOTS-1:0]             rt_marching_q;
   logic [NUM_SLOTS-1:0][ CNT_W-1:0] rt_len_q;
   logic [NUM_SLOTS-1:0]             rt_end_seen_q;
@@ -250,6 +266,7 @@ module ftb_props
       rt_asked_q     <= '0;
       rt_term_q      <= '0;
       rt_ended_q     <= '0;
+      rt_proposal_q  <= '0;
       rt_marching_q  <= '0;
       rt_len_q       <= '0;
       rt_end_seen_q  <= '0;
@@ -281,6 +298,9 @@ module ftb_props
         rt_counted_q[seg_done_slot] <= 1'b0;
       end
       for (int k = 0; k < NUM_LANES; k++) begin
+        if (rt_req_take[k] && march_req[k].first) begin
+          rt_proposal_q[march_req[k].slot] <= march_req[k].proposal;
+        end
         if (rt_req_take[k]) begin
           rt_open_q[march_req[k].slot]     <= 1'b1;
           rt_marching_q[march_req[k].slot] <= 1'b1;
@@ -293,7 +313,9 @@ module ftb_props
           rt_marching_q[seg_end[k].slot]  <= 1'b0;
           rt_end_seen_q[seg_end[k].slot]  <= 1'b1;
           rt_end_count_q[seg_end[k].slot] <= seg_end[k].count;
-          if (seg_end[k].ended || seg_end[k].count == '0) begin
+          // a main segment of a ray with proposals neither ends the ray nor reports its end
+          if ((seg_end[k].ended || seg_end[k].count == '0)
+              && !(rt_proposal_q[seg_end[k].slot] && !seg_end[k].proposal)) begin
             rt_ended_q[seg_end[k].slot] <= 1'b1;
           end
         end
@@ -334,9 +356,15 @@ module ftb_props
     `FTB_ASSERT(
         req_closed,
         rt_req_take[k] |-> !rt_open_q[march_req[k].slot] && !rt_marching_q[march_req[k].slot])
+    // the main segments of the last proposal segment follow the end of the ray
     `FTB_ASSERT(req_live,
-                rt_req_take[k] |-> rt_alloc_q[march_req[k].slot] && !rt_final_q[march_req[k].slot] && !rt_term_q[march_req[k].slot] && !rt_ended_q[march_req[k].slot])
+                rt_req_take[k] |-> rt_alloc_q[march_req[k].slot] && !rt_final_q[march_req[k].slot] && !rt_term_q[march_req[k].slot] && (!rt_ended_q[march_req[k].slot] || (rt_proposal_q[march_req[k].slot] && !march_req[k].proposal)))
     `FTB_ASSERT(req_first, rt_req_take[k] |-> march_req[k].first == !rt_asked_q[march_req[k].slot])
+    `FTB_ASSERT(req_first_pass,
+                rt_req_take[k] && !march_req[k].first |-> !march_req[k].proposal || rt_proposal_q[march_req[k].slot])
+    `FTB_ASSERT(req_main_first, rt_req_take[k] && march_req[k].proposal |-> !march_req[k].main_first)
+    `FTB_ASSERT(req_first_of_frame,
+                rt_req_take[k] && march_req[k].first |-> march_req[k].proposal == cfg.proposal)
     `FTB_ASSERT(req_length,
                 rt_req_take[k] |-> march_req[k].len != '0 && 32'(march_req[k].len) <= SEG_MAX)
   end
@@ -355,9 +383,10 @@ module ftb_props
                 u_raytable.free_valid[k] |-> !rt_open_q[rt_free_slot[k]] && !rt_marching_q[rt_free_slot[k]] && !rt_counted_q[rt_free_slot[k]] && !rt_end_seen_q[rt_free_slot[k]] && !rt_held_q[rt_free_slot[k]])
   end
   `FTB_ASSERT(finalize_once, rt_fin_read |-> rt_alloc_q[rt_fin_slot] && !rt_final_q[rt_fin_slot])
+  // a ray with proposals is also finalized when T_P falls below W, which is not followed here
   `FTB_ASSERT(
       finalize_ended,
-      rt_fin_read |-> !rt_held_q[rt_fin_slot] && (rt_term_q[rt_fin_slot] || (rt_ended_q[rt_fin_slot] && !rt_open_q[rt_fin_slot])))
+      rt_fin_read |-> !rt_held_q[rt_fin_slot] && (rt_term_q[rt_fin_slot] || ((rt_ended_q[rt_fin_slot] || rt_proposal_q[rt_fin_slot]) && !rt_open_q[rt_fin_slot])))
 
 endmodule
 
