@@ -55,6 +55,7 @@ module tb_reset_x;
   logic [2:0] m_axi_arprot;
   logic [TAG_W-1:0] mlp_req_tag;
   logic [MLP_FEAT_W-1:0] mlp_req_feat;
+  logic mlp_req_head;
 
   ftb_top u_dut (
       .clk_i          (clk),
@@ -108,6 +109,7 @@ module tb_reset_x;
       .mlp_req_ready_i(mlp_req_ready),
       .mlp_req_tag_o  (mlp_req_tag),
       .mlp_req_feat_o (mlp_req_feat),
+      .mlp_req_head_o (mlp_req_head),
       .mlp_rsp_valid_i(mlp_rsp_valid),
       .mlp_rsp_tag_i  ('x),
       .mlp_rsp_data_i ('x),
