@@ -175,6 +175,52 @@ def first_points(config, hints, t_near, t_far, dt):
     return skip.astype(np.int64)
 
 
+def alphas(config, sigma, delta):
+    """1 - exp(-sigma delta), with ALPHA_FLOOR on sigma delta log2(e) in Q6.16"""
+    with np.errstate(invalid="ignore", over="ignore"):
+        alpha = np.where(np.isnan(sigma) | (sigma <= 0), 0.0, -np.expm1(-sigma * delta))
+        alpha = np.where(sigma * delta * np.log2(np.e) < config.alpha_floor * 2.0 ** -16, 0.0,
+                         alpha)
+    return np.where(np.isposinf(sigma), 1.0, alpha)
+
+
+def main_points(config, scene, owner, k, pos, dt, rays, counts=None):
+    """the occupied points the main pass samples, from float64 proposal weights, and their deltas
+
+    Interval j holds grid points j S to j S + S - 1. Its proposal sample lies on
+    its first occupied point, w = T_P alpha, and its count is 2^m for the
+    largest m up to P with w >= WMIN 2^-16 2^m, or 0 below WMIN 2^-16.
+    """
+    size = 1 << config.p
+    largest = (2.0 ** 24 - 1) * 2.0 ** -19
+    number = k // size
+    new = np.ones(len(k), dtype=bool)
+    new[1:] = (owner[1:] != owner[:-1]) | (number[1:] != number[:-1])
+    anchor = np.nonzero(new)[0]
+    sigma = mlp.evaluate_float(encode(config, scene, pos[:, anchor]), mlp.PROPOSAL)[:, 0]
+    alpha = alphas(config, sigma, min(size * dt, largest))
+    weight = np.zeros(len(anchor))
+    trans = np.ones(rays)
+    a_owner = owner[anchor]
+    rank = np.arange(len(anchor)) - np.searchsorted(a_owner, a_owner)
+    for m in range(int(rank.max(initial=-1)) + 1):
+        index = np.nonzero(rank == m)[0]
+        weight[index] = trans[a_owner[index]] * alpha[index]
+        trans[a_owner[index]] *= 1.0 - alpha[index]
+    floor = config.wmin * 2.0 ** -16
+    code = np.zeros(len(anchor), dtype=np.int64)
+    for m in range(config.p + 1):
+        code = np.where(weight >= floor * 2.0 ** m, m + 1, code)
+    spacing = np.where(code > 0, size >> np.maximum(code - 1, 0), 0)
+    of_point = np.cumsum(new) - 1
+    step = spacing[of_point]
+    chosen = (step > 0) & ((k - k[anchor][of_point]) % np.maximum(step, 1) == 0)
+    if counts is not None:
+        counts["codes"] = code
+        counts["intervals"] = len(anchor)
+    return np.nonzero(chosen)[0], np.minimum(step[chosen] * dt, largest)
+
+
 def render(config, scene, chunk=1 << 16, prev_surface=None, counts=None):
     """float64 RGBA in [0, 1] and depth per pixel, in raster order
 
@@ -193,6 +239,8 @@ def render(config, scene, chunk=1 << 16, prev_surface=None, counts=None):
         hints = surface_hints(config, prev_surface, blocks)[hit_index]
         skip = np.minimum(first_points(config, hints, t_near[hit_index], t_far[hit_index], dt),
                           points - 1)
+    size = 1 << config.p if config.proposal else 1
+    skip = skip - skip % size
     if counts is not None:
         counts["hinted"] = int(np.count_nonzero(skip))
         counts["hint_skipped"] = int(skip.sum())
@@ -205,7 +253,11 @@ def render(config, scene, chunk=1 << 16, prev_surface=None, counts=None):
     pos = np.clip(pos, 0.0, 1.0 - 2.0 ** -24)
     cell = np.minimum((pos * 64).astype(np.int64), 63)
     keep = np.nonzero(fine[cell[0], cell[1], cell[2]])[0]
-    owner, t, pos = owner[keep], t[keep], pos[:, keep]
+    owner, k, t, pos = owner[keep], k[keep], t[keep], pos[:, keep]
+    delta = np.full(len(t), dt)
+    if config.proposal:
+        chosen, delta = main_points(config, scene, owner, k, pos, dt, len(hit_index), counts)
+        owner, t, pos = owner[chosen], t[chosen], pos[:, chosen]
     count = np.bincount(owner, minlength=len(hit_index))
     offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
 
@@ -214,12 +266,7 @@ def render(config, scene, chunk=1 << 16, prev_surface=None, counts=None):
         stop = min(len(t), start + chunk)
         result[start:stop] = mlp.evaluate_float(encode(config, scene, pos[:, start:stop]))
 
-    sigma = result[:, 0]
-    with np.errstate(invalid="ignore", over="ignore"):
-        alpha = np.where(np.isnan(sigma) | (sigma <= 0), 0.0, -np.expm1(-sigma * dt))
-        # ALPHA_FLOOR compares sigma delta log2(e) in Q6.16
-        alpha = np.where(sigma * dt * np.log2(np.e) < config.alpha_floor * 2.0 ** -16, 0.0, alpha)
-    alpha = np.where(np.isposinf(sigma), 1.0, alpha)
+    alpha = alphas(config, result[:, 0], delta)
     colors = np.clip(np.nan_to_num(result[:, 1:4], nan=0.0, posinf=1.0, neginf=0.0), 0.0, 1.0)
 
     rays = len(hit_index)

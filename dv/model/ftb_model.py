@@ -57,7 +57,7 @@ LEVEL_FP16_MASK = 0x10FFF
 
 # offset: name, access, reset, mask, shadowed
 REGISTERS = {
-    0x000: ("ID", RO, 0x46544204, 0xFFFFFFFF, False),
+    0x000: ("ID", RO, 0x46544205, 0xFFFFFFFF, False),
     0x004: ("CTRL", WO, 0, 0x3, False),
     0x008: ("STATUS", RO, 0x8, 0x7F, False),
     0x00C: ("IRQ_STATUS", W1C, 0, 0xFFFF, False),
@@ -84,7 +84,7 @@ REGISTERS = {
     0x090: ("BG_RG", RW, 0, 0xFFFFFFFF, True),
     0x094: ("BG_B", RW, 0, 0xFFFF, True),
     0x098: ("SEG_TABLE1", RW, 0x86428318, 0xFFFFFFFF, True),
-    0x09C: ("CONTACT", RW, 0x7, 0xF, True),
+    0x09C: ("CONTACT", RW, 0x7, 0xFFFF007F, True),
     0x0A0: ("HASH_K0", RW, 0x00000001, 0xFFFFFFFF, True),
     0x0A4: ("HASH_K1", RW, 0x9E3779B1, 0xFFFFFFFF, True),
     0x0A8: ("HASH_K2", RW, 0x30025795, 0xFFFFFFFF, True),
@@ -93,7 +93,7 @@ REGISTERS = {
     0x0B4: ("FOV_GAZE", RW, 0, 0xFFFFFFFF, True),
     0x0B8: ("FOV_RADII", RW, 0, 0xFFFFFFFF, True),
     0x0BC: ("PREV_HINT_BASE_HI", RW, 0, 0xFF, True),
-    0x180: ("DQ_CTRL", RW, 0, 0x7, False),
+    0x180: ("DQ_CTRL", RW, 0, 0xF, False),
     0x184: ("DQ_BASE_LO", RW, 0, 0xFFFFFF00, False),
     0x188: ("DQ_BASE_HI", RW, 0, 0xFF, False),
     0x18C: ("DQ_SIZE", RW, 0, 0xFF, False),
@@ -105,7 +105,7 @@ PERF_NAMES = ["CYCLES", "RAYS", "EMITTED", "ISSUED", "COMPOSITED", "SQUASHED", "
               "ENC_WINDOW", "MLP_STALL", "SEGMENTS", "SLOT_CYCLES", "SLOTS_PEAK", "BINS_FULL",
               "BINS_AGED", "BIN_PEAK", "TERMINATED", "TERM_LAST", "ENC_KILL", "ENC_HELD",
               "ENC_GAP", "ENC_OPEN", "ENC_EMPTY", "TILES", "BINS_EARLY", "HINTED",
-              "HINT_SKIPPED"]
+              "HINT_SKIPPED", "PROPOSAL", "MAIN"]
 LANE_NAMES = ["ISSUE", "CREDIT", "NO_ELIGIBLE", "NO_THREAD", "POINTS", "SKIPS"]
 LANES = 4
 for _i, _name in enumerate(PERF_NAMES):
@@ -135,6 +135,13 @@ IRQ_ERR_SCALE = 1 << 13
 IRQ_ERR_HINT_OVERLAP = 1 << 14
 IRQ_ERR_HINT_READ = 1 << 15
 
+# CONTACT fields
+CONTACT_PROPOSAL = 1 << 4
+CONTACT_P_SHIFT = 5
+CONTACT_WMIN_SHIFT = 16
+# the bits of CONTACT that descriptors below version 4 read
+CONTACT_BASE_MASK = 0xF
+
 # HINT_CTRL and HINT_STATUS fields
 HINT_READ = 1 << 0
 HINT_WRITE = 1 << 1
@@ -149,6 +156,8 @@ DESC_VERSION_BASE = 0
 DESC_VERSION_FOV = 1
 DESC_VERSION_INT8 = 2
 DESC_VERSION_HINT = 3
+DESC_VERSION_PROPOSAL = 4
+DESC_VERSION_LAST = 7
 DESC_FLAG_SCENE_LOAD = 1 << 1
 DESC_FLAG_LATE_GAZE = 1 << 2
 
@@ -280,7 +289,7 @@ class Registers:
         The registers give FOV_GAZE and FOV_RADII for LATE_GAZE, as they
         stand in the accept cycle.
         """
-        version = (self.values[0x180] >> DQ_FORMAT_SHIFT) & 3
+        version = (self.values[0x180] >> DQ_FORMAT_SHIFT) & 7
         return descriptor_config(words, version, self.values)
 
 
@@ -302,14 +311,15 @@ def descriptor_config(words, version, live):
     does not read are ignored, so below version 3 the hint registers keep
     their reset values.
     """
-    if version not in (DESC_VERSION_BASE, DESC_VERSION_FOV, DESC_VERSION_INT8,
-                       DESC_VERSION_HINT):
+    if not DESC_VERSION_BASE <= version <= DESC_VERSION_LAST:
         raise ValueError(f"descriptor version {version}")
     values = {offset: spec[2] for offset, spec in REGISTERS.items()}
     for word in DESC_ADDRESS_WORDS:
         values[4 * word] = words[word]
     for word in DESC_ADDRESS_HIGH_WORDS + DESC_REGISTER_WORDS:
         values[4 * word] = words[word] & REGISTERS[4 * word][3]
+    if version < DESC_VERSION_PROPOSAL:
+        values[0x09C] &= CONTACT_BASE_MASK
     values[0x0B0] = values[0x0B4] = values[0x0B8] = 0
     if version >= DESC_VERSION_FOV:
         for word in DESC_FOV_WORDS:
@@ -353,6 +363,9 @@ class FrameConfig:
         table = v[0x084] | (v[0x098] << 32)
         self.seg_table = [(table >> (4 * k)) & 0xF for k in range(16)]
         self.contact = v[0x09C] & 0xF
+        self.proposal = bool(v[0x09C] & CONTACT_PROPOSAL)
+        self.p = (v[0x09C] >> CONTACT_P_SHIFT) & 3
+        self.wmin = (v[0x09C] >> CONTACT_WMIN_SHIFT) & 0xFFFF
         self.t_thresh = v[0x088]
         self.depth_scale = v[0x08C]
         self.bg = [v[0x090] & 0xFFFF, v[0x090] >> 16, v[0x094] & 0xFFFF]
@@ -925,7 +938,7 @@ def encode(config, scene, pos):
     return out
 
 
-def shade(config, scene, pos, chunk=1 << 15):
+def shade(config, scene, pos, chunk=1 << 15, head=mlp.MAIN):
     """features and MLP results of (3, N) positions"""
     n = pos.shape[1]
     result = np.empty((n, 4), dtype=np.int64)
@@ -933,17 +946,19 @@ def shade(config, scene, pos, chunk=1 << 15):
     for start in range(0, n, chunk):
         stop = min(n, start + chunk)
         features[start:stop] = encode(config, scene, pos[:, start:stop])
-        result[start:stop] = mlp.evaluate_array(features[start:stop])
+        result[start:stop] = mlp.evaluate_array(features[start:stop], head)
     return features, result
 
 
-def composite(config, scene, samples, window=16, shader=None):
+def composite(config, scene, samples, window=16, shader=None, tables=None):
     """accumulators of every hit ray, composited in index order up to termination
 
     Samples are shaded a window of indices at a time and only while their ray
     is live, so the samples behind a termination are never shaded (their
     result rows hold -1). shader, when given, maps sample indices to features
-    and results in place of the encoder and the MLP.
+    and results in place of the encoder and the MLP. tables, when given, holds
+    the transmittance tables of several deltas, and samples["table"] the row of
+    each sample.
     """
     if shader is None:
         def shader(index):
@@ -951,7 +966,9 @@ def composite(config, scene, samples, window=16, shader=None):
     count, offset = samples["count"], samples["offset"]
     rays = len(count)
     total = len(samples["t"])
-    a_table = _transmittance_table(config.dt, config.alpha_floor)
+    if tables is None:
+        tables = _transmittance_table(config.dt, config.alpha_floor)[None, :]
+    row = samples.get("table", 0)
     t = samples["t"]
     trans = np.full(rays, ONE, dtype=np.int64)
     front = np.zeros(rays, dtype=np.int64)
@@ -977,7 +994,7 @@ def composite(config, scene, samples, window=16, shader=None):
             if not len(live):
                 break
             index = offset[live] + k
-            a = a_table[result[index, 0]]
+            a = tables[row if np.isscalar(row) else row[index], result[index, 0]]
             opening = (a < ONE) & ~found[live]
             front[live[opening]] = t[index[opening]] >> HINT_T_LSB
             found[live[opening]] = True
@@ -1045,6 +1062,250 @@ def segments(config, samples, acc):
     return histogram, where
 
 
+# proposal pass
+
+def proposal_delta(config, spacing):
+    """delta of a sample spacing grid points apart, saturated to 24 bits"""
+    return min(spacing * config.dt, T_MAX)
+
+
+def interval_codes(config, w):
+    """code of proposal weights: 0 below W, else m + 1 for the largest m with w >= W 2^m"""
+    w = np.asarray(w, dtype=np.int64)
+    limit = config.wmin << 7
+    code = np.zeros_like(w)
+    for m in range(config.p + 1):
+        code = np.where(w >= limit << m, m + 1, code)
+    return code
+
+
+def band_of(trans):
+    return int(trans < 0x600000) + int(trans < 0x400000) + int(trans < 0x200000)
+
+
+def intervals(config, samples):
+    """occupied intervals of every hit ray: the anchor's sample index and the contact rule"""
+    owner, k = samples["owner"], samples["k"]
+    number = k >> config.p
+    new = np.ones(len(k), dtype=bool)
+    new[1:] = (owner[1:] != owner[:-1]) | (number[1:] != number[:-1])
+    anchor = np.nonzero(new)[0]
+    a_owner, a_number = owner[anchor], number[anchor]
+    # the first occupied interval of a ray is a contact interval whether or not it is
+    # the ray's first interval, since every interval in front of it is empty
+    contact = np.ones(len(anchor), dtype=bool)
+    contact[1:] = (a_owner[1:] != a_owner[:-1]) | (a_number[1:] != a_number[:-1] + 1)
+    count = np.bincount(a_owner, minlength=len(samples["count"])).astype(np.int64)
+    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
+    return {"anchor": anchor, "owner": a_owner, "number": a_number, "contact": contact,
+            "count": count, "offset": offset, "of_sample": np.cumsum(new) - 1}
+
+
+def proposal_weights(config, scene, samples, cut):
+    """proposal sigma, alpha, w, T_P after each sample and codes of every occupied interval"""
+    anchor = cut["anchor"]
+    _features, result = shade(config, scene, samples["pos"][:, anchor], head=mlp.PROPOSAL)
+    a_table = _transmittance_table(proposal_delta(config, 1 << config.p), config.alpha_floor)
+    a = a_table[result[:, 0]]
+    alpha = ONE - a
+    count, offset = cut["count"], cut["offset"]
+    trans = np.full(len(count), ONE, dtype=np.int64)
+    w = np.zeros(len(anchor), dtype=np.int64)
+    trans_after = np.zeros(len(anchor), dtype=np.int64)
+    for m in range(int(count.max(initial=0))):
+        live = np.nonzero(count > m)[0]
+        index = offset[live] + m
+        w[index] = (trans[live] * alpha[index]) >> 23
+        trans[live] = (trans[live] * a[index]) >> 23
+        trans_after[index] = trans[live]
+    return {"sigma": result[:, 0], "alpha": alpha, "w": w, "trans_after": trans_after,
+            "code": interval_codes(config, w)}
+
+
+def proposal_segments(config, cut, weights):
+    """the proposal segments of every ray up to the one that ends the ray or leaves T_P below W
+
+    Every anchor gets the number of its segment and the count of anchors up to
+    the end of that segment; a ray's taken anchors stop at its last segment.
+    """
+    table = [config.segment_length(k) for k in range(16)]
+    limit = config.wmin << 7
+    contact = cut["contact"].tolist()
+    trans_after = weights["trans_after"].tolist()
+    count, offset = cut["count"].tolist(), cut["offset"].tolist()
+    number = np.zeros(len(contact), dtype=np.int64)
+    segment_end = np.zeros(len(contact), dtype=np.int64)
+    taken = np.zeros(len(count), dtype=np.int64)
+    lengths = []
+    for ray, (total, base) in enumerate(zip(count, offset)):
+        consumed, band, since, own = 0, 0, 3, []
+        while True:
+            n = min(table[4 * band + since], total - consumed)
+            seen = any(contact[base + consumed:base + consumed + n])
+            number[base + consumed:base + consumed + n] = len(own)
+            segment_end[base + consumed:base + consumed + n] = consumed + n
+            own.append(n)
+            consumed += n
+            if n == 0 or consumed == total:
+                break
+            trans = trans_after[base + consumed - 1]
+            if trans < limit:
+                break
+            band = band_of(trans)
+            since = 0 if seen else min(since + 1, 3)
+        taken[ray] = consumed
+        lengths.append(own)
+    return {"number": number, "segment_end": segment_end, "taken": taken, "lengths": lengths}
+
+
+def main_samples(config, samples, cut, weights, taken):
+    """the occupied grid points the main pass samples, in the intervals of the taken segments"""
+    size = 1 << config.p
+    code = weights["code"]
+    spacing = np.where(code > 0, size >> np.maximum(code - 1, 0), 0)
+    of_sample = cut["of_sample"]
+    rank = np.arange(len(cut["anchor"])) - cut["offset"][cut["owner"]]
+    in_taken = rank < taken[cut["owner"]]
+    step = spacing[of_sample]
+    first = samples["k"][cut["anchor"]][of_sample]
+    keep = (step > 0) & in_taken[of_sample] & ((samples["k"] - first) % np.maximum(step, 1) == 0)
+    index = np.nonzero(keep)[0]
+    owner = samples["owner"][index]
+    count = np.bincount(owner, minlength=len(samples["count"])).astype(np.int64)
+    offset = np.concatenate([[0], np.cumsum(count)[:-1]]).astype(np.int64)
+    anchor_of = of_sample[index]
+    is_anchor = samples["k"][index] == samples["k"][cut["anchor"]][anchor_of]
+    return {"index": index, "owner": owner, "k": samples["k"][index], "t": samples["t"][index],
+            "pos": samples["pos"][:, index], "count": count, "offset": offset,
+            "anchor_of": anchor_of, "step": step[index],
+            "table": np.log2(np.maximum(step[index], 1)).astype(np.int64),
+            "contact": is_anchor & cut["contact"][anchor_of]}
+
+
+def main_segments(config, samples, cut, segments_of, main, acc):
+    """segment counts of both passes in the idealized run, as segments() gives them, and
+    the segments of every ray
+
+    A main segment closes at its length, early by CONTACT, or when the main
+    samples of its proposal segment are done. After a termination no further
+    segment of either pass is taken.
+    """
+    size = 1 << config.p
+    table = [config.segment_length(k) for k in range(16)]
+    histogram = np.zeros(9, dtype=np.int64)
+    proposal_histogram = np.zeros(9, dtype=np.int64)
+    where = {"term_first": 0, "term_middle": 0, "term_last": 0}
+    per_ray = np.zeros(len(segments_of["lengths"]), dtype=np.int64)
+    number = segments_of["number"].tolist()
+    anchor_of = main["anchor_of"].tolist()
+    contact = main["contact"].tolist()
+    k = main["k"].tolist()
+    step = main["step"].tolist()
+    trans_after = acc["trans_after"].tolist()
+    points = samples["points"].tolist()
+    interval = cut["number"].tolist()
+    for ray, lengths in enumerate(segments_of["lengths"]):
+        base, total = int(main["offset"][ray]), int(main["count"][ray])
+        terminated = bool(acc["terminated"][ray])
+        last_used = base + int(acc["used"][ray]) - 1
+        band, since = 0, 3
+        s = base
+        stop = False
+        for q, n_proposal in enumerate(lengths):
+            proposal_histogram[n_proposal] += 1
+            end = s
+            while end < base + total and number[anchor_of[end]] == q:
+                end += 1
+            while s < end:
+                cap = table[4 * band + since]
+                n, seen = 0, False
+                while s + n < end and n < cap:
+                    if contact[s + n] and not seen:
+                        seen = True
+                        if config.contact:
+                            cap = min(cap, n + config.contact)
+                    n += 1
+                if terminated and s <= last_used < s + n:
+                    position = last_used - s
+                    if position == n - 1:
+                        where["term_last"] += 1
+                    elif position == 0:
+                        where["term_first"] += 1
+                    else:
+                        where["term_middle"] += 1
+                    histogram[position + 1] += 1
+                    per_ray[ray] += 1
+                    stop = True
+                    break
+                histogram[n] += 1
+                per_ray[ray] += 1
+                s += n
+                band = band_of(trans_after[s - 1]) if s > base else 0
+                since = 0 if seen else min(since + 1, 3)
+                last = s - 1
+                bound = min(size * (interval[anchor_of[last]] + 1), points[ray])
+                if s == end and n == cap and k[last] + step[last] < bound:
+                    # unoccupied grid points of the interval are left to test
+                    histogram[0] += 1
+                    per_ray[ray] += 1
+                    band = band_of(trans_after[s - 1])
+                    since = min(since + 1, 3)
+            if stop:
+                break
+        per_ray[ray] += len(lengths)
+    return histogram, proposal_histogram, where, per_ray
+
+
+def proposal_pass(config, scene, samples):
+    """accumulators and counts of every hit ray with the proposal pass"""
+    cut = intervals(config, samples)
+    weights = proposal_weights(config, scene, samples, cut)
+    segments_of = proposal_segments(config, cut, weights)
+    main = main_samples(config, samples, cut, weights, segments_of["taken"])
+    deltas = [proposal_delta(config, 1 << r) for r in range(4)]
+    tables = np.stack([_transmittance_table(delta, config.alpha_floor) for delta in deltas])
+    acc = composite(config, scene, main, tables=tables)
+
+    # a termination ends the ray within the proposal segment of its sample
+    taken = segments_of["taken"].copy()
+    for ray in np.nonzero(acc["terminated"])[0]:
+        last = main["offset"][ray] + acc["used"][ray] - 1
+        taken[ray] = segments_of["segment_end"][main["anchor_of"][last]]
+    segments_of["taken"] = taken
+    segments_of["lengths"] = [trim(lengths, int(t)) for lengths, t in
+                              zip(segments_of["lengths"], taken)]
+    rank = np.arange(len(cut["anchor"])) - cut["offset"][cut["owner"]]
+    in_taken = rank < taken[cut["owner"]]
+
+    if config.wmin:
+        acc["found"] = np.zeros(len(taken), dtype=bool)
+        acc["front"] = np.zeros(len(taken), dtype=np.int64)
+        opening = np.nonzero(in_taken & (weights["alpha"] != 0))[0]
+        rays, first = np.unique(cut["owner"][opening], return_index=True)
+        acc["found"][rays] = True
+        acc["front"][rays] = samples["t"][cut["anchor"][opening[first]]] >> HINT_T_LSB
+
+    histogram, proposal_histogram, where, ray_segments = main_segments(
+        config, samples, cut, segments_of, main, acc)
+    emitted_main = int(np.count_nonzero(in_taken[main["anchor_of"]]))
+    detail = {"cut": cut, "weights": weights, "segments": segments_of, "main": main,
+              "in_taken": in_taken, "ray_segments": ray_segments}
+    counts = {"proposal": int(taken.sum()), "main_bound": emitted_main,
+              "histogram": histogram, "proposal_histogram": proposal_histogram, "where": where}
+    return acc, counts, detail
+
+
+def trim(lengths, taken):
+    """the proposal segments that hold the first taken anchors"""
+    out, total = [], 0
+    for n in lengths:
+        if total >= taken and out:
+            break
+        out.append(n)
+        total += n
+    return out
+
+
 def finalize(config, trans, color, depth):
     bgq = [min(b, 0x8000) << 8 for b in config.bg]
     channels = []
@@ -1094,9 +1355,22 @@ def render(config, scene, keep=False, prev_surface=None, read_errors=()):
     hit_index = np.nonzero(rays["hit"])[0]
     first_point, _start = start_points(config, hints[hit_index], rays["t_near"][hit_index],
                                        rays["t_far"][hit_index])
+    if config.proposal:
+        first_point = first_point & ~((1 << config.p) - 1)
     samples = march(config, scene, rays, first_point)
-    acc = composite(config, scene, samples)
-    histogram, where = segments(config, samples, acc)
+    if config.proposal:
+        acc, passes, detail = proposal_pass(config, scene, samples)
+        histogram, where = passes["histogram"], passes["where"]
+        proposal_histogram = passes["proposal_histogram"]
+        proposal = passes["proposal"]
+        bound = proposal + passes["main_bound"]
+    else:
+        acc = composite(config, scene, samples)
+        histogram, where = segments(config, samples, acc)
+        proposal_histogram = np.zeros(9, dtype=np.int64)
+        proposal = 0
+        bound = int(samples["count"].sum())
+        detail = None
 
     # finalize once per block, then fill its pixels
     count = len(rays["hit"])
@@ -1114,7 +1388,8 @@ def render(config, scene, keep=False, prev_surface=None, read_errors=()):
     pixel_hint = block_front[source]
 
     walk = walk_counts(config)
-    composited = int(acc["used"].sum())
+    main = int(acc["used"].sum())
+    composited = proposal + main
     counts = {
         "rays": count,
         "hits": int(len(hit_index)),
@@ -1124,16 +1399,23 @@ def render(config, scene, keep=False, prev_surface=None, read_errors=()):
         "tiles": walk["tiles"],
         "composited": composited,
         "terminated": int(acc["terminated"].sum()),
-        "occupied": int(samples["count"].sum()),
+        "occupied": bound,
         "grid_points": int(samples["walked"].sum()),
         "emitted": composited,
         "squashed": 0,
-        "segments": int(histogram.sum()),
+        "segments": int(histogram.sum() + proposal_histogram.sum()),
         "segment_samples": {str(n): int(histogram[n]) for n in range(9) if histogram[n]},
         **where,
+        "proposal": proposal,
+        "main": main,
+        "issued": composited,
         "hinted": int(np.count_nonzero(first_point)),
         "hint_skipped": int(first_point.sum()),
     }
+    if config.proposal:
+        counts["proposal_segments"] = int(proposal_histogram.sum())
+        counts["proposal_segment_samples"] = {str(n): int(proposal_histogram[n]) for n in range(9)
+                                              if proposal_histogram[n]}
     frame = Frame(config, rgba, out_depth, counts)
     frame.hint = pixel_hint
     frame.ray_hints = hints
@@ -1142,6 +1424,7 @@ def render(config, scene, keep=False, prev_surface=None, read_errors=()):
         frame.rays, frame.samples = rays, samples
         frame.features, frame.result = acc["features"], acc["result"]
         frame.acc = acc
+        frame.proposal = detail
         frame.trans, frame.color_acc, frame.depth_acc = (block_trans[source], block_color[source],
                                                          block_depth[source])
     return frame

@@ -12,7 +12,7 @@ import scene  # noqa: E402
 
 
 COUNT_FILE_KEYS = ("rays", "hits", "composited", "terminated", "occupied", "segments", "term_last",
-                   "tiles", "hinted", "hint_skipped")
+                   "tiles", "hinted", "hint_skipped", "proposal", "main")
 
 
 def beats(data):

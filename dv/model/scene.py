@@ -628,6 +628,125 @@ for _name, (_case, _gaze, _radii) in FOVEATION.items():
     CASES[_name] = foveated(_case, _gaze, _radii, 0 if _name.endswith("_off") else 1)
 
 
+# proposal pass
+
+CONTACT_RESET = 0x7
+PROPOSAL_ON = 1 << 4
+
+
+def contact_word(p, wmin, contact=CONTACT_RESET):
+    return contact | PROPOSAL_ON | (p << 5) | (wmin << 16)
+
+
+def own_contact(regs):
+    """the CONTACT value a case writes, or its reset value"""
+    values = [value for name, value in regs if name == "CONTACT"]
+    return values[-1] & 0xF if values else CONTACT_RESET
+
+
+def with_proposal(case, p, wmin, extra=()):
+    def build_case(rng):
+        image, regs = case(rng)
+        return image, regs + list(extra) + [("CONTACT", contact_word(p, wmin, own_contact(regs)))]
+    return build_case
+
+
+def case_soft(rng):
+    return soft_medium_image(rng), soft_medium_registers()
+
+
+# thin sheets one fine cell thick across the view, at a grid spacing of 3/4 of a
+# cell, so that each sheet holds one or two grid points of a ray and their place in
+# an interval changes from sheet to sheet and across the image
+SHEET_CELLS = tuple(10 + 7 * i for i in range(8))
+SHEET_DT = 0x1800
+SHEET_SIGMA = 9.0
+
+
+def sheet_cells(layers=SHEET_CELLS):
+    cells = np.zeros((64, 64, 64), dtype=bool)
+    for z in layers:
+        cells[:, :, z] = True
+    # an occupied cell at the origin takes the box, and so grid point 0, to z = 0
+    cells[0, 0, 0] = True
+    return cells
+
+
+def case_sheets(rng, layers=SHEET_CELLS):
+    levels = effective_levels(reset_levels())
+    field = Field([((0.3, 0.4, 0.5), 0.5, 0.7, -0.2), ((0.7, 0.6, 0.5), 0.5, -0.5, 0.6)])
+    image = scene_image(field, levels, HASH_RESET, rng, sigma=SHEET_SIGMA,
+                        cells=sheet_cells(layers))
+    regs = base_registers()
+    regs += camera_registers(2, 2, (0.5, 0.5, -0.05), (0.5, 0.5, 1.0), 0.2)
+    regs += [("DT", SHEET_DT), ("DEPTH_SCALE", 0x1000)]
+    regs += bg_registers(0x0CCD, 0x0CCD, 0x1999)
+    return image, regs + level_registers(reset_levels())
+
+
+def case_dt_saturated(rng):
+    # S dt reaches 2^24 at P = 3, so the proposal delta saturates at 2^24 - 1; every ray
+    # has grid point 0 only, which a sheet on the entry face of the box holds
+    image, regs = case_sheets(rng, (0,) + SHEET_CELLS)
+    return image, regs + [("DT", 0x200000)]
+
+
+def proposal_control(value):
+    """level 15 feature 1 at value below x = 0.5, where the proposal head gives +inf or NaN"""
+    def control(vertices):
+        x = vertices[:, 0]
+        return np.zeros(len(vertices)), np.where(x <= 1, value, 0.0)
+    return control
+
+
+def case_proposal_inf(rng):
+    return constant_ball(rng, control=proposal_control(700.0))
+
+
+def case_proposal_nan(rng):
+    return constant_ball(rng, control=proposal_control(-700.0))
+
+
+def case_proposal_term(rng):
+    # segments of eight: a ray terminates at its fourth main sample, inside its first
+    # proposal segment, with occupied intervals left
+    image, regs = constant_ball(rng)
+    return image, regs + [("SEG_TABLE0", 0x88888888), ("SEG_TABLE1", 0x88888888),
+                          ("CONTACT", 0), ("T_THRESH", 0x060000)]
+
+
+# P, WMIN of the three settings whose figures are printed
+PROPOSAL_SETTINGS = {"a": (1, 0x0400), "b": (2, 0x0100), "c": (3, 0x0040)}
+
+for _p in range(4):
+    CASES[f"proposal_content_w0_p{_p}"] = with_proposal(case_content, _p, 0)
+    CASES[f"proposal_soft_w0_p{_p}"] = with_proposal(case_soft, _p, 0)
+    CASES[f"proposal_sheets_p{_p}"] = with_proposal(case_sheets, _p, 0x0100)
+for _key, (_p, _wmin) in PROPOSAL_SETTINGS.items():
+    CASES[f"proposal_content_{_key}"] = with_proposal(case_content, _p, _wmin)
+    CASES[f"proposal_soft_{_key}"] = with_proposal(case_soft, _p, _wmin)
+CASES.update({
+    "proposal_small_b": with_proposal(case_small, 2, 0x0100),
+    "proposal_sheets_w0": with_proposal(case_sheets, 2, 0),
+    # main segments of one sample, so that many end on the last occupied grid point of
+    # an interval with grid points left to test, and the next one has n = 0
+    "proposal_sheets_n0": with_proposal(case_sheets, 3, 0x0100,
+                                        (("SEG_TABLE0", 0x11111111), ("SEG_TABLE1", 0x11111111))),
+    "proposal_wmax_p0": with_proposal(case_small, 0, 0xFFFF),
+    "proposal_wmax_p3": with_proposal(case_small, 3, 0xFFFF),
+    "proposal_soft_wmax": with_proposal(case_soft, 0, 0xFFFF),
+    "proposal_onebrick": with_proposal(case_onebrick, 2, 0x0100),
+    "proposal_dt_sat": with_proposal(case_dt_saturated, 3, 0x0100),
+    "proposal_dt_sat_wmax": with_proposal(case_dt_saturated, 3, 0xFFFF),
+    "proposal_inf": with_proposal(case_proposal_inf, 2, 0x0100),
+    "proposal_nan": with_proposal(case_proposal_nan, 2, 0x0100),
+    "proposal_term": with_proposal(case_proposal_term, 1, 0x0100),
+    "proposal_stop": with_proposal(constant_ball, 0, 0x2000,
+                               (("SEG_TABLE0", 0x88888888), ("SEG_TABLE1", 0x88888888),
+                                ("T_THRESH", 0))),
+})
+
+
 # cases that take their own seed: the content scene drawn a second time
 CASE_SEEDS = {"content_b": 61027}
 
@@ -947,7 +1066,26 @@ def seq_content(rng):
     return Sequence(image, sequence(regs, 2))
 
 
+def proposal_sequence(p, wmin, count=10):
+    def build_sequence(rng):
+        regs = soft_medium_registers() + [("CONTACT", contact_word(p, wmin))]
+        return Sequence(soft_medium_image(rng), sequence(regs, count))
+    return build_sequence
+
+
+def seq_after_termination(rng):
+    # rays of every slot terminate in frame 0, and frame 1 renders with proposals on
+    image, regs = case_term_first(rng)
+    off = [("HINT_CTRL", hint_ctrl(read=False, write=False))]
+    frames = [regs + off + hint_surfaces(0),
+              [("CONTACT", contact_word(1, 0x0100, 0))] + off + hint_surfaces(1)]
+    return Sequence(image, frames)
+
+
 SEQUENCES = {
+    "proposal_hint_soft": proposal_sequence(2, 0x0100),
+    "proposal_hint_soft_w0": proposal_sequence(2, 0),
+    "proposal_after_term": seq_after_termination,
     "hint_content": seq_content,
     "hint_static": static_sequence(),
     "hint_static_floor": static_sequence(floor=0x1000),

@@ -814,20 +814,20 @@ def frame_rays(config, scene_image):
 class RegisterTest(unittest.TestCase):
     def test_reset_and_access(self):
         registers = ftb_model.Registers()
-        self.assertEqual(registers.read(0x000), (0x46544204, False))
+        self.assertEqual(registers.read(0x000), (0x46544205, False))
         self.assertEqual(registers.read(0x0C4), (22 | (1 << 16) | (0x3C00 << 17), False))
         self.assertEqual(registers.read(0x0C8), (30 | (0x3C00 << 17), False))
         self.assertEqual(registers.read(0x064), (0x400000, False))
         self.assertEqual(registers.read(0x084), (0x13578882, False))
         self.assertEqual(registers.read(0x098), (0x86428318, False))
         self.assertEqual(registers.read(0x09C), (0x7, False))
-        for offset in list(range(0x100, 0x168, 4)) + [0x200 + 0x20 * k + 4 * i
+        for offset in list(range(0x100, 0x170, 4)) + [0x200 + 0x20 * k + 4 * i
                                                          for k in range(4) for i in range(6)]:
             self.assertEqual(registers.read(offset), (0, False))
             self.assertTrue(registers.write(offset, 1))
         self.assertEqual(ftb_model.OFFSETS["PERF_BINS_EARLY"], 0x15C)
         self.assertEqual(ftb_model.OFFSETS["PERF_HINT_SKIPPED"], 0x164)
-        for offset in (0x168, 0x218, 0x21C, 0x280, 0x19C, 0x1A0):
+        for offset in (0x170, 0x218, 0x21C, 0x280, 0x19C, 0x1A0):
             self.assertEqual(registers.read(offset), (0, True), hex(offset))
         self.assertTrue(registers.write(0x000, 1))
         self.assertTrue(registers.write(0x022, 1))
@@ -841,7 +841,7 @@ class RegisterTest(unittest.TestCase):
         self.assertFalse(registers.write(0x010, 0xFFFFFFFF))
         self.assertEqual(registers.read(0x010)[0], 0xFFFF)
         self.assertFalse(registers.write(0x09C, 0xFFFFFFFF))
-        self.assertEqual(registers.read(0x09C)[0], 0xF)
+        self.assertEqual(registers.read(0x09C)[0], 0xFFFF007F)
         self.assertFalse(registers.write(0x004, 1))
         self.assertEqual(registers.read(0x004), (0, False))
 
@@ -866,7 +866,7 @@ class RegisterTest(unittest.TestCase):
         registers.write(0x194, 0x12)
         registers.write(0x190, 0x12)
         self.assertFalse(registers.write(0x180, 0xFB))
-        self.assertEqual(registers.read(0x180)[0], 3)
+        self.assertEqual(registers.read(0x180)[0], 0xB)
         for offset in ftb_model.QUEUE_LOCKED:
             before = registers.read(offset)[0]
             self.assertTrue(registers.write(offset, 0))
@@ -919,7 +919,7 @@ class RegisterTest(unittest.TestCase):
     def test_queue_format_field(self):
         registers = ftb_model.Registers()
         self.assertFalse(registers.write(0x180, 0xFFFFFFFA))
-        self.assertEqual(registers.read(0x180)[0], 2)
+        self.assertEqual(registers.read(0x180)[0], 0xA)
         self.assertFalse(registers.queue_running())
         self.assertFalse(registers.write(0x180, 0x4))
         self.assertEqual(registers.read(0x180)[0], 4)
@@ -927,7 +927,7 @@ class RegisterTest(unittest.TestCase):
         self.assertFalse(registers.write(0x180, 0x6))
         self.assertEqual(registers.read(0x180)[0], 6)
         self.assertFalse(registers.write(0x180, 0xFFFFFFFE))
-        self.assertEqual(registers.read(0x180)[0], 6)
+        self.assertEqual(registers.read(0x180)[0], 0xE)
 
     def test_shadow_copy(self):
         registers = program([("DT", 0x1234), ("SEG_TABLE1", 0x9ABCDEF0), ("CONTACT", 5)])
@@ -1381,7 +1381,7 @@ class Int8RegisterTest(unittest.TestCase):
         self.assertEqual(ftb_model.descriptor_config(without_late, 1, live).gaze, (4, 3))
         self.assertIsNotNone(ftb_model.descriptor_config(words, 3, live))
         with self.assertRaises(ValueError):
-            ftb_model.descriptor_config(words, 4, live)
+            ftb_model.descriptor_config(words, 8, live)
 
     def test_descriptor_malformed(self):
         live = ftb_model.Registers().values
@@ -2066,3 +2066,458 @@ class HintCaseTest(unittest.TestCase):
             self.assertEqual(len(frames), len(found.frames))
             self.assertFalse(frames[0].config.hint_read)
             self.assertTrue(frames[-1].config.hint_read)
+
+
+# proposal pass
+
+def proposal_ray_scalar(config, image, view, rays, ray, k0):
+    """one hit ray with the proposal pass, one grid point and one segment at a time"""
+    size = 1 << config.p
+    limit = config.wmin << 7
+    t_near, t_far = int(rays["t_near"][ray]), int(rays["t_far"][ray])
+    direction = [int(rays["dir"][i][ray]) for i in range(3)]
+    points = (t_far - t_near) // config.dt + 1
+    grid = []
+    for k in range(points):
+        t = t_near + k * config.dt
+        grid.append((t, [min(max((config.trans[i] << 5) + ((t * direction[i]) >> 17), 0),
+                              (1 << 24) - 1) for i in range(3)]))
+    occupied = [occupied_scalar(image, pos) for _t, pos in grid]
+    features = ftb_model.encode(config, view, np.array([pos for _t, pos in grid],
+                                                       dtype=np.int64).T)
+    anchors = []
+    for j in range(k0 // size, -(-points // size)):
+        inside = [k for k in range(j * size, min(j * size + size, points)) if occupied[k]]
+        if inside:
+            contact = not anchors or anchors[-1][0] != j - 1
+            anchors.append((j, inside[0], contact))
+
+    table = [config.segment_length(e) for e in range(16)]
+    state = {"T": ONE, "C": [0, 0, 0], "D": 0, "front": None, "proposal_front": None}
+    stats = {"proposal": 0, "main": 0, "segments": 0, "terminated": False, "empty_main": 0,
+             "stopped": False, "cut_short": False}
+
+    def band(trans):
+        return 0 if trans >= 0x600000 else 1 if trans >= 0x400000 else 2 if trans >= 0x200000 else 3
+
+    def main_sample(k, spacing):
+        t = grid[k][0]
+        sigma, *rgb = mlp.evaluate([int(x) for x in features[k]], mlp.MAIN)
+        a = ftb_model.transmittance_factor(sigma, min(spacing * config.dt, ftb_model.T_MAX),
+                                           config.alpha_floor)
+        alpha = ONE - a
+        if alpha and state["front"] is None:
+            state["front"] = t >> 10
+        w = (state["T"] * alpha) >> 23
+        state["T"] = (state["T"] * a) >> 23
+        for ch in range(3):
+            state["C"][ch] += (w * ftb_model.color_q23(rgb[ch])) >> 23
+        state["D"] += (w * t) >> 23
+        stats["main"] += 1
+        return state["T"] < config.t_thresh
+
+    trans_p, next_anchor = ONE, 0
+    band_p, since_p, band_m, since_m = 0, 3, 0, 3
+    while True:
+        chosen = anchors[next_anchor:next_anchor + table[4 * band_p + since_p]]
+        next_anchor += len(chosen)
+        stats["segments"] += 1
+        codes = []
+        for j, f, _contact in chosen:
+            sigma = mlp.evaluate([int(x) for x in features[f]], mlp.PROPOSAL)[0]
+            a = ftb_model.transmittance_factor(sigma, min(size * config.dt, ftb_model.T_MAX),
+                                               config.alpha_floor)
+            if a != ONE and state["proposal_front"] is None:
+                state["proposal_front"] = grid[f][0] >> 10
+            w = (trans_p * (ONE - a)) >> 23
+            code = 0
+            for m in range(config.p + 1):
+                if w >= limit * 2 ** m:
+                    code = m + 1
+            if trans_p < limit:
+                stats["stopped"] = True
+            codes.append(code)
+            trans_p = (trans_p * a) >> 23
+            stats["proposal"] += 1
+        ended = next_anchor == len(anchors)
+        seen_p = any(contact for _j, _f, contact in chosen)
+        # the grid points the main pass tests, in order
+        tests = []
+        for (j, f, contact), code in zip(chosen, codes):
+            if code:
+                spacing = size >> (code - 1)
+                for i in range(2 ** (code - 1)):
+                    if f + i * spacing < min(j * size + size, points):
+                        tests.append((f + i * spacing, spacing, contact and i == 0))
+        cursor = 0
+        while cursor < len(tests):
+            cap = table[4 * band_m + since_m]
+            n, seen = 0, False
+            while cursor < len(tests) and n < cap:
+                k, spacing, contact = tests[cursor]
+                cursor += 1
+                if not occupied[k]:
+                    continue
+                if contact and not seen:
+                    seen = True
+                    if config.contact:
+                        cap = min(cap, n + config.contact)
+                n += 1
+                if main_sample(k, spacing):
+                    stats["terminated"] = True
+                    stats["cut_short"] = cursor < len(tests) or not ended
+                    break
+            stats["segments"] += 1
+            stats["empty_main"] += n == 0
+            if stats["terminated"]:
+                return state, stats
+            band_m = band(state["T"])
+            since_m = 0 if seen else min(since_m + 1, 3)
+        if ended or not chosen or trans_p < limit:
+            return state, stats
+        band_p = band(trans_p)
+        since_p = 0 if seen_p else min(since_p + 1, 3)
+
+
+def with_contact(config, word):
+    values = dict(config.values)
+    values[0x09C] = word
+    return ftb_model.FrameConfig(values)
+
+
+def same_frame(first, second):
+    return (np.array_equal(first.rgba, second.rgba) and np.array_equal(first.depth, second.depth)
+            and np.array_equal(first.hint, second.hint))
+
+
+class ProposalRuleTest(unittest.TestCase):
+    def config(self, p, wmin):
+        return with_contact(ftb_model.FrameConfig(ftb_model.Registers().values),
+                            scene.contact_word(p, wmin))
+
+    def test_codes_by_hand(self):
+        config = self.config(2, 0x0100)
+        w = [0, 0x7FFF, 0x8000, 0xFFFF, 0x10000, 0x1FFFF, 0x20000, 0x3FFFF, 0x40000, ONE]
+        self.assertEqual(ftb_model.interval_codes(config, w).tolist(),
+                         [0, 0, 1, 1, 2, 2, 3, 3, 3, 3])
+        # WMIN 0xFFFF: W 2^m is compared at full width, so only w = 1.0 reaches code 1
+        config = self.config(3, 0xFFFF)
+        self.assertEqual(ftb_model.interval_codes(config, [0x7FFF7F, 0x7FFF80, ONE]).tolist(),
+                         [0, 1, 1])
+        for p in range(4):
+            self.assertEqual(ftb_model.interval_codes(self.config(p, 0), [0, 1, ONE]).tolist(),
+                             [p + 1] * 3)
+
+    def test_codes_at_every_boundary(self):
+        for p in range(4):
+            for wmin in (1, 0x0040, 0x0100, 0x1000, 0x8000, 0xFFFF):
+                config = self.config(p, wmin)
+                limit = wmin * 128
+                for m in range(p + 1):
+                    edge = limit * 2 ** m
+                    codes = ftb_model.interval_codes(config, [edge - 1, edge]).tolist()
+                    self.assertEqual(codes, [m, m + 1], (p, wmin, m))
+                self.assertEqual(ftb_model.interval_codes(config, [min(ONE, 2 ** 40)]).tolist(),
+                                 [0 if ONE < limit else
+                                  1 + max(m for m in range(p + 1) if ONE >= limit * 2 ** m)])
+
+    def test_register_fields(self):
+        registers = program([("CONTACT", 0xABCD0075)])
+        config = registers.start_frame()
+        self.assertEqual((config.contact, config.proposal, config.p, config.wmin),
+                         (5, True, 3, 0xABCD))
+        self.assertEqual(ftb_model.OFFSETS["PERF_PROPOSAL"], 0x168)
+        self.assertEqual(ftb_model.OFFSETS["PERF_MAIN"], 0x16C)
+        for offset in (0x168, 0x16C):
+            self.assertTrue(registers.write(offset, 1))
+
+    def test_descriptor_version_4(self):
+        live = dict(ftb_model.Registers().values)
+        words = [0] * 64
+        words[16] = 0x0202
+        words[39] = 0x12340056
+        for version in range(8):
+            config = ftb_model.descriptor_config(words, version, live)
+            if version < 4:
+                self.assertEqual((config.contact, config.proposal, config.p, config.wmin),
+                                 (6, False, 0, 0), version)
+                self.assertEqual(config.values[0x09C], 6)
+            else:
+                self.assertEqual((config.contact, config.proposal, config.p, config.wmin),
+                                 (6, True, 2, 0x1234), version)
+        registers = ftb_model.Registers()
+        registers.write(0x180, 4 << 1)
+        self.assertTrue(registers.descriptor_frame(words).proposal)
+        registers.write(0x180, 3 << 1)
+        self.assertFalse(registers.descriptor_frame(words).proposal)
+
+    def test_intervals_and_anchors(self):
+        config = self.config(2, 0)
+        k = np.array([1, 2, 5, 9, 10, 11, 17, 12, 13, 14, 15, 16])
+        owner = np.array([0] * 7 + [1] * 5)
+        samples = {"owner": owner, "k": k, "count": np.array([7, 5])}
+        cut = ftb_model.intervals(config, samples)
+        self.assertEqual(k[cut["anchor"]].tolist(), [1, 5, 9, 17, 12, 16])
+        self.assertEqual(cut["number"].tolist(), [0, 1, 2, 4, 3, 4])
+        # ray 1 starts at grid point 12 from a hint, so interval 3 is its first
+        self.assertEqual(cut["contact"].tolist(), [True, False, False, True, True, False])
+        self.assertEqual(cut["count"].tolist(), [4, 2])
+
+    def test_main_points(self):
+        # S = 8, one interval anchored at 3 with occupied points 3, 4, 5 and 7
+        k = np.array([3, 4, 5, 7])
+        samples = {"owner": np.zeros(4, dtype=np.int64), "k": k, "t": 100 * k,
+                   "pos": np.zeros((3, 4), dtype=np.int64), "count": np.array([4])}
+        expected = {0: [], 1: [3], 2: [3, 7], 3: [3, 5, 7], 4: [3, 4, 5, 7]}
+        for code, points in expected.items():
+            config = self.config(3, 0)
+            cut = ftb_model.intervals(config, samples)
+            weights = {"code": np.array([code])}
+            main = ftb_model.main_samples(config, samples, cut, weights, np.array([1]))
+            self.assertEqual(main["k"].tolist(), points, code)
+            self.assertEqual(main["contact"].tolist(), [True, False, False, False][:len(points)])
+            if points:
+                self.assertEqual(set(main["step"].tolist()), {8 >> (code - 1)})
+        # an interval of a segment not taken gives no main sample
+        main = ftb_model.main_samples(config, samples, cut, {"code": np.array([4])}, np.array([0]))
+        self.assertEqual(main["k"].tolist(), [])
+
+    def test_deltas_saturate(self):
+        config = with_contact(program([("DT", 0x200000)]).start_frame(), scene.contact_word(3, 0))
+        self.assertEqual(ftb_model.proposal_delta(config, 8), (1 << 24) - 1)
+        self.assertEqual(ftb_model.proposal_delta(config, 4), 0x800000)
+        frame = render_case("proposal_dt_sat_wmax")
+        self.assertEqual(frame.counts["main"], frame.counts["hits"])
+
+
+class ProposalHeadTest(unittest.TestCase):
+    def test_head_zero_unchanged(self):
+        raw = MlpTest.features(self, 2000)
+        self.assertTrue(np.array_equal(mlp.evaluate_array(raw, mlp.MAIN), mlp.evaluate_array(raw)))
+
+    def test_vector_form_and_controls(self):
+        raw = MlpTest.features(self, 3000)
+        for value in (h(512.0), h(700.0), h(1023.5), h(1024.0), h(-512.0), h(-700.0),
+                      h(-1023.5), h(-1024.0), h(511.75), 0x7E00, 0x7C00):
+            raw[100 + value % 50, 31] = value
+        vector = mlp.evaluate_array(raw, mlp.PROPOSAL)
+        for i in range(len(raw)):
+            self.assertEqual(tuple(int(x) for x in vector[i]),
+                             mlp.evaluate([int(x) for x in raw[i]], mlp.PROPOSAL))
+        base = [0] * 32
+        for value, sigma in ((h(512.0), fp16.POS_INF), (h(1023.5), fp16.POS_INF),
+                             (h(-600.0), fp16.NAN), (h(1024.0), 0), (h(511.75), 0), (0x7E00, 0)):
+            features = list(base)
+            features[31] = value
+            self.assertEqual(mlp.evaluate(features, mlp.PROPOSAL)[0], sigma, hex(value))
+            self.assertEqual(mlp.evaluate(features, mlp.MAIN)[0], 0, hex(value))
+        features = list(base)
+        features[0], features[2], features[4] = h(0.5), h(0.25), h(1.0)
+        # 24 (0.5 + 0.25) - 3, the hashed levels take no part
+        self.assertEqual(mlp.evaluate(features, mlp.PROPOSAL), (h(15.0), 0, 0, 0))
+        features[30] = h(-600.0)
+        features[31] = h(700.0)
+        self.assertEqual(mlp.evaluate(features, mlp.PROPOSAL)[0], 0xBC00)
+
+    def test_c_function_matches(self):
+        with tempfile.TemporaryDirectory() as folder:
+            library = os.path.join(folder, "mlp.so")
+            subprocess.run(["gcc", "-O2", "-shared", "-fPIC", "-DFTB_MLP_STANDALONE",
+                            "-o", library, MLP_C], check=True)
+            function = ctypes.CDLL(library).ftb_mlp_eval_head
+            function.argtypes = [ctypes.POINTER(ctypes.c_uint32), ctypes.c_uint8,
+                                 ctypes.POINTER(ctypes.c_uint32)]
+            raw = MlpTest.features(self, 6000)
+            raw[:300, 31] = fp16.vfrom_float(np.linspace(-1100.0, 1100.0, 300))
+            words = (raw[:, 0::2] | (raw[:, 1::2] << 16)).astype(np.uint32)
+            feat = (ctypes.c_uint32 * 16)()
+            result = (ctypes.c_uint32 * 2)()
+            for head in (mlp.MAIN, mlp.PROPOSAL):
+                vector = mlp.evaluate_array(raw, head)
+                for i in range(len(raw)):
+                    feat[:] = [int(w) for w in words[i]]
+                    function(feat, head, result)
+                    got = (result[0] & 0xFFFF, result[0] >> 16, result[1] & 0xFFFF,
+                           result[1] >> 16)
+                    self.assertEqual(got, tuple(int(x) for x in vector[i]), (head, i))
+
+
+def frame_with(name, word, keep=False):
+    image, writes = scene.build(name)
+    config = with_contact(program_writes(writes).start_frame(), word)
+    return ftb_model.render(config, ftb_model.Scene(image), keep=keep), image
+
+
+def program_writes(writes):
+    registers = ftb_model.Registers()
+    for offset, value in writes:
+        registers.write(offset, value)
+    registers.load_scene()
+    return registers
+
+
+class ProposalFrameTest(unittest.TestCase):
+    def test_wmin_zero_equals_plain(self):
+        for name in ("small", "proposal_sheets_p0", "proposal_inf", "specials"):
+            image, writes = scene.build(name)
+            config = program_writes(writes).start_frame()
+            view = ftb_model.Scene(image)
+            plain = ftb_model.render(with_contact(config, config.contact), view)
+            for p in range(4):
+                frame = ftb_model.render(with_contact(config, scene.contact_word(p, 0,
+                                                                                 config.contact)),
+                                         view)
+                self.assertTrue(same_frame(frame, plain), (name, p))
+                self.assertEqual(frame.counts["main"], plain.counts["composited"], (name, p))
+                self.assertEqual(frame.counts["terminated"], plain.counts["terminated"])
+
+    def test_against_scalar_rays(self):
+        # the sheets, main segments of n = 0, a termination inside a proposal segment with
+        # intervals left, T_P below W inside a proposal segment, and the content scene
+        seen = {"empty_main": 0, "cut_short": 0, "stopped": 0}
+        for name, step in (("proposal_sheets_p1", 41), ("proposal_sheets_n0", 41),
+                           ("proposal_term", 17), ("proposal_stop", 17), ("proposal_small_b", 7)):
+            image, writes = scene.build(name)
+            view = ftb_model.Scene(image)
+            frame = ftb_model.render(program_writes(writes).start_frame(), view, keep=True)
+            config, acc = frame.config, frame.acc
+            hit = frame.samples["hit_index"]
+            for r in range(0, len(hit), step):
+                state, stats = proposal_ray_scalar(config, image, view, frame.rays, hit[r],
+                                                   int(frame.samples["first_point"][r]))
+                front = state["proposal_front"] if config.wmin else state["front"]
+                self.assertEqual((int(acc["trans"][r]), [int(c) for c in acc["color"][r]],
+                                  int(acc["depth"][r]),
+                                  int(acc["front"][r]) if acc["found"][r] else None,
+                                  bool(acc["terminated"][r])),
+                                 (state["T"], state["C"], state["D"], front, stats["terminated"]),
+                                 (name, r))
+                self.assertEqual((int(frame.proposal["segments"]["taken"][r]), int(acc["used"][r]),
+                                  int(frame.proposal["ray_segments"][r])),
+                                 (stats["proposal"], stats["main"], stats["segments"]), (name, r))
+                for key in seen:
+                    seen[key] += int(stats[key])
+        for key, count in seen.items():
+            self.assertGreater(count, 0, key)
+
+    def test_counts(self):
+        for name in ("proposal_sheets_p2", "proposal_term", "proposal_small_b"):
+            frame = render_case(name)
+            counts = frame.counts
+            self.assertEqual(counts["composited"], counts["proposal"] + counts["main"])
+            self.assertEqual(counts["issued"], counts["composited"])
+            self.assertGreaterEqual(counts["occupied"], counts["composited"])
+            self.assertEqual(counts["segments"], int(frame.proposal["ray_segments"].sum()))
+            self.assertEqual(counts["proposal"], int(frame.proposal["segments"]["taken"].sum()))
+
+    def test_sheet_offsets(self):
+        for p in range(4):
+            frame = render_case(f"proposal_sheets_p{p}")
+            cut, weights = frame.proposal["cut"], frame.proposal["weights"]
+            offsets = frame.samples["k"][cut["anchor"]] % (1 << p)
+            coded = set(offsets[(weights["code"] > 0) & frame.proposal["in_taken"]].tolist())
+            self.assertEqual(coded, set(range(1 << p)), p)
+            # every sheet point of an interval with a code above zero holds a main sample
+            main = frame.proposal["main"]
+            self.assertTrue(np.all(np.isin(frame.samples["k"][cut["anchor"]][
+                (weights["code"] > 0) & frame.proposal["in_taken"]], main["k"])))
+
+    def test_special_proposal_sigma(self):
+        for name, special in (("proposal_inf", fp16.POS_INF), ("proposal_nan", None)):
+            frame = render_case(name)
+            sigma = frame.proposal["weights"]["sigma"]
+            if special is None:
+                self.assertTrue(np.any(((sigma & 0x7C00) == 0x7C00) & ((sigma & 0x3FF) != 0)))
+            else:
+                self.assertTrue(np.any(sigma == special))
+        # proposal sigma +inf leaves T_P at zero, so no later interval has a code
+        frame = render_case("proposal_inf")
+        weights, cut = frame.proposal["weights"], frame.proposal["cut"]
+        opaque = np.nonzero(weights["sigma"] == fp16.POS_INF)[0]
+        self.assertTrue(np.all(weights["trans_after"][opaque] == 0))
+
+    def test_all_codes_zero(self):
+        frame = render_case("proposal_wmax_p0")
+        self.assertEqual(frame.counts["main"], 0)
+        self.assertGreater(frame.counts["proposal"], 0)
+        plain, _image = frame_with("proposal_wmax_p0", 0x7)
+        # the main record stays at its initial values: every pixel is the background
+        background = frame.rgba[0]
+        self.assertTrue(np.all(frame.rgba == background))
+        self.assertTrue(np.all(frame.depth == 0))
+        self.assertEqual(int(background[3]), 0)
+        # the fronts, and so the hints, come from the proposal samples
+        self.assertTrue(np.any(frame.hint > 0))
+        self.assertGreater(plain.counts["composited"], 0)
+
+    def test_after_termination(self):
+        found, _base, frames = run_case.run_sequence("proposal_after_term")
+        first, second = frames[0][1], frames[1][1]
+        self.assertGreater(first.counts["terminated"], 0)
+        self.assertFalse(first.config.proposal)
+        self.assertTrue(second.config.proposal)
+        again = ftb_model.render(second.config, ftb_model.Scene(found.image))
+        self.assertTrue(same_frame(second, again))
+
+    def test_hinted_start_rounds_down(self):
+        image, regs = scene.hint_content(np.random.default_rng(scene.SEED))
+        registers = program_writes(scene.register_writes(regs))
+        for name, value in (("HINT_CTRL", scene.hint_ctrl(read=False)), ("MARGIN", 0),
+                            ("CONTACT", scene.contact_word(2, 0x0100))):
+            registers.write(ftb_model.OFFSETS[name], value)
+        view = ftb_model.Scene(image)
+        first = ftb_model.render(registers.start_frame(), view)
+        registers.write(ftb_model.OFFSETS["HINT_CTRL"], scene.hint_ctrl())
+        registers.write(ftb_model.OFFSETS["PREV_HINT_BASE_LO"], 0x100000)
+        config = registers.start_frame()
+        hinted = ftb_model.render(config, view, prev_surface=first.hint_surface(), keep=True)
+        start = hinted.samples["first_point"]
+        self.assertGreater(hinted.counts["hinted"], 0)
+        self.assertTrue(np.all(start % 4 == 0))
+        self.assertEqual(hinted.counts["hint_skipped"], int(start.sum()))
+        plain = dict(config.values)
+        plain[0x09C] = 0x7
+        k0 = ftb_model.render(ftb_model.FrameConfig(plain), view, prev_surface=first.hint_surface(),
+                              keep=True).samples["first_point"]
+        self.assertTrue(np.array_equal(start, k0 & ~3))
+        unhinted = dict(config.values)
+        unhinted[0x014] = 0
+        self.assertTrue(same_frame(hinted, ftb_model.render(ftb_model.FrameConfig(unhinted), view)))
+
+    def test_float_model(self):
+        image, writes = scene.build("proposal_small_b")
+        config = program_writes(writes).start_frame()
+        view = ftb_model.Scene(image)
+        zero = with_contact(config, scene.contact_word(2, 0))
+        plain = with_contact(config, config.contact)
+        self.assertTrue(np.array_equal(ftb_float.render(zero, view)[0],
+                                       ftb_float.render(plain, view)[0]))
+        counts = {}
+        ftb_float.render(config, view, counts=counts)
+        self.assertTrue(np.any(counts["codes"] < 3) and np.any(counts["codes"] == 3))
+
+    @long_test
+    def test_wmin_zero_long(self):
+        for base in ("content", "soft"):
+            plain = render_case(f"proposal_{base}_w0_p0")
+            image, writes = scene.build(f"proposal_{base}_w0_p0")
+            config = program_writes(writes).start_frame()
+            reference = ftb_model.render(with_contact(config, config.contact),
+                                         ftb_model.Scene(image))
+            self.assertTrue(same_frame(plain, reference), base)
+            for p in range(1, 4):
+                self.assertTrue(same_frame(render_case(f"proposal_{base}_w0_p{p}"), reference),
+                                (base, p))
+
+    @long_test
+    def test_hinted_sequences(self):
+        for name in ("proposal_hint_soft", "proposal_hint_soft_w0"):
+            found, _base, frames = run_case.run_sequence(name)
+            view = ftb_model.Scene(found.image)
+            for k, (_writes, frame) in enumerate(frames):
+                values = dict(frame.config.values)
+                values[0x014] = 0
+                plain = ftb_model.render(ftb_model.FrameConfig(values), view)
+                self.assertTrue(same_frame(frame, plain), (name, k))
+                if k:
+                    self.assertGreater(frame.counts["hinted"], 0)

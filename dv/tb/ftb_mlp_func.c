@@ -1,14 +1,18 @@
 /*
  * Testbench MLP, bit-identical to dv/model/mlp.py. Imported as
- *   import "DPI-C" function void ftb_mlp_eval(input bit [511:0] feat,
- *                                             output bit [63:0] result);
- * feat is mlp_req_feat_o, result is mlp_rsp_data_i. Only integer arithmetic
- * is used, so no compiler option or math library can change a result.
+ *   import "DPI-C" function void ftb_mlp_eval_head(input bit [511:0] feat,
+ *                                                  input bit head,
+ *                                                  output bit [63:0] result);
+ * feat is mlp_req_feat_o, head is mlp_req_head_o and result is
+ * mlp_rsp_data_i. ftb_mlp_eval(feat, result) is the main head alone. Only
+ * integer arithmetic is used, so no compiler option or math library can
+ * change a result.
  */
 #include <stdint.h>
 
 #ifdef FTB_MLP_STANDALONE
 typedef uint32_t svBitVecVal;
+typedef uint8_t svBit;
 #else
 #include "svdpi.h"
 #endif
@@ -22,6 +26,8 @@ typedef uint32_t svBitVecVal;
 #define CONTROL_COLOR 31
 #define CONTROL_LIMIT 1024
 #define NEGATIVE_LIMIT 512
+#define PROPOSAL_DENSE 1536
+#define PROPOSAL_BIAS (-192)
 
 #define FP16_NAN 0x7E00u
 #define FP16_POS_INF 0x7C00u
@@ -98,6 +104,45 @@ static uint32_t fp16_from_signed(int64_t x, int frac)
   return sign | ((uint32_t)(e + 25) << 10) | (uint32_t)(q - 1024);
 }
 
+/* feature 31 of a proposal request: +inf in [512, 1024), NaN in (-1024, -512] */
+static uint32_t proposal_special(uint32_t h)
+{
+  uint32_t exponent = (h >> 10) & 0x1F;
+  int64_t units;
+
+  if (exponent == 0 || exponent == 31)
+    return 0;
+  units = (int64_t)(1024 + (h & 0x3FF)) << (exponent - 1);
+  if (units < ((int64_t)NEGATIVE_LIMIT << 24) || units >= ((int64_t)CONTROL_LIMIT << 24))
+    return 0;
+  return (h & 0x8000) ? FP16_NAN : FP16_POS_INF;
+}
+
+static void proposal_head(const svBitVecVal *feat, svBitVecVal *result)
+{
+  uint32_t h0 = feat[0] & 0xFFFF, h2 = feat[1] & 0xFFFF;
+  uint32_t h30 = feat[15] & 0xFFFF, h31 = feat[15] >> 16;
+  int64_t total;
+  uint32_t sigma;
+  int sigma_class = control_class(h30);
+
+  if (sigma_class == IS_NAN || sigma_class == LOW) {
+    sigma = FP16_NAN;
+  } else if (sigma_class == HIGH) {
+    sigma = FP16_POS_INF;
+  } else if (sigma_class == NEGATIVE) {
+    sigma = FP16_NEG_ONE;
+  } else if (proposal_special(h31)) {
+    sigma = proposal_special(h31);
+  } else {
+    total = PROPOSAL_DENSE * (feature_units(h0) + feature_units(h2)) +
+            (int64_t)PROPOSAL_BIAS * ((int64_t)1 << 24);
+    sigma = fp16_from_signed(total > 0 ? total : 0, FRAC);
+  }
+  result[0] = sigma;
+  result[1] = 0;
+}
+
 void ftb_mlp_eval(const svBitVecVal *feat, svBitVecVal *result)
 {
   uint32_t h[32];
@@ -143,4 +188,12 @@ void ftb_mlp_eval(const svBitVecVal *feat, svBitVecVal *result)
 
   result[0] = sigma | (red << 16);
   result[1] = green | (blue << 16);
+}
+
+void ftb_mlp_eval_head(const svBitVecVal *feat, svBit head, svBitVecVal *result)
+{
+  if (head & 1)
+    proposal_head(feat, result);
+  else
+    ftb_mlp_eval(feat, result);
 }
