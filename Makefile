@@ -176,6 +176,12 @@ model-hints:
 	$(PYTHON) dv/model/hint_report.py > $(BUILD)/model/hints.log
 	cat $(BUILD)/model/hints.log
 
+.PHONY: model-proposal
+model-proposal:
+	mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/proposal_report.py > $(BUILD)/model/proposal.log
+	cat $(BUILD)/model/proposal.log
+
 FTB_MODEL_LONG ?=
 
 test-model:
@@ -206,7 +212,12 @@ MODEL_CASES := content content_b small empty onebrick miss specials segments spa
 	hint_turn10 hint_turn10_d4 hint_turn10_refresh hint_turn30 hint_turn30_d4 hint_turn30_refresh hint_turn100 \
 	hint_turn100_d4 hint_turn100_refresh hint_pole_gaze hint_pole_static hint_fov_to_full hint_full_to_fov hint_miss \
 	hint_empty hint_empty_full hint_edge_1x1 hint_edge_wide hint_edge_tall hint_border_d0 hint_border_d4 hint_past_far hint_dt0 \
-	hint_dt_max hint_first_sample
+	hint_dt_max hint_first_sample \
+	proposal_content_w0_p0 proposal_content_w0_p1 proposal_content_w0_p2 proposal_content_w0_p3 proposal_soft_w0_p0 proposal_soft_w0_p1 \
+	proposal_soft_w0_p2 proposal_soft_w0_p3 proposal_content_a proposal_content_b proposal_content_c proposal_soft_a proposal_soft_b proposal_soft_c \
+	proposal_sheets_p0 proposal_sheets_p1 proposal_sheets_p2 proposal_sheets_p3 proposal_sheets_w0 proposal_sheets_n0 proposal_small_b proposal_wmax_p0 proposal_wmax_p3 \
+	proposal_soft_wmax proposal_onebrick proposal_dt_sat proposal_dt_sat_wmax proposal_inf proposal_nan proposal_term proposal_stop proposal_hint_soft \
+	proposal_hint_soft_w0 proposal_after_term
 EXTRA_CASES := axis axis_edge origin_lo origin_hi small_policy thresh_zero thresh_max lane_walk small_fov_off small_fov_far small_fov_half \
 	late_beats late_beats_stale fov_wide small_floor hint_view_a hint_view_b hint_view_a_floor hint_read_fail \
 	hint_view_wide hint_desc_fields
@@ -228,6 +239,17 @@ RACE_CASES := hint_split_fail hint_stale_read hint_stale_plain
 
 $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(RACE_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_hint_race_cases.py
 	$(PYTHON) dv/tests/cases/ftb_hint_race_cases.py --case $* --out $(@D)
+
+PROP_CASES := prop_small_p0 prop_small_p1 prop_small_p2 prop_small_p3 prop_soft_off prop_soft_p0 prop_soft_p1 \
+	prop_soft_p2 prop_soft_p3 prop_small_wmax prop_soft_wmax prop_inf_wmax prop_small_a prop_small_b prop_small_c \
+	prop_soft_a prop_soft_b prop_small_term prop_content_a prop_content_b prop_sheets_off prop_sheets_p0_w0 \
+	prop_sheets_p1_w0 prop_sheets_p2_w0 prop_sheets_p3_w0 prop_sheets_p0 prop_sheets_p1 prop_sheets_p2 prop_sheets_p3 \
+	prop_tog_off prop_tog_on prop_tog_on_b prop_term_last_p1 prop_term_last_p2 prop_tp_below prop_codes_zero \
+	prop_main_n0 prop_ray_end prop_specials prop_inf_w0 prop_nan prop_onebrick prop_dt_sat prop_dt_sat_w \
+	prop_hint_w0 prop_hint_w prop_hint_soft
+
+$(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(PROP_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_prop_cases.py
+	$(PYTHON) dv/tests/cases/ftb_prop_cases.py --case $* --out $(@D)
 
 top_line = $(shell awk '$$1 == "$(1)"' $(TOP_LIST))
 top_seed = $(word 2,$(call top_line,$(1)))

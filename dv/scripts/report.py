@@ -19,11 +19,14 @@ TARGETS = [
     ("empty_frame_rays_per_cycle", 4.0, ">=", "empty scene, rays per cycle, frame level"),
     ("miss_ray_table_rays_per_cycle", 4.0, ">=", "rays per cycle on the ray path, all-miss frame"),
     ("mlp_fixed256_unit_issue_rate", 1.0, ">=", "MLP issues per cycle at a fixed 256-cycle latency, tag manager alone"),
+    ("proposal_content_a_squash_fraction", 0.10, "<", "squashed over emitted samples, content frame, proposals at P 2"),
+    ("proposal_content_b_squash_fraction", 0.10, "<", "squashed over emitted samples, content frame, proposals at P 3"),
 ]
 
 # figures measured only by tests of the regression set, required with --all
 REGRESSION_ONLY = {"content_b_enc_issue_fraction", "content_b_squash_fraction", "int8_content_enc_issue_fraction",
-                   "int8_content_squash_fraction"}
+                   "int8_content_squash_fraction", "proposal_content_a_squash_fraction",
+                   "proposal_content_b_squash_fraction"}
 
 # figures printed beside a target figure, with what they mean
 COMPANIONS = [
@@ -42,6 +45,19 @@ COMPANIONS = [
     ("content_bins_early_share", "content frame, share of bins closed early"),
     ("content_bins_aged_share", "content frame, share of bins closed by age"),
 ]
+for _frame, _what in (("content", "content frame"), ("soft", "soft medium")):
+    for _setting, _text in (("off", "without proposals"), ("a", "proposals at the first setting"),
+                            ("b", "proposals at the second setting")):
+        _label = f"{_what}, {_text}"
+        COMPANIONS += [
+            (f"proposal_{_frame}_{_setting}_proposal_per_ray", f"{_label}, proposal samples per ray"),
+            (f"proposal_{_frame}_{_setting}_main_per_ray", f"{_label}, main samples per ray"),
+            (f"proposal_{_frame}_{_setting}_frame_cycles", f"{_label}, frame cycles"),
+            (f"proposal_{_frame}_{_setting}_enc_issue_fraction", f"{_label}, encoder issue fraction after fill"),
+            (f"proposal_{_frame}_{_setting}_squash_fraction", f"{_label}, squashed over emitted samples"),
+        ]
+        if _setting != "off":
+            COMPANIONS.append((f"proposal_{_frame}_{_setting}_cycles_vs_off", f"{_label}, frame cycles over those without"))
 
 
 def make_target(log, build):

@@ -400,6 +400,11 @@ class ftb_env;
     perf["hinted"] = hinted;
     apb.read(REG_PERF_HINT_SKIPPED, skipped);
     perf["hint_skipped"] = skipped;
+    foreach (HEAD_COUNT_NAMES[i]) begin
+      bit [31:0] value;
+      apb.read(REG_PERF_PROPOSAL + 12'(4 * i), value);
+      perf[HEAD_COUNT_NAMES[i]] = value;
+    end
   endtask
 
   // wait for FRAME_DONE and an idle engine, then check the counters and the interrupt
@@ -460,6 +465,13 @@ class ftb_env;
     // issue path from the marcher to the MLP
     if (perf["issued"] != 32'(mlp.handshakes))
       tb_fail($sformatf("%s: PERF issued %0d, MLP handshakes seen %0d", what, perf["issued"], mlp.handshakes));
+    check_heads(what, proposal_on(c));
+    // proposal samples are never squashed, main samples are issued at least as often as composited
+    if (c.counts.exists("proposal") && perf["proposal"] != 32'(c.counts["proposal"]))
+      tb_fail($sformatf("%s: PERF proposal %0d, model %0d", what, perf["proposal"], c.counts["proposal"]));
+    if (c.counts.exists("main") && perf["main"] < 32'(c.counts["main"]))
+      tb_fail($sformatf("%s: PERF main %0d below the %0d main samples the model composites", what, perf["main"],
+                        c.counts["main"]));
     if (perf["mlp_stall"] != 32'(mlp.stall_cycles))
       tb_fail($sformatf("%s: PERF mlp_stall %0d, stalled cycles seen %0d", what, perf["mlp_stall"], mlp.stall_cycles));
     if (perf["enc_issue"] > perf["emitted"] || perf["issued"] > perf["enc_issue"] || perf["composited"] > perf["issued"])
@@ -504,6 +516,23 @@ class ftb_env;
     if (longint'(perf["bins_aged"]) * (AGE_LIMIT - 1) > longint'(open_bins) * span)
       tb_fail($sformatf("%s: PERF bins_aged %0d, more than %0d open bins can age in %0d cycles at an age limit of %0d",
                         what, perf["bins_aged"], open_bins, span, AGE_LIMIT));
+  endfunction
+
+  function automatic bit proposal_on(case_data c);
+    bit [31:0] contact = c.reg_value(REG_CONTACT, 32'h7);
+    return contact[CONTACT_PROPOSAL_BIT];
+  endfunction
+
+  // requests of each head as the MLP saw them, against PERF_PROPOSAL, PERF_MAIN and PERF_ISSUED
+  function automatic void check_heads(string what, bit proposal);
+    if (perf["proposal"] != 32'(mlp.proposal_handshakes) || perf["main"] != 32'(mlp.main_handshakes))
+      tb_fail($sformatf("%s: PERF proposal %0d main %0d, MLP handshakes seen with head 1 %0d and head 0 %0d", what,
+                        perf["proposal"], perf["main"], mlp.proposal_handshakes, mlp.main_handshakes));
+    if (perf["proposal"] + perf["main"] != perf["issued"])
+      tb_fail($sformatf("%s: PERF proposal %0d plus main %0d, issued %0d", what, perf["proposal"], perf["main"],
+                        perf["issued"]));
+    if (!proposal && perf["proposal"] != 0)
+      tb_fail($sformatf("%s: PERF proposal %0d in a frame without the proposal pass", what, perf["proposal"]));
   endfunction
 
   // every slot, marcher thread and MLP tag is released after frame done; a load
@@ -553,9 +582,10 @@ class ftb_env;
              perf["issued"], perf["composited"], perf["squashed"], perf["enc_issue"],
              perf["enc_window"], perf["mlp_stall"], mlp.max_outstanding, axi.max_reads_out,
              axi.max_writes_out);
-    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bins_early %0d bin_peak %0d terminated %0d term_last %0d",
+    $display("%s: PERF segments %0d slot_cycles %0d slots_peak %0d bins_full %0d bins_aged %0d bins_early %0d bin_peak %0d terminated %0d term_last %0d proposal %0d main %0d",
              what, perf["segments"], perf["slot_cycles"], perf["slots_peak"], perf["bins_full"],
-             perf["bins_aged"], perf["bins_early"], perf["bin_peak"], perf["terminated"], perf["term_last"]);
+             perf["bins_aged"], perf["bins_early"], perf["bin_peak"], perf["terminated"], perf["term_last"],
+             perf["proposal"], perf["main"]);
   endfunction
 
   // encoder cause and marcher lane counters, read once the engine is idle

@@ -23,7 +23,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
 
   localparam int unsigned IRQ_OVERLAP   = 14;
   localparam int unsigned IRQ_HINT_READ = 15;
-  localparam bit [1:0]    VERSION_HINT  = 2'd3;
+  localparam bit [2:0]    VERSION_HINT  = 3'd3;
 
   localparam bit [39:0] HINT_SURFACES = 40'h31_0000_0000;
 
@@ -583,13 +583,13 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       queued_frame f[$];
       for (int k = 0; k < 2; k++) begin
         queued_frame g = new_frame(good, $sformatf("frame %0d at version %0d with hint address bits 11:0 set", k, version),
-                                   0, 0, 1, 2'(version));
+                                   0, 0, 1, 3'(version));
         hostile_hint_words(g);
         g.words[14][11:0] = 12'h800 | 12'($urandom());
         g.words[43][11:0] = 12'h001 | 12'($urandom());
         f.push_back(g);
       end
-      run_ring(f, entry, dq_ctrl_value(2'(version)), $sformatf("hint address bits 11:0 at version %0d", version));
+      run_ring(f, entry, dq_ctrl_value(3'(version)), $sformatf("hint address bits 11:0 at version %0d", version));
       entry = next_entry(entry, 2);
     end
     if (env.axi.hint_ar_count != 0 || env.axi.hint_aw_count != 0)
@@ -622,7 +622,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     for (int version = 0; version <= VERSION_HINT; version++) begin
       queued_frame f[$];
       for (int k = 0; k < 3; k++) begin
-        queued_frame g = new_frame(plain, $sformatf("frame %0d at version %0d", k, version), 0, 0, 1, 2'(version),
+        queued_frame g = new_frame(plain, $sformatf("frame %0d at version %0d", k, version), 0, 0, 1, 3'(version),
                                    1'($urandom()));
         if (version < VERSION_HINT) begin
           hostile_hint_words(g);
@@ -636,7 +636,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
         end
         f.push_back(g);
       end
-      run_ring(f, entry, dq_ctrl_value(2'(version)), $sformatf("ring at version %0d", version));
+      run_ring(f, entry, dq_ctrl_value(3'(version)), $sformatf("ring at version %0d", version));
       entry = next_entry(entry, 3);
     end
     if (env.axi.hint_ar_count != 0 || env.axi.hint_aw_count != 0)
@@ -1333,7 +1333,7 @@ class ftb_hint_err_tests extends ftb_hint_tests;
       env.apb.read_expect(REG_STATUS, 32'h8, '1, {what, ": STATUS"});
       foreach (addrs[i])
         env.apb.read_expect(addrs[i], resets[i], '1, $sformatf("%s: register 0x%03h after reset", what, addrs[i]));
-      env.apb.read_expect(ADDR_ID, 32'h4654_4204, '1, {what, ": ID"});
+      env.apb.read_expect(ADDR_ID, 32'h4654_4205, '1, {what, ": ID"});
       env.wait_quiet_window();
       if (env.mlp.stale_left != 0)
         tb_fail($sformatf("test setup: %0d stale MLP responses left after the quiet window", env.mlp.stale_left));

@@ -65,6 +65,7 @@ interface ftb_mlp_if (input logic clk);
   logic         req_ready;
   logic [12:0]  req_tag;
   logic [511:0] req_feat;
+  logic         req_head;
   logic         rsp_valid;
   logic [12:0]  rsp_tag;
   logic [63:0]  rsp_data;

@@ -1,6 +1,6 @@
 // DQ_CTRL with a descriptor version in FORMAT
-function automatic bit [31:0] dq_ctrl_value(bit [1:0] version, bit enable = 1'b1);
-  return {29'd0, version, enable};
+function automatic bit [31:0] dq_ctrl_value(bit [2:0] version, bit enable = 1'b1);
+  return {28'd0, version, enable};
 endfunction
 
 class ftb_int8_tests extends ftb_fov_tests;
@@ -415,7 +415,7 @@ class ftb_int8_tests extends ftb_fov_tests;
 
   // A ring at one descriptor version. No frame may read or write hints, because below version 3
   // the hint words are ignored and at version 3 they hold READ and WRITE clear.
-  task automatic run_versions_ring(queued_frame f[$], int unsigned first, bit [1:0] version, string what);
+  task automatic run_versions_ring(queued_frame f[$], int unsigned first, bit [2:0] version, string what);
     int unsigned last = next_entry(first, f.size());
     int unsigned reads = env.axi.read_log.size();
     int unsigned hint_reads = 0;
@@ -460,7 +460,7 @@ class ftb_int8_tests extends ftb_fov_tests;
     for (int version = 0; version <= DESC_VERSION_HINT; version++) begin
       queued_frame f[$];
       for (int k = 0; k < 2; k++) begin
-        queued_frame g = new_frame(int8, $sformatf("frame %0d at version %0d", k, version), 0, 0, 1, 2'(version),
+        queued_frame g = new_frame(int8, $sformatf("frame %0d at version %0d", k, version), 0, 0, 1, 3'(version),
                                    1'($urandom()));
         for (int l = 0; l < NUM_LEVELS; l++)
           if (version < DESC_VERSION_INT8 || !g.words[48+l][LEVEL_INT8_BIT]) begin
@@ -472,7 +472,7 @@ class ftb_int8_tests extends ftb_fov_tests;
         else ignored_hint_words(g, k);
         f.push_back(g);
       end
-      run_versions_ring(f, entry, 2'(version), $sformatf("ring at version %0d", version));
+      run_versions_ring(f, entry, 3'(version), $sformatf("ring at version %0d", version));
       entry = next_entry(entry, 2);
     end
     check_no_stray("descriptor versions");

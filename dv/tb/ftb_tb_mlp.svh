@@ -26,6 +26,7 @@ class mlp_model;
   // state
   mlp_rsp_t    pending[$];
   bit          outstanding[bit [12:0]];
+  bit          head_of[bit [12:0]];
   longint      issued_at[bit [12:0]];
   longint      delivered_at[bit [12:0]];
   bit          delivering;
@@ -43,9 +44,12 @@ class mlp_model;
   bit          req_wait;
   bit [12:0]   req_tag_q;
   bit [511:0]  req_feat_q;
+  bit          req_head_q;
 
   // statistics
   longint unsigned handshakes;
+  longint unsigned proposal_handshakes;
+  longint unsigned main_handshakes;
   longint unsigned responses;
   longint unsigned stall_cycles;
   longint      first_hs;
@@ -80,6 +84,8 @@ class mlp_model;
 
   function automatic void clear_stats();
     handshakes = 0;
+    proposal_handshakes = 0;
+    main_handshakes = 0;
     responses = 0;
     stall_cycles = 0;
     first_hs = -1;
@@ -92,6 +98,13 @@ class mlp_model;
 
   function automatic int unsigned count_outstanding();
     return outstanding.num();
+  endfunction
+
+  // outstanding requests of one head, 1 for proposal samples
+  function automatic int unsigned count_outstanding_head(bit head);
+    int unsigned count = 0;
+    foreach (outstanding[tag]) if (head_of.exists(tag) && head_of[tag] == head) count++;
+    return count;
   endfunction
 
   // Outstanding requests of slots whose index 0 response came back at least
@@ -135,10 +148,15 @@ class mlp_model;
     stale_left = pending.size();
   endfunction
 
-  function automatic bit [63:0] shade(bit [511:0] feat);
+  function automatic bit [63:0] shade(bit [511:0] feat, bit head);
     bit [63:0] result;
-    ftb_mlp_eval(feat, result);
+    ftb_mlp_eval_head(feat, head, result);
     return result;
+  endfunction
+
+  function automatic void count_head(bit head);
+    if (head) proposal_handshakes++;
+    else main_handshakes++;
   endfunction
 
   task automatic drive();
@@ -147,6 +165,7 @@ class mlp_model;
       if (reset_with_block) begin
         pending.delete();
         outstanding.delete();
+        head_of.delete();
         issued_at.delete();
         stale_left = 0;
       end else begin
@@ -173,7 +192,7 @@ class mlp_model;
       if (ctl.rst_n === 1'b1 && vif.req_valid === 1'b1 && vif.req_ready) begin
         vif.rsp_valid    = 1'b1;
         vif.rsp_tag      = vif.req_tag;
-        vif.rsp_data     = shade(vif.req_feat);
+        vif.rsp_data     = shade(vif.req_feat, vif.req_head);
         delivering       = 1;
         delivering_tag   = vif.req_tag;
         delivering_stale = 0;
@@ -228,6 +247,7 @@ class mlp_model;
       delivered_at[delivering_tag] = cyc;
       if (outstanding.exists(delivering_tag)) begin
         outstanding.delete(delivering_tag);
+        head_of.delete(delivering_tag);
         issued_at.delete(delivering_tag);
       end
     end
@@ -242,18 +262,23 @@ class mlp_model;
     hs = vif.req_valid && vif.req_ready;
     if (vif.req_valid && !vif.req_ready) stall_cycles++;
 
-    if (req_wait && (!vif.req_valid || vif.req_tag != req_tag_q || vif.req_feat != req_feat_q))
+    if (req_wait && (!vif.req_valid || vif.req_tag != req_tag_q || vif.req_feat != req_feat_q ||
+                     vif.req_head !== req_head_q))
       tb_fail($sformatf("MLP request 0x%04h changed or dropped before ready", req_tag_q));
 
     if (hs && ctl.since_reset <= RELEASE_SAMPLES + MLP_QUIET_CYCLES)
       tb_fail($sformatf("MLP request %0d cycles after reset release, inside the quiet window",
                         ctl.since_reset - RELEASE_SAMPLES));
 
+    if (vif.req_valid && $isunknown(vif.req_head))
+      tb_fail($sformatf("mlp_req_head_o unknown with the request of tag 0x%04h", vif.req_tag));
+
     if (hs && same_cycle) begin
       if (!delivering || delivering_tag != vif.req_tag)
         tb_fail($sformatf("MLP request 0x%04h taken without its same-cycle response", vif.req_tag));
       if ($isunknown(vif.req_feat)) tb_fail($sformatf("MLP features unknown for tag 0x%04h", vif.req_tag));
       same_cycle_responses++;
+      count_head(vif.req_head);
       if (handshakes == 0) first_hs = cyc;
       last_hs = cyc;
       handshakes++;
@@ -268,17 +293,19 @@ class mlp_model;
                           tag, tag[12:3], tag[2:0]));
       if ($isunknown(vif.req_feat)) tb_fail($sformatf("MLP features unknown for tag 0x%04h", tag));
       outstanding[tag] = 1;
+      head_of[tag] = vif.req_head;
       issued_at[tag] = cyc;
       if (outstanding.num() > max_outstanding) max_outstanding = outstanding.num();
       if (outstanding.num() > MLP_MAX_OUT)
         tb_fail($sformatf("%0d MLP requests outstanding", outstanding.num()));
       rsp.tag    = tag;
-      rsp.data   = shade(vif.req_feat);
+      rsp.data   = shade(vif.req_feat, vif.req_head);
       rsp.due    = cyc + pick_range(lat_min, lat_max);
       rsp.issued = cyc;
       rsp.stale  = 0;
       rsp.dead   = 0;
       pending.push_back(rsp);
+      count_head(vif.req_head);
       if (handshakes == 0) first_hs = cyc;
       last_hs = cyc;
       handshakes++;
@@ -288,6 +315,7 @@ class mlp_model;
     req_wait   = vif.req_valid && !vif.req_ready;
     req_tag_q  = vif.req_tag;
     req_feat_q = vif.req_feat;
+    req_head_q = vif.req_head;
   endtask
 
   task automatic run();

@@ -27,6 +27,9 @@ package ftb_tb_pkg;
   // hint counters at 0x160 and 0x164, compared with the model's counts of the same names
   localparam string HINT_COUNT_NAMES[2] = '{"hinted", "hint_skipped"};
 
+  // request counters of the two MLP heads at 0x168 and 0x16C, which sum to PERF_ISSUED
+  localparam string HEAD_COUNT_NAMES[2] = '{"proposal", "main"};
+
   // cycles per window of the encoder issue fraction read during a frame
   localparam int unsigned ENC_WINDOW_CYCLES = 4000;
 
@@ -52,7 +55,7 @@ package ftb_tb_pkg;
     return $sformatf("0x%010h", value);
   endfunction
 
-  import "DPI-C" function void ftb_mlp_eval(input bit [511:0] feat, output bit [63:0] result);
+  import "DPI-C" function void ftb_mlp_eval_head(input bit [511:0] feat, input bit head, output bit [63:0] result);
 
   `include "ftb_tb_apb.svh"
   `include "ftb_tb_axi.svh"
@@ -66,5 +69,6 @@ package ftb_tb_pkg;
   `include "ftb_tb_hint_tests.svh"
   `include "ftb_tb_hint_err_tests.svh"
   `include "ftb_tb_hint_race_tests.svh"
+  `include "ftb_tb_prop_tests.svh"
 
 endpackage

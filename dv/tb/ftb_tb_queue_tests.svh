@@ -7,21 +7,21 @@ localparam bit [39:0] SCENE_B_BASE = 40'h05_0040_0000;
 localparam bit [39:0] SCENE_C_BASE = 40'h06_0080_0000;
 
 // bits of a shadowed descriptor word that the register keeps and the descriptor version reads
-function automatic bit [31:0] desc_word_mask(int unsigned word, bit [1:0] version = DESC_VERSION_BASE);
+function automatic bit [31:0] desc_word_mask(int unsigned word, bit [2:0] version = DESC_VERSION_BASE);
   if (word == 10 || word == 12) return 32'hFFFF_FFFF;
   if (word == 11 || word == 13) return 32'h0000_00FF;
   if (word == 16 || word == 35 || word == 37) return 32'h0000_FFFF;
   if (word == 17 || word == 33 || word == 36 || word == 38) return 32'hFFFF_FFFF;
   if (word >= 18 && word <= 32) return 32'h00FF_FFFF;
   if (word == 34) return 32'h00FF_FFFF;
-  if (word == 39) return 32'h0000_000F;
+  if (word == 39) return (version >= DESC_VERSION_PROPOSAL) ? 32'hFFFF_007F : 32'h0000_000F;
   if (word >= 40 && word <= 42) return 32'hFFFF_FFFF;
   if (word >= 48 && word <= 63) return (version >= DESC_VERSION_INT8) ? 32'hFFFF_8FFF : 32'h0001_0FFF;
-  if (version == DESC_VERSION_HINT) return desc_hint_mask(word);
+  if (version >= DESC_VERSION_HINT) return desc_hint_mask(word);
   return 32'h0;
 endfunction
 
-// hint words, read at descriptor version 3 only
+// hint words, read from descriptor version 3 on
 function automatic bit [31:0] desc_hint_mask(int unsigned word);
   if (word == 5) return 32'h007F_0773;
   if (word == 6) return 32'h00FF_FFFF;
@@ -38,8 +38,8 @@ function automatic bit [31:0] desc_fov_mask(int unsigned word);
   return 32'h0;
 endfunction
 
-function automatic bit desc_shadow_word(int unsigned word, bit [1:0] version = DESC_VERSION_BASE);
-  if (version == DESC_VERSION_HINT && desc_hint_mask(word) != 0) return 1;
+function automatic bit desc_shadow_word(int unsigned word, bit [2:0] version = DESC_VERSION_BASE);
+  if (version >= DESC_VERSION_HINT && desc_hint_mask(word) != 0) return 1;
   return (word >= 10 && word <= 13) || (word >= 16 && word <= 42) || word >= 48;
 endfunction
 
@@ -66,7 +66,7 @@ class queued_frame;
   bit          junk;
   bit          from_regs;
   // descriptor version of the ring (DQ_CTRL.FORMAT), and the LATE_GAZE flag from version 1 on
-  bit [1:0]    format;
+  bit [2:0]    format;
   bit          late_gaze;
   bit [31:0]   words[64];
 endclass
@@ -159,13 +159,13 @@ class ftb_queue_tests extends ftb_tests;
   endfunction
 
   // The case's register writes as a descriptor, every ignored word and bit random. At version 0
-  // the foveation words and LATE_GAZE are ignored, and below version 3 the hint words, so they
-  // stay random as well.
+  // the foveation words and LATE_GAZE are ignored, below version 3 the hint words and below
+  // version 4 the proposal fields of CONTACT, so they stay random as well.
   function automatic void build_desc(queued_frame f);
     bit [31:0] words[64];
     foreach (words[i]) words[i] = $urandom();
     reset_window(words);
-    if (f.format == DESC_VERSION_HINT) reset_hint_words(words);
+    if (f.format >= DESC_VERSION_HINT) reset_hint_words(words);
     foreach (f.c.reg_addr[i]) begin
       int unsigned word = int'(f.c.reg_addr[i]) / 4;
       if (f.c.reg_addr[i] < 12'h100 && desc_shadow_word(word, f.format)) words[word] = f.c.reg_data[i];
@@ -198,7 +198,7 @@ class ftb_queue_tests extends ftb_tests;
   endfunction
 
   function automatic queued_frame new_frame(case_data c, string name, bit load = 0,
-                                            bit [39:0] scene_base = 0, bit junk = 0, bit [1:0] format = 0,
+                                            bit [39:0] scene_base = 0, bit junk = 0, bit [2:0] format = 0,
                                             bit late_gaze = 0);
     queued_frame f = new();
     f.c          = c;

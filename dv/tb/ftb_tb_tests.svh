@@ -86,7 +86,7 @@ class ftb_tests;
   // registers
 
   // ID from the register table, not from the package
-  localparam bit [31:0] BLOCK_ID = 32'h4654_4204;
+  localparam bit [31:0] BLOCK_ID = 32'h4654_4205;
 
   // read-write registers with their reset values and writable bits, without
   // DQ_CTRL to keep the queue disabled and without the ring indices, whose
@@ -118,7 +118,7 @@ class ftb_tests;
     regs.push_back('{REG_BG_RG,         32'h0,        32'hFFFF_FFFF});
     regs.push_back('{REG_BG_B,          32'h0,        32'h0000_FFFF});
     regs.push_back('{REG_SEG_TABLE1,    32'h8642_8318, 32'hFFFF_FFFF});
-    regs.push_back('{REG_CONTACT,       32'h0000_0007, 32'h0000_000F});
+    regs.push_back('{REG_CONTACT,       32'h0000_0007, 32'hFFFF_007F});
     regs.push_back('{REG_HASH_K0,       32'h0000_0001, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K1,       32'h9E37_79B1, 32'hFFFF_FFFF});
     regs.push_back('{REG_HASH_K2,       32'h3002_5795, 32'hFFFF_FFFF});
@@ -142,7 +142,7 @@ class ftb_tests;
   // every counter register: the frame counters, the encoder causes and the marcher lane blocks
   function automatic void perf_addresses(ref bit [11:0] addrs[$]);
     addrs.delete();
-    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_HINT_SKIPPED; a += 4) addrs.push_back(a);
+    for (bit [11:0] a = REG_PERF_CYCLES; a <= REG_PERF_MAIN; a += 4) addrs.push_back(a);
     for (int lane = 0; lane < NUM_LANES; lane++)
       foreach (LANE_FIELD_NAMES[i]) addrs.push_back(REG_PERF_LANE_BASE + 12'(PERF_LANE_STRIDE * lane + 4 * i));
   endfunction
@@ -212,7 +212,7 @@ class ftb_tests;
     env.apb.read_expect(REG_HINT_STATUS, 32'h0, '1, "HINT_STATUS written with ones");
 
     // PSLVERR cases, nothing may change
-    bad_addr = '{12'h168, 12'h16C, 12'h17C, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
+    bad_addr = '{12'h170, 12'h174, 12'h17C, 12'h19C, 12'h1FC, 12'h218, 12'h21C, 12'h280, 12'h800, 12'hFFC,
                  12'h001, 12'h002, 12'h003, 12'h015, 12'h01A, 12'h021, 12'h03B, 12'h042, 12'h0AD, 12'h0BE,
                  12'h0C3, 12'h101, 12'h099, 12'h162, 12'h181, 12'h196, 12'h199, 12'h0B1, 12'h0B6, 12'h15A};
     read_only = '{REG_ID, REG_STATUS};
@@ -325,23 +325,25 @@ class ftb_tests;
     env.apb.write(REG_DQ_PROD, 32'h5);
 
     // FORMAT alone leaves the queue stopped, and byte 0 holds both fields
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFA);
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFF2);
     env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL.FORMAT 1 alone");
     env.cycles(4);
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT alone");
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FF05, 4'hE);
     env.apb.read_expect(REG_DQ_CTRL, 32'h2, '1, "DQ_CTRL written without strobe 0");
-    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFFC);
+    env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFF4);
     env.apb.read_expect(REG_DQ_CTRL, 32'h4, '1, "DQ_CTRL.FORMAT 2 alone");
     env.cycles(4);
     env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT 2 alone");
 
-    // FORMAT 3 is taken like the others
-    env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFE, 4'hF, data, err);
-    if (err) tb_fail("DQ_CTRL.FORMAT 3 refused");
-    env.apb.read_expect(REG_DQ_CTRL, 32'h6, '1, "DQ_CTRL.FORMAT 3 alone");
-    env.cycles(4);
-    env.apb.read_expect(REG_STATUS, 32'h8, '1, "STATUS with DQ_CTRL.FORMAT 3 alone");
+    // FORMAT 3 to 7 are taken like the others
+    for (int format = 3; format <= 7; format++) begin
+      env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFF0 | 32'(2 * format), 4'hF, data, err);
+      if (err) tb_fail($sformatf("DQ_CTRL.FORMAT %0d refused", format));
+      env.apb.read_expect(REG_DQ_CTRL, 32'(2 * format), '1, $sformatf("DQ_CTRL.FORMAT %0d alone", format));
+      env.cycles(4);
+      env.apb.read_expect(REG_STATUS, 32'h8, '1, $sformatf("STATUS with DQ_CTRL.FORMAT %0d alone", format));
+    end
     env.apb.write(REG_DQ_CTRL, 32'h0);
     env.apb.read_expect(REG_DQ_CTRL, 32'h0, '1, "DQ_CTRL cleared");
     env.apb.write(REG_DQ_CTRL, 32'hFFFF_FFF3);
@@ -351,10 +353,10 @@ class ftb_tests;
     if (status != 32'h28)
       tb_fail($sformatf("STATUS 0x%02h with the queue enabled and empty, expected 0x28", status));
     env.apb.xfer(1'b1, REG_DQ_CTRL, 32'hFFFF_FFFF, 4'hF, data, err);
-    if (err) tb_fail("DQ_CTRL.FORMAT 3 with ENABLE refused while the queue runs");
-    env.apb.read_expect(REG_DQ_CTRL, 32'h7, '1, "DQ_CTRL.FORMAT 3 written while the queue runs");
+    if (err) tb_fail("DQ_CTRL.FORMAT 7 with ENABLE refused while the queue runs");
+    env.apb.read_expect(REG_DQ_CTRL, 32'hF, '1, "DQ_CTRL.FORMAT 7 written while the queue runs");
     env.cycles(4);
-    env.apb.read_expect(REG_STATUS, 32'h28, '1, "STATUS after FORMAT 3 was written while the queue runs");
+    env.apb.read_expect(REG_STATUS, 32'h28, '1, "STATUS after FORMAT 7 was written while the queue runs");
     foreach (locked[i]) begin
       env.apb.xfer(1'b1, locked[i], ~written[i], 4'hF, data, err);
       if (!err) tb_fail($sformatf("write to 0x%03h completed without PSLVERR while the queue runs", locked[i]));

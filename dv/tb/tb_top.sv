@@ -99,6 +99,7 @@ module tb_top;
     .mlp_req_ready_i(mlp_if.req_ready),
     .mlp_req_tag_o  (mlp_if.req_tag),
     .mlp_req_feat_o (mlp_if.req_feat),
+    .mlp_req_head_o (mlp_if.req_head),
     .mlp_rsp_valid_i(mlp_if.rsp_valid),
     .mlp_rsp_tag_i  (mlp_if.rsp_tag),
     .mlp_rsp_data_i (mlp_if.rsp_data),
@@ -109,6 +110,7 @@ module tb_top;
   ftb_tests          tests;
   ftb_hint_err_tests hint_tests;
   ftb_hint_race_tests race_tests;
+  ftb_prop_tests     prop_tests;
 
   initial begin
     string test_name;
@@ -118,7 +120,9 @@ module tb_top;
     tests = new(env);
     hint_tests = new(env);
     race_tests = new(env);
+    prop_tests = new(env);
     if (race_tests.owns(test_name)) hint_tests = race_tests;
+    if (prop_tests.owns(test_name)) hint_tests = prop_tests;
     if (hint_tests.owns(test_name)) env.watchdog_cycles = hint_tests.watchdog(test_name);
     else if (test_name == "fov_r1all") env.watchdog_cycles = 64'd12_000_000;
     else if (test_name == "frame_content" || test_name == "frame_content_b" || test_name == "frame_fov_content" ||
