@@ -121,6 +121,7 @@ module ftb_marcher_walk
   logic [NumThreads-1:0] skipping_q;
   logic [NumThreads-1:0] walking_q;
   logic [NumThreads-1:0] scouting_q;
+  logic [NumThreads-1:0] jumping_q;
   logic [NumThreads-1:0][FlightW-1:0] flight_q;
 
   // thread context
@@ -220,7 +221,7 @@ module ftb_marcher_walk
   end
 
   assign eligible = loaded_q & room & (walking_q | idle_flight) & ~stepping_q & ~exhausted_q
-      & ~closed_q & ~skipping_q;
+      & ~closed_q & ~skipping_q & ~jumping_q;
 
   // round robin, threads above the last one issued go first
   assign eligible_after = eligible & after_q;
@@ -407,6 +408,8 @@ module ftb_marcher_walk
   logic dec_main;
   logic dec_anchored;
   logic dec_prev_iv;
+  logic dec_jumping;
+  logic [FlightW-1:0] dec_flight;
   logic [SEEN_W-1:0] dec_seen;
   logic [GRID_PHASE_W-1:0] dec_anchor;
   prop_counts_t dec_codes;
@@ -438,6 +441,8 @@ module ftb_marcher_walk
     dec_main         = 1'b0;
     dec_anchored     = 1'b0;
     dec_prev_iv      = 1'b0;
+    dec_jumping      = 1'b0;
+    dec_flight       = '0;
     dec_seen         = '0;
     dec_anchor       = '0;
     dec_codes        = '0;
@@ -456,6 +461,8 @@ module ftb_marcher_walk
         dec_main |= main_q[th];
         dec_anchored |= anchored_q[th];
         dec_prev_iv |= prev_iv_q[th];
+        dec_jumping |= jumping_q[th];
+        dec_flight |= flight_q[th];
         dec_seen |= seen_q[th];
         dec_anchor |= anchor_q[th];
         dec_codes |= codes_q[th];
@@ -592,7 +599,30 @@ module ftb_marcher_walk
 
   // a closing point starts no skip, whose landing would reach the thread's next segment. A full
   // main segment takes no skip, which could pass the point that decides done unseen.
-  assign dec_skip = dec_walked && dec_empty_q && !dec_close && !(dec_main && dec_scouting);
+  assign dec_skip = dec_walked && dec_empty_q && !dec_close && !(dec_main && dec_scouting)
+      && !dec_jumping;
+
+  // once a point of an interval has been tested as its anchor or as a main point, the thread
+  // goes on at the next point to test, the next main point or the next interval's first point.
+  // Its points already issued up to there are decided as usual and take nothing.
+  logic [3:0] dec_jump_span;
+  logic dec_jump_point;
+  logic [FlightW:0] dec_ahead;
+  logic dec_jump;
+
+  always_comb begin
+    logic [3:0] to_end;
+    logic [3:0] stride;
+    to_end = 4'(iv_mask) + 4'd1 - 4'(dec_phase);
+    stride = (dec_main && (dec_code != '0)) ? 4'(1 << dec_shift) : to_end;
+    dec_jump_span = (stride < to_end) ? stride : to_end;
+  end
+
+  assign dec_jump_point = dec_proposal ? dec_is_anchor
+      : (dec_main && (dec_is_anchor || (dec_walked && dec_candidate)));
+  assign dec_ahead = (FlightW + 1)'(dec_flight) + (FlightW + 1)'(issue && |(step_thread & dec_thread));
+  assign dec_jump = dec_jump_point && !dec_close && !dec_skip && !dec_jumping
+      && ((FlightW + 1)'(dec_jump_span) > dec_ahead);
 
   // empty coarse cell skip
   logic skip_valid;
@@ -685,7 +715,7 @@ module ftb_marcher_walk
   logic [NumThreads-1:0] finished;
 
   for (genvar th = 0; th < NumThreads; th++) begin : g_finished
-    assign finished[th] = closed_q[th] && (flight_q[th] == '0) && !stepping_q[th];
+    assign finished[th] = closed_q[th] && (flight_q[th] == '0) && !stepping_q[th] && !jumping_q[th];
   end
 
   assign retire_thread = lowest(finished);
@@ -799,6 +829,90 @@ module ftb_marcher_walk
     skip_gap = skip_long || (crossed > 5'd1);
   end
 
+  // jump landing, t plus the span in shifted copies of dt, one add to each stage
+  localparam int unsigned JumpW = TW + 3;
+  localparam logic [TW-1:0] TMax = '1;
+
+  logic [2:0] jump_valid_q;
+  logic [FIX_W-1:0] jump_dt_q;
+  logic [2:0][ThreadW-1:0] jump_thread_q;
+  logic [3:0] jump_span_q;
+  logic [FIX_W-1:0] jump_t_q;
+  logic [JumpW-1:0] jump_base_q;
+  logic [JumpW-1:0] jump_offset_q;
+  logic [TW-1:0] jump_land_q;
+  logic [2:0][GRID_PHASE_W-1:0] jump_phase_q;
+  logic [2:0] jump_enter_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_valid_q <= '0;
+    end else begin
+      jump_valid_q <= {jump_valid_q[1:0], dec_jump};
+    end
+  end
+
+  // the jump reads its own copy of dt, a cycle late after a change, because the load of the jump
+  // adders on the frame register slowed the skip's path from it past the clock
+  always_ff @(posedge clk_i) begin
+    jump_dt_q <= dt_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    logic [GRID_PHASE_W-1:0] landing;
+    logic [JumpW-1:0] upper;
+    logic [JumpW-1:0] sum;
+    landing = dec_tag_q.phase + GRID_PHASE_W'(dec_jump_span);
+    jump_thread_q[0] <= dec_tag_q.thread;
+    jump_span_q      <= dec_jump_span;
+    jump_t_q         <= dec_t_q;
+    jump_phase_q[0]  <= landing;
+    jump_enter_q[0]  <= (landing & iv_mask) == '0;
+
+    if (jump_span_q[3]) begin
+      upper = JumpW'(jump_dt_q) << 3;
+    end else begin
+      upper = jump_span_q[2] ? (JumpW'(jump_dt_q) << 2) : '0;
+    end
+    jump_base_q      <= JumpW'(jump_t_q) + (jump_span_q[0] ? JumpW'(jump_dt_q) : '0);
+    jump_offset_q    <= (jump_span_q[1] ? (JumpW'(jump_dt_q) << 1) : '0) + upper;
+    jump_thread_q[1] <= jump_thread_q[0];
+    jump_phase_q[1]  <= jump_phase_q[0];
+    jump_enter_q[1]  <= jump_enter_q[0];
+
+    sum = jump_base_q + jump_offset_q;
+    jump_land_q      <= (sum > JumpW'(TMax)) ? TMax : sum[TW-1:0];
+    jump_thread_q[2] <= jump_thread_q[1];
+    jump_phase_q[2]  <= jump_phase_q[1];
+    jump_enter_q[2]  <= jump_enter_q[1];
+  end
+
+  logic jump_valid;
+  logic [ThreadW-1:0] jump_thread;
+  logic [FIX_W-1:0] jump_far;
+  logic [TW:0] jump_far_less;
+  logic [TW-1:0] jump_t_next;
+  logic jump_beyond;
+  logic jump_last;
+
+  assign jump_valid  = jump_valid_q[2];
+  assign jump_thread = jump_thread_q[2];
+
+  always_comb begin
+    jump_far      = '0;
+    jump_far_less = '0;
+    for (int th = 0; th < NumThreads; th++) begin
+      if (jump_thread == ThreadW'(th)) begin
+        jump_far |= far_q[th];
+        jump_far_less |= far_less_q[th];
+      end
+    end
+  end
+
+  assign jump_t_next = jump_land_q + TW'(jump_dt_q);
+  assign jump_beyond = jump_land_q > TW'(jump_far);
+  assign jump_last   = $signed({1'b0, jump_land_q}) > $signed(jump_far_less);
+
   // thread state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -810,6 +924,7 @@ module ftb_marcher_walk
       skipping_q  <= '0;
       walking_q   <= '0;
       scouting_q  <= '0;
+      jumping_q   <= '0;
       flight_q    <= '0;
     end else begin
       for (int th = 0; th < NumThreads; th++) begin
@@ -850,6 +965,12 @@ module ftb_marcher_walk
         end
         if (dec_close && dec_thread[th]) begin
           closed_q[th] <= 1'b1;
+        end
+        if (dec_jump && dec_thread[th]) begin
+          jumping_q[th] <= 1'b1;
+        end
+        if (jump_valid && (jump_thread == ThreadW'(th))) begin
+          jumping_q[th] <= 1'b0;
         end
         if (retire && retire_thread[th]) begin
           alloc_q[th]  <= 1'b0;
@@ -912,6 +1033,15 @@ module ftb_marcher_walk
         phase_q[th]  <= skip_phase;
         enter_q[th]  <= skip_enter;
         gap_q[th]    <= skip_gap;
+      end
+      if (jump_valid && (jump_thread == ThreadW'(th))) begin
+        t_q[th]      <= jump_land_q;
+        t_next_q[th] <= jump_t_next;
+        beyond_q[th] <= jump_beyond;
+        last_q[th]   <= jump_last;
+        phase_q[th]  <= jump_phase_q[2];
+        enter_q[th]  <= jump_enter_q[2];
+        gap_q[th]    <= 1'b0;
       end
       if (dec_skip && dec_thread[th]) begin
         skip_phase_q[th] <= dec_tag_q.phase;
@@ -1044,6 +1174,17 @@ module ftb_marcher_walk
   assign check_on_step = check_offset % (64'(dt_i) << dec_shift) == 0;
   assign check_inside = check_offset < (64'(iv_mask) + 64'd1 - 64'(dec_anchor_new)) * 64'(dt_i);
 
+  // jump landing against a plain multiply
+  logic [2:0][63:0] check_jump_q;
+
+  always_ff @(posedge clk_i) begin
+    check_jump_q <= {check_jump_q[1:0], 64'(dec_t_q) + 64'(dec_jump_span) * 64'(dt_i)};
+  end
+
+  `FTB_ASSERT(
+      jump_land_exact,
+      jump_valid |-> 64'(jump_land_q) == ((check_jump_q[2] > 64'(TMax)) ? 64'(TMax) : check_jump_q[2]))
+
   // one proposal sample per interval
   `FTB_ASSERT(prop_one_per_interval,
               dec_emit && dec_proposal && |(dec_thread & prop_seen_q) |-> check_later_interval)
@@ -1064,6 +1205,12 @@ module ftb_marcher_walk
   `FTB_ASSERT(thread_dec_loaded, dec_valid_q |-> ((dec_thread & loaded_q) != '0))
   `FTB_ASSERT(skip_thread_waiting, skip_valid |-> skipping_q[skip_thread])
   `FTB_ASSERT(skip_no_point, skip_valid |-> flight_q[skip_thread] == '0)
+  `FTB_ASSERT(
+      jump_thread_waiting,
+      jump_valid |-> jumping_q[jump_thread] && !skipping_q[jump_thread] && !stepping_q[jump_thread])
+  `FTB_ASSERT(jump_not_skipping, dec_jump |-> !dec_skip && !dec_close)
+  `FTB_ASSERT(jump_span_range, dec_jump |-> (dec_jump_span >= 4'd2) && (dec_jump_span <= 4'd8))
+  `FTB_ASSERT(jump_no_load, load_valid_i |-> (load_thread_i & jumping_q) == '0)
   `FTB_ASSERT(count_bound, dec_emit |-> dec_count < dec_limit)
   `FTB_ASSERT(limit_bound, dec_valid_q |-> dec_limit <= dec_len)
   `FTB_ASSERT(credit_bound, 32'(credit_q) <= QueueDepth)

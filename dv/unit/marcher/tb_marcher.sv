@@ -108,6 +108,11 @@ module tb_marcher;
   int replay_next;
   bit replay_on;
 
+  // the lane counter rays and traffic are drawn from a seed taken at the start, so that they do
+  // not depend on how many cycles the earlier phases took and the figures of two designs compare
+  int unsigned lane_seed;
+  bit lane_reseed;
+
   // scene and dead slots
   ref_grid grid;
   bit full_grid;
@@ -728,6 +733,10 @@ module tb_marcher;
   // monitor and ray table, sampling before the edge and driving with nonblocking writes
   always @(posedge clk) begin
     cycle++;
+    if (lane_reseed) begin
+      process::self().srandom(lane_seed + 1);
+      lane_reseed = 1'b0;
+    end
     if (cycle > CycleLimit) begin
       $fatal(1, "cycle limit reached");
     end
@@ -1163,6 +1172,8 @@ module tb_marcher;
   endtask
 
   initial begin
+    lane_seed = $urandom();
+    lane_reseed = 1'b0;
     cycle = 0;
     errors = 0;
     samples_checked = 0;
@@ -1462,6 +1473,9 @@ module tb_marcher;
     cfg.contact = '0;
     set_dt(FIX_W'(12'h400));
     stop_percent = 0;
+    process::self().srandom(lane_seed);
+    lane_reseed = 1'b1;
+    @(negedge clk);
     replay_on = 1'b1;
     for (int run = 0; run < 3; run++) begin
       longint start_cycle;
