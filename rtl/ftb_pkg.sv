@@ -59,7 +59,7 @@ package ftb_pkg;
   parameter int unsigned FLOOR_W = 22;
   parameter int unsigned SKIP_W = FIX_W + LANE_W + 1;
 
-  // proposal pass: intervals of S = 2^P grid points, one count code per proposal sample
+  // proposal pass
   parameter int unsigned PROP_P_W = 2;
   parameter int unsigned PROP_P_MAX = 3;
   parameter int unsigned WMIN_W = 16;
@@ -247,7 +247,7 @@ package ftb_pkg;
     DQ_CTRL_FORMAT = 1
   } dq_ctrl_bit_e;
 
-  // DQ_CTRL.FORMAT, bits 3:1, the descriptor version of the ring; 5 to 7 read as version 4
+  // DQ_CTRL.FORMAT, bits 3:1, read as version 4 from 4 to 7
   parameter int unsigned DQ_FORMAT_W = 3;
   typedef enum logic [DQ_FORMAT_W-1:0] {
     DESC_VERSION_BASE     = 3'd0,
@@ -270,13 +270,13 @@ package ftb_pkg;
 
   typedef enum int unsigned {HINT_STATUS_STALE = 0} hint_status_bit_e;
 
-  // CONTACT fields beside the contact count: the proposal pass enable, P and WMIN
+  // CONTACT fields
   parameter int unsigned CONTACT_W = 4;
   parameter int unsigned CONTACT_PROPOSAL_BIT = 4;
   parameter int unsigned CONTACT_P_LSB = 5;
   parameter int unsigned CONTACT_WMIN_LSB = 16;
 
-  // a count code c gives no main sample for c = 0 and 2^(c-1) main samples otherwise
+  // count codes, 2^(c-1) main samples for a code c above zero
   typedef logic [PROP_COUNT_W-1:0] prop_count_t;
   typedef prop_count_t [SEG_MAX-1:0] prop_counts_t;
 
@@ -382,8 +382,8 @@ package ftb_pkg;
     rate_e              rate;
   } tile_open_t;
 
-  // ray table to marcher, one per lane; first writes the geometry, proposal selects the pass,
-  // and the first main segment after a proposal segment carries that segment's count codes
+  // ray table to marcher, one per lane. The first main segment after a proposal segment
+  // carries that segment's count codes.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              first;
@@ -395,8 +395,7 @@ package ftb_pkg;
     geom_t             geom;
   } march_req_t;
 
-  // marcher to ray table, one per lane; ended is the ray's end (a segment without proposals or
-  // a proposal segment), done the end of a proposal segment's main samples (a main segment)
+  // marcher to ray table, one per lane. A main segment reports done and never ended.
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic              proposal;
@@ -407,7 +406,7 @@ package ftb_pkg;
     logic              contact;
   } seg_end_t;
 
-  // one sample position; head is set for a proposal sample
+  // one sample position, head set for a proposal sample
   typedef struct packed {
     logic [SLOT_W-1:0]     slot;
     logic [IDX_W-1:0]      idx;
@@ -485,9 +484,7 @@ package ftb_pkg;
     logic              terminate;
   } handback_t;
 
-  // per-ray record, with bits 23:10 of the t of the first sample of nonzero alpha, the
-  // proposal transmittance and the count codes of the last proposal segment; proposal is the
-  // pass of the segment in flight, given by the ray table with every read and not stored
+  // per-ray record. The pass bit comes from the ray table's slot state with every read.
   typedef struct packed {
     logic                  proposal;
     logic [FIX_W-1:0]      trans;
