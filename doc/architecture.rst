@@ -1100,6 +1100,66 @@ that beat, and the output tile is reported done after its third B response.
 A response other than OKAY on a hint burst raises both the write error and
 the hint write error, which sets HINT_STATUS.STALE.
 
+Proposal pass
+~~~~~~~~~~~~~
+
+The proposal pass is carried by the units that already hold a ray's
+segments, and the encoder, feature store, binner and writeback only carry
+its head bit. Each sample's head bit travels with it from the marcher
+through the binner entry, the encoder's stages beside t and delta, and the
+tag manager, which drives it on ``mlp_req_head_o`` with the request, holds
+it while the request stalls and stores it in the return sideband, where the
+compositor checks it against the pass of the segment it composites.
+
+The ray table keeps ten bits of flops a slot for the pass: the pass of the
+segment in flight, the proposal band and since count beside those of the
+main pass, whether the next main segment is the first of its proposal
+segment, and the proposal segment's ended flag, nonzero-code flag and
+``T_P < W`` flag. The codes of the last proposal hand-back are written into
+a per-lane RAM of 256 x 24 bits and read when the first main request of
+that proposal segment leaves the request queue, so no 24-bit array of flops
+a slot is needed. The record RAM grows by T_P and the codes, and a fresh
+slot reads as the initial record in every field. Every proposal segment end
+reserves a place in the finalize queue as an ending segment does, because
+the hand-back that decides whether the ray continues can arrive after it.
+The next segment of a slot, or its finalize, is decided when the tag manager
+accounts the segment, which is at least two cycles after the last hand-back
+has been written, so the decision always sees both the hand-back and the
+segment end.
+
+The compositor runs the proposal pass through its one transmittance loop:
+at pick-up a context loads T_P into the loop for a proposal segment and
+holds T, or the reverse for a main segment, and writes both back in the
+whole record. The weight of a proposal sample is compared with W 2^m for
+every m in a register stage of its own, between the weight and the
+accumulator stage, and the code is written at the sample's index in the
+context's codes. A proposal sample updates no color or depth and never
+terminates its ray.
+
+The marcher keeps a second resume RAM a lane, the main cursor of 66 bits a
+slot: t, the walk state of the interval (the grid index modulo 8, whether
+the point opens an interval, whether the previous interval was occupied and
+whether the current one has its anchor), the count of occupied intervals
+passed, the anchor's phase, the proposal segment's n and its codes. The
+resume RAM grows to 32 bits with the same walk state. Each issued point
+carries its grid index modulo 8, and a skip reports how many grid points it
+passed, so the phase is known at every landing. The decision stage emits a
+proposal sample at the first occupied point of an interval and, in the main
+pass, tests a point when its phase matches the anchor's phase modulo S/n.
+After a proposal sample, and after a main point, the thread jumps to the
+next interval's first grid point or to the next main point, with the
+landing t formed from shifts of dt over three stages, one add a stage, from
+a registered copy of dt. A main segment that fills up with no later code
+jumps to its interval's next main point and issues that one point, or the
+marker past t_far, to decide done. A proposal segment end writes the cursor
+as the walk state at the segment's first proposal sample, so the main pass
+starts at the first occupied interval, and each main segment end writes it
+where the segment stopped.
+
+The ray generator rounds k0 down to a multiple of S beside its existing
+k0 dt stage: the product of k0's low P bits and dt is formed in that stage
+and subtracted in the stage of the t_far check, so no stage is added.
+
 Formal proofs
 -------------
 
