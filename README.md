@@ -70,38 +70,30 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
 
 ## Results
 
-Foulard-TBR results gives each figure with its conditions, in the section named in parentheses.
+The table gives the stated targets and the main figures of each later feature, with the section of
+Foulard-TBR results in parentheses. Foulard-TBR results gives every other figure measured, with its
+conditions.
 
 | figure | target | measured | make target | commit |
 |---|---|---|---|---|
 | encoder issue fraction after fill, content frame (Performance) | at least 0.90 | 0.924 | `make test` (`top-frame_content`) | 6a8bb01 |
-| the same, second content seed (Performance) | none (0.90 aimed at) | 0.836 | `make regress` (`top-frame_content_b`) | 6a8bb01 |
 | squashed over emitted samples, content frame (Performance) | under 10% | 3.1% | `make test` (`top-frame_content`) | 6a8bb01 |
-| encoder issue fraction after fill, INT8 content frame (Performance) | at least 0.90 | 0.924 | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
-| squashed over emitted samples, INT8 content frame (Performance) | under 10% | 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | pixels within 2^-8 of the float64 model, content frame (Performance) | at least 99% | 100.0% | `make test` (`test-model`) | 6a8bb01 |
-| pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
-| rays and frame cycles, INT8 content frame beside FP16 (INT8 levels) | none | 65,536 and 180,583, FP16 65,536 and 180,517 | `make top-frame_int8_content`, `make top-frame_content` | d34e9f1, c5fe248 |
-| encoder cells and flops, before and with INT8 levels (Units alone) | none | 629,870 and 112,446, then 694,057 and 122,409 | `make synth SYNTH_TOP=ftb_encoder` | 538ee93, 328f7b3 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
-| hinted content frame: cycles, samples composited a ray, rays started late, beside frame 0 (Hints from the previous frame) | none | 180,511, 2.3265, 6,880; frame 0 180,751, 2.3265, 0 | `make top-hint_content` (in `make regress`) | c84ceb5 |
-| encoder issue fraction after fill, hinted content frame (Hints from the previous frame) | 0.90 aimed at | 0.927 | `make top-hint_content` (in `make regress`) | c84ceb5 |
-| pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints from the previous frame) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
-| empty scene with hints, rays a cycle over the frame, beside without (Hints from the previous frame) | 4 | 2.986 and 3.023, missed | `make top-hint_empty_full` (in `make regress`) | d401488 |
-| all-miss frame with hints, ray path rays a cycle (Hints from the previous frame) | 4 | 4.000 | `make test` (`top-hint_miss`) | not recorded |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
-| MLP issues a cycle at 256-cycle latency, tag manager (Performance) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
-| foveated content frame, rays and cycles (Foveated frames) | none | 27,904 and 124,226 | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
+| MLP issues a cycle at 256-cycle latency, tag manager (MLP issue rate) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
+| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed, the cover runs at d918599 | `make formal-prove` (in `make ci`), `make formal` | e65a152 |
 | line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
-| mutant rows killed (Mutants) | none | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
-| CI time on two cores (Run times) | 30 minutes, at most 60 | 4,440 s with four other cores busy, both missed | `.ci/run` (`make -j2 ci`) | 6cc1ac3 |
-| regression time on two cores (Run times) | none | 6,675 s | `make -j2 regress` | c2576a9 |
-| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed; with their cover runs at d918599 | `make formal-prove` (in `make ci`), `make formal` | 6cc1ac3 |
-| whole design, worst slack before buffering (Whole design) | 0 ps or more | -88.3 ps, missed | `make synth` | e2efbce |
-| whole design, layout estimate (Whole design) | met | met by 31 ps | `make synth` | e2efbce |
+| mutant rows killed (Mutants) | at most two waived | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
+| CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed | `.ci/run` (`make -j2 ci`) | e65a152 |
+| whole design, worst slack before buffering and layout estimate (Whole design) | 0 ps or more, met | -88.3 ps (missed), met by 31 ps | `make synth` | e2efbce |
 | unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met (the whole ray table at ceb15df, before the ray's front) | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
-| netlist with INT8 levels: `reg_access` and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | 328f7b3 |
+| foveated content frame, rays and frame cycles, full rate in parentheses (Foveated frames) | none | 27,904 and 124,226 (65,536 and 180,607) | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
+| encoder issue fraction and squashed share, INT8 content frame (Performance) | at least 0.90, under 10% | 0.924, 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
+| pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
+| hinted content frame, frame cycles and hit rays started late, frame 0 in parentheses (Hints from the previous frame) | none | 180,511 and 6,880 (180,751 and 0) | `make top-hint_content` (in `make regress`) | c84ceb5 |
+| pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints from the previous frame) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
 
 ## Running the checks
 
@@ -174,10 +166,9 @@ Foulard-TBR results gives each figure with its conditions, in the section named 
   results, Coverage).
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` misses its 60 minutes on two cores: 4,440 s at 6cc1ac3 with four other cores busy with
-  the coverage run, 43 minutes of it in the top-level tests and 24.5 in the mutants. It runs one job a
-  core and one thread a simulation, five foveation tests and the proofs' cover runs moved to the
-  regression, and it was not timed on a quiet machine (Foulard-TBR results, Run times).
+- `.ci/run` takes 2,487 s (41 minutes) at e65a152 on two otherwise idle cores. It meets the CI limit
+  of 45 minutes on two cores but not the 30 minutes aimed at, and the time of each stage was not
+  recorded (Foulard-TBR results, Run times).
 - `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
   `top-reset_frame` on 20 other assertions before its own fires. The other 71 rows of that run and
   the 26 rows added after it fired (Foulard-TBR results, Assertion probes).
