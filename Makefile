@@ -20,7 +20,7 @@ ci:
 	$(MAKE) mutants
 
 regress:
-	$(MAKE) FTB_MODEL_LONG=1 test-unit test-model test-top-all test-verilator
+	$(MAKE) FTB_MODEL_LONG=1 test-unit test-model test-top-all test-verilator model-misses
 	@$(PYTHON) dv/scripts/report.py --all $(BUILD)
 	$(MAKE) formal
 	$(MAKE) coverage
@@ -175,6 +175,12 @@ model-hints:
 	mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/hint_report.py > $(BUILD)/model/hints.log
 	cat $(BUILD)/model/hints.log
+
+.PHONY: model-misses
+model-misses:
+	mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/miss_report.py > $(BUILD)/model/misses.log; status=$$?; \
+	cat $(BUILD)/model/misses.log; exit $$status
 
 FTB_MODEL_LONG ?=
 
