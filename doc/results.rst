@@ -260,7 +260,19 @@ Every frame of every sequence equals the frame without hints in the model,
 and samples a hit ray are the same with and without hints. The pole sequence
 (``hint_pole_gaze``) agrees with the float64 model on 98.93% of its pixels
 at rate 1, hinted or not, which is below the 99% of the content frame's
-target. Its misses were not examined.
+target. ``make model-misses`` prints each miss of ``hint_pole_gaze`` and
+``hint_pole_static`` with its class, and fails on a miss it cannot
+classify. All 440 misses, 44 in each rate-1 frame and none in the rate-4
+frame, are pole rays of pixel columns 31 and 32 that lose grid point 0 at
+a fine cell face, as the Foulard-TBR interface specification describes
+under Marching. Their entry point lies on the box's near face at
+z = 20/64, which is also the pole's front face. Because ``inv[z]`` falls
+short of ``1 / d[z]``, the rounded-up t_near leaves grid point 0 between 7
+and 249 units of 2^-24 in front of that face, in the empty cell outside the
+box, and the ray composites from grid point 1 on. Its color then differs
+from the float64 model's by 0.0044 to 0.0071. No defect of either model or
+of the design was found, and ``top-hint_pole`` gives the same surfaces as
+the model. The miss stands against the 99% with this cause.
 
 The empty scene at 16x16 tiles (``top-hint_empty_full`` run alone, commit
 d401488) gives the rays a cycle below, without and with hints.

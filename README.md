@@ -142,8 +142,11 @@ conditions.
   cycle need 64, because a rate-4 work tile reads about 5.5 bursts within the 16 outstanding reads
   (`make unit-hint`; Foulard-TBR results, Hints from the previous frame).
 - The pole sequence agrees with the float64 model on 98.93% of its pixels at rate 1, hinted or not
-  (`make model-hints`), and its misses were not examined. The float64 model's hint rule was written
-  from the same specification as the bit-accurate one, so it is not an independent reading of it.
+  (`make model-hints`). Every miss is a pole ray that loses grid point 0 at the box's near face,
+  which is also the pole's front face, because the reciprocal direction falls short of the exact one
+  (`make model-misses`; Foulard-TBR results, Hints from the previous frame). The float64 model's hint
+  rule was written from the same specification as the bit-accurate one, so it is not an independent
+  reading of it.
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
 - Before buffering the whole design reads -88.3 ps in the ray table (a compositor write's slot bit
