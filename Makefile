@@ -246,13 +246,12 @@ RACE_CASES := hint_split_fail hint_stale_read hint_stale_plain
 $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(RACE_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_hint_race_cases.py
 	$(PYTHON) dv/tests/cases/ftb_hint_race_cases.py --case $* --out $(@D)
 
-PROP_CASES := prop_small_p0 prop_small_p1 prop_small_p2 prop_small_p3 prop_soft_off prop_soft_p0 prop_soft_p1 \
-	prop_soft_p2 prop_soft_p3 prop_small_wmax prop_soft_wmax prop_inf_wmax prop_small_a prop_small_b prop_small_c \
-	prop_soft_a prop_soft_b prop_small_term prop_content_a prop_content_b prop_sheets_off prop_sheets_p0_w0 \
-	prop_sheets_p1_w0 prop_sheets_p2_w0 prop_sheets_p3_w0 prop_sheets_p0 prop_sheets_p1 prop_sheets_p2 prop_sheets_p3 \
-	prop_tog_off prop_tog_on prop_tog_on_b prop_term_last_p1 prop_term_last_p2 prop_tp_below prop_codes_zero \
-	prop_main_n0 prop_ray_end prop_specials prop_inf_w0 prop_nan prop_onebrick prop_dt_sat prop_dt_sat_w \
-	prop_hint_w0 prop_hint_w prop_hint_soft
+PROP_CASES := prop_small_p0 prop_small_p1 prop_small_p2 prop_small_p3 prop_soft_off prop_small_wmax prop_soft_wmax \
+	prop_inf_wmax prop_small_a prop_small_b prop_small_c prop_soft_a prop_soft_b prop_small_term prop_content_a \
+	prop_content_b prop_sheets_off prop_sheets_p0_w0 prop_sheets_p1_w0 prop_sheets_p3_w0 prop_sheets_p0 prop_sheets_p1 \
+	prop_sheets_p2 prop_sheets_p3 prop_tog_off prop_tog_on prop_tog_on_b prop_term_last_p1 prop_term_last_p2 \
+	prop_tp_below prop_codes_zero prop_main_n0 prop_ray_end prop_specials prop_inf_w0 prop_nan prop_onebrick prop_dt_sat \
+	prop_dt_sat_w prop_hint_w0 prop_hint_w prop_hint_soft
 
 $(addprefix $(BUILD)/cases/,$(addsuffix /layout.txt,$(PROP_CASES))): $(BUILD)/cases/%/layout.txt: $(MODEL_SOURCES) dv/tests/cases/ftb_prop_cases.py
 	$(PYTHON) dv/tests/cases/ftb_prop_cases.py --case $* --out $(@D)

@@ -97,6 +97,14 @@ class ftb_prop_tests extends ftb_hint_race_tests;
     if (prop_enabled(c) && c.counts["hits"] > 0 && env.perf["proposal"] == 0)
       tb_fail($sformatf("%s: no proposal sample in a frame with the proposal pass and %0d hit rays", what,
                         c.counts["hits"]));
+    if (!c.counts.exists("proposal") || !c.counts.exists("main")) return;
+
+    // proposal samples are never squashed, main samples may be issued and then squashed
+    if (env.perf["proposal"] != c.counts["proposal"])
+      tb_fail($sformatf("%s: PERF proposal %0d, model %0d", what, env.perf["proposal"], c.counts["proposal"]));
+    if (env.perf["main"] < c.counts["main"] || (env.perf["squashed"] == 0 && env.perf["main"] != c.counts["main"]))
+      tb_fail($sformatf("%s: PERF main %0d with %0d squashed, model %0d composited", what, env.perf["main"],
+                        env.perf["squashed"], c.counts["main"]));
   endtask
 
   // pixels whose alpha is not zero in the frame without proposals and zero in this one

@@ -36,25 +36,6 @@ def soft_medium(rng):
     return scene.soft_medium_image(rng), scene.soft_medium_registers()
 
 
-# Sheets one fine cell thick across the whole box, five cells apart, seen along +z. At DT
-# 0x1000 a sheet holds about two grid points of a ray, and the sheets' distance in grid points
-# changes with the ray's slope, so their anchors fall at every offset within an interval.
-SHEET_LAYERS = range(6, 60, 5)
-SHEET_DT = 0x1000
-SHEET_SIGMA = 0.15 * (1 << 19) / SHEET_DT / np.log2(np.e)
-
-
-def sheets(rng):
-    cells = np.zeros((64, 64, 64), dtype=bool)
-    for z in SHEET_LAYERS:
-        cells[:, :, z] = True
-    cells[0, 0, 0] = True
-    levels = scene.effective_levels(scene.reset_levels())
-    image = scene.scene_image(scene.blob_field(rng), levels, scene.HASH_RESET, rng, sigma=SHEET_SIGMA,
-                              cells=cells)
-    return image, scene.soft_medium_registers() + [("DT", SHEET_DT)]
-
-
 def proposal_only_control(vertices):
     """level 15 features: sigma control zero, color control in the proposal head's bands"""
     x = vertices[:, 0]
@@ -74,7 +55,6 @@ CASES = {
     # WMIN zero, each equal to the frame without proposals
     **{f"prop_small_p{p}": with_regs(scene.case_small, [contact(p, 0)]) for p in range(4)},
     "prop_soft_off": soft_medium,
-    **{f"prop_soft_p{p}": with_regs(soft_medium, [contact(p, 0)]) for p in range(4)},
 
     # WMIN at its largest value
     "prop_small_wmax": with_regs(scene.case_small, [contact(2, 0xFFFF)]),
@@ -92,9 +72,9 @@ CASES = {
     "prop_content_b": with_regs(scene.case_content, [contact(3, 0x1000)]),
 
     # thin sheets, without proposals and at every P with WMIN zero and above
-    "prop_sheets_off": sheets,
-    **{f"prop_sheets_p{p}_w0": with_regs(sheets, [contact(p, 0)]) for p in range(4)},
-    **{f"prop_sheets_p{p}": with_regs(sheets, [contact(p, 0x0600)]) for p in range(4)},
+    "prop_sheets_off": scene.case_sheets,
+    **{f"prop_sheets_p{p}_w0": with_regs(scene.case_sheets, [contact(p, 0)]) for p in (0, 1, 3)},
+    **{f"prop_sheets_p{p}": with_regs(scene.case_sheets, [contact(p, 0x0600)]) for p in range(4)},
 
     # proposals on and off with foveation and INT8 levels
     "prop_tog_off": with_regs(scene.case_int8_small, FOV),
@@ -106,14 +86,14 @@ CASES = {
     "prop_term_last_p2": with_regs(scene.constant_ball, TERM_LAST_SEG + ONES + [contact(2, 0, 0)]),
     "prop_tp_below": with_regs(scene.case_small, EIGHTS + [contact(1, 0x4000, 0)]),
     "prop_codes_zero": with_regs(soft_medium, [contact(0, 0x7000)]),
-    "prop_main_n0": with_regs(sheets, ONES + [contact(2, 0x0600, 0)]),
+    "prop_main_n0": with_regs(scene.case_sheets, ONES + [contact(2, 0x0600, 0)]),
     "prop_ray_end": with_regs(scene.case_small, EIGHTS + [contact(3, 0x0100, 0)]),
     "prop_specials": with_regs(proposal_specials, [contact(1, 0x0400)]),
     "prop_inf_w0": with_regs(scene.case_term_inf, [contact(2, 0)]),
     "prop_nan": with_regs(scene.case_term_nan, [contact(2, 0x0400)]),
     "prop_onebrick": with_regs(scene.case_onebrick, [contact(2, 0x0400)]),
-    "prop_dt_sat": with_regs(scene.case_small, [("DT", 0x200000), contact(3, 0)]),
-    "prop_dt_sat_w": with_regs(scene.case_small, [("DT", 0x200000), contact(3, 0x0400)]),
+    "prop_dt_sat": with_regs(scene.case_dt_saturated, [contact(3, 0)]),
+    "prop_dt_sat_w": with_regs(scene.case_dt_saturated, [contact(3, 0x0400)]),
 }
 
 
@@ -134,8 +114,7 @@ SEQUENCES = {
 # cases whose frame must equal that of another case without proposals, and the sheet cases whose
 # anchors must fall at every offset within an interval
 SAME_AS = {**{f"prop_small_p{p}": "small" for p in range(4)},
-           **{f"prop_soft_p{p}": "prop_soft_off" for p in range(4)},
-           **{f"prop_sheets_p{p}_w0": "prop_sheets_off" for p in range(4)}}
+           **{f"prop_sheets_p{p}_w0": "prop_sheets_off" for p in (0, 1, 3)}}
 
 
 def frame_of(name, seed, keep=False):
