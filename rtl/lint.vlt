@@ -4,6 +4,7 @@
 lint_off -rule UNUSEDPARAM -file "rtl/ftb_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/ftb_raygen_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/ftb_hint_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/ftb_marcher_pkg.sv"
 
 // the frame configuration is one struct broadcast to every unit, each reading its own fields
 lint_off -rule UNUSEDSIGNAL -file "rtl/*.sv" -match "*'cfg_i'*"
