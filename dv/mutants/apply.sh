@@ -10,13 +10,15 @@ copy_tree() {
 }
 
 # apply_fault DIR FILE LINE OLD NEW: replace the line of DIR/FILE that reads OLD (without its
-# indentation) by NEW, keeping the indentation. The line is looked for at LINE first (give - for
-# none) and otherwise by its text, which must then be unique; returns 1 when it is not found.
+# indentation) by NEW, keeping the indentation. Runs of spaces compare as one, so a line that the
+# formatter realigned is still found. The line is looked for at LINE first (give - for none) and
+# otherwise by its text, which must then be unique; returns 1 when it is not found.
 apply_fault() {
-    local dir=$1 file=$2 line=$3 old=$4 new=$5
-    if [ "$line" = - ] || [ "$(sed -n "${line}p" "$dir/$file" | sed 's/^[[:space:]]*//; s/[[:space:]]*$//')" != "$old" ]; then
+    local dir=$1 file=$2 line=$3 old=$4 new=$5 squeeze='s/^[[:space:]]*//; s/[[:space:]]*$//; s/[[:space:]]\+/ /g'
+    old=$(sed "$squeeze" <<< "$old")
+    if [ "$line" = - ] || [ "$(sed -n "${line}p" "$dir/$file" | sed "$squeeze")" != "$old" ]; then
         local found
-        found=$(sed 's/^[[:space:]]*//; s/[[:space:]]*$//' "$dir/$file" | grep -nxF -- "$old" | cut -d: -f1)
+        found=$(sed "$squeeze" "$dir/$file" | grep -nxF -- "$old" | cut -d: -f1)
         [ "$(wc -w <<< "$found")" -eq 1 ] || return 1
         line=$found
     fi
