@@ -40,12 +40,15 @@ class ftb_hint_err_tests extends ftb_hint_tests;
 
   virtual function bit owns(string name);
     return name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
-                        "hint_reg_race", "reset_hint_frame", "hint_desc_fields"} || super.owns(name);
+                        "hint_reg_race_start", "hint_reg_race_ctrl", "hint_reg_race_margin", "hint_reg_race_floor",
+                        "hint_reg_race_prev", "hint_reg_race_stale", "reset_hint_frame", "hint_desc_fields"} ||
+           super.owns(name);
   endfunction
 
   virtual function longint unsigned watchdog(string name);
     if (name inside {"hint_overlap", "hint_malformed", "queue_versions_hint", "hint_read_error", "hint_write_error",
-                     "hint_reg_race", "reset_hint_frame", "hint_desc_fields"})
+                     "hint_reg_race_start", "hint_reg_race_ctrl", "hint_reg_race_margin", "hint_reg_race_floor",
+                     "hint_reg_race_prev", "hint_reg_race_stale", "reset_hint_frame", "hint_desc_fields"})
       return 64'd8_000_000;
     return super.watchdog(name);
   endfunction
@@ -53,15 +56,20 @@ class ftb_hint_err_tests extends ftb_hint_tests;
   virtual task hint_dispatch(string name, output bit known);
     known = 1;
     case (name)
-      "hint_overlap":        test_hint_overlap();
-      "hint_malformed":      test_hint_malformed();
-      "queue_versions_hint": test_queue_versions_hint();
-      "hint_read_error":     test_hint_read_error();
-      "hint_write_error":    test_hint_write_error();
-      "hint_reg_race":       test_hint_reg_race();
-      "reset_hint_frame":    test_reset_hint_frame();
-      "hint_desc_fields":    test_hint_desc_fields();
-      default:               super.hint_dispatch(name, known);
+      "hint_overlap":         test_hint_overlap();
+      "hint_malformed":       test_hint_malformed();
+      "queue_versions_hint":  test_queue_versions_hint();
+      "hint_read_error":      test_hint_read_error();
+      "hint_write_error":     test_hint_write_error();
+      "hint_reg_race_start":  test_hint_reg_race("start");
+      "hint_reg_race_ctrl":   test_hint_reg_race("ctrl");
+      "hint_reg_race_margin": test_hint_reg_race("margin");
+      "hint_reg_race_floor":  test_hint_reg_race("floor");
+      "hint_reg_race_prev":   test_hint_reg_race("prev");
+      "hint_reg_race_stale":  test_hint_reg_race("stale");
+      "reset_hint_frame":     test_reset_hint_frame();
+      "hint_desc_fields":     test_hint_desc_fields();
+      default:                super.hint_dispatch(name, known);
     endcase
   endtask
 
@@ -1086,8 +1094,10 @@ class ftb_hint_err_tests extends ftb_hint_tests;
   // after it to the next frame. Frames through CTRL race with the neighbouring transfers, queued
   // frames at version 3 with writes one cycle before, in and after the accept cycle, which they
   // must ignore. STALE is raced by a clearing write around a queued accept and by a write error
-  // on the last response of the frame before.
-  task automatic test_hint_reg_race();
+  // on the last response of the frame before. Each test runs one share of the races: start the
+  // frames through CTRL, ctrl, margin, floor and prev the queued races on one register each, and
+  // stale the races on STALE.
+  task automatic test_hint_reg_race(string share);
     case_data first = get_case("CASE");
     case_data floored = get_case("CASE_FLOOR");
     case_data a[$];
@@ -1109,6 +1119,112 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     place_hints(SURFACE_A0, a[0].exp_hint);
     place_hints(SURFACE_COPY, a[0].exp_hint);
 
+    if (share == "start") begin
+      race_through_ctrl(a, floored, rw, wo);
+      return;
+    end
+    if (!(share inside {"ctrl", "margin", "floor", "prev", "stale"})) begin
+      tb_fail($sformatf("test setup: no share of the races named %s", share));
+      return;
+    end
+
+    // queued frames take every hint value from their descriptor
+    frames.delete();
+    write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
+    set_case_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
+    setup_ring(entry);
+    env.apb.write(REG_IRQ_ENABLE, IRQ_ALL);
+    write_timing(ADDR_HINT_CTRL, wo, wait_cycles);
+    write_timing(ADDR_HINT_STATUS, 32'h0, status_wait);
+    hint_access('{SURFACE_A0, SURFACE_A1}, '{SURFACE_A0, SURFACE_A1}, tiles);
+    measure_counter_offset(a[0]);
+    fixed_fetch_pace(1);
+    env.apb.write(REG_DQ_CTRL, dq_ctrl_value(VERSION_HINT));
+    measure_start_latency(view_frame(a[0], a[0], "frame for the timing", wo, SURFACE_A0, SURFACE_A1), entry);
+    place_hints(SURFACE_A0, a[0].exp_hint);
+    setup_check(start_latency > longint'(wait_cycles) + 2 && start_latency > longint'(status_wait) + 2,
+                "the frame starts too soon after DQ_PROD to race a write");
+    begin
+      bit [11:0] addrs[4] = '{ADDR_HINT_CTRL, ADDR_MARGIN, ADDR_ALPHA_FLOOR, ADDR_PREV_LO};
+      bit [31:0] olds[4] = '{CTRL_RESET, MARGIN_RESET, 0, SURFACE_COPY[31:0]};
+      bit [31:0] news[4] = '{CTRL_RESET | CTRL_READ | CTRL_WRITE, 32'hFF_FFFF, floored.reg_value(ADDR_ALPHA_FLOOR, 0),
+                             SURFACE_COPY[31:0] + 32'h1_0000};
+      string shares[4] = '{"ctrl", "margin", "floor", "prev"};
+      foreach (addrs[r])
+        if (shares[r] == share) foreach (offsets[k]) begin
+          string what = $sformatf("register 0x%03h written %0d cycles from a queued accept cycle", addrs[r], offsets[k]);
+          queued_frame one = view_frame(a[1], a[1], "first frame", rw, SURFACE_A1, SURFACE_A0);
+          queued_frame two = view_frame(a[2], a[2], "second frame", rw, SURFACE_A0, SURFACE_A1);
+          int unsigned log_before = env.axi.read_log.size();
+          env.axi.clear_write_log();
+          guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
+          race_pair(one, two, entry, addrs[r], olds[r], news[r], offsets[k], wait_cycles, what);
+          if (reads_in(SURFACE_A0, tiles, log_before) == 0 || reads_in(SURFACE_A1, tiles, log_before) == 0)
+            tb_fail($sformatf("%s: %0d hint reads of the first frame and %0d of the second", what,
+                              reads_in(SURFACE_A0, tiles, log_before), reads_in(SURFACE_A1, tiles, log_before)));
+          void'(check_hint_surface(SURFACE_A0, a[2], {what, ", second frame"}));
+          void'(check_hint_surface(SURFACE_A1, a[1], {what, ", first frame"}));
+          check_hint_counts(a[2], {what, ", second frame"});
+          env.apb.write(addrs[r], olds[r]);
+        end
+    end
+
+    // STALE cleared around a queued accept: a clearing write that lands before it lets the frame read
+    if (share == "stale") foreach (offsets[k]) begin
+      string what = $sformatf("STALE cleared %0d cycles from a queued accept cycle", offsets[k]);
+      queued_frame one, two;
+      int unsigned log_before;
+      set_stale(a[0], what);
+      one = view_frame(a[1], (offsets[k] < 0) ? a[1] : a[0], "first frame", rw, SURFACE_A1, SURFACE_A0);
+      two = view_frame(a[2], a[2], "second frame", rw, SURFACE_A0, SURFACE_A1);
+      env.axi.clear_write_log();
+      hint_access('{SURFACE_A0, SURFACE_A1}, '{SURFACE_A0, SURFACE_A1}, tiles);
+      guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
+      log_before = env.axi.read_log.size();
+      race_pair(one, two, entry, ADDR_HINT_STATUS, 32'h0, 32'h1, offsets[k], status_wait, what);
+      if ((reads_in(SURFACE_A0, tiles, log_before) > 0) != (offsets[k] < 0))
+        tb_fail($sformatf("%s: first frame read %0d hint bursts", what, reads_in(SURFACE_A0, tiles, log_before)));
+      if (reads_in(SURFACE_A1, tiles, log_before) == 0) tb_fail($sformatf("%s: second frame read no hints", what));
+      void'(check_hint_surface(SURFACE_A1, a[1], {what, ", first frame"}));
+      void'(check_hint_surface(SURFACE_A0, a[2], {what, ", second frame"}));
+      check_hint_counts(a[2], {what, ", second frame"});
+    end
+    fixed_fetch_pace(0);
+
+    // STALE set by an error on the last write response before a queued accept
+    if (share == "stale") begin
+      string what = "STALE set by the last write response of the frame before";
+      queued_frame one = view_frame(a[1], a[1], "first frame, its last hint write failing", rw, SURFACE_A1, SURFACE_A0);
+      queued_frame two = view_frame(a[2], a[0], "second frame", rw, SURFACE_A0, SURFACE_A1);
+      int unsigned log_before = env.axi.read_log.size();
+      env.axi.clear_write_log();
+      guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
+      put(one, entry);
+      put(two, next_entry(entry));
+      wait_engine_idle(what);
+      env.axi.arm_errors();
+      env.axi.hint_wr_resp_at[tiles - 1] = 2'b10;
+      arm_b_hold(3 * tiles);
+      watch_begin();
+      env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
+      wait_last_b();
+      release_b(env.now() + 3);
+      env.axi.b_hold = 0;
+      finish_with('{one, two}, next_entry(entry, 2), irq_bit(IRQ_ERR_AXI_WRITE), what);
+      if (reads_in(SURFACE_A1, tiles, log_before) != 0)
+        tb_fail($sformatf("%s: the second frame read %0d hint bursts", what, reads_in(SURFACE_A1, tiles, log_before)));
+      void'(check_hint_surface(SURFACE_A0, a[0], {what, ", second frame"}));
+      check_hint_counts(a[0], {what, ", second frame"}, 0);
+      env.apb.read_expect(ADDR_HINT_STATUS, 32'h1, '1, {what, ": HINT_STATUS"});
+      env.axi.arm_errors();
+      entry = next_entry(entry, 2);
+    end
+    env.apb.write(REG_DQ_CTRL, 0);
+    env.apb.write(ADDR_HINT_STATUS, 32'h1);
+    check_no_stray_hints("hint register races");
+  endtask
+
+  task automatic race_through_ctrl(case_data a[$], case_data floored, bit [31:0] rw, bit [31:0] wo);
     // HINT_CTRL from writing alone to reading and writing
     write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
     set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_A0);
@@ -1146,100 +1262,6 @@ class ftb_hint_err_tests extends ftb_hint_tests;
     write_hint_regs(rw, SURFACE_A1, SURFACE_COPY);
     set_case_hints(a[1], 1, 1, SURFACE_A1, SURFACE_COPY);
     race_ctrl(a[1], ADDR_PREV_LO, SURFACE_A0[31:0], 1, SURFACE_COPY, "PREV_HINT_BASE moved just after the start");
-
-    // queued frames take every hint value from their descriptor
-    frames.delete();
-    write_hint_regs(wo, SURFACE_A1, SURFACE_A0);
-    set_case_hints(a[0], 0, 1, SURFACE_A1, SURFACE_A0);
-    setup_ring(entry);
-    env.apb.write(REG_IRQ_ENABLE, IRQ_ALL);
-    write_timing(ADDR_HINT_CTRL, wo, wait_cycles);
-    write_timing(ADDR_HINT_STATUS, 32'h0, status_wait);
-    hint_access('{SURFACE_A0, SURFACE_A1}, '{SURFACE_A0, SURFACE_A1}, tiles);
-    measure_counter_offset(a[0]);
-    fixed_fetch_pace(1);
-    env.apb.write(REG_DQ_CTRL, dq_ctrl_value(VERSION_HINT));
-    measure_start_latency(view_frame(a[0], a[0], "frame for the timing", wo, SURFACE_A0, SURFACE_A1), entry);
-    place_hints(SURFACE_A0, a[0].exp_hint);
-    setup_check(start_latency > longint'(wait_cycles) + 2 && start_latency > longint'(status_wait) + 2,
-                "the frame starts too soon after DQ_PROD to race a write");
-    begin
-      bit [11:0] addrs[4] = '{ADDR_HINT_CTRL, ADDR_MARGIN, ADDR_ALPHA_FLOOR, ADDR_PREV_LO};
-      bit [31:0] olds[4] = '{CTRL_RESET, MARGIN_RESET, 0, SURFACE_COPY[31:0]};
-      bit [31:0] news[4] = '{CTRL_RESET | CTRL_READ | CTRL_WRITE, 32'hFF_FFFF, floored.reg_value(ADDR_ALPHA_FLOOR, 0),
-                             SURFACE_COPY[31:0] + 32'h1_0000};
-      foreach (addrs[r])
-        foreach (offsets[k]) begin
-          string what = $sformatf("register 0x%03h written %0d cycles from a queued accept cycle", addrs[r], offsets[k]);
-          queued_frame one = view_frame(a[1], a[1], "first frame", rw, SURFACE_A1, SURFACE_A0);
-          queued_frame two = view_frame(a[2], a[2], "second frame", rw, SURFACE_A0, SURFACE_A1);
-          int unsigned log_before = env.axi.read_log.size();
-          env.axi.clear_write_log();
-          guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
-          race_pair(one, two, entry, addrs[r], olds[r], news[r], offsets[k], wait_cycles, what);
-          if (reads_in(SURFACE_A0, tiles, log_before) == 0 || reads_in(SURFACE_A1, tiles, log_before) == 0)
-            tb_fail($sformatf("%s: %0d hint reads of the first frame and %0d of the second", what,
-                              reads_in(SURFACE_A0, tiles, log_before), reads_in(SURFACE_A1, tiles, log_before)));
-          void'(check_hint_surface(SURFACE_A0, a[2], {what, ", second frame"}));
-          void'(check_hint_surface(SURFACE_A1, a[1], {what, ", first frame"}));
-          check_hint_counts(a[2], {what, ", second frame"});
-          env.apb.write(addrs[r], olds[r]);
-        end
-    end
-
-    // STALE cleared around a queued accept: a clearing write that lands before it lets the frame read
-    foreach (offsets[k]) begin
-      string what = $sformatf("STALE cleared %0d cycles from a queued accept cycle", offsets[k]);
-      queued_frame one, two;
-      int unsigned log_before;
-      set_stale(a[0], what);
-      one = view_frame(a[1], (offsets[k] < 0) ? a[1] : a[0], "first frame", rw, SURFACE_A1, SURFACE_A0);
-      two = view_frame(a[2], a[2], "second frame", rw, SURFACE_A0, SURFACE_A1);
-      env.axi.clear_write_log();
-      hint_access('{SURFACE_A0, SURFACE_A1}, '{SURFACE_A0, SURFACE_A1}, tiles);
-      guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
-      log_before = env.axi.read_log.size();
-      race_pair(one, two, entry, ADDR_HINT_STATUS, 32'h0, 32'h1, offsets[k], status_wait, what);
-      if ((reads_in(SURFACE_A0, tiles, log_before) > 0) != (offsets[k] < 0))
-        tb_fail($sformatf("%s: first frame read %0d hint bursts", what, reads_in(SURFACE_A0, tiles, log_before)));
-      if (reads_in(SURFACE_A1, tiles, log_before) == 0) tb_fail($sformatf("%s: second frame read no hints", what));
-      void'(check_hint_surface(SURFACE_A1, a[1], {what, ", first frame"}));
-      void'(check_hint_surface(SURFACE_A0, a[2], {what, ", second frame"}));
-      check_hint_counts(a[2], {what, ", second frame"});
-    end
-    fixed_fetch_pace(0);
-
-    // STALE set by an error on the last write response before a queued accept
-    begin
-      string what = "STALE set by the last write response of the frame before";
-      queued_frame one = view_frame(a[1], a[1], "first frame, its last hint write failing", rw, SURFACE_A1, SURFACE_A0);
-      queued_frame two = view_frame(a[2], a[0], "second frame", rw, SURFACE_A0, SURFACE_A1);
-      int unsigned log_before = env.axi.read_log.size();
-      env.axi.clear_write_log();
-      guard_with_hints('{one, two}, '{SURFACE_A0, SURFACE_A1}, tiles);
-      put(one, entry);
-      put(two, next_entry(entry));
-      wait_engine_idle(what);
-      env.axi.arm_errors();
-      env.axi.hint_wr_resp_at[tiles - 1] = 2'b10;
-      arm_b_hold(3 * tiles);
-      watch_begin();
-      env.apb.write(REG_DQ_PROD, next_entry(entry, 2));
-      wait_last_b();
-      release_b(env.now() + 3);
-      env.axi.b_hold = 0;
-      finish_with('{one, two}, next_entry(entry, 2), irq_bit(IRQ_ERR_AXI_WRITE), what);
-      if (reads_in(SURFACE_A1, tiles, log_before) != 0)
-        tb_fail($sformatf("%s: the second frame read %0d hint bursts", what, reads_in(SURFACE_A1, tiles, log_before)));
-      void'(check_hint_surface(SURFACE_A0, a[0], {what, ", second frame"}));
-      check_hint_counts(a[0], {what, ", second frame"}, 0);
-      env.apb.read_expect(ADDR_HINT_STATUS, 32'h1, '1, {what, ": HINT_STATUS"});
-      env.axi.arm_errors();
-      entry = next_entry(entry, 2);
-    end
-    env.apb.write(REG_DQ_CTRL, 0);
-    env.apb.write(ADDR_HINT_STATUS, 32'h1);
-    check_no_stray_hints("hint register races");
   endtask
 
   task automatic finish_with(queued_frame f[$], int unsigned last, bit [31:0] extra_irq, string what);

@@ -28,8 +28,8 @@ class ftb_hint_tests extends ftb_int8_tests;
 
   virtual function bit owns(string name);
     return name inside {"hint_fixed", "hint_fixed_floor", "hint_fixed_medium", "hint_pose", "hint_pose_30",
-                        "hint_pose_100", "hint_pole", "hint_fov_switch", "hint_empty", "hint_empty_full", "hint_miss",
-                        "hint_content", "hint_edges", "hint_edges_size"};
+                        "hint_pose_100", "hint_pole", "hint_fov_to_full", "hint_full_to_fov", "hint_empty",
+                        "hint_empty_full", "hint_miss", "hint_content", "hint_edges", "hint_edges_size"};
   endfunction
 
   virtual function longint unsigned watchdog(string name);
@@ -61,7 +61,8 @@ class ftb_hint_tests extends ftb_int8_tests;
       "hint_pose_30":      test_hint_pose();
       "hint_pose_100":     test_hint_pose();
       "hint_pole":         test_hint_pole(1);
-      "hint_fov_switch":   test_hint_pole(0);
+      "hint_fov_to_full":  test_hint_pole(0);
+      "hint_full_to_fov":  test_hint_pole(0);
       "hint_miss":         test_hint_rate("miss");
       "hint_empty":        test_hint_rate("empty");
       "hint_empty_full":   test_hint_rate("empty");
