@@ -260,7 +260,9 @@ VL_FLAGS    = --binary --timing --assert --coverage-line --coverage-user --x-ini
 VL_UNIT_EDGE := --x-initial-edge
 VL_BINDS   := dv/coverage/ftb_cover_raytable.sv
 VL_SOURCES := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tb/*.c dv/formal/*.sv dv/coverage/*.sv \
-	dv/coverage/*.vlt)
+	dv/coverage/*.cpp dv/coverage/*.vlt)
+# the top-level build writes its coverage data when a run ends in $fatal as well, for a known failure
+VL_TOP_EXIT := dv/coverage/ftb_cover_exit.sv $(abspath dv/coverage/ftb_cover_exit.cpp)
 
 # the options of the last top-level build, so that a change of them rebuilds it
 $(VL_DIR)/options: FORCE
@@ -270,7 +272,7 @@ $(VL_DIR)/options: FORCE
 $(VL_DIR)/vtb: $(VL_SOURCES) $(VL_DIR)/options
 	@mkdir -p $(VL_DIR)
 	gcc -O2 -c -I$$(verilator --getenv VERILATOR_ROOT)/include/vltstd dv/tb/ftb_mlp_func.c -o $(VL_DIR)/ftb_mlp_func.o
-	verilator $(VL_FLAGS) -j $(VL_JOBS) --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(VL_BINDS) \
+	verilator $(VL_FLAGS) -j $(VL_JOBS) --top-module tb_top -f $(RTL_F) -f dv/tb/ftb_tb.f $(VL_BINDS) $(VL_TOP_EXIT) \
 		$(abspath $(VL_DIR))/ftb_mlp_func.o --Mdir $(VL_DIR) -o vtb \
 		> $(VL_DIR)/build.log 2>&1 || { tail -30 $(VL_DIR)/build.log; exit 1; }
 
@@ -310,29 +312,31 @@ $(VL_UNIT_DIR)/%/vtb: $(VL_SOURCES) $$(wildcard $$(addsuffix *.sv,$$(call vl_uni
 	verilator $(VL_FLAGS) $(VL_UNIT_EDGE) -j $(VL_UNIT_JOBS) $(vl_unit_$*) $(VL_BINDS) --Mdir $(@D) -o vtb \
 		> $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
-# coverage of the top-level tests and unit tests run on those builds, each with its own fixed seed
-# and from a random start (see Top-level testbench, Coverage, which also gives the top-level set)
+# coverage of every top-level test of the list and of the unit runs on those builds, each with its
+# own fixed seed and from a random start (see Top-level testbench, Coverage)
 COV_DIR        := $(BUILD)/coverage
 COV_TOP_START  := +verilator+rand+reset+2
 COV_UNIT_START := +verilator+rand+reset+2
-# hint_reg_race is left out: under coverage its twelve accept-cycle races had run a fifth of
-# their way after 68 minutes
-COV_TESTS ?= reg_access frame_specials frame_onebrick frame_sparse term_middle mlp_fixed256 reset_frame \
-	start_busy load_busy err_mlp_tag err_axi_write queue_busy queue_err_fetch queue_err_load queue_malformed \
-	queue_reset bin_stall load_after_done queue_stop_race fov_cases fov_odd queue_fov_toggle queue_late_gaze \
-	reset_fov_drain err_axi_write_fov start_after_load frame_int8_mixed int8_scale queue_versions queue_int8_race \
-	reset_int8_frame hint_pole hint_miss hint_fov_switch hint_edges_size hint_overlap hint_read_error hint_malformed \
-	hint_write_error reset_hint_frame queue_versions_hint
+COV_TESTS ?= $(TOP_TESTS)
 COV_UNITS ?= raytable-1 raytable-2 raytable_small-5 writeback-1 compositor-1 compositor-2 marcher-1 marcher-2 \
 	job_loader-1 job_perf-1 job_queue-1 tagmgr_drain-1 tagmgr-1 tagmgr-2 fp16-1 binner_small-1 hint-1
 COV_FILES := dv/coverage/exclusions.txt dv/coverage/cover_points.txt dv/coverage/known_misses.txt
+COV_KNOWN_FAIL := dv/coverage/known_failures.txt
 
-$(COV_DIR)/%.dat: $(VL_DIR)/vtb $$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
+# A run passes, or fails as a listed known failure whose data still counts, which leaves
+# NAME.known-fail with its reason for the report. Each run's wall time goes to NAME.time.
+$(COV_DIR)/%.dat: $(VL_DIR)/vtb $(COV_KNOWN_FAIL) $(KNOWN_FAIL_LIST) dv/coverage/check_run.py \
+		$$(foreach case,$$(call top_cases,$$*),$(BUILD)/cases/$$(case)/layout.txt)
 	@mkdir -p $(COV_DIR)
-	@rm -f $@
-	$(VL_DIR)/vtb +TEST=$* $(call top_args,$*) +verilator+seed+$(call top_seed,$*) $(COV_TOP_START) \
-		+verilator+coverage+file+$@.part > $(COV_DIR)/$*.log 2>&1 || { tail -30 $(COV_DIR)/$*.log; exit 1; }
-	grep -q "TEST PASSED $*" $(COV_DIR)/$*.log || { tail -30 $(COV_DIR)/$*.log; exit 1; }
+	@rm -f $@ $@.part $(COV_DIR)/$*.known-fail $(COV_DIR)/$*.time
+	@echo "coverage $*"
+	@start=$$(date +%s); \
+		$(VL_DIR)/vtb +TEST=$* $(call top_args,$*) +verilator+seed+$(call top_seed,$*) $(COV_TOP_START) \
+		+verilator+coverage+file+$@.part > $(COV_DIR)/$*.log 2>&1; status=$$?; \
+		echo $$(( $$(date +%s) - start )) > $(COV_DIR)/$*.time; \
+		$(PYTHON) dv/coverage/check_run.py --test $* --log $(COV_DIR)/$*.log --status $$status \
+		--known $(COV_KNOWN_FAIL) --regression-known $(KNOWN_FAIL_LIST) --note $(COV_DIR)/$*.known-fail \
+		|| { tail -30 $(COV_DIR)/$*.log; exit 1; }
 	mv $@.part $@
 
 # a unit run is named after its build and seed, raytable_small-5 for example
@@ -357,9 +361,13 @@ COV_UNIT_DATA = $(addprefix $(COV_DIR)/unit/,$(addsuffix .dat,$(COV_UNITS)))
 
 $(COV_UNIT_DATA): $(COV_DIR)/unit/%.dat: $(VL_UNIT_DIR)/$$(call cov_unit_build,$$*)/vtb $$(cov_deps_$$(call cov_unit_build,$$*))
 	@mkdir -p $(@D)
-	@rm -f $@
-	$< +seed=$(call cov_unit_seed,$*) +verilator+seed+$(call cov_unit_seed,$*) $(COV_UNIT_START) $(call cov_unit_args,$*) \
-		+verilator+coverage+file+$@.part > $(@D)/$*.log 2>&1 || { tail -30 $(@D)/$*.log; exit 1; }
+	@rm -f $@ $@.part $(@D)/$*.time
+	@echo "coverage unit $*"
+	@start=$$(date +%s); \
+		$< +seed=$(call cov_unit_seed,$*) +verilator+seed+$(call cov_unit_seed,$*) $(COV_UNIT_START) $(call cov_unit_args,$*) \
+		+verilator+coverage+file+$@.part > $(@D)/$*.log 2>&1; status=$$?; \
+		echo $$(( $$(date +%s) - start )) > $(@D)/$*.time; \
+		test $$status = 0 || { tail -30 $(@D)/$*.log; exit 1; }
 	grep -q "$(call cov_unit_pass,$*)" $(@D)/$*.log || { tail -30 $(@D)/$*.log; exit 1; }
 	mv $@.part $@
 

@@ -42,6 +42,21 @@ def line_span(value):
     return lines
 
 
+# each data file's run, its wall time and, for a known failure whose data counts, the note the
+# coverage rule left beside it
+def read_runs(paths):
+    runs = []
+    for path in paths:
+        data = Path(path)
+        time_file = data.with_suffix(".time")
+        note_file = data.with_suffix(".known-fail")
+        seconds = time_file.read_text().strip() if time_file.exists() else None
+        note = note_file.read_text().strip() if note_file.exists() else None
+        kind = "unit" if data.parent.name == "unit" else "top"
+        runs.append((kind, data.stem, seconds, note))
+    return runs
+
+
 def read_exclusions(path):
     exclusions = []
     for number, line in enumerate(Path(path).read_text().splitlines(), start=1):
@@ -90,6 +105,7 @@ def main():
     args = parser.parse_args()
 
     records = read_records(args.data)
+    runs = read_runs(args.data)
     exclusions = read_exclusions(args.exclusions)
     expected = read_points(args.points)
     known = read_known_misses(args.known_misses, expected)
@@ -222,6 +238,16 @@ def main():
         print(f"  {Path(name).stem + '.' + label:48} {'hit ' + str(count) if count else 'missed'}")
 
     print()
+    top_runs = sum(kind == "top" for kind, *_ in runs)
+    print(f"runs, {top_runs} top-level and {len(runs) - top_runs} unit, with their wall time")
+    for kind, name, seconds, note in runs:
+        time_text = f"{seconds} s" if seconds is not None else "not timed"
+        print(f"  {kind:4} {name:28} {time_text:>10}{'  known failure, data counted' if note else ''}")
+
+    print()
+    for kind, name, _, note in runs:
+        if note:
+            print(f"COVERAGE KNOWN FAILURE: {name}: {note}")
     for entry in missed_known:
         print(f"COVERAGE KNOWN MISS: {entry}")
     if failed:
