@@ -390,8 +390,8 @@ after those, and the review of the proposal pass the last six.
        window holds a block of a coarser rate than its own gets hint 0.
      - ``top-hint_pole`` (the gaze step onto the pole, passed in the CI run
        of commit d918599),
-       ``top-hint_fov_switch`` (foveated hints read at full rate and the
-       reverse), ``unit-hint``
+       ``top-hint_fov_to_full`` and ``top-hint_full_to_fov`` (foveated hints
+       read at full rate and the reverse), ``unit-hint``
    * - Hint traffic breaks the ray path and write budgets. With one work tile
        of look-ahead, a read latency of 100 cycles holds the ray path at 2.3
        rays a cycle, even on the empty scene, whose rays need no hint, and a

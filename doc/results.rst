@@ -367,6 +367,67 @@ above while the frame runs, because the specification gives no counting
 latency. The hint reader and the ray generator walk the work tiles with
 copies of one walk, and no check compares their orders.
 
+Proposal pass
+~~~~~~~~~~~~~
+
+The frames with the proposal pass on are compared below with the same
+frames without it (``make top-proposal_figures``, commit 490a6c3, whose
+marcher walks one grid point a step without the jumps after an anchor,
+machine loaded by other runs). The content frame is the 256x256 frame of
+Performance, and the soft medium is the 32x32 frame of a medium in front of
+a wall. Samples are given a ray over every ray of the frame, hits and
+misses.
+
+=====================================  ========  =======  ============  =====  =======
+frame                                  proposal  main     frame cycles  issue  squash
+=====================================  ========  =======  ============  =====  =======
+content, without                       0         2.381    180,559       0.926  3.09%
+content, P 2, WMIN 0x0400              0.803     1.342    166,336       0.913  0.05%
+content, P 3, WMIN 0x1000              0.516     1.230    142,699       0.877  1.31%
+soft medium, without                   0         45.21    48,612        0.964  7.42%
+soft medium, P 2, WMIN 0x0400          8.0       21.34    31,256        0.979  0%
+soft medium, P 3, WMIN 0x1000          8.0       12.59    22,121        0.971  0%
+=====================================  ========  =======  ============  =====  =======
+
+Issue is the encoder issue fraction after fill, PERF_ENC_ISSUE over
+PERF_ENC_WINDOW, and squash the squashed share of the samples issued. The
+content frame at P 3 and WMIN 0x1000 issues on 0.877 of its cycles, below
+the 0.90 aimed at. Its lanes walk 154,000 grid points each against
+116,000 without the pass and are held by their sample credits on about
+25,000 cycles against 73,000, so the walk and not the encoder bounds that
+frame. The marcher tests one grid point a step, and the tests of several
+grid points of an interval in one step that the architecture names are not
+built. The lane counters of each frame are printed by the same target.
+
+The float64 model agrees with the bit-accurate model within 2^-8 on 99.979%
+of the pixels of the content frame at P 1 and WMIN 0x0400 (14 misses),
+99.982% at P 2 and WMIN 0x0100 (12) and 99.985% at P 3 and WMIN 0x0040
+(10), and on every pixel of the soft medium at the same settings (``make
+model-proposal``). Every miss lies at a weight within rounding of a bound
+W 2^m, where the two models choose different codes. With WMIN zero at every
+P, the content frame and the soft medium equal the frames without the pass
+bit for bit in color, depth and hints (``top-proposal_wmin0``,
+``top-proposal_wmin0_soft`` and the model's long tests). With WMIN above zero
+they differ from them as the pass intends. At the settings of ``make
+model-proposal``, 85% to 90% of the content frame's pixels lie within 2^-8
+of the frame without the pass, and on the soft medium at P 1 and P 2 no ray
+terminates, because the pass stops once T_P falls below W, which lies above
+T_THRESH there.
+
+Limits of the proposal tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every proposal test ran once on its own seed, and the thirteen top-level
+tests passed at commit 490a6c3, before the marcher's jumps. The ray table's
+proof assumes the pass off, so the pass order and its counts are checked by
+the ray table's assertions and the unit and top-level tests only. The ray
+table's unit testbench hands back random T_P and codes in place of the
+compositor's arithmetic, which ``unit-compositor-*`` checks alone. Thin
+sheets (``top-proposal_sheets``) are compared with the model and not
+counted by offset. The lane counters of random codes in the marcher's unit
+test are drawn per request, so two versions of the marcher see different
+codes and their figures are compared only roughly.
+
 Segment round trip
 ------------------
 
@@ -457,8 +518,24 @@ make target                 set         wall time
 Coverage
 ~~~~~~~~
 
-``make coverage`` ran on the tree of commit 19ae31a, whose RTL is that of
-the final tree, from a random start, four runs at a time, and its report
+The coverage set is now every top-level test of the list, with
+``hint_fov_switch`` split into ``hint_fov_to_full`` and ``hint_full_to_fov``
+and ``hint_reg_race`` into six tests that together run every race of the
+original. Each piece passed in the simulator at commit f42fc8e: the two
+directions in 973 s and 1,362 s, five race tests in 264 to 640 s and
+``hint_reg_race_stale`` in 2,764 s, on a loaded machine. The figures of that
+set were not taken. Under coverage the testbench runs at about 110 cycles a
+second of processor time (``frame_small``: 46,100 cycles in 415 s with the
+build of ``VL_OPT`` -O1, run alone), about nine times slower than the
+simulator, and a third of that time goes to sampling values for the
+assertions. Scaled from their simulator times, each ``hint_fov_*`` piece
+would take about 100 minutes under coverage and ``hint_reg_race_stale``
+about 150, so the whole list takes several hours, and a build at -O2 had not
+finished compiling after 89 minutes. The miss is listed after two attempts
+at the full set, with the figures of the former set below as its best.
+
+The former set's ``make coverage`` ran on the tree of commit 19ae31a, before
+the proposal pass, from a random start, four runs at a time, and its report
 (``dv/coverage/report.py`` with the target's arguments) was taken once the
 runs had ended. After the exclusions of ``dv/coverage/exclusions.txt``, each
 with its reason, it gave the figures below, and it passed on the data of 40
@@ -538,6 +615,16 @@ m12, m24                               survived, waived
 m42, m61, m73, m84                     survived, replaced and proved by ``make mutants-equiv``
 m56, m63, m79                          killed, replaced and proved by ``make mutants-equiv``
 =====================================  ==========================
+
+Since that run fifteen rows moved to faster tests, each after its new test
+was seen to kill it on a copy (``dv/mutants/run.sh`` with the row ids):
+m13, m16, m22, m25 and m50 to ``unit-job_queue-1``, m30 to
+``unit-job_loader``, m07 from ``top-small`` to ``top-regs``, m31 and m32 to
+``unit-binner-small`` and m93 to m98 to ``unit-hint-1``. m108 stays on
+``top-regs``, because both job queue testbenches let it survive, and m24 on
+``top-small``, because a waived row cannot be seen to be killed. Row m54
+left the table when its line was split to carry the MLP head bit, and no
+rows have been drawn yet from the files that the proposal pass changed.
 
 The waivers are m12 and m24, the two that the mutation rule allows. A
 replaced row is an equivalent row kept in the table beside a later row

@@ -10,9 +10,11 @@ below a threshold. Away from a gaze point the image can be traced at one ray per
 block (foveated ray generation), and each hash-grid level holds its features in FP16 or as signed
 8-bit integers with a scale of its own (INT8 feature tables). A frame can write a hint surface with
 the front depth of each 4x4 pixel block, and the next frame of the same view starts each ray a few
-steps in front of it (reuse of the previous frame's termination depth). Memory is reached through
+steps in front of it (reuse of the previous frame's termination depth). A frame can also sample each
+ray twice, first coarsely through the MLP's proposal head and then through its main head at a
+density that follows the proposal weight (proposal-network resampling). Memory is reached through
 one 256-bit AXI4 manager and software through APB4, with frames started from registers or from a
-descriptor queue. The ID register reads 0x46544204.
+descriptor queue. The ID register reads 0x46544205.
 
 ```
    APB ──► job ──cfg──► raygen ──4 rays──► raytable ──pixels──► writeback ──► axi ──► AXI4
@@ -55,7 +57,7 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
   half select of the word) in the same 1 MiB store, converted exactly, interpolated as FP16 and
   multiplied once by the level's scale times 2^-8. Frames with an illegal scale are refused
   (ERR_SCALE, or a malformed descriptor), and DQ_CTRL.FORMAT gives the descriptor version (0 release
-  1.0, 1 foveation, 2 INT8 levels).
+  1.0, 1 foveation, 2 INT8 levels, 3 hints, 4 the proposal pass).
 - Hints from the previous frame: each pixel's front (the t of its ray's first composited sample of
   nonzero alpha, with ALPHA_FLOOR making samples below a chosen density transparent), written as
   one 32-byte beat of 4x4 block minima and rate codes per output tile; a hint reader that reads the
@@ -64,6 +66,13 @@ uses `sw/ftb_regs.h`, generated from the package by `sw/gen_regs.py`.
   hit ray at grid point k0 of its own grid, at least MARGIN in front of the hint. Frames whose
   surfaces overlap are refused (ERR_HINT_OVERLAP), a failed hint write stops later frames from
   reading (HINT_STATUS.STALE), and descriptor version 3 carries the hint registers.
+- Proposal-network resampling: with CONTACT.PROPOSAL set, intervals of S = 2^P grid points, one
+  proposal sample at each occupied interval's first occupied grid point through the MLP's proposal
+  head (the head bit of the MLP request), a count code per interval from the proposal weight
+  against WMIN, and main samples at S / n spacing from that grid point, composited as every sample
+  is; proposal and main segments alternate per ray, with the codes held in the ray table and a main
+  cursor in the marcher; descriptor version 4 carries PROPOSAL, P and WMIN, and PERF_PROPOSAL and
+  PERF_MAIN count the requests of each head.
 - An MLP tag manager: 256 credits, per-segment reorder, state-based wake-up with a stated bound.
 - An ordered compositor: piecewise exp2, 24-bit transmittance, color, depth, threshold termination.
 - Tile writeback of RGBA16F and 16-bit depth as one 64-beat and one 16-beat burst per output tile.
@@ -94,6 +103,8 @@ conditions.
 | pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
 | hinted content frame, frame cycles and hit rays started late, frame 0 in parentheses (Hints from the previous frame) | none | 180,511 and 6,880 (180,751 and 0) | `make top-hint_content` (in `make regress`) | c84ceb5 |
 | pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints from the previous frame) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
+| content frame with the proposal pass at P 2 and WMIN 0x0400: proposal and main samples a ray, frame cycles, issue fraction, squashed share, without the pass in parentheses (Proposal pass) | 0.90 aimed at, under 10% | 0.803 and 1.342, 166,336, 0.913, 0.05% (0 and 2.381, 180,559, 0.926, 3.09%) | `make top-proposal_figures` (in `make regress`) | 490a6c3 |
+| pixels within 2^-8 of the float64 model, content frame with the proposal pass (Proposal pass) | at least 99% | 99.979% to 99.985%, misses printed | `make model-proposal` | 490a6c3 |
 
 ## Running the checks
 
@@ -164,17 +175,28 @@ conditions.
   alone after its proof was changed. mcy was not tried (Foulard-TBR results, Mutants).
 - No INT8 frame has run on a synthesized netlist. The netlist with INT8 levels passed `make gate`
   (`reg_access`) and `make gate-reset` only (Foulard-TBR results, Gate-level simulation).
-- Coverage was taken on 40 of its 41 top-level runs: `hint_fov_switch` had not ended after 73
-  minutes under coverage, and `hint_reg_race` is left out of the set for its run time (Foulard-TBR
-  results, Coverage).
+- Coverage of every top-level test of the list is missed after two attempts: the coverage set now
+  holds the whole list, with `hint_fov_switch` and `hint_reg_race` split into pieces that pass in
+  the simulator, but under coverage the list takes several hours and its figures were not taken.
+  The best figures are those of 40 of the 41 runs of the former set at 19ae31a, before the proposal
+  pass, whose lines are therefore not in them (Foulard-TBR results, Coverage).
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
 - `.ci/run` takes 2,487 s (41 minutes) at e65a152 on two otherwise idle cores. It meets the CI limit
   of 45 minutes on two cores but not the 30 minutes aimed at, and the time of each stage was not
   recorded (Foulard-TBR results, Run times).
+- The content frame with the proposal pass at P 3 and WMIN 0x1000 issues on 0.877 of its cycles
+  against the 0.90 aimed at, because the marcher tests one grid point a step and its lanes then
+  bound the frame. Testing several grid points of an interval in one step is not built (Foulard-TBR
+  results, Proposal pass).
+- The ray table's proof runs with the proposal pass off, so the pass order is checked by assertions
+  and tests only. No mutant rows have been drawn from the files that the proposal pass changed, no
+  frame with the pass has run on a synthesized netlist, and the unit layouts were not rerun with it
+  (Foulard-TBR results, Limits of the proposal tests).
 - `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
   `top-reset_frame` on 20 other assertions before its own fires. The other 71 rows of that run and
   the 26 rows added after it fired (Foulard-TBR results, Assertion probes).
 
 The limits of each test group are listed in Foulard-TBR results under Limits of the foveation tests,
-Limits of the INT8 tests, Limits of the hint tests and Limits of the top-level tests.
+Limits of the INT8 tests, Limits of the hint tests, Limits of the proposal tests and Limits of the
+top-level tests.
