@@ -891,6 +891,61 @@ hierarchy, arithmetic, cells and netlist but only simulated a few of its
 word, register and logic steps. No equivalence check of the whole netlist
 was run.
 
+With the proposal pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+The units that the proposal pass changed, and the whole design, were
+synthesized and laid out again at commit b2f2177 on a machine shared with
+other jobs (load 7.5 to 28, four threads a synthesis, two cores a layout).
+Every unit and the whole design meet 2,083 ps in the layout estimate. Before
+buffering, the whole design reads -550.1 ps: the compositor's write slot
+bits reach 46 loads through one inverter, the ray table's per-slot decode of
+the pass state and the codes RAM's write enable among them, and synthesis
+merges that register with the hand-back's, so the tag manager's
+``handback_hit`` reads -332.2 ps on the same net. Registering each lane's
+write valid and index a cycle before its decode would remove it. It was not
+done, because it moves the lane's matching of a write against a later read.
+
+========================  =========  =======  ===========  ===============  ==================
+synthesis                 cells      flops    area (um^2)  before buffering  layout estimate
+========================  =========  =======  ===========  ===============  ==================
+``ftb_marcher``           608,809    150,382  197,151      -46.6 ps         met by 49 ps
+``ftb_raytable``          252,206    62,253   64,242       -204.7 ps        met by 153 ps
+``ftb_compositor``        27,541     5,595    4,202        +36.8 ps         met by 151 ps
+``ftb_job``               25,752     6,824    4,208        +156.7 ps        met by 179 ps
+``ftb_top``               2,226,010  466,443  957,307      -550.1 ps        met by 151 ps
+========================  =========  =======  ===========  ===============  ==================
+
+The units were run by ``make SYNTH_TOP=<unit> synth`` and the whole design
+by ``make synth`` (24.2 minutes, 7.3 GB at peak, 574 macros with 414
+register files). The marcher's estimate runs from the registered DT through
+the skip's subtraction of dt, a ripple of about 23 full adders that the
+pass did not change, and the ray table's worst path before buffering is a
+port path into ``bg_rgba_q`` whose RTL is unchanged.
+
+Each layout below (``make layouts LAYOUT_SET=NAME``) routed every net with
+no router DRC violation, met setup, hold and transition at WC and BC, and
+its routed netlist was proved equal to its RTL (``make equiv-NAME``).
+
+================  ======  ==================  ================  =========
+layout            cells   setup WC / BC (ps)  hold WC / BC (ps)  run (min)
+================  ======  ==================  ================  =========
+compositor        35,673  +153.6 / +1,003.7   +95.1 / +54.3     9.2
+marcher_walk_4    77,639  +140.6 / +465.3     +84.5 / +46.6     8.7
+raytable_lane     86,328  +57.2 / +394.0      +88.8 / +43.9     17.9
+raytable_8        91,047  +367.6 / +605.1     +70.8 / +42.0     9.8
+raygen            294,643 +145.0 / +591.3     +79.0 / +44.6     28.1
+raygen_lane       54,446  +109.8 / +878.4     +101.4 / +53.4    7.0
+tagmgr_64         35,865  +461.2 / +951.3     +98.9 / +55.1     6.3
+job               39,109  +267.1 / +1,036.4   +99.5 / +54.9     5.8
+================  ======  ==================  ================  =========
+
+The netlist of that ``make synth`` passed ``make gate
+GATE_TEST=proposal_small`` (two frames with the pass on, 20 minutes, every
+frame and counter as in the RTL run) and ``make gate-reset``. No frame with
+the pass on and INT8 levels has run on a netlist, because no short test
+holds one.
+
 Gate-level simulation
 ---------------------
 

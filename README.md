@@ -95,9 +95,10 @@ conditions.
 | line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
 | mutant rows killed (Mutants) | at most two waived | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
 | CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed | `.ci/run` (`make -j2 ci`) | e65a152 |
-| whole design, worst slack before buffering and layout estimate (Whole design) | 0 ps or more, met | -88.3 ps (missed), met by 31 ps | `make synth` | e2efbce |
-| unit layouts routed, timed at WC and BC, proved equal (Layouts) | all | all met (the whole ray table at ceb15df, before the ray's front) | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6 |
+| whole design, worst slack before buffering and layout estimate (With the proposal pass) | 0 ps or more, met | -550.1 ps (missed), met by 151 ps | `make synth` | b2f2177 |
+| unit layouts routed, timed at WC and BC, proved equal (Layouts, With the proposal pass) | all | all met, the eight units that the proposal pass changed at b2f2177 | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6, b2f2177 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
+| netlist with the proposal pass: `proposal_small` and the reset check (With the proposal pass) | pass | passed | `make gate`, `make gate-reset` | b2f2177 |
 | foveated content frame, rays and frame cycles, full rate in parentheses (Foveated frames) | none | 27,904 and 124,226 (65,536 and 180,607) | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
 | encoder issue fraction and squashed share, INT8 content frame (Performance) | at least 0.90, under 10% | 0.924, 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
@@ -160,11 +161,10 @@ conditions.
   reading of it.
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
-- Before buffering the whole design reads -88.3 ps in the ray table (a compositor write's slot bit
-  driving all four lanes' band decoders through one inverter of 42 loads) and is also negative in
-  the marcher and ray generator. The slab test's path that read -160.0 ps reads +141.0 ps when timed
-  outside the make targets, and the layout estimate meets the clock by 31 ps (`make synth`), down
-  from 152 ps (Foulard-TBR results, Whole design).
+- Before buffering the whole design reads -550.1 ps in the ray table: the compositor's write slot
+  bits reach 46 loads through one inverter, now with the per-slot decode of the proposal pass state
+  and the codes RAM's write enable, and the tag manager reads -332.2 ps on the same net. The layout
+  estimate meets the clock by 151 ps (`make synth`; Foulard-TBR results, With the proposal pass).
 - The proofs hold at small sizes only, and the ray table proof covers slot ownership and counts, not
   accumulator data (Foulard-TBR results, Formal proofs).
 - Two mutant rows are waived (m12, m24). Seven equivalent rows are kept as replaced by later rows
@@ -190,9 +190,9 @@ conditions.
   bound the frame. Testing several grid points of an interval in one step is not built (Foulard-TBR
   results, Proposal pass).
 - The ray table's proof runs with the proposal pass off, so the pass order is checked by assertions
-  and tests only. No mutant rows have been drawn from the files that the proposal pass changed, no
-  frame with the pass has run on a synthesized netlist, and the unit layouts were not rerun with it
-  (Foulard-TBR results, Limits of the proposal tests).
+  and tests only. No mutant rows have been drawn from the files that the proposal pass changed, and
+  no frame with the pass and INT8 levels has run on a synthesized netlist (Foulard-TBR results,
+  Limits of the proposal tests, With the proposal pass).
 - `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
   `top-reset_frame` on 20 other assertions before its own fires. The other 71 rows of that run and
   the 26 rows added after it fired (Foulard-TBR results, Assertion probes).
