@@ -906,15 +906,15 @@ merges that register with the hand-back's, so the tag manager's
 write valid and index a cycle before its decode would remove it. It was not
 done, because it moves the lane's matching of a write against a later read.
 
-========================  =========  =======  ===========  ===============  ==================
-synthesis                 cells      flops    area (um^2)  before buffering  layout estimate
-========================  =========  =======  ===========  ===============  ==================
-``ftb_marcher``           608,809    150,382  197,151      -46.6 ps         met by 49 ps
-``ftb_raytable``          252,206    62,253   64,242       -204.7 ps        met by 153 ps
-``ftb_compositor``        27,541     5,595    4,202        +36.8 ps         met by 151 ps
-``ftb_job``               25,752     6,824    4,208        +156.7 ps        met by 179 ps
-``ftb_top``               2,226,010  466,443  957,307      -550.1 ps        met by 151 ps
-========================  =========  =======  ===========  ===============  ==================
+==================  =========  =======  ===========  ================  ===============
+synthesis           cells      flops    area (um^2)  before buffering  layout estimate
+==================  =========  =======  ===========  ================  ===============
+``ftb_marcher``     608,809    150,382  197,151      -46.6 ps          met by 49 ps
+``ftb_raytable``    252,206    62,253   64,242       -204.7 ps         met by 153 ps
+``ftb_compositor``  27,541     5,595    4,202        +36.8 ps          met by 151 ps
+``ftb_job``         25,752     6,824    4,208        +156.7 ps         met by 179 ps
+``ftb_top``         2,226,010  466,443  957,307      -550.1 ps         met by 151 ps
+==================  =========  =======  ===========  ================  ===============
 
 The units were run by ``make SYNTH_TOP=<unit> synth`` and the whole design
 by ``make synth`` (24.2 minutes, 7.3 GB at peak, 574 macros with 414
@@ -927,18 +927,18 @@ Each layout below (``make layouts LAYOUT_SET=NAME``) routed every net with
 no router DRC violation, met setup, hold and transition at WC and BC, and
 its routed netlist was proved equal to its RTL (``make equiv-NAME``).
 
-================  ======  ==================  ================  =========
-layout            cells   setup WC / BC (ps)  hold WC / BC (ps)  run (min)
-================  ======  ==================  ================  =========
-compositor        35,673  +153.6 / +1,003.7   +95.1 / +54.3     9.2
-marcher_walk_4    77,639  +140.6 / +465.3     +84.5 / +46.6     8.7
-raytable_lane     86,328  +57.2 / +394.0      +88.8 / +43.9     17.9
-raytable_8        91,047  +367.6 / +605.1     +70.8 / +42.0     9.8
-raygen            294,643 +145.0 / +591.3     +79.0 / +44.6     28.1
-raygen_lane       54,446  +109.8 / +878.4     +101.4 / +53.4    7.0
-tagmgr_64         35,865  +461.2 / +951.3     +98.9 / +55.1     6.3
-job               39,109  +267.1 / +1,036.4   +99.5 / +54.9     5.8
-================  ======  ==================  ================  =========
+==============  =======  ==================  =================  =========
+layout          cells    setup WC / BC (ps)  hold WC / BC (ps)  run (min)
+==============  =======  ==================  =================  =========
+compositor      35,673   +153.6 / +1,003.7   +95.1 / +54.3      9.2
+marcher_walk_4  77,639   +140.6 / +465.3     +84.5 / +46.6      8.7
+raytable_lane   86,328   +57.2 / +394.0      +88.8 / +43.9      17.9
+raytable_8      91,047   +367.6 / +605.1     +70.8 / +42.0      9.8
+raygen          294,643  +145.0 / +591.3     +79.0 / +44.6      28.1
+raygen_lane     54,446   +109.8 / +878.4     +101.4 / +53.4     7.0
+tagmgr_64       35,865   +461.2 / +951.3     +98.9 / +55.1      6.3
+job             39,109   +267.1 / +1,036.4   +99.5 / +54.9      5.8
+==============  =======  ==================  =================  =========
 
 The netlist of that ``make synth`` passed ``make gate
 GATE_TEST=proposal_small`` (two frames with the pass on, 20 minutes, every
