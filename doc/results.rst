@@ -18,9 +18,9 @@ result a cycle and random latency and with the segment policy at its reset
 values (SEG_TABLE0 0x13578882, SEG_TABLE1 0x86428318, CONTACT 7). The frame
 figures are printed by ``make test`` for the tests of the CI set
 (``dv/tests/ftb_ci_tests.txt``) and by ``make regress`` for the others, each
-by the test named in its make target column. The figures of the CI set
-are those of the CI run of commit 6a8bb01, and every one of them was the
-same in ``make regress`` at that commit. In the tables, CI marks the CI
+by the test named in its make target column. The figures of the CI set are those of the CI run of the commit in each
+row, 6a8bb01 or cdd1d82, and at 6a8bb01 every one of them was the same in
+``make regress``. In the tables, CI marks the CI
 run and alone a test run by its own make target.
 
 The encoder issue fraction counts the cycles after fill. The squashed share
@@ -35,10 +35,10 @@ Performance
 ===========================================  =============  =============  ==========================  =======
 figure                                       target         measured       make target                 commit
 ===========================================  =============  =============  ==========================  =======
-encoder issue fraction, content frame        at least 0.90  0.924          ``top-frame_content``       6a8bb01
+encoder issue fraction, content frame        at least 0.90  0.925          ``top-frame_content``       cdd1d82
 encoder issue fraction, second content seed  0.90 aimed at  0.836          ``top-frame_content_b``     6a8bb01
 encoder issue fraction, sparse frame         none           0.659          ``top-frame_sparse``        6a8bb01
-squashed share, content frame                under 10%      3.1%           ``top-frame_content``       6a8bb01
+squashed share, content frame                under 10%      3.1%           ``top-frame_content``       cdd1d82
 squashed share, second content seed          under 10%      1.2%           ``top-frame_content_b``     6a8bb01
 encoder issue fraction, INT8 content frame   at least 0.90  0.924          ``top-frame_int8_content``  d34e9f1
 squashed share, INT8 content frame           under 10%      3.1%           ``top-frame_int8_content``  d34e9f1
@@ -478,21 +478,37 @@ Check runs
 Run times
 ~~~~~~~~~
 
-The CI run was made from a clean clone with an empty HOME on two cores
-(``taskset -c 0,1``) with the other cores idle. It meets the CI limit of 45
-minutes on two cores and misses the 30 minutes aimed at. The time of each
-of its stages was not recorded. The regression on two cores ran from a
+The CI runs were made from a clean clone with an empty HOME. The run at
+e65a152 had two cores (``taskset -c 0,1``) with the other cores idle, and
+meets the CI limit of 45 minutes on two cores and misses the 30 minutes
+aimed at. The run at cdd1d82, with the proposal pass, had four cores
+(``taskset -c 0-3``) while the regression's simulations held the other four
+and most of the machine's memory, so its time is not a figure of two idle
+cores, which was not measured again. The time of each stage was not
+recorded.
+
+Since e65a152 the CI set leaves three tests to the regression, each of
+whose cases a CI test with a frame no larger takes: ``frame_orders``
+(reordered returns by ``frame_small``, the latency ends by
+``mlp_fixed256`` and ``mlp_latency_one``, rays ended on a segment's first
+and last sample by ``bin_stall`` and ``term_last``), ``term_inf`` and
+``term_nan`` (``frame_specials`` on the same 2x2 frame). ``proposal_small``
+joined it as the test with the smallest frame that takes the proposal pass.
+Fifteen mutant rows moved to faster tests, listed under Mutants. Estimated
+from timings on a loaded machine, the moves take about 350 s from the CI on
+two cores. The regression on two cores ran from a
 clean clone under ``taskset -c 0,1``. Both regression runs predate the INT8
 and hint tests, which took the list from 67 to 100 top-level tests, and
 the regression has not been timed since.
 
-==========  =============================  ================  =============================  =======
-run         command                        cores             time                           commit
-==========  =============================  ================  =============================  =======
-CI          ``.ci/run`` (``make -j2 ci``)  two, others idle  2,487 s (41 minutes), passed   e65a152
-regression  ``make -j2 regress``           two               6,675 s (111 minutes), passed  c2576a9
-regression  ``make -j4 regress``           four              3,829 s, passed                6a8bb01
-==========  =============================  ================  =============================  =======
+==========  =============================  =================  =============================  =======
+run         command                        cores              time                           commit
+==========  =============================  =================  =============================  =======
+CI          ``.ci/run`` (``make -j4 ci``)  four, others busy  2,919 s (49 minutes), passed   cdd1d82
+CI          ``.ci/run`` (``make -j2 ci``)  two, others idle   2,487 s (41 minutes), passed   e65a152
+regression  ``make -j2 regress``           two                6,675 s (111 minutes), passed  c2576a9
+regression  ``make -j4 regress``           four               3,829 s, passed                6a8bb01
+==========  =============================  =================  =============================  =======
 
 Two CI runs on loaded machines, at commits a8e6676 and d918599, were
 stopped before their end after the simulator restarted a test at a slower level after an
@@ -603,14 +619,13 @@ Mutants
 ~~~~~~~
 
 The mutants are the deliberate test bugs of ``dv/mutants/mutants.tsv``. The
-last full run of ``make mutants`` whose counts were recorded, in the CI run
-of commit 6cc1ac3, gave the figures below, with every unmutated test
-passing.
+last full run of ``make mutants``, in the CI run of commit cdd1d82, gave the
+figures below, with every unmutated test passing.
 
 =====================================  ==========================
 rows                                   result
 =====================================  ==========================
-all rows                               97 of 103 killed
+all rows                               96 of 102 killed
 m12, m24                               survived, waived
 m42, m61, m73, m84                     survived, replaced and proved by ``make mutants-equiv``
 m56, m63, m79                          killed, replaced and proved by ``make mutants-equiv``

@@ -85,16 +85,17 @@ conditions.
 
 | figure | target | measured | make target | commit |
 |---|---|---|---|---|
-| encoder issue fraction after fill, content frame (Performance) | at least 0.90 | 0.924 | `make test` (`top-frame_content`) | 6a8bb01 |
-| squashed over emitted samples, content frame (Performance) | under 10% | 3.1% | `make test` (`top-frame_content`) | 6a8bb01 |
+| encoder issue fraction after fill, content frame (Performance) | at least 0.90 | 0.925 | `make test` (`top-frame_content`) | cdd1d82 |
+| squashed over emitted samples, content frame (Performance) | under 10% | 3.1% | `make test` (`top-frame_content`) | cdd1d82 |
 | pixels within 2^-8 of the float64 model, content frame (Performance) | at least 99% | 100.0% | `make test` (`test-model`) | 6a8bb01 |
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (MLP issue rate) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
 | proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed, the cover runs at d918599 | `make formal-prove` (in `make ci`), `make formal` | e65a152 |
 | line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
-| mutant rows killed (Mutants) | at most two waived | 97 of 103, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 6cc1ac3 |
-| CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed | `.ci/run` (`make -j2 ci`) | e65a152 |
+| mutant rows killed (Mutants) | at most two waived | 96 of 102, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | cdd1d82 |
+| CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed, before the proposal pass | `.ci/run` (`make -j2 ci`) | e65a152 |
+| CI time on four cores beside the regression (Run times) | none | 2,919 s (49 minutes), passed | `.ci/run` (`make -j4 ci`) | cdd1d82 |
 | whole design, worst slack before buffering and layout estimate (With the proposal pass) | 0 ps or more, met | -550.1 ps (missed), met by 151 ps | `make synth` | b2f2177 |
 | unit layouts routed, timed at WC and BC, proved equal (Layouts, With the proposal pass) | all | all met, the eight units that the proposal pass changed at b2f2177 | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6, b2f2177 |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
@@ -182,9 +183,10 @@ conditions.
   pass, whose lines are therefore not in them (Foulard-TBR results, Coverage).
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` takes 2,487 s (41 minutes) at e65a152 on two otherwise idle cores. It meets the CI limit
-  of 45 minutes on two cores but not the 30 minutes aimed at, and the time of each stage was not
-  recorded (Foulard-TBR results, Run times).
+- `.ci/run` took 2,487 s (41 minutes) at e65a152 on two otherwise idle cores, which meets the CI
+  limit of 45 minutes on two cores but not the 30 minutes aimed at. With the proposal pass it has
+  been timed only on four cores beside other runs (2,919 s at cdd1d82), so the two-core figure with
+  the pass is not known (Foulard-TBR results, Run times).
 - The content frame with the proposal pass at P 3 and WMIN 0x1000 issues on 0.877 of its cycles
   against the 0.90 aimed at, because the marcher tests one grid point a step and its lanes then
   bound the frame. Testing several grid points of an interval in one step is not built (Foulard-TBR
