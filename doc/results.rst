@@ -371,9 +371,8 @@ Proposal pass
 ~~~~~~~~~~~~~
 
 The frames with the proposal pass on are compared below with the same
-frames without it (``make top-proposal_figures``, commit 490a6c3, whose
-marcher walks one grid point a step without the jumps after an anchor,
-machine loaded by other runs). The content frame is the 256x256 frame of
+frames without it (``make top-proposal_figures``, commit 212bae5, whose RTL
+is that of cdd1d82, machine loaded by other runs). The content frame is the 256x256 frame of
 Performance, and the soft medium is the 32x32 frame of a medium in front of
 a wall. Samples are given a ray over every ray of the frame, hits and
 misses.
@@ -382,22 +381,25 @@ misses.
 frame                                  proposal  main     frame cycles  issue  squash
 =====================================  ========  =======  ============  =====  =======
 content, without                       0         2.381    180,559       0.926  3.09%
-content, P 2, WMIN 0x0400              0.803     1.342    166,336       0.913  0.05%
-content, P 3, WMIN 0x1000              0.516     1.230    142,699       0.877  1.31%
-soft medium, without                   0         45.21    48,612        0.964  7.42%
-soft medium, P 2, WMIN 0x0400          8.0       21.34    31,256        0.979  0%
-soft medium, P 3, WMIN 0x1000          8.0       12.59    22,121        0.971  0%
+content, P 2, WMIN 0x0400              0.803     1.342    165,876       0.915  0.05%
+content, P 3, WMIN 0x1000              0.516     1.228    139,773       0.896  1.31%
+soft medium, without                   0         45.24    48,541        0.965  7.37%
+soft medium, P 2, WMIN 0x0400          8.0       21.34    31,223        0.978  0%
+soft medium, P 3, WMIN 0x1000          8.0       12.59    22,070        0.978  0%
 =====================================  ========  =======  ============  =====  =======
 
 Issue is the encoder issue fraction after fill, PERF_ENC_ISSUE over
 PERF_ENC_WINDOW, and squash the squashed share of the samples issued. The
-content frame at P 3 and WMIN 0x1000 issues on 0.877 of its cycles, below
-the 0.90 aimed at. Its lanes walk 154,000 grid points each against
-116,000 without the pass and are held by their sample credits on about
-25,000 cycles against 73,000, so the walk and not the encoder bounds that
-frame. The marcher tests one grid point a step, and the tests of several
-grid points of an interval in one step that the architecture names are not
-built. The lane counters of each frame are printed by the same target.
+content frame at P 3 and WMIN 0x1000 issues on 0.896 of its cycles, below
+the 0.90 aimed at. At commit 490a6c3, before the marcher jumped to the next
+interval after an anchor and to the next main point, the same frame issued
+on 0.877 of its cycles, its lanes walked 154,000 grid points each against
+116,000 without the pass, and they were held by their sample credits on
+about 25,000 cycles against 73,000. With the jumps a lane walks 102,000
+points and is held on 50,000 cycles. The marcher still tests one grid point
+a step, and the tests of several grid points of an interval in one step
+that the architecture names are not built. The lane counters of each frame
+are printed by the same target.
 
 The float64 model agrees with the bit-accurate model within 2^-8 on 99.979%
 of the pixels of the content frame at P 1 and WMIN 0x0400 (14 misses),
@@ -417,8 +419,12 @@ T_THRESH there.
 Limits of the proposal tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every proposal test ran once on its own seed, and the thirteen top-level
-tests passed at commit 490a6c3, before the marcher's jumps. The ray table's
+Every proposal test ran once on its own seed. The thirteen top-level tests
+passed at commit 490a6c3, before the marcher's jumps. At 212bae5, whose RTL
+is that of cdd1d82, seven of them passed again in the regression run below
+and ``proposal_small`` in the CI run, and ``proposal_wmin0``,
+``proposal_wmin_max``, ``proposal_corners``, ``reset_proposal`` and
+``queue_versions_proposal`` were not run to their end. The ray table's
 proof assumes the pass off, so the pass order and its counts are checked by
 the ray table's assertions and the unit and top-level tests only. The ray
 table's unit testbench hands back random T_P and codes in place of the
@@ -486,6 +492,22 @@ aimed at. The run at cdd1d82, with the proposal pass, had four cores
 and most of the machine's memory, so its time is not a figure of two idle
 cores, which was not measured again. The time of each stage was not
 recorded.
+
+Before the proposal pass landed, the regression's top-level tests that the
+CI set leaves out ran on commit 212bae5, whose RTL is that of cdd1d82, six
+at a time on four cores beside the CI run (``make -k -j6`` of their
+``.pass`` targets): 51 of the 74 passed and none failed. The other 23 were
+stopped before their end to leave the machine to the landing: the hint
+tests ``hint_pose``, ``hint_pose_30``, ``hint_pose_100``, ``hint_fixed``,
+``hint_fixed_floor``, ``hint_fixed_medium``, ``hint_fov_switch``,
+``hint_empty``, ``hint_edges_size``, ``hint_edges``, ``reset_hint_frame``,
+``queue_versions_hint``, ``hint_write_error``, ``hint_reg_race``,
+``hint_base_shadow``, ``hint_stale_mid_read``, ``hint_read_error_wide`` and
+``hint_perf_tiles``, and the five proposal tests named under Limits of the
+proposal tests. The split hint tests of the coverage set passed at f42fc8e,
+before the proposal pass, and were not run again. The rest of ``make
+regress`` (coverage, assertion probes, the cover runs of the proofs and the
+equivalence proofs of the mutant rows) was not run with the proposal pass.
 
 Since e65a152 the CI set leaves three tests to the regression, each of
 whose cases a CI test with a frame no larger takes: ``frame_orders``

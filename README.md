@@ -105,7 +105,7 @@ conditions.
 | pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
 | hinted content frame, frame cycles and hit rays started late, frame 0 in parentheses (Hints from the previous frame) | none | 180,511 and 6,880 (180,751 and 0) | `make top-hint_content` (in `make regress`) | c84ceb5 |
 | pixels within 2^-8 of the float64 model, hinted content frame and pose sequences (Hints from the previous frame) | at least 99% | 100.0%, worst 99.98% | `make model-hints` | e2efbce |
-| content frame with the proposal pass at P 2 and WMIN 0x0400: proposal and main samples a ray, frame cycles, issue fraction, squashed share, without the pass in parentheses (Proposal pass) | 0.90 aimed at, under 10% | 0.803 and 1.342, 166,336, 0.913, 0.05% (0 and 2.381, 180,559, 0.926, 3.09%) | `make top-proposal_figures` (in `make regress`) | 490a6c3 |
+| content frame with the proposal pass at P 2 and WMIN 0x0400: proposal and main samples a ray, frame cycles, issue fraction, squashed share, without the pass in parentheses (Proposal pass) | 0.90 aimed at, under 10% | 0.803 and 1.342, 165,876, 0.915, 0.05% (0 and 2.381, 180,559, 0.926, 3.09%) | `make top-proposal_figures` (in `make regress`) | 212bae5 |
 | pixels within 2^-8 of the float64 model, content frame with the proposal pass (Proposal pass) | at least 99% | 99.979% to 99.985%, misses printed | `make model-proposal` | 490a6c3 |
 
 ## Running the checks
@@ -187,7 +187,7 @@ conditions.
   limit of 45 minutes on two cores but not the 30 minutes aimed at. With the proposal pass it has
   been timed only on four cores beside other runs (2,919 s at cdd1d82), so the two-core figure with
   the pass is not known (Foulard-TBR results, Run times).
-- The content frame with the proposal pass at P 3 and WMIN 0x1000 issues on 0.877 of its cycles
+- The content frame with the proposal pass at P 3 and WMIN 0x1000 issues on 0.896 of its cycles
   against the 0.90 aimed at, because the marcher tests one grid point a step and its lanes then
   bound the frame. Testing several grid points of an interval in one step is not built (Foulard-TBR
   results, Proposal pass).
@@ -195,6 +195,9 @@ conditions.
   and tests only. No mutant rows have been drawn from the files that the proposal pass changed, and
   no frame with the pass and INT8 levels has run on a synthesized netlist (Foulard-TBR results,
   Limits of the proposal tests, With the proposal pass).
+- With the proposal pass, 51 of the 74 regression-only top-level tests were run and passed; 23, all
+  hint tests and five proposal tests, were stopped unfinished, and coverage, the assertion probes
+  and the equivalence proofs were not run (Foulard-TBR results, Run times).
 - `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
   `top-reset_frame` on 20 other assertions before its own fires. The other 71 rows of that run and
   the 26 rows added after it fired (Foulard-TBR results, Assertion probes).
