@@ -132,7 +132,8 @@ before the early close joined it.
    * - ``handback``
      - compositor, tagmgr
      - strobe
-     - slot, next index, samples composited, terminate
+     - slot, next index, samples composited, terminate, slot in one-hot
+       groups
    * - ``acc_rd``
      - compositor, raytable
      - fixed latency
@@ -140,7 +141,8 @@ before the early close joined it.
    * - ``acc_wr``
      - compositor, raytable
      - strobe
-     - slot, accumulators and terminate, sent in the cycle of the hand-back
+     - slot, accumulators and terminate, sent in the cycle of the hand-back,
+       slot in one-hot groups for each lane
    * - ``const_px``
      - raytable, writeback
      - valid/ready per lane
@@ -157,6 +159,18 @@ before the early close joined it.
      - writeback, job
      - strobe
      - tile with both write responses back, error response seen
+
+The hand-back and the accumulator write also carry their slot in one-hot
+groups, registered by the compositor with the rest, so that the per-slot
+decoders of the tag manager and of the ray table lanes are driven by these
+registers and not by the binary slot. In the hand-back, bit j of
+``hot_high`` is set when slot / 32 equals j and bit j of ``hot_low`` when
+slot mod 32 equals j. In the accumulator write, lane k = slot mod 4 and
+index i = slot / 4 set bit i / 16 of ``hot_high[k]`` and bit i mod 16 of
+``hot_low[k]``, and the groups of the other lanes are zero. Every group is
+zero in a cycle without a hand-back, so a slot's decode is the AND of one
+bit of each of its groups, with no valid term. The binary slot still
+addresses the RAMs, the FIFOs and the forwarding compare.
 
 The accumulator read returns the value of the latest ``acc_wr`` to that slot,
 including a write in the same cycle as the read. A slot admitted since its

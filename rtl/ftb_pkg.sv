@@ -476,12 +476,22 @@ package ftb_pkg;
     logic [FIX_W-1:0] delta;
   } rb_entry_t;
 
+  // written slot in one-hot groups, registered by the compositor so that no slot register
+  // drives the per-slot decoders of the tag manager and the ray table lanes
+  parameter int unsigned LANE_SLOTS = NUM_SLOTS / NUM_LANES;
+  parameter int unsigned HB_LOW_N = 32;
+  parameter int unsigned HB_HIGH_N = (NUM_SLOTS + HB_LOW_N - 1) / HB_LOW_N;
+  parameter int unsigned WR_LOW_N = 16;
+  parameter int unsigned WR_HIGH_N = (LANE_SLOTS + WR_LOW_N - 1) / WR_LOW_N;
+
   // compositor to tag manager
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic [CNT_W-1:0]  next_idx;
-    logic [CNT_W-1:0]  composited;
-    logic              terminate;
+    logic [SLOT_W-1:0]    slot;
+    logic [CNT_W-1:0]     next_idx;
+    logic [CNT_W-1:0]     composited;
+    logic                 terminate;
+    logic [HB_HIGH_N-1:0] hot_high;
+    logic [HB_LOW_N-1:0]  hot_low;
   } handback_t;
 
   // per-ray record. The pass bit comes from the ray table's slot state with every read.
@@ -497,9 +507,11 @@ package ftb_pkg;
   } acc_t;
 
   typedef struct packed {
-    logic [SLOT_W-1:0] slot;
-    logic              terminate;
-    acc_t              acc;
+    logic [SLOT_W-1:0]                   slot;
+    logic                                terminate;
+    acc_t                                acc;
+    logic [NUM_LANES-1:0][WR_HIGH_N-1:0] hot_high;
+    logic [NUM_LANES-1:0][WR_LOW_N-1:0]  hot_low;
   } acc_wr_t;
 
   parameter int unsigned ACC_READ_LATENCY = 2;
