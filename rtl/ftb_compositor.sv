@@ -665,6 +665,38 @@ module ftb_compositor
     end
   end
 
+  // written slot in one-hot groups, zero in a cycle without a hand-back
+  logic                                handback_now;
+  logic [   SLOT_W-1:0]                handback_slot;
+  logic [   SLOT_W-1:0]                handback_index;
+  logic [HB_HIGH_N-1:0]                handback_hot_high;
+  logic [ HB_LOW_N-1:0]                handback_hot_low;
+  logic [NUM_LANES-1:0][WR_HIGH_N-1:0] write_hot_high;
+  logic [NUM_LANES-1:0][ WR_LOW_N-1:0] write_hot_low;
+
+  assign handback_now = acc_token_q.valid && acc_token_q.handback;
+
+  always_comb begin
+    handback_slot  = slot_q[acc_token_q.ctx];
+    handback_index = handback_slot / SLOT_W'(NUM_LANES);
+    for (int j = 0; j < HB_HIGH_N; j++) begin
+      handback_hot_high[j] = handback_now && 32'(handback_slot) / HB_LOW_N == 32'(j);
+    end
+    for (int j = 0; j < HB_LOW_N; j++) begin
+      handback_hot_low[j] = handback_now && 32'(handback_slot) % HB_LOW_N == 32'(j);
+    end
+    for (int k = 0; k < NUM_LANES; k++) begin
+      for (int j = 0; j < WR_HIGH_N; j++) begin
+        write_hot_high[k][j] = handback_now && 32'(handback_slot) % NUM_LANES == 32'(k)
+            && 32'(handback_index) / WR_LOW_N == 32'(j);
+      end
+      for (int j = 0; j < WR_LOW_N; j++) begin
+        write_hot_low[k][j] = handback_now && 32'(handback_slot) % NUM_LANES == 32'(k)
+            && 32'(handback_index) % WR_LOW_N == 32'(j);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_wr_valid_q    <= 1'b0;
@@ -676,6 +708,10 @@ module ftb_compositor
       acc_wr_valid_q    <= acc_token_q.valid && acc_token_q.handback;
       handback_valid_q  <= acc_token_q.valid && acc_token_q.handback;
       perf_composited_q <= l3_composite;
+      acc_wr_q.hot_high   <= write_hot_high;
+      acc_wr_q.hot_low    <= write_hot_low;
+      handback_q.hot_high <= handback_hot_high;
+      handback_q.hot_low  <= handback_hot_low;
       if (acc_token_q.valid && acc_token_q.handback) begin
         acc_wr_q.slot <= slot_q[acc_token_q.ctx];
         acc_wr_q.terminate <= term_q[acc_token_q.ctx];
@@ -725,6 +761,20 @@ module ftb_compositor
   `FTB_ASSERT(terminate_after_sample,
               handback_valid_o && handback_o.terminate |-> handback_o.composited != '0)
   `FTB_ASSERT(terminate_with_write, handback_valid_o |-> handback_o.terminate == acc_wr_o.terminate)
+  `FTB_ASSERT(
+      handback_high_group,
+      handback_o.hot_high == (HB_HIGH_N'(handback_valid_o) << 32'(handback_o.slot) / HB_LOW_N))
+  `FTB_ASSERT(
+      handback_low_group,
+      handback_o.hot_low == (HB_LOW_N'(handback_valid_o) << 32'(handback_o.slot) % HB_LOW_N))
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_write_groups
+    `FTB_ASSERT(write_high_group,
+                acc_wr_o.hot_high[k] == (WR_HIGH_N'(acc_wr_valid_o && 32'(acc_wr_o.slot) % NUM_LANES == k)
+                << 32'(acc_wr_o.slot) / NUM_LANES / WR_LOW_N))
+    `FTB_ASSERT(write_low_group,
+                acc_wr_o.hot_low[k] == (WR_LOW_N'(acc_wr_valid_o && 32'(acc_wr_o.slot) % NUM_LANES == k)
+                << 32'(acc_wr_o.slot) / NUM_LANES % WR_LOW_N))
+  end
   `FTB_ASSERT(terminate_below_thresh,
               acc_wr_valid_o && acc_wr_o.terminate |-> acc_wr_o.acc.trans < cfg_i.t_thresh)
   `FTB_ASSERT(floor_transparent, floor_a_q |=> l1_atten_q == ONE_Q1_23 && !l1_visible_q)
@@ -801,7 +851,6 @@ module ftb_compositor
   logic [NumContexts-1:0] check_found_q;
   logic [NumContexts-1:0][HINT_W-1:0] check_front_q;
   prop_counts_t [NumContexts-1:0] check_counts_q;
-  logic handback_now;
   logic [CtxW-1:0] handback_ctx;
   logic proposal_kept;
   logic main_kept;
@@ -820,7 +869,6 @@ module ftb_compositor
     end
   end
 
-  assign handback_now = acc_token_q.valid && acc_token_q.handback;
   assign handback_ctx = acc_token_q.ctx;
   assign proposal_kept = hold_q[handback_ctx] == check_trans_q[handback_ctx]
       && color_final == check_color_q[handback_ctx] && depth_final == check_depth_q[handback_ctx]

@@ -179,6 +179,25 @@ module ftb_formal_compositor
       acc_wr_valid == handback_valid && (!handback_valid || (acc_wr.slot == handback.slot
       && acc_wr.terminate == handback.terminate)));
 
+  // the written slot's one-hot groups, which the proofs of the tag manager and the ray table
+  // decode in place of the binary slot
+  handback_high_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handback.hot_high == (HB_HIGH_N'(handback_valid) << 32'(handback.slot) / HB_LOW_N));
+  handback_low_group :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      handback.hot_low == (HB_LOW_N'(handback_valid) << 32'(handback.slot) % HB_LOW_N));
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_write_groups
+    write_high_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_wr.hot_high[k] == (WR_HIGH_N'(acc_wr_valid && 32'(acc_wr.slot) % NUM_LANES == k)
+        << 32'(acc_wr.slot) / NUM_LANES / WR_LOW_N));
+    write_low_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        acc_wr.hot_low[k] == (WR_LOW_N'(acc_wr_valid && 32'(acc_wr.slot) % NUM_LANES == k)
+        << 32'(acc_wr.slot) / NUM_LANES % WR_LOW_N));
+  end
+
   // each slot's entries are read in increasing index from the pick
   read_of_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -409,6 +428,9 @@ module ftb_formal_compositor
   reach_proposal_handback :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       handback_valid && acc_wr.acc.proposal && 32'(handback.composited) == SegMax);
+  reach_last_lane :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      handback_valid && acc_wr.hot_high[NUM_LANES-1] != '0 && acc_wr.hot_low[NUM_LANES-1] != '0);
   reach_resume :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       handback_valid && handback_start == 1 && handback.composited == 1);

@@ -241,6 +241,62 @@ module tb_compositor;
   bit        prearrive = 1'b0;
   longint    end_cycle = 0;
 
+  // the testbench's slots are spread over the whole slot range, so that the written slot's
+  // one-hot groups are set in every bit and every lane
+  int slot_index[NUM_SLOTS];
+  bit handback_high_seen[HB_HIGH_N];
+  bit handback_low_seen[HB_LOW_N];
+  bit write_high_seen[NUM_LANES][WR_HIGH_N];
+  bit write_low_seen[NUM_LANES][WR_LOW_N];
+
+  function automatic int slot_of(int index);
+    int lane;
+    int high;
+    lane = index % 4;
+    high = index / 4;
+    return 64 * high + 4 * ((high + 5 * lane) % 16) + lane;
+  endfunction
+
+  function automatic int index_of(logic [SLOT_W-1:0] slot);
+    return slot_index[slot];
+  endfunction
+
+  // one-hot groups of a written slot as the interface gives them, all zero without a write
+  task automatic check_groups(bit written, int slot);
+    logic [HB_HIGH_N-1:0] handback_high;
+    logic [HB_LOW_N-1:0] handback_low;
+    logic [NUM_LANES-1:0][WR_HIGH_N-1:0] write_high;
+    logic [NUM_LANES-1:0][WR_LOW_N-1:0] write_low;
+    int lane;
+    int index;
+    handback_high = '0;
+    handback_low = '0;
+    write_high = '0;
+    write_low = '0;
+    if (written) begin
+      lane  = slot % NUM_LANES;
+      index = slot / NUM_LANES;
+      handback_high[slot/HB_LOW_N] = 1'b1;
+      handback_low[slot%HB_LOW_N] = 1'b1;
+      write_high[lane][index/WR_LOW_N] = 1'b1;
+      write_low[lane][index%WR_LOW_N] = 1'b1;
+      handback_high_seen[slot/HB_LOW_N] = 1'b1;
+      handback_low_seen[slot%HB_LOW_N] = 1'b1;
+      write_high_seen[lane][index/WR_LOW_N] = 1'b1;
+      write_low_seen[lane][index%WR_LOW_N] = 1'b1;
+    end
+    if (handback.hot_high !== handback_high || handback.hot_low !== handback_low) begin
+      $error("hand-back groups %h %h, expected %h %h (written %b, slot %0d)", handback.hot_high,
+             handback.hot_low, handback_high, handback_low, written, slot);
+      errors++;
+    end
+    if (acc_wr.hot_high !== write_high || acc_wr.hot_low !== write_low) begin
+      $error("accumulator write groups %h %h, expected %h %h (written %b, slot %0d)",
+             acc_wr.hot_high, acc_wr.hot_low, write_high, write_low, written, slot);
+      errors++;
+    end
+  endtask
+
   function automatic logic [15:0] rand_sigma();
     logic [15:0] specials[14] = '{
         16'h7C00,
@@ -434,17 +490,19 @@ module tb_compositor;
         $error("hand-back and accumulator write not in one cycle");
         errors++;
       end
+      if (!handback_valid && !acc_wr_valid) check_groups(1'b0, 0);
       if (handback_valid) begin
         int slot;
-        slot = handback.slot;
+        slot = index_of(handback.slot);
         last_progress = cycle;
         if (handback.terminate === 1'b1) terminated_total++;
-        if (slot >= TbSlots || !held[slot]) begin
-          $error("hand-back of slot %0d not held", slot);
+        if (slot < 0 || !held[slot]) begin
+          $error("hand-back of slot %0d not held", handback.slot);
           errors++;
         end else begin
+          check_groups(1'b1, slot_of(slot));
           if (acc_wr.slot != handback.slot) begin
-            $error("accumulator write slot %0d, hand-back slot %0d", acc_wr.slot, slot);
+            $error("accumulator write slot %0d, hand-back slot %0d", acc_wr.slot, handback.slot);
             errors++;
           end
           // reference: composite the samples read valid, stopping at the first one after
@@ -533,26 +591,28 @@ module tb_compositor;
       // accumulator read, forwarding a write of the same cycle
       begin
         acc_t read_acc;
+        int   read_slot;
+        read_slot = index_of(acc_rd_slot);
         read_acc = (acc_wr_valid && acc_wr.slot == acc_rd_slot) ? acc_wr.acc
-            : acc_mem[acc_rd_slot % TbSlots];
-        read_acc.proposal = seg_prop[acc_rd_slot % TbSlots];
+            : acc_mem[(read_slot < 0) ? 0 : read_slot];
+        read_acc.proposal = seg_prop[(read_slot < 0) ? 0 : read_slot];
         acc_s1 <= read_acc;
+        if (acc_rd_valid && (read_slot < 0 || !held[read_slot])) begin
+          $error("accumulator read of slot %0d not held", acc_rd_slot);
+          errors++;
+        end
       end
       acc_rd_data <= acc_s1;
-      if (acc_rd_valid && (acc_rd_slot >= TbSlots || !held[acc_rd_slot])) begin
-        $error("accumulator read of slot %0d not held", acc_rd_slot);
-        errors++;
-      end
 
       // entry read as it stands before this cycle's arrivals
       if (rb_rd_valid) begin
         int slot;
         int idx;
         rb_entry_t e;
-        slot = rb_rd_tag.slot;
+        slot = index_of(rb_rd_tag.slot);
         idx  = rb_rd_tag.idx;
-        if (slot >= TbSlots || !held[slot] || read_stop[slot] || idx != read_next[slot]) begin
-          $error("entry read %0d.%0d out of order", slot, idx);
+        if (slot < 0 || !held[slot] || read_stop[slot] || idx != read_next[slot]) begin
+          $error("entry read %0d.%0d out of order", rb_rd_tag.slot, idx);
           errors++;
         end else begin
           e.valid = ent_valid[slot][idx];
@@ -601,7 +661,7 @@ module tb_compositor;
 
       if (ready_q.size() > 0 && ($urandom % 8 != 0 || prearrive)) begin
         pick_valid <= 1'b1;
-        pick.slot  <= SLOT_W'(ready_q[0]);
+        pick.slot  <= SLOT_W'(slot_of(ready_q[0]));
         pick.idx   <= CNT_W'(seg_next[ready_q[0]]);
       end else if (!(pick_valid && !pick_ready)) begin
         pick_valid <= 1'b0;
@@ -672,6 +732,15 @@ module tb_compositor;
       active[s] = 0;
       held[s]   = 0;
       queued[s] = 0;
+    end
+    foreach (slot_index[s]) slot_index[s] = -1;
+    for (int s = 0; s < TbSlots; s++) begin
+      if (slot_of(s) >= NUM_SLOTS || slot_index[slot_of(s)] >= 0) begin
+        $error("slot %0d placed twice or out of range", slot_of(s));
+        errors++;
+      end else begin
+        slot_index[slot_of(s)] = s;
+      end
     end
 
     // every exp2 segment at every integer shift, then a dense sweep
@@ -819,6 +888,32 @@ module tb_compositor;
     if (prop_trans_low == 0 || prop_fronts == 0 || prop_partial == 0) begin
       $error("proposal cases not all reached");
       errors++;
+    end
+
+    // every bit of every group set by some write
+    foreach (handback_high_seen[j]) begin
+      if (!handback_high_seen[j]) begin
+        $error("bit %0d of the hand-back's high group never set", j);
+        errors++;
+      end
+    end
+    foreach (handback_low_seen[j]) begin
+      if (!handback_low_seen[j]) begin
+        $error("bit %0d of the hand-back's low group never set", j);
+        errors++;
+      end
+    end
+    foreach (write_high_seen[k, j]) begin
+      if (!write_high_seen[k][j]) begin
+        $error("bit %0d of lane %0d's high group never set", j, k);
+        errors++;
+      end
+    end
+    foreach (write_low_seen[k, j]) begin
+      if (!write_low_seen[k][j]) begin
+        $error("bit %0d of lane %0d's low group never set", j, k);
+        errors++;
+      end
     end
 
     if (busy()) begin
