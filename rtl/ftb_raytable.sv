@@ -274,6 +274,8 @@ module ftb_raytable
         .rd_pix_o         (rd_pix[k]),
         .wr_valid_i       (wr_valid[k]),
         .wr_index_i       (index_of(acc_wr_i.slot)),
+        .wr_hot_high_i    (acc_wr_i.hot_high[k]),
+        .wr_hot_low_i     (acc_wr_i.hot_low[k]),
         .wr_terminate_i   (acc_wr_i.terminate),
         .wr_acc_i         (acc_wr_i.acc),
         .const_px_valid_o (const_px_valid_o[k]),
@@ -651,6 +653,33 @@ module ftb_raytable
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_seg_end_checks
     `FTB_ASSERT(seg_end_allocated, seg_end_valid_i[k] |-> allocated_q[SlotW'(seg_end_i[k].slot)])
   end
+
+  // slot groups of the accumulator write
+  localparam int unsigned WrHighW = $clog2(WR_HIGH_N);
+  localparam int unsigned WrLowW = $clog2(WR_LOW_N);
+  logic [NUM_LANES-1:0][WR_HIGH_N-1:0] wr_high_expected;
+  logic [NUM_LANES-1:0][WR_LOW_N-1:0] wr_low_expected;
+  logic [LaneW-1:0] wr_lane;
+  logic [IndexW-1:0] wr_index;
+
+  assign wr_lane  = lane_of(acc_wr_i.slot);
+  assign wr_index = index_of(acc_wr_i.slot);
+
+  always_comb begin
+    wr_high_expected = '0;
+    wr_low_expected  = '0;
+    if (acc_wr_valid_i) begin
+      wr_high_expected[wr_lane][WrHighW'(32'(wr_index)/WR_LOW_N)] = 1'b1;
+      wr_low_expected[wr_lane][WrLowW'(32'(wr_index)%WR_LOW_N)]   = 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_acc_wr_checks
+    `FTB_ASSERT(acc_wr_groups_other,
+                !wr_valid[k] |-> acc_wr_i.hot_high[k] == '0 && acc_wr_i.hot_low[k] == '0)
+  end
+  `FTB_ASSERT(acc_wr_groups,
+              acc_wr_i.hot_high == wr_high_expected && acc_wr_i.hot_low == wr_low_expected)
 `endif
 
 endmodule

@@ -56,15 +56,19 @@ module ftb_raytable_lane
     input logic [IndexW-1:0] free_index_i,
 
     // accumulator bank
-    input  logic              rd_valid_i,
-    input  logic [IndexW-1:0] rd_index_i,
-    output acc_t              rd_acc_o,
-    output logic [ CTX_W-1:0] rd_ctx_o,
-    output logic [ PIX_W-1:0] rd_pix_o,
-    input  logic              wr_valid_i,
-    input  logic [IndexW-1:0] wr_index_i,
-    input  logic              wr_terminate_i,
-    input  acc_t              wr_acc_i,
+    input  logic                 rd_valid_i,
+    input  logic [   IndexW-1:0] rd_index_i,
+    output acc_t                 rd_acc_o,
+    output logic [    CTX_W-1:0] rd_ctx_o,
+    output logic [    PIX_W-1:0] rd_pix_o,
+    input  logic                 wr_valid_i,
+    input  logic [   IndexW-1:0] wr_index_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [WR_HIGH_N-1:0] wr_hot_high_i,
+    input  logic [ WR_LOW_N-1:0] wr_hot_low_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                 wr_terminate_i,
+    input  acc_t                 wr_acc_i,
 
     // constant pixels of missing rays
     output logic   const_px_valid_o,
@@ -174,6 +178,7 @@ module ftb_raytable_lane
   logic [LaneSlots-1:0] codes_any_q;
   logic [LaneSlots-1:0] trans_p_low_q;
   logic [LaneSlots-1:0] main_done_q;
+  logic [LaneSlots-1:0] wr_hit;
   logic [FIX_W-1:0] wmin_fix;
   logic seg_end_take;
   logic seg_stop;
@@ -186,6 +191,11 @@ module ftb_raytable_lane
   assign wmin_fix = FIX_W'(wmin_i) << WMIN_SHIFT;
   assign seg_stop = seg_end_i.ended || (seg_end_i.count == '0);
   assign seg_end_index = IndexW'(seg_end_i.slot >> LaneW);
+
+  // written slot, one bit of each group
+  for (genvar i = 0; i < LaneSlots; i++) begin : g_wr_hit
+    assign wr_hit[i] = wr_hot_high_i[i/WR_LOW_N] && wr_hot_low_i[i%WR_LOW_N];
+  end
 
   // a finalize entry is reserved for every segment whose end may finalize the ray; with
   // proposals that is every proposal segment, because T_P and the codes may come later
@@ -214,12 +224,14 @@ module ftb_raytable_lane
       trans_p_low_q <= '0;
       main_done_q   <= '0;
     end else begin
-      if (wr_valid_i) begin
-        fresh_q[wr_index_i]       <= 1'b0;
-        band_q[wr_index_i]        <= trans_band(wr_acc_i.trans);
-        band_p_q[wr_index_i]      <= trans_band(wr_acc_i.trans_p);
-        codes_any_q[wr_index_i]   <= wr_acc_i.counts != '0;
-        trans_p_low_q[wr_index_i] <= wr_acc_i.trans_p < wmin_fix;
+      for (int i = 0; i < LaneSlots; i++) begin
+        if (wr_hit[i]) begin
+          fresh_q[i]       <= 1'b0;
+          band_q[i]        <= trans_band(wr_acc_i.trans);
+          band_p_q[i]      <= trans_band(wr_acc_i.trans_p);
+          codes_any_q[i]   <= wr_acc_i.counts != '0;
+          trans_p_low_q[i] <= wr_acc_i.trans_p < wmin_fix;
+        end
       end
       if (admit_hit) begin
         fresh_q[alloc_index_o]       <= 1'b1;
@@ -273,8 +285,10 @@ module ftb_raytable_lane
       accounted_q <= '0;
       term_read_q <= '0;
     end else begin
-      if (wr_valid_i && wr_terminate_i) begin
-        term_q[wr_index_i] <= 1'b1;
+      for (int i = 0; i < LaneSlots; i++) begin
+        if (wr_hit[i] && wr_terminate_i) begin
+          term_q[i] <= 1'b1;
+        end
       end
       if (done_valid_i && term_q[done_index_i]) begin
         accounted_q[done_index_i] <= 1'b1;
@@ -495,7 +509,7 @@ module ftb_raytable_lane
       .re_i   (cont_take),
       .raddr_i(cont_index),
       .rdata_o(counts_rdata),
-      .we_i   (wr_valid_i && pass_q[wr_index_i]),
+      .we_i   (|(wr_hit & pass_q)),
       .waddr_i(wr_index_i),
       .wdata_i(wr_acc_i.counts)
   );
@@ -660,6 +674,7 @@ module ftb_raytable_lane
   `FTB_ASSERT(main_not_ended,
               seg_end_valid_i && proposal_i && !seg_end_i.proposal |-> !seg_end_i.ended)
   `FTB_ASSERT(term_in_main, wr_valid_i && wr_terminate_i |-> !pass_q[wr_index_i])
+  `FTB_ASSERT(wr_hit_of_index, wr_hit == (wr_valid_i ? LaneSlots'(1) << wr_index_i : '0))
   `FTB_ASSERT_KNOWN(march_req_valid_known, march_req_valid_o)
   `FTB_ASSERT_KNOWN(const_px_valid_known, const_px_valid_o)
 

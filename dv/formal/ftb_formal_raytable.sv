@@ -255,6 +255,29 @@ module ftb_formal_raytable
     end
   end
 
+  // slot groups of the write, as the compositor registers them
+  logic [NUM_LANES-1:0][WR_HIGH_N-1:0] wr_high;
+  logic [NUM_LANES-1:0][ WR_LOW_N-1:0] wr_low;
+
+  always_comb begin
+    wr_high = '0;
+    wr_low  = '0;
+    if (acc_wr_valid_i) begin
+      wr_high[32'(wr_slot)%NUM_LANES][(32'(wr_slot)/NUM_LANES)/WR_LOW_N] = 1'b1;
+      wr_low[32'(wr_slot)%NUM_LANES][(32'(wr_slot)/NUM_LANES)%WR_LOW_N]  = 1'b1;
+    end
+    assume (acc_wr_i.hot_high == wr_high && acc_wr_i.hot_low == wr_low);
+  end
+
+  // each lane's write decode against the slot
+  for (genvar k = 0; k < NUM_LANES; k++) begin : g_wr_lane
+    for (genvar i = 0; i < NumSlots / NUM_LANES; i++) begin : g_wr_slot
+      wr_hit_of_slot :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_rt.g_lane[k].u_lane.wr_hit[i] == (acc_wr_valid_i && 32'(wr_slot) == i * NUM_LANES + k));
+    end
+  end
+
   // segment requests: one at a time a slot, only for a live ray, and the first one first
   for (genvar k = 0; k < NUM_LANES; k++) begin : g_req
     req_in_lane :

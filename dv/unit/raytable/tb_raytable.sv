@@ -345,6 +345,8 @@ module tb_raytable;
   task automatic drive_compositor();
     acc_wr_valid = 0;
     acc_wr.terminate = 0;
+    acc_wr.hot_high = '0;
+    acc_wr.hot_low = '0;
     acc_rd_valid = 0;
     if (write_at.exists(cyc)) begin
       write_item_t w = write_at[cyc];
@@ -354,6 +356,9 @@ module tb_raytable;
       terminate = ($urandom % 100) < term_percent && !slot_pass[w.slot];
       acc_wr_valid = 1;
       acc_wr.slot = SLOT_W'(w.slot);
+      // slot groups of lane slot mod 4 and index slot / 4
+      acc_wr.hot_high[w.slot%NUM_LANES][(w.slot/NUM_LANES)/WR_LOW_N] = 1'b1;
+      acc_wr.hot_low[w.slot%NUM_LANES][(w.slot/NUM_LANES)%WR_LOW_N] = 1'b1;
       acc_wr.terminate = terminate;
       acc_wr.acc = w.data;
       slot_acc[w.slot] = w.data;
