@@ -338,7 +338,8 @@ module ftb_tagmgr
   );
 
   // hand-backs are decoded into the slots before they are registered, so the slot
-  // update starts from a local flop rather than from a 1,024-way compare
+  // update starts from a local flop. Each slot takes one bit of each one-hot group rather
+  // than comparing the binary slot, whose register would drive 1,024 compares
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       handback_valid_q <= 1'b0;
@@ -346,7 +347,7 @@ module ftb_tagmgr
     end else begin
       handback_valid_q <= handback_valid_i;
       for (int s = 0; s < NumSlots; s++) begin
-        handback_hit[s] <= handback_valid_i && 32'(handback_i.slot) == s;
+        handback_hit[s] <= handback_i.hot_high[s/HB_LOW_N] && handback_i.hot_low[s%HB_LOW_N];
       end
     end
   end
@@ -585,6 +586,12 @@ module ftb_tagmgr
   `FTB_ASSERT(
       handback_range,
       handback_valid_i |-> 32'(handback_i.slot) < NumSlots && 32'(handback_i.next_idx) <= SegMax)
+  `FTB_ASSERT(
+      handback_high_group,
+      handback_i.hot_high == (handback_valid_i ? HB_HIGH_N'(1) << (32'(handback_i.slot) / HB_LOW_N) : '0))
+  `FTB_ASSERT(
+      handback_low_group,
+      handback_i.hot_low == (handback_valid_i ? HB_LOW_N'(1) << (32'(handback_i.slot) % HB_LOW_N) : '0))
   `FTB_ASSERT(read_range, rb_rd_valid_i |-> tag_in_range(rb_rd_tag_i))
   `FTB_ASSERT(queue_never_full, wake_out_valid |-> queue_in_ready)
   `FTB_ASSERT(request_of_open_segment, req_valid_q |-> !slot_done[SlotW'(req_tag_q.slot)])

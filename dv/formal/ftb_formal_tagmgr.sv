@@ -132,12 +132,19 @@ module ftb_formal_tagmgr
       && 32'(back_next) <= SegMax && (back_range & ~slot_valid[SlotW'(back_slot_i)]) == '0
       && (!back_terminate_i || back_count_i != '0);
 
+  // slot groups as the compositor registers them, zero without a hand-back
   always_comb begin
     handback            = '0;
     handback.slot       = back_slot_i;
     handback.next_idx   = CNT_W'(back_next);
     handback.composited = back_count_i;
     handback.terminate  = back_terminate_i;
+    for (int j = 0; j < HB_HIGH_N; j++) begin
+      handback.hot_high[j] = handback_valid && 32'(back_slot_i) / HB_LOW_N == j;
+    end
+    for (int j = 0; j < HB_LOW_N; j++) begin
+      handback.hot_low[j] = handback_valid && 32'(back_slot_i) % HB_LOW_N == j;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -41,6 +41,7 @@ module tb_tagmgr;
   rb_entry_t                   rb_entry;
   logic                        handback_valid;
   handback_t                   handback;
+  handback_t                   handback_port;
   logic                        tag_error;
   logic                        idle;
   logic                        perf_issue;
@@ -79,7 +80,7 @@ module tb_tagmgr;
       .rb_rd_tag_i      (rb_rd_tag),
       .rb_rd_entry_o    (rb_entry),
       .handback_valid_i (handback_valid),
-      .handback_i       (handback),
+      .handback_i       (handback_port),
       .tag_error_o      (tag_error),
       .idle_o           (idle),
       .perf_issue_o     (perf_issue),
@@ -89,6 +90,17 @@ module tb_tagmgr;
       .perf_terminated_o(perf_terminated),
       .perf_term_last_o (perf_term_last)
   );
+
+  // slot groups as the compositor registers them, zero without a hand-back
+  always_comb begin
+    handback_port = handback;
+    handback_port.hot_high = '0;
+    handback_port.hot_low = '0;
+    if (handback_valid) begin
+      handback_port.hot_high[int'(handback.slot) / HB_LOW_N] = 1'b1;
+      handback_port.hot_low[int'(handback.slot) % HB_LOW_N] = 1'b1;
+    end
+  end
 
   // knobs
   int mlp_latency = 0;  // 0 random, otherwise fixed
