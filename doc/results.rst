@@ -961,9 +961,8 @@ buffering, the whole design reads -550.1 ps: the compositor's write slot
 bits reach 46 loads through one inverter, the ray table's per-slot decode of
 the pass state and the codes RAM's write enable among them, and synthesis
 merges that register with the hand-back's, so the tag manager's
-``handback_hit`` reads -332.2 ps on the same net. Registering each lane's
-write valid and index a cycle before its decode would remove it. It was not
-done, because it moves the lane's matching of a write against a later read.
+``handback_hit`` reads -332.2 ps on the same net. The one-hot write decode
+(below) removed that net.
 
 ==================  =========  =======  ===========  ================  ===============
 synthesis           cells      flops    area (um^2)  before buffering  layout estimate
@@ -1016,6 +1015,15 @@ and 957,268 um^2, its layout estimate meets the clock by 153 ps, and before
 buffering it reads -781.4 ps on the net of the compositor's write slot bits
 that the Whole design and With the proposal pass sections describe
 (-550.1 ps on the run of the unchanged RTL at commit 9e99b81 the same day).
+The port reset does not touch that net. In both runs the slot bit drives
+one INVx1 with 46 loads (1,450 ps), and the two differ behind it, in how
+synthesis split the decode that the tag manager's hand-back compares and
+the ray table's write decoders share: at 9e99b81 two AND2 gates (8 and 21
+loads) on to a lane's codes RAM write enable, here an AND2, a NAND2, an
+inverter with 29 loads and a BUFx24 with 215 on to a lane's
+``codes_any_q``. Any change elsewhere in the netlist can move that split.
+Both figures were taken by ``make synth``, the one of 9e99b81 again at
+commit 9e99b81 on the day of the one-hot write decode, with the same result.
 In its netlist the port reset net has 205 clear pins and the engine's
 70,810 clear and preset pins.
 
@@ -1035,6 +1043,87 @@ The netlist of that synthesis passed ``make gate GATE_TEST=reg_access``
 (21 s), ``make gate-reset`` (13 s) and ``make gate GATE_TEST=reset_frame``
 (15 minutes, the reset with 173 MLP requests and an AXI write outstanding,
 and the frame after it equal to the model).
+
+With the one-hot write decode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The compositor registers the slot of its hand-back and accumulator write
+also as one-hot groups, which the tag manager and the ray table lanes
+decode instead of the binary slot (Foulard-TBR architecture, Interfaces
+between units), at commit 6cb18ae. ``make synth`` on that commit (six
+threads, 3.9 minutes, 7.8 GB at peak, on a machine shared with other jobs)
+gives the figures below. The worst path before buffering is now in the ray
+generator, from one lane's ``offset_inv_q`` in the camera's coordinate
+stage, which synthesis shares between lanes, through a ripple of about 20
+full adders to another lane's ``piece_q``. The 192 registers of the groups
+drive at most 35 loads each, and their worst paths have +1,042.6 ps
+(``acc_wr_q`` to a lane's codes RAM write enable) and +1,617.6 ps
+(``handback_q`` to ``handback_hit``), taken outside the make targets by
+timing the same netlist again. The binary slot still drives the 46 address
+and data pins of the RAMs and the terminate FIFO through one inverter and
+meets before buffering.
+
+===================  =========  =======  ===========  ================  ===============
+synthesis            cells      flops    area (um^2)  before buffering  layout estimate
+===================  =========  =======  ===========  ================  ===============
+``ftb_compositor``   28,245     5,787    4,310        +55.6 ps          met by 154 ps
+``ftb_raytable``     252,309    62,253   64,219       -100.2 ps         met by 149 ps
+``ftb_tagmgr``       325,481    40,960   81,454       +7.5 ps           met by 160 ps
+``ftb_top``          2,219,851  466,639  956,710      -96.5 ps          met by 165 ps
+===================  =========  =======  ===========  ================  ===============
+
+The ray table's worst path alone is the port path into ``bg_rgba_q``, whose
+RTL did not change. In the whole design the worst path ending in each unit
+before buffering reads as follows. The total negative slack is
+-4,055.4 ps.
+
+===============  ================  =================================================================
+unit             worst slack (ps)  path
+===============  ================  =================================================================
+ray generator    -96.5             ``offset_inv_q`` to ``piece_q`` in the camera's coordinate stage
+marcher          -77.9             a walker's ``dec_valid_q`` to its ``end_t_q``
+compositor       -47.5             ``acc_token_q`` through the context select of the color and depth
+                                   read-modify-write (a BUFx24 with 133 loads)
+encoder          +25.8             an adder's ``sum_q`` into an engine's ``sum_quad_q``
+ray table        +24.6             a binary slot bit to a lane's ``wr_index_q``
+tag manager      +45.1             ``handback_next_q`` to a slot's ``wake_q``
+hint reader      +47.6             the rate stage's ``square_q`` to ``d2_q``
+writeback        +86.4             ``aw_state_q`` to ``aw_q`` in the drain
+job unit         +97.9             ``desc_q`` to ``hint_near_q``
+binner           +168.2            ``oldest_q`` to ``free_count_q``
+AXI memory unit  +509.6            ``m_axi_awready_i`` to the write address slice
+feature store    +1,090.2          the loader's ``feat_valid_q`` to a level's ``write_data_q``
+===============  ================  =================================================================
+
+The four layouts whose RTL changed were run again on 6cb18ae (``make
+layouts LAYOUT_SET=NAME``, one at a time). Each routed every net with no
+router DRC violation, met setup, hold and transition at WC and BC, and was
+proved equal to its RTL (``make equiv-NAME``).
+
+=============  =======  ======  ===========  ===========  ==============  ==================  =================  =============================  =========
+layout         cells    macros  area (um^2)  utilization  hold buffers    setup WC / BC (ps)  hold WC / BC (ps)  transition slack WC / BC (ps)  run (min)
+=============  =======  ======  ===========  ===========  ==============  ==================  =================  =============================  =========
+compositor     36,772   0       5,057        48.0%        6,855 (18.6%)   +110.9 / +1,009.2   +97.5 / +54.4      +123.8 / +213.5                2.6 / 0.2
+raytable_lane  91,294   20      17,126       46.8%        23,276 (25.5%)  +78.2 / +418.3      +113.2 / +57.7     +111.7 / +213.4                3.9 / 0.7
+raytable_8     90,542   0       11,060       53.5%        28,398 (31.4%)  +339.6 / +594.7     +76.5 / +42.2      +110.1 / +218.0                2.9 / 0.2
+tagmgr_64      35,391   8       6,709        45.8%        6,650 (18.8%)   +439.9 / +940.2     +102.4 / +55.6     +119.7 / +216.9                2.2 / 0.1
+=============  =======  ======  ===========  ===========  ==============  ==================  =================  =============================  =========
+
+The netlist of that ``make synth`` passed ``make gate-reset`` (8 s),
+``make gate GATE_TEST=reg_access`` (16 s) and ``make gate
+GATE_TEST=proposal_small`` (5.5 minutes, both frames' color, depth and
+proposal counts as the model's).
+
+Each changed unit was also proved equal to its RTL before the change, at
+reduced sizes, with eqy (PDR engine) on wrappers that feed the new unit
+the groups decoded from the valid and the binary slot, outside the make
+targets and not kept in the tree: the ray table at 8, 16 and 32 slots, the
+tag manager at 8 and 64 slots, and the compositor at its full size on
+every output that it had before, with a proof by induction that its groups
+match the slot and valid of its own outputs. The ray table proofs hold for
+slots within the table, which the ray table's ``acc_wr_in_range``
+assertion requires; a slot beyond it writes a wrapped index in the old
+RTL and nothing in the new one.
 
 Reset paths
 -----------
@@ -1058,7 +1147,7 @@ The run stands for a floorplan in which every port but ``clk_i`` lies in one
 the 205 registers of the port reset, the logic in front of each output and
 the port reset's root placed beside those pins, and the root of the engine's
 reset at the median of its 70,810 pins. The clock tree builder was asked for
-a skew of 50 ps and reached 183 ps at WC. Paths from ``rst_ni`` through a
+a skew of 50 ps. Paths from ``rst_ni`` through a
 clear into another register's data input are not reported, because that
 register is held in reset by the same assertion or, having no reset, holds
 nothing used before it is written after reset. The second rule was read in
@@ -1068,43 +1157,49 @@ synchronizer's two last stages from ``rst_ni`` are cut, because both load
 the first stage, which is still low in any cycle in which ``rst_ni``
 releases them. Those of the first stage stay timed.
 
-The run at commit 9835c0a, on the netlist of ``make synth`` at commit
-c86fcee (RTL as at 1f42196, 2,225,044 cells), met every check at both
-corners. It took 4.5 minutes at WC and 1.3 at BC on eight cores beside
-other jobs, with 10.4 GB at peak. Slacks are in ps.
+The run at commit 6cb18ae, on the netlist of ``make synth`` at that commit
+(2,219,851 cells), met every check at both corners. It took 3.7 minutes at
+WC and 1.0 at BC on eight cores beside other jobs, with 10.4 GB at peak.
+Slacks are in ps.
 
 ===================  =======  =======  ===========  =======  =======  ===========
 output               WC max   WC min   WC data max  BC max   BC min   BC data max
 ===================  =======  =======  ===========  =======  =======  ===========
-``irq_o``            +92.8    +452.0   +908.6       +415.7   +216.6   +1,121.2
-``m_axi_arvalid_o``  +232.0   +439.6   +1,066.0     +482.2   +210.3   +1,197.1
-``m_axi_awvalid_o``  +280.1   +395.5   +1,010.1     +505.6   +188.7   +1,164.4
-``m_axi_bready_o``   +242.0   +425.9   +1,029.6     +467.6   +222.9   +1,166.7
-``m_axi_rready_o``   +199.2   +468.3   +986.1       +447.9   +242.4   +1,147.4
-``m_axi_wvalid_o``   +187.5   +482.6   +1,076.8     +459.6   +232.5   +1,201.0
-``mlp_req_head_o``   +200.8   +469.6   +1,035.1     +451.6   +240.1   +1,168.9
-``mlp_req_tag_o``    +237.0   +302.4   +1,008.1     +477.1   +142.9   +1,161.9
-``mlp_req_valid_o``  +257.2   +411.5   +1,072.8     +498.7   +192.6   +1,190.9
-``prdata_o``         +97.4    +419.7   +916.5       +408.6   +194.7   +1,118.9
-``pready_o``         +249.0   +421.8   +969.1       +483.8   +208.6   +1,140.7
-``pslverr_o``        +249.5   +368.0   +980.4       +497.4   +173.4   +1,159.9
+``irq_o``            +44.6    +541.6   +930.6       +391.6   +253.1   +1,139.7
+``m_axi_arvalid_o``  +133.2   +550.5   +1,063.0     +426.9   +261.3   +1,202.7
+``m_axi_awvalid_o``  +129.6   +556.4   +978.8       +439.6   +250.3   +1,163.1
+``m_axi_bready_o``   +302.6   +383.5   +1,094.4     +508.5   +181.9   +1,211.3
+``m_axi_rready_o``   +325.0   +361.5   +1,117.9     +521.6   +169.2   +1,224.7
+``m_axi_wvalid_o``   +192.4   +490.8   +1,080.0     +464.6   +224.3   +1,211.1
+``mlp_req_head_o``   +212.2   +473.5   +1,122.4     +454.6   +235.1   +1,235.1
+``mlp_req_tag_o``    +142.8   +386.4   +1,033.9     +428.1   +186.6   +1,190.3
+``mlp_req_valid_o``  +274.0   +413.4   +1,117.3     +500.5   +190.7   +1,234.5
+``prdata_o``         +153.8   +446.5   +1,020.8     +434.0   +219.4   +1,184.1
+``pready_o``         +284.6   +401.6   +1,064.0     +501.1   +189.5   +1,200.4
+``pslverr_o``        +232.7   +445.9   +1,010.2     +481.1   +204.3   +1,180.9
 ===================  =======  =======  ===========  =======  =======  ===========
 
 =====================================  ========================================  ========  ========
 check                                  worst endpoint                            WC        BC
 =====================================  ========================================  ========  ========
-recovery                               ``u_binner.cur_bin_q[1]`` at WC,          +311.7    +977.3
+recovery                               ``u_binner.brick_q[32][2]`` at WC,        +440.7    +1,026.1
                                        ``u_rst_sync.sync_q[0]`` at BC
-removal                                ``u_job.u_regs.pready_q``                 +106.1    +45.3
-engine's reset tree, release arrival   tree's part, earliest to latest           266-1598  151-857
-port reset tree, release arrival       tree's part, earliest to latest           71-267    35-146
+removal                                ``u_tagmgr.req_tag_q[3]``                 +68.4     +27.1
+engine's reset tree, release arrival   tree's part, earliest to latest           220-1470  116-844
+port reset tree, release arrival       tree's part, earliest to latest           68-261    33-138
 =====================================  ========================================  ========  ========
 
-The engine's tree is 38 buffers deep with 4,395 buffers, and the port
-reset's tree 5 deep with 15. On ``mlp_req_valid_o`` at WC the path takes
-44 ps of clock spread, 32 ps from the pin to the synchronizer, 96 ps in it,
-139 ps in the port tree, 106 ps in the request register and 109 ps to the
-port, against the 783 ps that the port delays and the uncertainty leave.
+The engine's tree is 37 buffers deep with 4,294 buffers on 71,002 pins, and
+the port reset's tree 6 deep with 18 buffers on 205 pins. The clock tree's
+skew came to 140.6 ps at WC and 128.9 ps at BC (183 ps at WC in the run
+before). The run before the one-hot write
+decode, at commit 9835c0a on the netlist of commit c86fcee, also met every
+check, with ``irq_o`` at +92.8 ps, recovery at +311.7 ps and removal at
++45.3 ps as the worst figures. On that run's ``mlp_req_valid_o`` at WC the
+path took 44 ps of clock spread, 32 ps from the pin to the synchronizer,
+96 ps in it, 139 ps in the port tree, 106 ps in the request register and
+109 ps to the port, against the 783 ps that the port delays and the
+uncertainty leave.
 
 Before the port reset, on the netlist of commit 9e99b81, every output path
 failed by 0.5 to 2.9 ns at both corners and recovery by 131 ps at WC, on a

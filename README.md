@@ -97,12 +97,13 @@ conditions.
 | CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed, before the proposal pass | `.ci/run` (`make -j2 ci`) | e65a152 |
 | CI time on four cores beside the regression (Run times) | none | 2,919 s (49 minutes), passed | `.ci/run` (`make -j4 ci`) | cdd1d82 |
 | CI time on eight cores, four of them busy (Run times) | none | 942 s (16 minutes), passed | `.ci/run` (`make -j8 ci`) | 1464be6 |
-| whole design, worst slack before buffering and layout estimate (With the proposal pass) | 0 ps or more, met | -550.1 ps (missed), met by 151 ps | `make synth` | b2f2177 |
-| unit layouts routed, timed at WC and BC, proved equal (Layouts, With the proposal pass, With the port reset) | all | all met, the eight units that the proposal pass changed at b2f2177, job and tagmgr_64 again with the port reset | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6, b2f2177, 1f42196 |
-| reset paths of the whole design with both reset nets buffered, WC and BC: worst reset to output, recovery, removal (Reset paths) | 0 ps or more | +92.8, +311.7, +45.3 ps, met in a coarse placement with all ports in one 200 um stretch of an edge | `make reset-timing` | 9835c0a |
+| whole design, worst slack before buffering and layout estimate (With the one-hot write decode) | 0 ps or more, met | -96.5 ps (missed), met by 165 ps | `make synth` | 6cb18ae |
+| unit layouts routed, timed at WC and BC, proved equal (Layouts, With the proposal pass, With the port reset, With the one-hot write decode) | all | all met, the eight units that the proposal pass changed at b2f2177, job and tagmgr_64 again with the port reset, compositor, raytable_lane, raytable_8 and tagmgr_64 again with the one-hot write decode | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6, b2f2177, 1f42196, 6cb18ae |
+| reset paths of the whole design with both reset nets buffered, WC and BC: worst reset to output, recovery, removal (Reset paths) | 0 ps or more | +44.6, +440.7, +27.1 ps, met in a coarse placement with all ports in one 200 um stretch of an edge | `make reset-timing` | 6cb18ae |
 | netlist: 4 top-level tests and the reset check (Gate-level simulation) | pass | passed | `make gate`, `make gate-reset` | c2576a9 |
 | netlist with the proposal pass: `proposal_small` and the reset check (With the proposal pass) | pass | passed | `make gate`, `make gate-reset` | b2f2177 |
 | netlist with the port reset: `reg_access`, `reset_frame` and the reset check (With the port reset) | pass | passed | `make gate`, `make gate-reset` | c86fcee |
+| netlist with the one-hot write decode: `reg_access`, `proposal_small` and the reset check (With the one-hot write decode) | pass | passed | `make gate`, `make gate-reset` | 6cb18ae |
 | foveated content frame, rays and frame cycles, full rate in parentheses (Foveated frames) | none | 27,904 and 124,226 (65,536 and 180,607) | `make top-frame_fov_content` (in `make regress`) | 6a8bb01 |
 | encoder issue fraction and squashed share, INT8 content frame (Performance) | at least 0.90, under 10% | 0.924, 3.1% | `make top-frame_int8_content` (in `make regress`) | d34e9f1 |
 | pixels within 2^-8 of the float64 model, INT8 content frame (INT8 levels) | at least 99% | 100.0% | `make test` (`test-model`) | a0ae49c |
@@ -170,10 +171,10 @@ conditions.
   reading of it.
 - At a fixed 256-cycle MLP latency the tag manager issues 256 in 257 cycles, not one a cycle,
   because a credit returns the cycle after its response (Foulard-TBR results, MLP issue rate).
-- Before buffering the whole design reads -550.1 ps in the ray table: the compositor's write slot
-  bits reach 46 loads through one inverter, now with the per-slot decode of the proposal pass state
-  and the codes RAM's write enable, and the tag manager reads -332.2 ps on the same net. The layout
-  estimate meets the clock by 151 ps (`make synth`; Foulard-TBR results, With the proposal pass).
+- Before buffering the whole design reads -96.5 ps, in the ray generator's camera stage, whose
+  register synthesis shares between lanes, with the marcher at -77.9 ps and the compositor's
+  color and depth context select at -47.5 ps. The layout estimate meets the clock by 165 ps
+  (`make synth`; Foulard-TBR results, With the one-hot write decode).
 - The reset paths meet the clock only in the coarse placement of `make reset-timing`, with
   estimated wires and every port in one 200 um stretch of an edge. The whole design has not been
   laid out, and the paths from the port registers, placed at the pins, back into their units were
