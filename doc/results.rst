@@ -513,17 +513,19 @@ before the proposal pass, and were not run again. The rest of ``make
 regress`` (coverage, assertion probes, the cover runs of the proofs and the
 equivalence proofs of the mutant rows) was not run with the proposal pass.
 
-With the port reset, the regression's simulations ran on commit 1f42196,
-split over three worktrees of the same commit on eight cores beside the
-router and other jobs, with six tests killed to free memory and run again:
-every unit test, the model tests with the long hint sequences, all 119
-top-level tests (``top-hint_empty`` as its known failure alone), the
-Verilator build with ``reg_access``, whose coverage exit hook linked, and
-``make model-misses`` passed, and so did ``make formal``. ``make
-assert-probes`` failed on p18 alone, as before. The CI run at 1464be6 came from a clean clone
-with an empty HOME while four of the regression's simulations ran. The
-commits after it change documents only. Coverage and the equivalence proofs
-of the mutant rows were not run with the port reset.
+With the one-hot write decode, the regression's simulations ran on commit
+75b556d with three jobs on eight cores beside the router and other jobs
+(57 minutes): every unit test, the model tests with the long hint
+sequences, and all 119 top-level tests (``top-hint_empty`` as its known
+failure alone, on its listed rate bound) passed, and so did ``make
+test-verilator`` (the Verilator build with ``reg_access``), ``make
+model-misses`` and ``make formal`` (the four proofs by induction and their
+cover runs). ``make assert-probes`` fired 99 of its 100 rows and failed on
+p18 alone, as before. The CI run at 9107492 came from a clean clone with an
+empty HOME on four cores while three of the regression's simulations ran.
+The commits after it change documents only. Coverage and the equivalence
+proofs of the mutant rows were not run with the port reset or the one-hot
+write decode.
 
 Since e65a152 the CI set leaves three tests to the regression, each of
 whose cases a CI test with a frame no larger takes: ``frame_orders``
@@ -543,7 +545,7 @@ the regression has not been timed since.
 run         command                        cores              time                           commit
 ==========  =============================  =================  =============================  =======
 CI          ``.ci/run`` (``make -j8 ci``)  eight, four busy   942 s (16 minutes), passed     1464be6
-CI          ``.ci/run`` (``make -j4 ci``)  four, others busy  2,919 s (49 minutes), passed   cdd1d82
+CI          ``.ci/run`` (``make -j4 ci``)  four, others busy  989 s (16 minutes), passed     9107492
 CI          ``.ci/run`` (``make -j2 ci``)  two, others idle   2,487 s (41 minutes), passed   e65a152
 regression  ``make -j2 regress``           two                6,675 s (111 minutes), passed  c2576a9
 regression  ``make -j4 regress``           four               3,829 s, passed                6a8bb01
@@ -632,10 +634,9 @@ Formal proofs
 k-induction at the small sizes, for the tag manager (induction length 4),
 the compositor (4), the binner (3) and the ray table (3), each with its
 cover run. The proofs and the cover runs (``make formal``) passed at commit
-1f42196, with the tag manager's request register on the port reset, in
-212 s for the eight tasks six at a time on a machine shared with other
-jobs, and the proofs (``make formal-prove``) in the CI run of commit 1464be6
-(Run times). Each
+75b556d, with the one-hot write decode, in 99 s for the eight tasks six at
+a time on a machine shared with other jobs, and the proofs (``make
+formal-prove``) in the CI run of commit 9107492 (Run times). Each
 assumption a harness makes of a neighbor is an assertion of that neighbor's
 harness, or is listed in the Foulard-TBR architecture (Formal proofs) with
 its status.
@@ -658,7 +659,7 @@ Mutants
 ~~~~~~~
 
 The mutants are the deliberate test bugs of ``dv/mutants/mutants.tsv``. The
-last full run of ``make mutants``, in the CI run of commit cdd1d82, gave the
+last full run of ``make mutants``, in the CI run of commit 9107492, gave the
 figures below, with every unmutated test passing.
 
 =====================================  ==========================
@@ -670,15 +671,17 @@ m42, m61, m73, m84                     survived, replaced and proved by ``make m
 m56, m63, m79                          killed, replaced and proved by ``make mutants-equiv``
 =====================================  ==========================
 
-Since that run fifteen rows moved to faster tests, each after its new test
-was seen to kill it on a copy (``dv/mutants/run.sh`` with the row ids):
-m13, m16, m22, m25 and m50 to ``unit-job_queue-1``, m30 to
-``unit-job_loader``, m07 from ``top-small`` to ``top-regs``, m31 and m32 to
-``unit-binner-small`` and m93 to m98 to ``unit-hint-1``. m108 stays on
-``top-regs``, because both job queue testbenches let it survive, and m24 on
-``top-small``, because a waived row cannot be seen to be killed. Row m54
-left the table when its line was split to carry the MLP head bit, and no
-rows have been drawn yet from the files that the proposal pass changed.
+Fifteen rows have moved to faster tests, each after its new test was seen
+to kill it on a copy (``dv/mutants/run.sh`` with the row ids): m13, m16,
+m22, m25 and m50 to ``unit-job_queue-1``, m30 to ``unit-job_loader``, m07
+from ``top-small`` to ``top-regs``, m31 and m32 to ``unit-binner-small``
+and m93 to m98 to ``unit-hint-1``. m108 stays on ``top-regs``, because both
+job queue testbenches let it survive, and m24 on ``top-small``, because a
+waived row cannot be seen to be killed. Row m54 left the table when its
+line was split to carry the MLP head bit, and row m11 when the ray table
+lane's write came to select its slot by the one-hot groups, with m111
+drawn from the lane's file in its place. Apart from m111, no rows have
+been drawn from the files that the proposal pass changed.
 
 The waivers are m12 and m24, the two that the mutation rule allows. A
 replaced row is an equivalent row kept in the table beside a later row
@@ -714,9 +717,10 @@ Assertion probes
 ~~~~~~~~~~~~~~~~
 
 ``make assert-probes`` applies the deliberate test bugs of
-``dv/tests/cases/ftb_assert_probes.tsv``. At commit 1f42196, four at a time
-on a shared machine in 303 s, every test passed unchanged and 99 of its 100
-rows fired their assertion, all but p18, which failed as described below.
+``dv/tests/cases/ftb_assert_probes.tsv``. At commit 75b556d, three at a
+time on a shared machine in 259 s, every test passed unchanged and 99 of
+its 100 rows fired their assertion, all but p18, which failed as described
+below.
 At commit 323bf0d, two at a time
 on two cores, it ran 72 rows with each test passing unchanged, and 71 fired
 their assertion, among them the 17 port rules of ``ftb_top`` (p01 to p17).

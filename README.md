@@ -91,11 +91,11 @@ conditions.
 | empty scene, rays a cycle over the frame (Performance) | 4 | 3.02, missed | `make test` (`top-frame_empty`) | 6a8bb01 |
 | ray path, rays a cycle, all-miss frame (Performance) | 4 | 4.0 | `make test` (`top-frame_miss`) | 6a8bb01 |
 | MLP issues a cycle at 256-cycle latency, tag manager (MLP issue rate) | 1 | 0.996, missed | `make test` (`unit-tagmgr-2`) | 6a8bb01 |
-| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed with their cover runs | `make formal-prove` (in `make ci`), `make formal` | 1f42196 |
+| proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed with their cover runs | `make formal-prove` (in `make ci`), `make formal` | 75b556d |
 | line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
-| mutant rows killed (Mutants) | at most two waived | 96 of 102, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | cdd1d82 |
+| mutant rows killed (Mutants) | at most two waived | 96 of 102, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 9107492 |
 | CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed, before the proposal pass | `.ci/run` (`make -j2 ci`) | e65a152 |
-| CI time on four cores beside the regression (Run times) | none | 2,919 s (49 minutes), passed | `.ci/run` (`make -j4 ci`) | cdd1d82 |
+| CI time on four cores beside the regression (Run times) | none | 989 s (16 minutes), passed | `.ci/run` (`make -j4 ci`) | 9107492 |
 | CI time on eight cores, four of them busy (Run times) | none | 942 s (16 minutes), passed | `.ci/run` (`make -j8 ci`) | 1464be6 |
 | whole design, worst slack before buffering and layout estimate (With the one-hot write decode) | 0 ps or more, met | -96.5 ps (missed), met by 165 ps | `make synth` | 6cb18ae |
 | unit layouts routed, timed at WC and BC, proved equal (Layouts, With the proposal pass, With the port reset, With the one-hot write decode) | all | all met, the eight units that the proposal pass changed at b2f2177, job and tagmgr_64 again with the port reset, compositor, raytable_lane, raytable_8 and tagmgr_64 again with the one-hot write decode | `make layouts`, `make pnr-NAME` | c0a290f, ceb15df, 328f7b3, 354c2d6, 20bcee6, b2f2177, 1f42196, 6cb18ae |
@@ -214,7 +214,7 @@ conditions.
   Limits of the proposal tests, With the proposal pass).
 - Coverage and the equivalence proofs of the waived and replaced mutant rows (`make coverage`,
   `make mutants-equiv`) have not been run since the proposal pass. The rest of the regression passed
-  at 1f42196, `make assert-probes` but for p18 (Foulard-TBR results, Run times).
+  at 75b556d, `make assert-probes` but for p18 (Foulard-TBR results, Run times).
 - Weaknesses of the proposal pass found by reading the RTL and not yet mended: a main segment that
   fills up at S = 8 walks to its interval's next position one point at a time, every proposal
   segment end reserves a finalize place, the marcher lane's clamp of codes above P + 1 cannot be
@@ -222,7 +222,7 @@ conditions.
   and the top-level check of PERF_MAIN against the model is one-sided when samples are squashed.
 - `make assert-probes` fails on one row: p18 (a reset synchronizer that never clears) fails
   `top-reset_frame` on 20 other assertions before its own fires. The other 99 rows fired at
-  1f42196 (Foulard-TBR results, Assertion probes).
+  75b556d (Foulard-TBR results, Assertion probes).
 
 The limits of each test group are listed in Foulard-TBR results under Limits of the foveation tests,
 Limits of the INT8 tests, Limits of the hint tests, Limits of the proposal tests and Limits of the
