@@ -489,13 +489,11 @@ Run times
 ~~~~~~~~~
 
 The CI runs were made from a clean clone with an empty HOME. The run at
-e65a152 had two cores (``taskset -c 0,1``) with the other cores idle, and
-meets the CI limit of 45 minutes on two cores and misses the 30 minutes
-aimed at. The run at cdd1d82, with the proposal pass, had four cores
-(``taskset -c 0-3``) while the regression's simulations held the other four
-and most of the machine's memory, so its time is not a figure of two idle
-cores, which was not measured again. The time of each stage was not
-recorded.
+64049ee had two cores (``taskset -c 0,1``) with the other cores idle, and
+meets both the CI limit of 45 minutes on two cores and the 30 minutes
+aimed at. The run at 9107492 had four cores (``taskset -c 4-7``) while three
+of the regression's simulations ran on the others. The time of each stage
+was not recorded.
 
 Before the proposal pass landed, the regression's top-level tests that the
 CI set leaves out ran on commit 212bae5, whose RTL is that of cdd1d82, six
@@ -546,7 +544,7 @@ run         command                        cores              time              
 ==========  =============================  =================  =============================  =======
 CI          ``.ci/run`` (``make -j8 ci``)  eight, four busy   942 s (16 minutes), passed     1464be6
 CI          ``.ci/run`` (``make -j4 ci``)  four, others busy  989 s (16 minutes), passed     9107492
-CI          ``.ci/run`` (``make -j2 ci``)  two, others idle   2,487 s (41 minutes), passed   e65a152
+CI          ``.ci/run`` (``make -j2 ci``)  two, others idle   1,541 s (26 minutes), passed   64049ee
 regression  ``make -j2 regress``           two                6,675 s (111 minutes), passed  c2576a9
 regression  ``make -j4 regress``           four               3,829 s, passed                6a8bb01
 ==========  =============================  =================  =============================  =======

@@ -94,7 +94,7 @@ conditions.
 | proofs of the ray table, tag manager, compositor and binner (Formal proofs) | pass | passed with their cover runs | `make formal-prove` (in `make ci`), `make formal` | 75b556d |
 | line and branch coverage, cover points (Coverage) | 90%, all | 99.9%, 99.8%, 75 of 75 on 40 of 41 top-level runs and 17 unit runs | `make coverage` (in `make regress`) | 19ae31a |
 | mutant rows killed (Mutants) | at most two waived | 96 of 102, with m12 and m24 waived and four replaced rows surviving | `make mutants` (in `make ci`) | 9107492 |
-| CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 2,487 s (41 minutes), 45 met, 30 missed, before the proposal pass | `.ci/run` (`make -j2 ci`) | e65a152 |
+| CI time on two otherwise idle cores (Run times) | 30 minutes aimed at, at most 45 | 1,541 s (26 minutes), met | `.ci/run` (`make -j2 ci`) | 64049ee |
 | CI time on four cores beside the regression (Run times) | none | 989 s (16 minutes), passed | `.ci/run` (`make -j4 ci`) | 9107492 |
 | CI time on eight cores, four of them busy (Run times) | none | 942 s (16 minutes), passed | `.ci/run` (`make -j8 ci`) | 1464be6 |
 | whole design, worst slack before buffering and layout estimate (With the one-hot write decode) | 0 ps or more, met | -96.5 ps (missed), met by 165 ps | `make synth` | 6cb18ae |
@@ -199,11 +199,6 @@ conditions.
   pass, whose lines are therefore not in them (Foulard-TBR results, Coverage).
 - Coverage is measured by `make regress`, not by the CI, whose time it does not fit (Foulard-TBR
   results, Coverage).
-- `.ci/run` took 2,487 s (41 minutes) at e65a152 on two otherwise idle cores, which meets the CI
-  limit of 45 minutes on two cores but not the 30 minutes aimed at. With the proposal pass it has
-  been timed only on four cores beside other runs (2,919 s at cdd1d82) and on eight cores with four
-  busy (942 s at 1464be6), so the two-core figure with the pass is not known (Foulard-TBR results,
-  Run times).
 - The content frame with the proposal pass at P 3 and WMIN 0x1000 issues on 0.896 of its cycles
   against the 0.90 aimed at, because the marcher tests one grid point a step and its lanes then
   bound the frame. Testing several grid points of an interval in one step is not built (Foulard-TBR
