@@ -674,10 +674,6 @@ module ftb_raytable
     end
   end
 
-  for (genvar k = 0; k < NUM_LANES; k++) begin : g_acc_wr_checks
-    `FTB_ASSERT(acc_wr_groups_other,
-                !wr_valid[k] |-> acc_wr_i.hot_high[k] == '0 && acc_wr_i.hot_low[k] == '0)
-  end
   `FTB_ASSERT(acc_wr_groups,
               acc_wr_i.hot_high == wr_high_expected && acc_wr_i.hot_low == wr_low_expected)
 `endif
